@@ -1,0 +1,41 @@
+BUILDS := large small
+# units linted and elaborated on their own until the top is wired
+TOPS ?= zk_spram
+FAKERAM_LIBS := $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_*.lib)
+
+VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint.vlt
+SLANG := slang --quiet -Weverything -Wno-unused-but-set-variable
+
+.PHONY: all lint lint-unit test elab clean
+
+all: lint test elab
+
+lint:
+	@set -e; for b in $(BUILDS); do for t in $(TOPS); do \
+	  echo "lint $$b $$t"; \
+	  $(VERILATOR_LINT) -f rtl/zk_demod_$$b.f -f rtl/sim_macros.f --top-module $$t; \
+	  $(SLANG) -f rtl/zk_demod_$$b.f -f rtl/sim_macros.f --top $$t; \
+	done; done
+
+lint-unit:
+	$(VERILATOR_LINT) -f rtl/zk_demod_$(or $(BUILD),large).f -f rtl/sim_macros.f --top-module $(UNIT)
+	$(SLANG) -f rtl/zk_demod_$(or $(BUILD),large).f -f rtl/sim_macros.f --top $(UNIT)
+
+test:
+	python3 dv/run_tests.py $(BENCH)
+
+elab:
+	@test -n "$(FAKERAM_LIBS)" || { echo "elab: no ASAP7 fakeram Liberty files under FLOW_HOME"; exit 1; }
+	@mkdir -p build/elab
+	@set -e; for b in $(BUILDS); do for t in $(TOPS); do \
+	  echo "elab $$b $$t"; \
+	  yosys -q -l build/elab/$$b-$$t.log -p " \
+	    $(foreach l,$(FAKERAM_LIBS),read_liberty -lib $(l);) \
+	    read_slang -D SYNTHESIS -f rtl/zk_demod_$$b.f --top $$t; \
+	    hierarchy -top $$t; proc; flatten; opt_clean; \
+	    select -assert-none t:\$$dlatch* t:\$$adlatch* t:\$$dlatchsr* t:\$$sr; \
+	    check -assert"; \
+	done; done
+
+clean:
+	rm -rf build

@@ -1,0 +1,146 @@
+#!/usr/bin/env python3
+"""Build and run the testbenches under dv/tb and print a pass/fail summary."""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+BENCHES = ROOT / "dv" / "tb"
+BUILD = ROOT / "build"
+KNOWN = ROOT / "dv" / "known_issues.txt"
+
+VERILATOR_FLAGS = [
+    "--binary", "--assert", "--timing", "-j", "2",
+    "--x-assign", "unique", "--x-initial", "unique",
+    "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD",
+    "-O2", "--output-split", "20000",
+    "-CFLAGS", "-O1",
+]
+
+
+def read_tests(bench):
+    tests = []
+    for line in (BENCHES / bench / "tests").read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split()
+        if len(fields) < 2:
+            raise SystemExit(f"{bench}/tests: cannot parse line: {line}")
+        tests.append((fields[0], int(fields[1]), fields[2:]))
+    return tests
+
+
+def read_known():
+    known = {}
+    if KNOWN.exists():
+        for line in KNOWN.read_text().splitlines():
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            name, _, reason = line.partition(" ")
+            known[name] = reason.strip()
+    return known
+
+
+def build(bench):
+    out = BUILD / bench
+    out.mkdir(parents=True, exist_ok=True)
+    top_file = BENCHES / bench / "top"
+    top = top_file.read_text().strip() if top_file.exists() else f"tb_{bench}"
+    cmd = ["verilator", *VERILATOR_FLAGS, "--top-module", top,
+           "--Mdir", str(out / "obj"), "-o", f"../sim_{bench}",
+           "-f", str(BENCHES / bench / "bench.f")]
+    extra = BENCHES / bench / "verilator.flags"
+    if extra.exists():
+        cmd += extra.read_text().split()
+    log = out / "build.log"
+    with log.open("w") as fh:
+        rc = subprocess.run(cmd, cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT).returncode
+    return rc == 0, log
+
+
+def run_one(bench, name, seed, plusargs, timeout):
+    work = BUILD / bench / name
+    work.mkdir(parents=True, exist_ok=True)
+    log = work / "sim.log"
+    gen = BENCHES / bench / "gen.py"
+    start = time.time()
+    with log.open("w") as fh:
+        if gen.exists():
+            rc = subprocess.run([sys.executable, str(gen), "--test", name, "--out", str(work)],
+                                cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT,
+                                timeout=timeout).returncode
+            if rc != 0:
+                fh.write(f"\ngenerator exited {rc}\n")
+                return False, log, time.time() - start
+        cmd = [str(BUILD / bench / f"sim_{bench}"), f"+verilator+seed+{seed}",
+               "+verilator+rand+reset+2", f"+seed={seed}", *plusargs]
+        try:
+            rc = subprocess.run(cmd, cwd=work, stdout=fh, stderr=subprocess.STDOUT,
+                                timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            fh.write(f"\nwall-clock time-out after {timeout} s\n")
+            return False, log, time.time() - start
+    text = log.read_text(errors="replace")
+    passed = rc == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
+    return passed, log, time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("select", nargs="*", help="bench or bench:test")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=1500)
+    args = parser.parse_args()
+
+    benches = sorted(p.name for p in BENCHES.iterdir() if (p / "tests").exists())
+    wanted = {}
+    for item in args.select or benches:
+        bench, _, test = item.partition(":")
+        if bench not in benches:
+            raise SystemExit(f"no bench {bench}")
+        wanted.setdefault(bench, set())
+        if test:
+            wanted[bench].add(test)
+
+    known = read_known()
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
+        built = dict(zip(wanted, pool.map(build, wanted)))
+    jobs = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for bench, only in wanted.items():
+            ok, log = built[bench]
+            for name, seed, plusargs in read_tests(bench):
+                if only and name not in only:
+                    continue
+                full = f"{bench}:{name}"
+                if not ok:
+                    results[full] = (False, log, 0.0)
+                    continue
+                jobs.append((full, pool.submit(run_one, bench, name, seed, plusargs, args.timeout)))
+        for full, future in jobs:
+            results[full] = future.result()
+
+    passed = failed = 0
+    for full in sorted(results):
+        ok, log, seconds = results[full]
+        if full in known:
+            state = "known issue, passes now" if ok else "known issue, fails"
+            print(f"{state:26s} {full}  ({known[full]})")
+            continue
+        print(f"{'PASS' if ok else 'FAIL':26s} {full}  {seconds:6.1f} s  {log.relative_to(ROOT)}")
+        passed += ok
+        failed += not ok
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or not results else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,15 @@
+package zk_build_pkg;
+
+  localparam bit SMALL_BUILD = 1'b1;
+  localparam int SEGMENTS = 1;
+  localparam int LAYERS = 1;
+  localparam int FFT_LOG2_MAX = 10;
+  localparam int FFT_LOG2_MIN = 8;
+  localparam int CLOCKS_PER_SAMPLE = 384;
+  localparam int TDI_BANKS = 2;
+  localparam int TDI_BANK_CELLS = 65536;
+  localparam int VIT_BUTTERFLIES = 1;
+  localparam int TS_QUEUE_PACKETS = 16;
+  localparam int SLOT_SAMPLES = 51;
+
+endpackage
