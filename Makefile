@@ -1,12 +1,14 @@
+SHELL := /bin/bash
 BUILDS := large small
 # units linted and elaborated on their own until the top is wired
 TOPS ?= zk_spram
 FAKERAM_LIBS := $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_*.lib)
 
 VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint.vlt
-SLANG := slang --quiet -Weverything -Wno-unused-but-set-variable
+# package contents are shared, so each unit uses only part of them
+SLANG := slang --quiet -Weverything -Werror -Wno-unused-package-parameter -Wno-unused-package-typedef -Wno-unused-package-subroutine -Wno-unused-wildcard-import
 
-.PHONY: all lint lint-unit test elab clean
+.PHONY: all lint lint-unit test elab mutants clean
 
 all: lint test elab
 
@@ -22,7 +24,8 @@ lint-unit:
 	$(SLANG) -f rtl/zk_demod_$(or $(BUILD),large).f -f rtl/sim_macros.f --top $(UNIT)
 
 test:
-	python3 dv/run_tests.py $(BENCH)
+	@mkdir -p build
+	python3 dv/run_tests.py $(BENCH) | tee build/test-summary.txt; exit $${PIPESTATUS[0]}
 
 elab:
 	@test -n "$(FAKERAM_LIBS)" || { echo "elab: no ASAP7 fakeram Liberty files under FLOW_HOME"; exit 1; }
@@ -39,3 +42,6 @@ elab:
 
 clean:
 	rm -rf build
+
+mutants:
+	python3 dv/mutants/run.py

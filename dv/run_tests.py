@@ -92,6 +92,25 @@ def run_one(bench, name, seed, plusargs, timeout):
     return passed, log, time.time() - start
 
 
+MODEL_TESTS = ROOT / "dv" / "model" / "tests"
+
+
+def run_model_test(script, timeout):
+    work = BUILD / "model" / script.stem
+    work.mkdir(parents=True, exist_ok=True)
+    log = work / "run.log"
+    start = time.time()
+    with log.open("w") as fh:
+        try:
+            rc = subprocess.run([sys.executable, str(script), "--out", str(work)], cwd=ROOT,
+                                stdout=fh, stderr=subprocess.STDOUT, timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            fh.write(f"\nwall-clock time-out after {timeout} s\n")
+            return False, log, time.time() - start
+    text = log.read_text(errors="replace")
+    return rc == 0 and "TEST PASSED" in text, log, time.time() - start
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("select", nargs="*", help="bench or bench:test")
@@ -100,9 +119,14 @@ def main():
     args = parser.parse_args()
 
     benches = sorted(p.name for p in BENCHES.iterdir() if (p / "tests").exists())
+    model_scripts = sorted(MODEL_TESTS.glob("test_*.py")) if MODEL_TESTS.exists() else []
     wanted = {}
+    run_model = not args.select
     for item in args.select or benches:
         bench, _, test = item.partition(":")
+        if bench == "model":
+            run_model = True
+            continue
         if bench not in benches:
             raise SystemExit(f"no bench {bench}")
         wanted.setdefault(bench, set())
@@ -125,6 +149,10 @@ def main():
                     results[full] = (False, log, 0.0)
                     continue
                 jobs.append((full, pool.submit(run_one, bench, name, seed, plusargs, args.timeout)))
+        if run_model:
+            for script in model_scripts:
+                full = f"model:{script.stem}"
+                jobs.append((full, pool.submit(run_model_test, script, args.timeout)))
         for full, future in jobs:
             results[full] = future.result()
 

@@ -1,0 +1,94 @@
+Acquisition, tracking and parameter switching
+=============================================
+
+This chapter gives the rules that zk_sync, zk_pilot, zk_chest and zk_tmcc
+follow together. The units' own chapters give their arithmetic.
+
+Acquisition stages
+------------------
+
+Acquisition runs in the stages below. A stage starts when the stages it depends
+on are locked, and a register force skips the stage it names.
+
+=====  ===============================  ==========================  ===============================
+stage  what is found                    unit                        starts after
+=====  ===============================  ==========================  ===============================
+1      mode, GI, coarse timing,         zk_sync                     reset or loss of stage 1
+       fractional carrier offset
+2      integer carrier offset           zk_pilot, applied by        stage 1
+       (within +-32 carriers)           zk_sync
+3      SP phase (one of four)           zk_pilot                    stage 2
+4      TMCC sync word, frame and        zk_tmcc                     stage 2
+       symbol index
+5      parameters, decoding starts      zk_tmcc                     stage 4, at the next frame
+                                                                    boundary
+=====  ===============================  ==========================  ===============================
+
+TMCC detection does not wait for the SP phase. TMCC carriers are DBPSK
+modulated across symbols and their positions are known per segment from the
+pilot position table for both the coherent and the differential segment
+layout, so stage 4 needs only the integer offset. Stage 3 runs beside it.
+
+SP lock is required only while at least one received segment is coherent.
+Until the TMCC segment-type bits are known, a failed SP search does not hold
+back stage 4. Once they are known, a signal whose received segments are all
+differential (13 DQPSK segments, or a DQPSK center segment received alone in
+partial reception or on the small build) clears the SP requirement. Its timing
+and window position are then tracked from the GI correlation and the CP, TMCC
+and AC carriers, and a loss of SP lock is not a loss of lock. In the same way,
+pruning to a differential center segment does not drop SP lock into a restart.
+
+Loss of lock
+------------
+
+Each lock detector counts consecutive failures and declares a loss only after
+the programmed number. A loss restarts every later stage. Pruning is lifted
+while any required stage is below lock.
+
+Window position
+---------------
+
+zk_sync places the FFT window from the first path of zk_chest's delay profile,
+bounded by its last path. Path positions are reported on the fixed
+recovered-sample grid, which is the window position with no move applied.
+zk_sync keeps the accumulated window offset, which is the same value that
+zk_pilot derotates by, and computes a move as the wanted position on that grid
+minus the accumulated offset. A report that already reflects a move therefore
+asks for no further move. Moves are in whole samples, are tagged on the first
+symbol they affect, and are rare by construction because a move is made only
+when the wanted position differs from the present one by more than a
+programmable margin.
+
+Countdown flywheel
+------------------
+
+zk_tmcc predicts the countdown field of every frame as the previous prediction
+minus one. A received field confirms the prediction when it equals it. The
+flywheel is trusted once two consecutive received fields have confirmed it.
+When the prediction of a trusted flywheel reaches 0000, the switch is armed
+for the wrap at the end of that frame whatever that frame's own field reads,
+so one erased or corrupted field in the last frame neither misses nor delays
+the switch. A field that disagrees with the prediction in two consecutive
+frames resynchronizes the flywheel to the received value. A 1111 field with no
+switch pending is the idle state. The field is complete at symbol 25, so arming
+never races the frame boundary.
+
+Current-set check
+-----------------
+
+The received current parameter set is compared every frame with the set in
+use. A mismatch confirmed in two consecutive frames restarts the affected
+layers, with a status bit and an interrupt. A single frame's mismatch changes
+nothing.
+
+Switches and epochs
+-------------------
+
+A switch is made by the countdown wrap or by a register commit, and each
+raises an interrupt and increments the epoch. zk_tmcc publishes the source of
+each epoch change (countdown or commit) with the set. The slot-map bank that
+firmware marks ready names the source it is ready for, and zk_ts changes banks
+only when a switch from that source reaches its output frame. A commit made
+while a countdown switch is pending (for example a change to partial
+reception) therefore keeps the prepared bank for the countdown wrap. The bank
+state and the ready marks are in the register domain and survive DP reset.
