@@ -5,8 +5,9 @@ TOPS ?= zk_spram zk_fft
 FAKERAM_LIBS := $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_*.lib)
 
 VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint.vlt
-# package contents are shared, so each unit uses only part of them
-SLANG := slang --quiet -Weverything -Werror -Wno-unused-package-parameter -Wno-unused-package-typedef -Wno-unused-package-subroutine -Wno-unused-wildcard-import
+# package contents are shared, so each unit uses only part of them, and until the
+# top is wired each unit is linted alone, so the other modules count as unused
+SLANG := slang --quiet -Weverything -Werror -Wno-unused-package-parameter -Wno-unused-package-typedef -Wno-unused-package-subroutine -Wno-unused-wildcard-import -Wno-unused-def
 
 .PHONY: all lint lint-unit test elab mutants clean
 
