@@ -1,6 +1,10 @@
 rtl/pkg/zk_build_large_pkg.sv
 rtl/pkg/zk_pkg.sv
+rtl/pkg/zk_regs_pkg.sv
 rtl/common/zk_spram.sv
+rtl/regs/zk_regs_counters.sv
+rtl/regs/zk_regs_capture.sv
+rtl/regs/zk_regs.sv
 rtl/fft/zk_fft_pkg.sv
 rtl/fft/zk_fft_twiddle_rom.sv
 rtl/fft/zk_fft_twiddle.sv

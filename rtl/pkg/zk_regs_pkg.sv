@@ -18,9 +18,7 @@ package zk_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 16'h0010;
   localparam logic [APB_ADDR_W-1:0] ADDR_SLOT_BANK = 16'h0014;
   localparam logic [APB_ADDR_W-1:0] ADDR_FORCE_CTRL = 16'h0020;
-  localparam logic [APB_ADDR_W-1:0] ADDR_FORCE_LAYER_A = 16'h0024;
-  localparam logic [APB_ADDR_W-1:0] ADDR_FORCE_LAYER_B = 16'h0028;
-  localparam logic [APB_ADDR_W-1:0] ADDR_FORCE_LAYER_C = 16'h002C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FORCE_LAYER_A = 16'h0030;
   localparam logic [APB_ADDR_W-1:0] ADDR_IMPULSE_THRESHOLD = 16'h0040;
   localparam logic [APB_ADDR_W-1:0] ADDR_SYNC_TOLERANCE = 16'h0044;
   localparam logic [APB_ADDR_W-1:0] ADDR_LOCK_HYSTERESIS = 16'h0048;
@@ -30,13 +28,13 @@ package zk_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_SFO = 16'h0064;
   localparam logic [APB_ADDR_W-1:0] ADDR_MER_A = 16'h0070;
   localparam logic [APB_ADDR_W-1:0] ADDR_TMCC_INFO = 16'h0080;
-  localparam logic [APB_ADDR_W-1:0] ADDR_TMCC_CURRENT_A = 16'h0084;
-  localparam logic [APB_ADDR_W-1:0] ADDR_TMCC_NEXT_A = 16'h0094;
-  localparam logic [APB_ADDR_W-1:0] ADDR_TMCC_RAW_STATUS = 16'h00A0;
-  localparam logic [APB_ADDR_W-1:0] ADDR_TMCC_RAW_0 = 16'h00A4;
-  localparam logic [APB_ADDR_W-1:0] ADDR_AC_STATUS = 16'h00C0;
-  localparam logic [APB_ADDR_W-1:0] ADDR_AC_BITS_0 = 16'h00C4;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TMCC_RAW_STATUS = 16'h0084;
+  localparam logic [APB_ADDR_W-1:0] ADDR_AC_STATUS = 16'h0088;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TMCC_CURRENT_A = 16'h0090;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TMCC_NEXT_A = 16'h00A0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TMCC_RAW_0 = 16'h00C0;
   localparam logic [APB_ADDR_W-1:0] ADDR_COUNT_BASE = 16'h0100;
+  localparam logic [APB_ADDR_W-1:0] ADDR_AC_BITS_0 = 16'h0180;
   localparam logic [APB_ADDR_W-1:0] ADDR_TABLE_BASE = 16'h0200;
 
   // per-layer counters, one 16-byte group per layer
@@ -52,6 +50,7 @@ package zk_regs_pkg;
 
   // table windows, one 16-byte group per table
   localparam int TABLES = 9;
+  localparam logic [3:0] TABLE_COUNT = 4'(TABLES);
   localparam logic [1:0] TABLE_WORD_INDEX = 2'd0;
   localparam logic [1:0] TABLE_WORD_DATA = 2'd1;
 
@@ -64,6 +63,8 @@ package zk_regs_pkg;
   localparam int AC_WORDS = (AC_BITS_MAX + APB_DATA_W - 1) / APB_DATA_W;
   localparam int AC_BITS = SEGMENTS * 24;
   localparam int AC_COUNT_W = 9;
+  localparam logic [3:0] TMCC_RAW_WORD_COUNT = 4'(TMCC_RAW_WORDS);
+  localparam logic [3:0] AC_WORD_COUNT = 4'(AC_WORDS);
 
   localparam int FREQ_W = 24;
   localparam int MER_W = 16;
@@ -144,11 +145,12 @@ package zk_regs_pkg;
     logic          partial_rx;
   } zk_force_t;
 
+  // laid out as in the register, gi in the low nibble
   typedef struct packed {
-    logic [3:0] gi;
-    logic [3:0] offset;
-    logic [3:0] sp;
     logic [3:0] frame;
+    logic [3:0] sp;
+    logic [3:0] offset;
+    logic [3:0] gi;
   } zk_lock_hysteresis_t;
 
   typedef struct packed {
@@ -204,6 +206,8 @@ package zk_regs_pkg;
     return word;
   endfunction
 
+  // reserved bits of a layer word are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic zk_layer_param_t word_layer(input logic [APB_DATA_W-1:0] word);
     zk_layer_param_t layer;
     layer.modulation = zk_mod_e'(word[LAYER_MOD_LSB+:3]);
@@ -212,11 +216,12 @@ package zk_regs_pkg;
     layer.segments = word[LAYER_SEGMENTS_LSB+:4];
     return layer;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // byte lanes of a write
-  function automatic logic [APB_DATA_W-1:0] strobe_merge(
-      input logic [APB_DATA_W-1:0] old_word, input logic [APB_DATA_W-1:0] new_word,
-      input logic [APB_STRB_W-1:0] strobe);
+  function automatic logic [APB_DATA_W-1:0] strobe_merge(input logic [APB_DATA_W-1:0] old_word,
+                                                         input logic [APB_DATA_W-1:0] new_word,
+                                                         input logic [APB_STRB_W-1:0] strobe);
     logic [APB_DATA_W-1:0] word;
     for (int lane = 0; lane < APB_STRB_W; lane++) begin
       word[lane*8+:8] = strobe[lane] ? new_word[lane*8+:8] : old_word[lane*8+:8];

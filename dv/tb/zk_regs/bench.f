@@ -1,0 +1,7 @@
+rtl/pkg/zk_build_large_pkg.sv
+rtl/pkg/zk_pkg.sv
+rtl/pkg/zk_regs_pkg.sv
+rtl/regs/zk_regs_counters.sv
+rtl/regs/zk_regs_capture.sv
+rtl/regs/zk_regs.sv
+dv/tb/zk_regs/tb_zk_regs.sv
