@@ -10,6 +10,7 @@ import argparse
 import concurrent.futures
 import csv
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
@@ -50,11 +51,13 @@ def run(row, timeout):
     bench = row["test"].split(":")[0]
     if (tree / "build" / bench / f"sim_{bench}").exists() is False:
         return "no build"
-    if "0 passed, 1 failed" in result.stdout:
+    summary = re.search(r"^(\d+) passed, (\d+) failed$", result.stdout, re.MULTILINE)
+    if not summary:
+        return "unparsed"
+    passed, failed = int(summary.group(1)), int(summary.group(2))
+    if failed:
         return "killed"
-    if "1 passed, 0 failed" in result.stdout:
-        return "survived"
-    return "unparsed"
+    return "survived" if passed else "unparsed"
 
 
 def main():
