@@ -13,3 +13,9 @@ rtl/fft/zk_fft_engine.sv
 rtl/fft/zk_fft_collect.sv
 rtl/fft/zk_fft_readout.sv
 rtl/fft/zk_fft.sv
+rtl/vit/zk_vit_pkg.sv
+rtl/vit/zk_vit_ring.sv
+rtl/vit/zk_vit_acs.sv
+rtl/vit/zk_vit_trace.sv
+rtl/vit/zk_vit_out.sv
+rtl/vit/zk_vit.sv

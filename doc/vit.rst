@@ -1,0 +1,270 @@
+Viterbi decoder (zk_vit)
+========================
+
+zk_vit is one soft-decision Viterbi decoder for the K = 7 convolutional code
+with generators G1 = 171 and G2 = 133 (octal), shared by the hierarchical
+layers. It takes depunctured LLR pairs from zk_demap, one pair per trellis
+step, keeps them in a ring per layer, and decodes each layer in blocks of
+1,024 steps. The decoded bits leave as bytes to zk_rs, in order within each
+layer. The add-compare-select (ACS) datapath has ``VIT_BUTTERFLIES`` radix-2
+butterflies, 4 in the large build and 1 in the small build, so one trellis step
+takes 8 or 32 clocks. Traceback of one block runs on one survivor bank while
+the ACS of the next block writes the other.
+
+This chapter defines the decoder bit-exactly. A model that follows it
+produces the same bytes and tags as the RTL for any input.
+
+Ports
+-----
+
+================  ===  =====================  =================================================
+port              dir  type or width          meaning
+================  ===  =====================  =================================================
+``i_clk``         in   1                      clock
+``i_rst_n``       in   1                      synchronous reset, active low
+``i_dp_rst_n``    in   1                      datapath reset, active low
+``i_llr_valid``   in   1                      input step valid
+``o_llr_ready``   out  1                      input step accepted when high with valid
+``i_llr_data``    in   ``zk_llr_pair_t``      soft bits of the step (``g1`` for G1, ``g2`` for G2)
+``i_llr_tag``     in   ``zk_btag_t``          layer, frame start, epoch, valid
+``i_restart``     in   ``LAYERS``             per-layer restart, one bit per layer
+``o_byte_valid``  out  1                      output byte valid
+``i_byte_ready``  in   1                      output byte accepted when high with valid
+``o_byte_data``   out  8                      decoded byte, earliest bit in bit 7
+``o_byte_tag``    out  ``zk_btag_t``          layer, frame start, epoch, valid of the byte
+``o_busy``        out  1                      ACS engine holds a block (occupancy)
+================  ===  =====================  =================================================
+
+Both resets clear every piece of control state in zk_vit, which has no
+registers or tables. While either is low, ``o_llr_ready`` and ``o_byte_valid``
+are low. In the small build ``LAYERS`` is 1 and the tag's layer must be 0.
+
+Code and trellis
+----------------
+
+Let u(t) be the information bit that enters the encoder at step t. The encoder
+outputs for step t are
+
+* x(t) = u(t) + u(t-1) + u(t-2) + u(t-3) + u(t-6) (G1 = 171)
+* y(t) = u(t) + u(t-2) + u(t-3) + u(t-5) + u(t-6) (G2 = 133)
+
+modulo 2, and the step's LLR pair carries ``g1`` for x(t) and ``g2`` for y(t).
+The state after step t is the 6-bit number
+S(t) = 32·u(t) + 16·u(t-1) + 8·u(t-2) + 4·u(t-3) + 2·u(t-4) + u(t-5), so the
+newest bit is bit 5. A branch from state p with input bit b enters state
+S' = 32·b + floor(p / 2). Its outputs are the parities of r AND 171 (octal) and
+r AND 133 (octal), where r = 64·b + p is the 7-bit encoder register.
+
+Each state S' has two predecessors, p0 = (2·S') mod 64 and p1 = p0 + 1. The
+decision bit d of S' names the predecessor taken: 0 for p0, 1 for p1.
+
+Branch metric
+-------------
+
+LLRs follow doc/architecture.rst (positive means the coded bit is more likely
+0, 0 is an erasure). The cost of a coded bit c under an LLR L is
+
+* cost(L, 0) = max(0, -L)
+* cost(L, 1) = max(0, L)
+
+and the branch metric of a branch with outputs (x, y) is
+cost(g1, x) + cost(g2, y), from 0 to 14. An erasure costs 0 for either bit.
+The metrics are costs, so the smallest path metric is the best.
+
+Add-compare-select
+------------------
+
+Every path metric M(s) is 8 bits wide and held modulo 256. For each state S'
+at step t the candidates are
+
+* c0 = M(p0) + bm(p0 to S')
+* c1 = M(p1) + bm(p1 to S')
+
+computed modulo 256. The decision is d = 1 exactly when c1 is less than c0,
+and the new metric is the chosen candidate. On a tie d is 0 (the even
+predecessor). "a is less than b" means that (a - b) mod 256, read as an 8-bit
+two's complement number, is negative.
+
+No metric is ever normalized or subtracted. Starting from equal metrics, the
+spread of the 64 metrics stays at most 6 × 14 = 84, so the modulo comparison
+always agrees with a comparison of unbounded integers. A model can therefore
+use unbounded integer metrics and reach the same decisions.
+
+The decision word of step t is 64 bits, with bit s holding the decision of
+state s.
+
+Blocks
+------
+
+The steps of a layer are numbered from 0, starting with the first valid step
+accepted after a reset or a restart of the layer. Steps whose tag has
+``valid`` low are accepted and discarded; they take no step number, produce no
+output, and a frame start on such a step is lost with it.
+
+Block n of a layer (n = 0, 1, 2, ...) decodes steps 1024·n to 1024·n + 1023.
+For n of 1 or more the block runs the trellis over 1,152 steps:
+
+=========  ======================================  ==========================
+part       steps                                   use
+=========  ======================================  ==========================
+warm-up    1024·n - 64 to 1024·n - 1               metrics only
+decoded    1024·n to 1024·n + 1023                 bits delivered
+tail       1024·n + 1024 to 1024·n + 1087          traceback start only
+=========  ======================================  ==========================
+
+The warm-up of block n is the last 64 decoded steps of block n - 1, and the
+tail of block n - 1 is the first 64 decoded steps of block n. These steps are
+run through the trellis twice, once in each block. Block 0 has no warm-up and
+runs over steps 0 to 1087.
+
+All 64 path metrics are 0 before the first step that a block runs (the first
+warm-up step, or step 0 for block 0). Nothing else is carried from one block
+to the next. Because an erasure costs 0 on every branch, block 0 gives the
+same result as a block whose warm-up is 64 erasures.
+
+A block runs only when all of its steps are in the ring, that is when the
+layer holds 1,152 steps from the first warm-up step on (1,088 for block 0).
+Steps past the last complete block wait in the ring. There is no flush that
+decodes a partial block, and a restart discards it.
+
+Traceback
+---------
+
+Traceback starts from the state with the smallest metric after the last tail
+step, taking the lowest state number among equal metrics. It follows the
+decision words backwards from the last tail step to the first decoded step:
+
+* the decoded bit of step t is bit 5 of S(t), used only when t is a decoded
+  step;
+* S(t-1) = (2·S(t) mod 64) + d, where d is bit S(t) of the decision word of
+  step t.
+
+Output bytes
+------------
+
+The decoded bits of a layer form one bit stream in step order. Byte k of the
+layer holds the bits of steps 8·k to 8·k + 7, with step 8·k in bit 7 (the most
+significant bit) and step 8·k + 7 in bit 0. Block n delivers bytes 128·n to
+128·n + 127 in order.
+
+Bytes of one layer leave in order. The bytes of different layers interleave by
+whole blocks, in the order the blocks were decoded.
+
+The output tag of every byte has the byte's layer and ``valid`` high. Its
+``frame_start`` is high on the byte that holds the decoded bit of the step
+that carried ``frame_start`` (byte floor(t / 8) for a frame start on step t),
+and low on every other byte. Its ``epoch`` is the epoch of the step with the
+latest frame start at or before that byte, or, before the layer's first frame
+start, the epoch of the layer's step 0. A layer carries at most one frame
+start per 4,096 steps.
+
+Scheduling and throughput
+-------------------------
+
+The ACS engine decodes one block at a time. When it is free, it takes the
+next layer in round-robin order, starting after the layer it served last,
+that holds a complete block. An eligible layer therefore waits for at most two
+blocks of other layers. The engine is held (``o_busy`` high) from the start of
+a block until the block's traceback has been handed over. That is 8 clocks
+per step in the large build and 32 in the small build, plus 69 clocks per
+block: three to start the block and fetch its first LLR pair, one to drain the
+ACS pipeline, 64 to find the best final state (one metric per clock) and one
+to hand over. The engine also waits, still busy, when the traceback of the
+block before the previous one has not finished, which happens only while the
+output is held by ``i_byte_ready``.
+
+At 13 segments of 64QAM 7/8 with GI 1/32 the decoder must deliver 25.21
+Mbit/s, one step every 15.47 clocks. The specification's limit for the
+occupancy (fraction of clocks with ``o_busy`` high) at that rate is 65%.
+The ``occupancy`` test of ``make test BENCH=zk_vit`` feeds one layer at
+exactly that rate and measures the busy clocks of twelve steady-state blocks
+against the interval between their starts.
+
+==============================  ==============  ===================
+figure                          large build     source
+==============================  ==============  ===================
+ACS clocks per block            9,216           design
+overhead clocks per block       69              ``occupancy`` test
+occupancy at 25.21 Mbit/s       58.60%          ``occupancy`` test
+==============================  ==============  ===================
+
+Traceback takes about 1,090 clocks per block and the output delivers at most one
+byte every three clocks, so both finish well inside the next block's ACS.
+
+Restart
+-------
+
+A pulse on ``i_restart`` for a layer takes effect at the end of its cycle. The
+layer's ring becomes empty, its step numbering starts again at 0 with block 0,
+and its pending frame start and epoch are cleared. A step of that layer
+accepted in the same cycle is discarded. A block of the layer that is in the
+ACS engine runs to its end and is then dropped, a traceback of the layer is
+abandoned, and bytes of the layer that wait in the output buffer are
+discarded. A byte already presented on ``o_byte_data`` stays there until it is
+accepted, as every stream requires. Other layers are not affected.
+
+Backpressure
+------------
+
+``o_llr_ready`` is low when the ring of the layer named by the input tag holds
+4,096 steps, and in the cycles where the ACS engine reads that layer's ring
+(one cycle per step). It depends combinationally on ``i_llr_tag.layer`` and
+otherwise only on registered state. An assertion checks that no step
+is ever written to a full ring. A layer whose ring is full always holds a
+complete block, so the stall ends.
+
+Memories
+--------
+
+================  ================================  ==================================
+RAM               size (large build)                 use
+================  ================================  ==================================
+LLR ring          ``LAYERS`` × 4,096 × 8             one ``zk_llr_pair_t`` per step
+survivors         2 × 1,088 × 64                    decisions of the decoded and tail
+                                                    steps, one bank per block
+output buffer     256 × 8                           two blocks of 128 bytes
+================  ================================  ==================================
+
+The path metrics are two arrays of 64 × 8 flops. A step reads one array and
+writes the other, and the next step reads what was written. With B
+butterflies, slot k of a step (0 to 32/B - 1) reads states 2·B·k to
+2·B·k + 2·B - 1 and writes states B·k to B·k + B - 1 and 32 + B·k to
+32 + B·k + B - 1, one clock later. Every state a slot reads was written at
+least one clock before, so the two arrays need no bypass. The ring is read
+once per step for the next step's LLRs, and each survivor bank is written once
+per step by the ACS or read once per clock by traceback, never both.
+
+Verification
+------------
+
+The ``zk_vit`` bench (``make test BENCH=zk_vit``) runs the large build. Its
+generator encodes random bits, punctures them with the reference documents'
+patterns for the rate, adds Gaussian noise and quantizes to 4-bit LLRs, then
+depunctures with erasures. The tests below all pass.
+
+=====================  ===================================================================
+test                   checks
+=====================  ===================================================================
+``rate12_high`` to     one layer per code rate at high C/N, with 2% of the LLRs erased
+``rate78_high``        above 1/2, decoded bytes equal to the transmitted bits
+``layers2_random``,    two and three interleaved layers with invalid steps, frame starts
+``layers3_random``     and random valid and ready on both ports, each layer in order
+``ring_full``          input at one step per clock until a ring fills, no step lost
+``out_stall``          sink ready 3% of clocks, backpressure reaches the input
+``restart``,           a restart after a layer's output drained and one in mid-traffic,
+``restart_stalled``    the second also with decoded blocks of the layer still buffered
+``dp_reset``,          ``i_dp_rst_n`` or ``i_rst_n`` low for three clocks in mid-traffic,
+``full_reset``         input offered in the first clock after the reset
+``occupancy``          the throughput figure above
+``bitexact_model``     three layers at moderate C/N with restarts, against the bit-true
+                       model (``dv/model/zkmodel/bittrue/vit.py``)
+``moderate_ref``       moderate C/N against the bench's own decoder written from this page
+``tie_break``          erased block ends and tails with G1 alone, so the traceback start
+                       decides the last bits of each block
+=====================  ===================================================================
+
+The small build has no bench of its own. Verilator -Wall and slang report
+nothing in the zk_vit files for either build, and ``make elab`` passes for
+both. The same testbench built with the small build package passed the
+single-layer cases (three rates at high C/N, a restart and the bit-exact
+comparison) when run by hand.

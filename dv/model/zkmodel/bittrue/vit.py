@@ -1,0 +1,292 @@
+"""Bit-true model of zk_vit (doc/vit.rst)."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+STATES = 64
+WARMUP = 64
+DECODED = 1024
+TAIL = 64
+BLOCK_STEPS = WARMUP + DECODED + TAIL
+BYTES_PER_BLOCK = DECODED // 8
+METRIC_MASK = 0xFF
+LLR_MIN = -7
+LLR_MAX = 7
+SPREAD_LIMIT = 6 * 14
+G1 = 0o171
+G2 = 0o133
+
+
+def _parity(v):
+    v = v ^ (v >> 4)
+    v = v ^ (v >> 2)
+    v = v ^ (v >> 1)
+    return v & 1
+
+
+def _branch_outputs():
+    # outputs of the branch from p0 (column 0) and p1 (column 1) into each state
+    state = np.arange(STATES)
+    bit = state >> 5
+    pred = np.stack([(2 * state) % STATES, (2 * state) % STATES + 1], axis=1)
+    register = 64 * bit[:, None] + pred
+    return pred, _parity(register & G1), _parity(register & G2)
+
+
+PRED, OUT_X, OUT_Y = _branch_outputs()
+
+
+def costs(llr):
+    """cost(L, 0) and cost(L, 1) of every LLR, stacked on a new last axis."""
+    llr = np.asarray(llr, dtype=np.int64)
+    return np.stack([np.maximum(0, -llr), np.maximum(0, llr)], axis=-1)
+
+
+# -8 is refused because the stream never carries it
+def _check_llrs(g1, g2):
+    for llr in (g1, g2):
+        if np.any((llr < LLR_MIN) | (llr > LLR_MAX)):
+            raise ValueError("LLR outside -7 to +7")
+
+
+def run_blocks(g1, g2):
+    """ACS and traceback of independent blocks in parallel.
+
+    g1 and g2 have shape (blocks, 1152). Every block starts from all-zero
+    metrics at its column 0. Returns the 1,024 decoded bits of each block
+    (columns 64 to 1087) and the per-step decision words for inspection.
+    """
+    g1 = np.asarray(g1, dtype=np.int64)
+    g2 = np.asarray(g2, dtype=np.int64)
+    _check_llrs(g1, g2)
+    blocks, steps = g1.shape
+    assert steps == BLOCK_STEPS
+    cost1 = costs(g1)
+    cost2 = costs(g2)
+
+    # the four branch metrics of each step, indexed by 2x + y of a branch
+    table = (cost1[:, :, :, None] + cost2[:, :, None, :]).reshape(blocks, steps, 4)
+    code = 2 * OUT_X + OUT_Y
+
+    # metrics are held modulo 256 as the hardware does
+    metric = np.zeros((blocks, STATES), dtype=np.int64)
+    decision = np.zeros((blocks, steps, STATES), dtype=np.uint8)
+    rows = np.arange(blocks)
+    for t in range(steps):
+        bm = table[:, t][:, code]
+        cand = (metric[:, PRED] + bm) & METRIC_MASK
+        less = ((cand[:, :, 1] - cand[:, :, 0]) & METRIC_MASK) >= 128
+        decision[:, t] = less
+        metric = np.where(less, cand[:, :, 1], cand[:, :, 0])
+
+        # spread bound that makes the modulo compare exact
+        relative = ((metric - metric[:, :1] + 128) & METRIC_MASK) - 128
+        spread = relative.max(axis=1) - relative.min(axis=1)
+        if np.any(spread > SPREAD_LIMIT):
+            raise AssertionError("path metric spread above 84")
+
+    # smallest metric, lowest state on a tie. The document does not say how
+    # the search compares wrapped metrics; the modulo compare is used, which
+    # equals a compare of unbounded metrics while the spread stays below 128.
+    relative = ((metric - metric[:, :1] + 128) & METRIC_MASK) - 128
+    state = np.argmin(relative, axis=1)
+
+    bits = np.zeros((blocks, DECODED), dtype=np.uint8)
+    for t in range(steps - 1, WARMUP - 1, -1):
+        if t < WARMUP + DECODED:
+            bits[:, t - WARMUP] = state >> 5
+        d = decision[rows, t, state]
+        state = (2 * state) % STATES + d
+    return bits, decision
+
+
+def pack_bytes(bits):
+    """Earliest bit in bit 7."""
+    bits = np.asarray(bits, dtype=np.uint8).reshape(-1, 8)
+    weights = np.array([128, 64, 32, 16, 8, 4, 2, 1], dtype=np.uint16)
+    return (bits * weights).sum(axis=1).astype(np.uint8)
+
+
+def decode_many(streams):
+    """decode_steps for several independent (g1, g2) streams in one run."""
+    starts = []
+    pads = []
+    for g1, g2 in streams:
+        g1 = np.asarray(g1, dtype=np.int64)
+        g2 = np.asarray(g2, dtype=np.int64)
+        blocks = 0 if g1.size < DECODED + TAIL else (g1.size - TAIL) // DECODED
+        starts.append(blocks)
+
+        # block 0 runs from step 0 with zero metrics, which equals 64 erased
+        # warm-up steps because an erasure costs 0 on every branch
+        pad1 = np.concatenate([np.zeros(WARMUP, np.int64), g1])
+        pad2 = np.concatenate([np.zeros(WARMUP, np.int64), g2])
+        index = DECODED * np.arange(blocks)[:, None] + np.arange(BLOCK_STEPS)[None, :]
+        pads.append((pad1[index], pad2[index]))
+    if sum(starts) == 0:
+        return [np.zeros(0, dtype=np.uint8) for _ in streams]
+    bits, _ = run_blocks(np.concatenate([p[0] for p in pads]), np.concatenate([p[1] for p in pads]))
+    out = []
+    first = 0
+    for blocks in starts:
+        out.append(bits[first:first + blocks].reshape(-1))
+        first += blocks
+    return out
+
+
+def decode_steps(g1, g2):
+    """Decode the complete blocks of one layer's valid steps, numbered from 0.
+
+    Returns the decoded bits of blocks 0 .. n-1; steps past the last complete
+    block are left undecoded, as the hardware has no flush.
+    """
+    return decode_many([(g1, g2)])[0]
+
+
+@dataclass
+class ByteTag:
+    layer: int
+    frame_start: bool
+    epoch: int
+    valid: bool = True
+
+
+@dataclass
+class Context:
+    """Steps of one layer between restarts."""
+    g1: list = field(default_factory=list)
+    g2: list = field(default_factory=list)
+    frame_steps: list = field(default_factory=list)
+    frame_epochs: list = field(default_factory=list)
+    first_epoch: int = None
+    restarted: bool = False
+
+
+class VitModel:
+    """Per-layer contexts of zk_vit.
+
+    Feed steps in acceptance order with step(), and restart() a layer at the
+    point of its pulse (after any step accepted in the same cycle, which the
+    hardware discards, so leave that step out). result() gives, per layer, one
+    entry per context: the bytes and tags of its complete blocks and whether a
+    restart ended it.
+
+    Block interleaving between layers and which blocks of a context ended by a
+    restart still leave are set by cycle timing, not by the data, so the model
+    gives per-layer streams; check_output() checks an observed stream against
+    them.
+    """
+
+    def __init__(self, layers=3):
+        self.layers = layers
+        self.contexts = [[Context()] for _ in range(layers)]
+
+    def step(self, layer, g1, g2, frame_start=False, epoch=0, valid=True):
+        if not 0 <= layer < self.layers:
+            raise ValueError("layer out of range")
+        if not valid:
+            return
+        ctx = self.contexts[layer][-1]
+        if ctx.first_epoch is None:
+            ctx.first_epoch = int(epoch)
+        if frame_start:
+            ctx.frame_steps.append(len(ctx.g1))
+            ctx.frame_epochs.append(int(epoch))
+        ctx.g1.append(int(g1))
+        ctx.g2.append(int(g2))
+
+    def restart(self, layer):
+        self.contexts[layer][-1].restarted = True
+        self.contexts[layer].append(Context())
+
+    def _decode_context(self, layer, ctx):
+        bits = decode_steps(ctx.g1, ctx.g2)
+        data = pack_bytes(bits)
+        tags = []
+        frame_byte = [t // 8 for t in ctx.frame_steps]
+        for k in range(data.size):
+            epoch = ctx.first_epoch
+            for fb, fe in zip(frame_byte, ctx.frame_epochs):
+                if fb <= k:
+                    epoch = fe
+            tags.append(ByteTag(layer, k in frame_byte, epoch))
+        return data, tags
+
+    def result(self):
+        out = []
+        for layer in range(self.layers):
+            entries = []
+            for ctx in self.contexts[layer]:
+                data, tags = self._decode_context(layer, ctx)
+                entries.append({"bytes": data, "tags": tags, "restarted": ctx.restarted})
+            out.append(entries)
+        return out
+
+
+def decode_layer(g1, g2, frame_start=None, epoch=None, valid=None, layer=0):
+    """Bytes and tags of one layer's accepted steps, with no restart."""
+    count = len(g1)
+    frame_start = np.zeros(count, bool) if frame_start is None else np.asarray(frame_start, bool)
+    epoch = np.zeros(count, np.int64) if epoch is None else np.asarray(epoch, np.int64)
+    valid = np.ones(count, bool) if valid is None else np.asarray(valid, bool)
+    model = VitModel(layer + 1)
+    for t in range(count):
+        model.step(layer, g1[t], g2[t], bool(frame_start[t]), int(epoch[t]), bool(valid[t]))
+    entry = model.result()[layer][0]
+    return entry["bytes"], entry["tags"]
+
+
+def check_output(expected, observed):
+    """Check an observed byte stream against VitModel.result().
+
+    observed is a list of (byte, ByteTag) in output order, and each restart of
+    a layer is marked in it by a ("restart", layer) item placed at the pulse,
+    but after the byte of that layer already presented then, if any, because
+    that byte still leaves. A context ended by a restart may deliver any
+    prefix of its bytes, and the last context must deliver exactly its
+    complete blocks. Layers may only change at a block boundary of the layer
+    being left. Returns a list of error strings, empty when the stream is
+    correct.
+    """
+    errors = []
+    layers = len(expected)
+    position = [0] * layers
+    context = [0] * layers
+    current = None
+    for item in observed:
+        if item[0] == "restart":
+            layer = item[1]
+            context[layer] += 1
+            position[layer] = 0
+            if current == layer:
+                current = None
+            continue
+        byte, tag = item
+        layer = tag.layer
+        if current is not None and layer != current and position[current] % BYTES_PER_BLOCK:
+            errors.append(f"layer {current} left mid-block at byte {position[current]}")
+        current = layer
+        if context[layer] >= len(expected[layer]):
+            errors.append(f"layer {layer}: bytes after the last context")
+            continue
+        entry = expected[layer][context[layer]]
+        k = position[layer]
+        if k >= entry["bytes"].size:
+            errors.append(f"layer {layer}: extra byte {k}")
+        else:
+            want = entry["tags"][k]
+            if byte != entry["bytes"][k] or tag.frame_start != want.frame_start \
+                    or tag.epoch != want.epoch or not tag.valid:
+                errors.append(f"layer {layer} byte {k}: got {byte:#04x} {tag}, "
+                              f"expected {int(entry['bytes'][k]):#04x} {want}")
+        position[layer] += 1
+    for layer in range(layers):
+        if context[layer] != len(expected[layer]) - 1:
+            errors.append(f"layer {layer}: {context[layer]} restarts seen, "
+                          f"{len(expected[layer]) - 1} expected")
+            continue
+        final = expected[layer][-1]["bytes"].size
+        if position[layer] != final:
+            errors.append(f"layer {layer}: {position[layer]} bytes, expected {final}")
+    return errors
