@@ -157,9 +157,9 @@ def test_rounding():
 
 
 def test_against_direct(rng):
-    for m in (5, 6, 8, 9):
+    for m in (5, 6, 8, 9, 12, 13):
         size = 1 << m
-        for level in (2047, 100, 3):
+        for level in ((2047, 100, 3) if m < 10 else (1500,)):
             i = rng.integers(-level - 1, level + 1, size)
             q = rng.integers(-level - 1, level + 1, size)
             re, im, e = zkfft.zk_fft(i, q, size, "fft")
@@ -236,7 +236,6 @@ def test_properties(rng, report):
     # carrier readout: a tone on carrier c comes out on carrier c
     for mode in (1, 2, 3):
         segment = zkfft.SEGMENT_CARRIERS[mode]
-        size = 1 << zkfft.LARGE_LOG2[mode]
         for small, prune, margin in ((False, False, 0), (False, True, 0), (False, True, 63), (True, True, 17)):
             carriers = zkfft.carrier_range(mode, small, prune, margin)
             n_size = 1 << (zkfft.SMALL_LOG2 if small else zkfft.LARGE_LOG2)[mode]
@@ -256,7 +255,6 @@ def test_properties(rng, report):
             check(peak == c, f"mode {mode} tone on carrier {c} read out on {peak}")
             check(abs(abs((re[carrier == c][0] + 1j * im[carrier == c][0]) * 2.0 ** e) / (1000 * n_size) - 1) < 1e-3,
                   "tone amplitude times 2**E equals N times input amplitude")
-        del size
 
     # window collection: restart inside a window, samples outside ignored
     stream = np.arange(40)

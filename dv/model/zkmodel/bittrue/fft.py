@@ -192,8 +192,7 @@ def job_size(mode, small=False):
 
 
 def carrier_range(mode, small=False, prune=False, margin=0):
-    # pruning is taken as a readout range only, so every butterfly still runs
-    # and B covers the whole buffer; the document does not say otherwise
+    # pruning narrows the readout only, every butterfly still runs
     segment = SEGMENT_CARRIERS[mode]
     if small or prune:
         if not 0 <= margin <= 63:
