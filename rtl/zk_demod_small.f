@@ -19,3 +19,8 @@ rtl/vit/zk_vit_acs.sv
 rtl/vit/zk_vit_trace.sv
 rtl/vit/zk_vit_out.sv
 rtl/vit/zk_vit.sv
+rtl/chest/zk_chest_pkg.sv
+rtl/chest/zk_chest_rom_pkg.sv
+rtl/chest/zk_chest_equalize.sv
+rtl/chest/zk_chest_mer.sv
+rtl/chest/zk_chest.sv

@@ -1,0 +1,332 @@
+module tb_zk_chest;
+  import zk_pkg::*;
+  import zk_chest_pkg::*;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  logic dp_rst_n;
+  always #1 clk = ~clk;
+
+  zk_param_set_t param_sets[2];
+  logic fd_valid;
+  logic fd_ready;
+  zk_cplx_t fd_data;
+  zk_tag_t fd_tag;
+  logic signed [7:0] fd_exp;
+  logic cell_valid;
+  logic cell_ready;
+  zk_cell_t cell_data;
+  zk_tag_t cell_tag;
+  logic [15:0] mer[LAYERS_MAX];
+  logic job_valid;
+  zk_cplx_t job_data;
+  logic prof_ready;
+  logic path_valid;
+  logic [12:0] first_path;
+  logic [12:0] last_path;
+  logic busy;
+
+  zk_chest dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_dp_rst_n      (dp_rst_n),
+      .i_mode          (MODE_1),
+      .i_param_sets    (param_sets),
+      .i_fd_valid      (fd_valid),
+      .o_fd_ready      (fd_ready),
+      .i_fd_data       (fd_data),
+      .i_fd_tag        (fd_tag),
+      .i_fd_exp        (fd_exp),
+      .o_cell_valid    (cell_valid),
+      .i_cell_ready    (cell_ready),
+      .o_cell_data     (cell_data),
+      .o_cell_tag      (cell_tag),
+      .o_mer           (mer),
+      .i_path_threshold(16'd3285),
+      .i_job_ready     (1'b0),
+      .i_prof_valid    (1'b0),
+      .i_prof_data     ('0),
+      .i_prof_exp      ('0),
+      .i_prof_last     (1'b0),
+      .o_job_valid     (job_valid),
+      .o_job_data      (job_data),
+      .o_prof_ready    (prof_ready),
+      .o_path_valid    (path_valid),
+      .o_first_path    (first_path),
+      .o_last_path     (last_path),
+      .o_busy          (busy)
+  );
+
+  // stimulus
+  int in_count;
+  int in_re[];
+  int in_im[];
+  int in_field[][11];
+  int out_count;
+  int tolerance;
+  int exp_first[];
+  int exp_symbol[];
+  int exp_index[];
+  int exp_segment[];
+  int exp_layer[];
+  int exp_impulse[];
+  int exp_valid[];
+  int exp_coherent[];
+  int exp_i[];
+  int exp_q[];
+  real exp_ht_re[];
+  real exp_ht_im[];
+  real exp_hf_re[];
+  real exp_hf_im[];
+  int exp_fade[];
+  int valid_pct;
+  int ready_pct;
+  longint cycles;
+
+  task automatic load_files();
+    int fd;
+    int code;
+    int mods [3];
+    fd = $fopen("params.txt", "r");
+    if (fd == 0) $fatal(1, "params.txt missing");
+    code = $fscanf(fd, "%d %d %d", mods[0], mods[1], mods[2]);
+    $fclose(fd);
+    for (int e = 0; e < 2; e++) begin
+      param_sets[e] = '0;
+      for (int layer = 0; layer < 3; layer++) begin
+        param_sets[e].layer[layer].modulation = zk_mod_e'(mods[layer]);
+      end
+    end
+    fd = $fopen("input.txt", "r");
+    if (fd == 0) $fatal(1, "input.txt missing");
+    code = $fscanf(fd, "%d", in_count);
+    in_re = new[in_count];
+    in_im = new[in_count];
+    in_field = new[in_count];
+    for (int n = 0; n < in_count; n++) begin
+      code = $fscanf(
+          fd,
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d",
+          in_re[n],
+          in_im[n],
+          in_field[n][0],
+          in_field[n][1],
+          in_field[n][2],
+          in_field[n][3],
+          in_field[n][4],
+          in_field[n][5],
+          in_field[n][6],
+          in_field[n][7],
+          in_field[n][8],
+          in_field[n][9],
+          in_field[n][10]
+      );
+      if (code != 13) $fatal(1, "input.txt line %0d unparsed", n);
+    end
+    $fclose(fd);
+    fd = $fopen("expected.txt", "r");
+    if (fd == 0) $fatal(1, "expected.txt missing");
+    code = $fscanf(fd, "%d %d", out_count, tolerance);
+    exp_first = new[out_count];
+    exp_symbol = new[out_count];
+    exp_index = new[out_count];
+    exp_segment = new[out_count];
+    exp_layer = new[out_count];
+    exp_impulse = new[out_count];
+    exp_valid = new[out_count];
+    exp_coherent = new[out_count];
+    exp_i = new[out_count];
+    exp_q = new[out_count];
+    exp_ht_re = new[out_count];
+    exp_ht_im = new[out_count];
+    exp_hf_re = new[out_count];
+    exp_hf_im = new[out_count];
+    exp_fade = new[out_count];
+    for (int n = 0; n < out_count; n++) begin
+      real xr;
+      real xi;
+      code = $fscanf(
+          fd,
+          "%d %d %d %d %d %d %d %d %d %d %f %f %f %f %d %f %f",
+          exp_first[n],
+          exp_symbol[n],
+          exp_index[n],
+          exp_segment[n],
+          exp_layer[n],
+          exp_impulse[n],
+          exp_valid[n],
+          exp_coherent[n],
+          exp_i[n],
+          exp_q[n],
+          exp_ht_re[n],
+          exp_ht_im[n],
+          exp_hf_re[n],
+          exp_hf_im[n],
+          exp_fade[n],
+          xr,
+          xi
+      );
+      if (code != 17) $fatal(1, "expected.txt line %0d unparsed", n);
+    end
+    $fclose(fd);
+  endtask
+
+  // driver with random valid
+  int in_pos;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_pos   <= 0;
+      fd_valid <= 1'b0;
+    end else begin
+      if (fd_valid && fd_ready) in_pos <= in_pos + 1;
+      if (!fd_valid || fd_ready) begin
+        automatic int next = in_pos + ((fd_valid && fd_ready) ? 1 : 0);
+        if (next < in_count && ($urandom_range(99) < valid_pct)) begin
+          fd_valid <= 1'b1;
+          fd_data.re <= 16'(in_re[next]);
+          fd_data.im <= 16'(in_im[next]);
+          fd_tag.carrier <= 13'(in_field[next][0]);
+          fd_tag.symbol_start <= in_field[next][1][0];
+          fd_tag.frame_start <= in_field[next][2][0];
+          fd_tag.symbol <= 8'(in_field[next][3] % 204);
+          fd_tag.segment <= 4'(in_field[next][4]);
+          fd_tag.kind <= zk_kind_e'(in_field[next][5]);
+          fd_tag.layer <= zk_layer_e'(in_field[next][6]);
+          fd_tag.epoch <= 4'(in_field[next][7]);
+          fd_tag.impulse <= in_field[next][8][0];
+          fd_tag.valid <= in_field[next][9][0];
+          fd_exp <= 8'(in_field[next][10]);
+        end else begin
+          fd_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) cell_ready <= ($urandom_range(99) < ready_pct);
+
+  // channel estimates seen inside the equalizer, in output order
+  int  h_pos;
+  real sum_power;
+  real sum_err_rtl;
+  real sum_err_float;
+  int  sdr_cells;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      h_pos <= 0;
+      sum_power <= 0.0;
+      sum_err_rtl <= 0.0;
+      sum_err_float <= 0.0;
+      sdr_cells <= 0;
+    end else if (dut.u_equalize.valid_r[4] && dut.u_equalize.meta_r[4].out) begin
+      if (h_pos >= out_count) $fatal(1, "more channel estimates than expected cells");
+      if (exp_valid[h_pos] != 0 && exp_impulse[h_pos] == 0 && exp_coherent[h_pos] != 0) begin
+        automatic real er = real'(dut.u_equalize.h_r.re) - exp_ht_re[h_pos];
+        automatic real ei = real'(dut.u_equalize.h_r.im) - exp_ht_im[h_pos];
+        automatic real fr = exp_hf_re[h_pos] - exp_ht_re[h_pos];
+        automatic real fi = exp_hf_im[h_pos] - exp_ht_im[h_pos];
+        sum_power <= sum_power + exp_ht_re[h_pos] ** 2 + exp_ht_im[h_pos] ** 2;
+        sum_err_rtl <= sum_err_rtl + er * er + ei * ei;
+        sum_err_float <= sum_err_float + fr * fr + fi * fi;
+        sdr_cells <= sdr_cells + 1;
+      end
+      h_pos <= h_pos + 1;
+    end
+  end
+
+  // cell checker
+  int out_pos;
+  int worst;
+  int checked_points;
+  int csi_zero_fade;
+  int csi_zero_impulse;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_pos <= 0;
+      worst <= 0;
+      checked_points <= 0;
+      csi_zero_fade <= 0;
+      csi_zero_impulse <= 0;
+    end else if (cell_valid && cell_ready) begin
+      if (out_pos >= out_count) $fatal(1, "unexpected cell %0d", out_pos);
+      if (cell_tag.carrier != 13'(exp_index[out_pos]) || cell_tag.segment != 4'(exp_segment[out_pos])
+          || cell_tag.layer != zk_layer_e'(exp_layer[out_pos])
+          || cell_tag.symbol != 8'(exp_symbol[out_pos])
+          || cell_tag.symbol_start != exp_first[out_pos][0]
+          || cell_tag.frame_start != (exp_first[out_pos] != 0 && exp_symbol[out_pos] == 0) || cell_tag.kind != KIND_DATA
+          || cell_tag.impulse != exp_impulse[out_pos][0]
+          || cell_tag.valid != exp_valid[out_pos][0]) begin
+        $fatal(
+            1,
+            "cell %0d tag: carrier %0d segment %0d layer %0d symbol %0d start %0d valid %0d, want %0d %0d %0d %0d %0d %0d",
+            out_pos, cell_tag.carrier, cell_tag.segment, cell_tag.layer, cell_tag.symbol,
+            cell_tag.symbol_start, cell_tag.valid, exp_index[out_pos], exp_segment[out_pos],
+            exp_layer[out_pos], exp_symbol[out_pos], exp_first[out_pos], exp_valid[out_pos]);
+      end
+      if ((exp_valid[out_pos] == 0 || exp_impulse[out_pos] != 0) && cell_data.csi != '0) begin
+        $fatal(1, "cell %0d: CSI %0d on an invalid or impulse symbol", out_pos, cell_data.csi);
+      end
+      if (exp_impulse[out_pos] != 0) csi_zero_impulse <= csi_zero_impulse + 1;
+      if (exp_valid[out_pos] != 0 && exp_impulse[out_pos] == 0 && exp_coherent[out_pos] != 0) begin
+        if (exp_fade[out_pos] != 0 && tolerance >= 0) begin
+          if (cell_data.csi != '0)
+            $fatal(1, "cell %0d: CSI %0d in a deep fade", out_pos, cell_data.csi);
+          csi_zero_fade <= csi_zero_fade + 1;
+        end else if (tolerance >= 0) begin
+          automatic int di = int'(cell_data.i) - exp_i[out_pos];
+          automatic int dq = int'(cell_data.q) - exp_q[out_pos];
+          automatic
+          int
+          d = (di < 0 ? -di : di) > (dq < 0 ? -dq : dq) ? (di < 0 ? -di : di) : (dq < 0 ? -dq : dq);
+          if (d > tolerance && cell_data.csi > 4'd2) begin
+            $fatal(1, "cell %0d: (%0d, %0d) csi %0d, transmitted (%0d, %0d)", out_pos, cell_data.i,
+                   cell_data.q, cell_data.csi, exp_i[out_pos], exp_q[out_pos]);
+          end
+          if (d > worst) worst <= d;
+          checked_points <= checked_points + 1;
+        end
+      end
+      out_pos <= out_pos + 1;
+    end
+  end
+
+  initial begin
+    real sdr_rtl;
+    real sdr_float;
+    if (!$value$plusargs("valid_pct=%d", valid_pct)) valid_pct = 80;
+    if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 80;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 400000;
+    load_files();
+    rst_n = 1'b0;
+    dp_rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    dp_rst_n <= 1'b1;
+    fork
+      begin
+        wait (out_pos == out_count);
+        repeat (50) @(posedge clk);
+      end
+      begin
+        repeat (cycles) @(posedge clk);
+        $fatal(1, "watchdog: %0d of %0d cells after %0d cycles", out_pos, out_count, cycles);
+      end
+    join_any
+    if (cell_valid) $fatal(1, "cells beyond the expected %0d", out_count);
+    $display(
+        "cells %0d, points checked %0d, worst distance %0d LSB, fade CSI 0 %0d, impulse CSI 0 %0d",
+        out_count, checked_points, worst, csi_zero_fade, csi_zero_impulse);
+    $display("MER A %0.2f dB, B %0.2f dB, C %0.2f dB", real'(mer[0]) / 256.0,
+             real'(mer[1]) / 256.0, real'(mer[2]) / 256.0);
+    if (sdr_cells > 0) begin
+      sdr_rtl   = 10.0 * $log10(sum_power / sum_err_rtl);
+      sdr_float = 10.0 * $log10(sum_power / sum_err_float);
+      $display("SDR over %0d cells: RTL %0.2f dB, double-precision estimator %0.2f dB", sdr_cells,
+               sdr_rtl, sdr_float);
+      if (sdr_rtl < sdr_float - 1.0) $fatal(1, "SDR more than 1 dB below the model");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

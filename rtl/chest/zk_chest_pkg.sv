@@ -1,0 +1,71 @@
+package zk_chest_pkg;
+
+  import zk_pkg::*;
+
+  // stored and computed widths
+  localparam int Y_W = 11;
+  localparam int P_W = 12;
+  localparam int A_W = 14;
+  localparam int T_W = 17;
+  localparam int H_W = 15;
+  localparam int Z_W = 27;
+  localparam int U_W = 30;
+  localparam int SUM_W = 31;
+  localparam int EXP_W = 8;
+  localparam int LZ_W = 5;
+  localparam int TAPS = 8;
+
+  // output carrier trails the input carrier by this many steps
+  localparam int LAG = 16;
+
+  localparam int CSI_OFFSET = 9;
+  localparam int DQPSK_CSI = 8;
+  localparam int MER_CELLS_LOG2 = 12;
+  localparam int FIFO_DEPTH = 32;
+
+  // constellation scale KQ = round(64 * 8 N G / 3)
+  localparam logic [14:0] KQ_QPSK = 15'd15447;
+  localparam logic [14:0] KQ_16QAM = 15'd17270;
+  localparam logic [14:0] KQ_64QAM = 15'd17697;
+
+  // round(256 log2(4096 Pref))
+  localparam logic [12:0] MER_C_QPSK = 13'd6400;
+  localparam logic [12:0] MER_C_16QAM = 13'd6482;
+  localparam logic [12:0] MER_C_64QAM = 13'd6500;
+  localparam logic [9:0] MER_DB_PER_LOG2 = 10'd771;
+
+  typedef struct packed {
+    logic signed [Y_W-1:0] re;
+    logic signed [Y_W-1:0] im;
+  } zk_chest_y_t;
+
+  typedef struct packed {
+    logic signed [T_W-1:0] re;
+    logic signed [T_W-1:0] im;
+  } zk_chest_t_t;
+
+  typedef struct packed {
+    logic signed [H_W-1:0] re;
+    logic signed [H_W-1:0] im;
+  } zk_chest_h_t;
+
+  // what an output carrier needs besides its arithmetic
+  typedef struct packed {
+    logic       out;
+    logic       coherent;
+    logic       erase;
+    zk_mod_e    modulation;
+    logic [5:0] dq_shift;
+    zk_tag_t    tag;
+  } zk_chest_meta_t;
+
+  function automatic logic [LZ_W-1:0] msb_index(input logic [31:0] value);
+    logic [LZ_W-1:0] index;
+    index = '0;
+    for (int bit_pos = 0; bit_pos < 32; bit_pos++) begin
+      if (value[bit_pos]) index = LZ_W'(unsigned'(bit_pos));
+    end
+    return index;
+  endfunction
+
+endpackage
