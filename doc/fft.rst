@@ -187,7 +187,8 @@ later passes on the values written by the pass before. The pass shift is
     t = B        for the radix-2 pass
 
 which keeps a radix-4 output below about 0.71 of full scale and needs
-saturation only for the radix-2 pair (-2**15, 2**15 - 1), where it gives 32767.
+saturation only for the radix-2 pair x0 = 2**15 - 1, x1 = -2**15, whose
+difference saturates to 32767.
 The block exponent is the sum of (t - 14) over the passes, so that an output
 value z stands for z * 2**E in the units of the input. A 12-bit full-scale
 symbol therefore starts with t = 13 (a gain of two) in pass 0.

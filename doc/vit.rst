@@ -131,7 +131,9 @@ Traceback
 ---------
 
 Traceback starts from the state with the smallest metric after the last tail
-step, taking the lowest state number among equal metrics. It follows the
+step, taking the lowest state number among equal metrics. The search compares
+metrics with the same modulo-256 rule as the add-compare-select, so it agrees
+with a comparison of unbounded metrics. It follows the
 decision words backwards from the last tail step to the first decoded step:
 
 * the decoded bit of step t is bit 5 of S(t), used only when t is a decoded
