@@ -5,6 +5,11 @@ rtl/common/zk_spram.sv
 rtl/regs/zk_regs_counters.sv
 rtl/regs/zk_regs_capture.sv
 rtl/regs/zk_regs.sv
+rtl/ts/zk_ts_queue.sv
+rtl/ts/zk_ts_timer.sv
+rtl/ts/zk_ts_slot_map.sv
+rtl/ts/zk_ts_sender.sv
+rtl/ts/zk_ts.sv
 rtl/fft/zk_fft_pkg.sv
 rtl/fft/zk_fft_twiddle_rom.sv
 rtl/fft/zk_fft_twiddle.sv
@@ -24,3 +29,8 @@ rtl/chest/zk_chest_rom_pkg.sv
 rtl/chest/zk_chest_equalize.sv
 rtl/chest/zk_chest_mer.sv
 rtl/chest/zk_chest.sv
+rtl/demap/zk_demap_pkg.sv
+rtl/demap/zk_demap_llr.sv
+rtl/demap/zk_demap_punct.sv
+rtl/demap/zk_demap_table.sv
+rtl/demap/zk_demap.sv

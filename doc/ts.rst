@@ -1,0 +1,329 @@
+TS output stage (zk_ts)
+=======================
+
+zk_ts takes the decoded packets of up to three layers from zk_rs, holds them
+in one queue per layer, and sends them on the AXI4-Stream output in the order
+of the multiplex frame. The order comes from a slot map loaded by firmware, and
+the pace comes from the recovered sample strobe, so the output rate follows
+the transmitter. Slots without a packet are filled with null packets.
+
+.. code-block:: text
+
+    i_pkt --> input (pairing, drop) --> queue A ---+
+                                    --> queue B ---+--> sender --> o_ts
+                                    --> queue C ---+      ^
+    i_sample_strobe, i_frame_start --> slot timer --------+
+    i_tbus_req <--> slot map (two banks) -----------------+
+
+The unit is split into ``zk_ts`` (input side and wiring), ``zk_ts_queue`` (one
+per layer), ``zk_ts_timer``, ``zk_ts_slot_map`` and ``zk_ts_sender``.
+
+Ports
+-----
+
+=======================  ===  ===============  ==============================================
+port                     dir  type or width    meaning
+=======================  ===  ===============  ==============================================
+``i_clk``                in   1                clock
+``i_rst_n``              in   1                reset, synchronous, active low
+``i_dp_rst_n``           in   1                datapath reset, low while either reset is active
+``i_pkt_valid``          in   1                packet byte stream from zk_rs
+``o_pkt_ready``          out  1
+``i_pkt_data``           in   8
+``i_pkt_tag``            in   ``zk_pkt_tag_t``
+``i_sample_strobe``      in   1                one recovered sample (from zk_sync)
+``i_frame_start``        in   1                with a strobe, first sample of symbol 0 of a
+                                               received frame
+``i_symbol_samples``     in   14               samples per symbol including the guard
+``i_mode``               in   ``zk_mode_e``    transmission mode
+``i_gi``                 in   ``zk_gi_e``      guard interval
+``i_output_delay``       in   8                output delay in symbols, 0 to 203 (register)
+``i_switch_source``      in   2                source of the switch that opened the epoch
+                                               whose low bit is the index (0 countdown,
+                                               1 register commit)
+``i_bank_active``        in   1                active slot-map bank (zk_regs)
+``i_bank_ready``         in   2                per bank, marked ready by firmware
+``i_bank_source``        in   2                per bank, the source it is ready for
+``o_bank_switch``        out  1                pulse, the output changed banks
+``o_bank_new``           out  1                the new active bank, with the pulse
+``o_bank_error``         out  1                pulse, a switch found no bank ready for it
+``o_drop``               out  3                pulse per layer, a packet was dropped at the
+                                               queue input
+``o_late``               out  3                pulse per layer, a late packet was discarded
+``i_tbus_req``           in   ``zk_tbus_req_t``
+``o_tbus_rsp``           out  ``zk_tbus_rsp_t``
+``o_ts_tvalid``          out  1                AXI4-Stream output
+``i_ts_tready``          in   1
+``o_ts_tdata``           out  8                sync byte first
+``o_ts_tlast``           out  1                byte 188 of a packet
+``o_ts_tuser``           out  3                [1:0] layer or 3 for a null, [2] error    
+=======================  ===  ===============  ==============================================
+
+zk_regs counts the ``o_drop``, ``o_late`` and ``o_bank_error`` pulses and
+turns them into status bits and the interrupt. It applies ``o_bank_switch`` to
+the bank state (new active bank, ready mark of that bank cleared) in the cycle
+after the pulse.
+
+Queues
+------
+
+Each layer has a queue of ``TS_QUEUE_PACKETS`` packets (64 in the large
+build, 16 in the small build) in its own ``zk_spram`` of 16-bit words, two
+bytes to a word and 94 words to a packet. A packet occupies a place in its
+queue from its first byte at the input until its last word has been read for
+the output. Only whole packets are read, so a packet counts as present once its
+last word has been written. The first byte of a packet carries its tag, and
+the layer, frame-start and error flags of the tag are kept with the packet.
+
+The input accepts a byte in every cycle, except the second byte of a word
+while the word before it still waits for its queue's RAM port. The output's
+reads have priority on that port, so the input can sustain one byte per two
+clocks under any output load, which is the zk_rs rate.
+
+Drop rule
+---------
+
+A packet whose first byte finds its queue with all places taken is dropped
+whole. Its 188 bytes are accepted and discarded, and ``o_drop`` pulses once for
+its layer in the cycle after its first byte. A packet for a layer the build
+does not have is dropped the same way. Nothing else drops a packet at the
+input.
+
+Slot timer
+----------
+
+The output frame starts ``i_output_delay`` symbols after each received frame
+boundary (``i_frame_start``), counted in strobes of ``i_sample_strobe`` and
+``i_symbol_samples``. The delay must cover the latency of the slowest layer,
+so every layer's first packet of the frame has arrived when the frame starts.
+Slot 0 falls due at the strobe that starts the output frame, and each further
+slot ``SLOT_SAMPLES`` strobes after the one before (408 in the large build, 51
+in the small build), up to the number of slots in a multiplex frame.
+
+====  =======  =======  ========  ========
+mode  GI 1/4   GI 1/8   GI 1/16   GI 1/32
+====  =======  =======  ========  ========
+1     1,280    1,152    1,088     1,056
+2     2,560    2,304    2,176     2,112
+3     5,120    4,608    4,352     4,224
+====  =======  =======  ========  ========
+
+When the timer has made every slot of a frame due, it waits for the next
+output frame start. If an output frame starts before every slot of the
+previous frame has fallen due, the remaining slots of that frame fall due at
+once, so the sender always works through whole frames. Mode and GI are taken
+at each output frame start and must only change across a DP reset.
+
+Slot rule
+---------
+
+The sender works through the slots that have fallen due, in order, one at a
+time. For each slot it reads the entry of the slot map in the bank in use for
+the frame, at the slot's index in the frame. The entry names a layer, and the
+slot is filled as follows.
+
+* Entry 3 sends a null packet with ``tuser`` 3.
+* A layer whose queue holds a packet of the current output frame sends that
+  packet, with ``tuser[1:0]`` the layer and ``tuser[2]`` its error flag.
+* Otherwise the slot sends a null packet with ``tuser`` 7 (the packet is late).
+
+A null packet is 0x47, 0x1F, 0xFF, 0x10 followed by 184 bytes of 0xFF
+(PID 0x1FFF). ``tuser`` is constant over the 188 bytes of every packet.
+
+Which packet belongs to the current frame is decided per layer. At the start
+of every output frame each layer is armed. At an armed layer's first slot of
+the frame, packets at the head of its queue that do not carry the frame-start
+flag belong to an earlier frame. They are discarded one per clock, each with
+an ``o_late`` pulse, until the head carries the frame-start flag or the queue
+is empty. A frame-start packet at the head is then sent and the layer is no
+longer armed. An empty queue gives a late null and leaves the layer armed.
+Once the layer is no longer armed, a head packet without the frame-start flag
+is sent, and a head packet with it (the next frame's) is kept and its slot
+gives a late null.
+
+A packet that misses its slot is therefore sent in the layer's next slot, the
+layer's later packets of that frame each move one slot later, and whatever is
+left of the frame when the layer's first slot of the next frame comes is
+discarded and counted. Every frame starts aligned again with the layer's first
+frame-start packet. A frame whose frame-start packet was dropped is discarded
+whole at the next slots of its layer, which then send late nulls until the
+following frame starts.
+
+Pacing and stalls
+-----------------
+
+The sender starts a packet only for a slot that has fallen due. With the sink
+ready it sends one byte per clock, and it finishes each packet before it reads
+the map for the next slot, so back to back packets start about 196 clocks
+apart, eight clocks of slot handling after each packet. A slot lasts 19,584
+clocks at the nominal sample spacing, so the output is idle for most of each
+slot.
+
+While the sink holds ``i_ts_tready`` low, due slots accumulate. When the sink
+resumes, the sender sends them back to back until it has caught up with the
+slot timer, and then follows the timer again. The order of the output never
+depends on a stall.
+
+During a stall each layer's queue fills at the layer's packet rate R. A layer
+whose packets arrive a time L ahead of their slots holds about R x L packets
+before the stall, and one more is being written, so a stall of T is absorbed
+without loss while R x (L + T) + 1 is at most the queue size. L is about the
+output delay less the layer's own decoding latency.
+
+=====================================================  ==========  ======  =========  ========
+configuration (GI 1/32, nominal spacing)                R (pkt/s)   delay   R x L      stall
+=====================================================  ==========  ======  =========  ========
+one layer, 13 segments 64QAM 7/8, large build           15,449      2 sym   8 pkt      3.56 ms
+A 1 segment QPSK 1/2 and B 12 segments 64QAM 7/8        14,260      12 sym  44.5 pkt   1.30 ms
+one layer, 1 segment 64QAM 7/8, small build             1,188       3 sym   0.9 pkt    11.8 ms
+=====================================================  ==========  ======  =========  ========
+
+The second row is the worst configuration. The slowest layer (about 11 mode-1
+symbols of Viterbi block fill for one QPSK 1/2 segment) forces a delay of 12
+symbols, which the fast layer B spends in its queue. There the queues absorb
+1.30 ms, short of a 2 ms stall, which loses about 10 of B's packets (the
+``stall_2ms_mixed`` test of ``make test`` drops 10). The highest TS rate
+(first row) absorbs 3.56 ms. The figures come from the formula above with a
+64-packet (16 in the small build) queue and a slot rate of 19,919 per second.
+
+Bank switching
+--------------
+
+The slot map has two banks. The bank state (active bank, and per bank a ready
+mark and the switch source it is ready for) is in zk_regs and survives DP
+reset. zk_ts keeps the epoch of the newest frame-start tag it has seen at its
+input (accepted or dropped), and takes that epoch as the frame's epoch at each
+output frame start. When the sender reaches slot 0 of a frame, it compares the
+frame's epoch with the epoch of the frame before.
+
+* The first frame after a reset or DP reset takes its epoch and keeps the
+  active bank.
+* An unchanged epoch keeps the bank in use.
+* A changed epoch is a switch whose source is ``i_switch_source`` at the
+  epoch's low bit. If the inactive bank is marked ready for that source, the
+  frame uses it from slot 0 and ``o_bank_switch`` pulses with ``o_bank_new``.
+* If the inactive bank is not marked ready, or is ready for the other source,
+  the frame keeps the old bank, the prepared bank keeps its mark, and
+  ``o_bank_error`` pulses. A bank prepared for a countdown switch is therefore
+  never taken by a register commit, and the reverse.
+
+Note that the frame's epoch is the one seen when the frame starts on the slot
+timer, not when the sender reaches it. After a stall longer than a whole
+frame the sender can reach a frame after the next one has started, and then
+takes the newer epoch.
+
+Slot-map table
+--------------
+
+The table ``TABLE_SLOT_MAP`` has index bank x 8,192 + slot and holds the
+layer in data bits [1:0] (0 A, 1 B, 2 C, 3 null). The RAM packs 16 entries
+into a 32-bit word, so a write is a read followed by a write. Reads return
+the entry in bits [1:0] with the other bits zero.
+
+=====================================================  ==============================
+request                                                answer
+=====================================================  ==============================
+read of either bank                                    ``ack`` with the entry
+write while the output is not running                  ``ack``, entry written
+write to the bank not in use while running             ``ack``, entry written
+write to the bank in use while running                 ``ack`` and ``err``, no change
+index 16,384 or above                                  ``ack`` and ``err``, no change
+=====================================================  ==============================
+
+The output is running from its first output frame after a reset or DP reset
+until the next reset or DP reset. The sender has priority on the RAM port,
+which it uses for one read per slot, so a request waits at most a few
+clocks. The table bus is served under DP reset and not under ``i_rst_n``.
+
+Resets
+------
+
+``i_rst_n`` resets every control flop. ``o_ts_tvalid`` is low while it is
+low, so no transfer takes place on the output during reset, and ``o_pkt_ready``
+is low too.
+
+``i_dp_rst_n`` resets the timer, the sender's slot state, the input side and
+every queue, and discards every packet not yet started on the output. The
+packet already started on the AXI port is exempt. Its queue place, read
+pointer, remaining bytes and ``tuser`` are kept, it finishes with its real
+bytes and flags, and ``o_ts_tvalid`` is held through every remaining
+handshake. The port then goes idle. A packet counts as started once its first
+byte has been presented on ``o_ts_tdata``. The input accepts nothing while
+``i_dp_rst_n`` is low. The slot-map contents and the table bus are kept.
+
+Outcomes
+--------
+
+=========================================  ================================================
+event                                      outcome
+=========================================  ================================================
+uncorrectable packet (error flag)          sent in its slot with ``tuser[2]`` set
+packet not complete by its slot            late null (``tuser`` 7), packet sent one slot
+                                           later, frame realigned at the next frame with
+                                           ``o_late`` per discarded packet
+queue full at a packet's first byte        whole packet dropped, ``o_drop``
+sink stall                                 due slots sent back to back on resume
+epoch change, bank ready for its source    bank switch at that output frame, ``o_bank_switch``
+epoch change, bank not ready for it        old bank kept, ``o_bank_error``
+write to the bank in use while running     ``err``, no change
+DP reset                                   packet in flight completes, port idle
+=========================================  ================================================
+
+Verification
+------------
+
+The ``zk_ts`` bench (``python3 dv/run_tests.py zk_ts``, large build) drives
+packet streams from a slot-level model of the multiplex in
+``dv/tb/zk_ts/gen.py``. The model places each layer's packets evenly in the
+frame, lets every packet arrive a fixed lead ahead of its slot, and writes the
+expected output slot by slot from the rules above. All tests run in mode 1 at
+GI 1/32 (1,056 slots) with one sample strobe per clock, 48 times the nominal
+rate, so a slot lasts 408 clocks and a stall is stated in slots (2 ms is 39.8
+slots, rounded up to 40). Every test drives a random ``i_ts_tready`` and
+checks each packet's 188 bytes, ``tuser`` and ``tlast``, the order against
+the model, that no slot leaves before it falls due and that the output keeps
+up with the slot timer outside stalls, and the AXI4-Stream rules by
+assertion.
+
+===================  ===========================================================
+test                 case
+===================  ===========================================================
+one_layer            13 segments 64QAM 7/8 (819 packets per frame)
+two_layers           A 1 segment QPSK 1/2, B 12 segments 64QAM 7/8
+three_layers         A 1 segment QPSK 1/2, B 7 segments 16QAM 3/4, C 5 segments
+                     64QAM 7/8, sink ready half the time
+errors_flagged       30% uncorrectable packets, ``tuser[2]`` on each
+stall_2ms            40-slot stall at the highest TS rate, no loss
+stall_2ms_mixed      40-slot stall at the worst configuration, expected to lose
+                     about 10 packets (a known issue, see Pacing and stalls)
+stall_long           110-slot stall, whole packets dropped and counted, every
+                     packet accounted for, exact output from the next frame
+late_packet          a packet 30 slots late, late null, one packet discarded at
+                     the next frame
+frame_early          a frame boundary five slots early
+bank_switch          bank 1 loaded while running and marked for a countdown,
+                     switch at the frame of the new epoch, refused write to the
+                     bank in use
+bank_unrelated       register commit with bank 1 marked for a countdown (error,
+                     bank kept), then the countdown takes it
+bank_not_ready       epoch change with no bank ready (error, bank kept)
+bank_dp_reset        DP reset after a switch, the switched bank stays in use
+dp_reset             DP reset with the sink stalled mid-packet, packet completes,
+                     port idle, first byte and frame start in the first cycle
+                     after the reset
+rst                  ``i_rst_n`` alone mid-traffic, table write in the first
+                     cycle after it
+===================  ===========================================================
+
+``gen.py`` also holds small-build tests (``small_*``), which need the small
+build package and therefore a bench of their own. They were run by hand with
+``dv/tb/zk_ts/bench.f`` switched to ``rtl/pkg/zk_build_small_pkg.sv`` and one
+strobe per eight clocks, and passed. No committed bench runs them yet.
+
+The proof ``formal/ts/ts_queue.sby`` (``sby -f ts_queue.sby`` in that folder)
+covers one queue with two packets of two words, driven by a writer and a
+reader shaped like the input side and the sender, with a free datapath reset.
+Every word read must be the next word of the next packet allocated since the
+last reset, and the head and full flags must match the number of packets held.
+abc pdr proves this without a depth bound. The proof does not cover the
+sender's slot rules or the input's drop decision, which the bench covers.

@@ -1,0 +1,9 @@
+rtl/pkg/zk_build_large_pkg.sv
+rtl/pkg/zk_pkg.sv
+rtl/common/zk_spram.sv
+rtl/ts/zk_ts_queue.sv
+rtl/ts/zk_ts_timer.sv
+rtl/ts/zk_ts_slot_map.sv
+rtl/ts/zk_ts_sender.sv
+rtl/ts/zk_ts.sv
+dv/tb/zk_ts/tb_zk_ts.sv
