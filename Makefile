@@ -1,7 +1,7 @@
 SHELL := /bin/bash
 BUILDS := large small
 # units linted and elaborated on their own until the top is wired
-TOPS ?= zk_spram zk_fft zk_regs zk_vit zk_chest
+TOPS ?= zk_spram zk_fft zk_regs zk_vit zk_chest zk_ts zk_demap
 FAKERAM_LIBS := $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_*.lib)
 
 VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint.vlt
@@ -9,7 +9,7 @@ VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint.vlt
 # top is wired each unit is linted alone, so the other modules count as unused
 SLANG := slang --quiet -Weverything -Werror -Wno-unused-package-parameter -Wno-unused-package-typedef -Wno-unused-package-subroutine -Wno-unused-wildcard-import -Wno-unused-def
 
-.PHONY: all lint lint-unit test elab mutants clean
+.PHONY: all lint lint-unit test elab mutants formal clean
 
 all: lint test elab
 
@@ -46,3 +46,9 @@ clean:
 
 mutants:
 	python3 dv/mutants/run.py
+
+formal:
+	@set -e; for f in formal/*/*.sby; do \
+	  echo "formal $$f"; \
+	  sby -f -d build/formal/$$(basename $$f .sby) $$f; \
+	done

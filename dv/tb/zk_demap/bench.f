@@ -1,0 +1,9 @@
+rtl/pkg/zk_build_large_pkg.sv
+rtl/pkg/zk_pkg.sv
+rtl/common/zk_spram.sv
+rtl/demap/zk_demap_pkg.sv
+rtl/demap/zk_demap_llr.sv
+rtl/demap/zk_demap_punct.sv
+rtl/demap/zk_demap_table.sv
+rtl/demap/zk_demap.sv
+dv/tb/zk_demap/tb_zk_demap.sv

@@ -1,0 +1,105 @@
+module zk_demap_table
+  import zk_pkg::*;
+  import zk_demap_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  zk_tbus_req_t i_tbus_req,
+    output zk_tbus_rsp_t o_tbus_rsp,
+
+    input logic i_qam64_in_use,
+    input logic i_dqpsk_in_use
+);
+
+  logic [QAM64_DELAY_W-1:0] qam64_r[QAM64_BRANCHES];
+  logic [DQPSK_STEP_W-1:0] dqpsk_r[DQPSK_ENTRIES];
+
+  logic ack_r;
+  logic err_r;
+  logic [31:0] rdata_r;
+
+  logic is_qam64;
+  logic is_dqpsk;
+  logic serve;
+  logic index_ok;
+  logic value_ok;
+  logic in_use;
+  logic refused;
+  logic [31:0] entry;
+
+  assign is_qam64 = (i_tbus_req.table_id == TABLE_QAM64_DELAY);
+  assign is_dqpsk = (i_tbus_req.table_id == TABLE_DQPSK_MAP);
+  assign serve = i_tbus_req.valid && (is_qam64 || is_dqpsk) && !ack_r;
+
+  // request checks
+  always_comb begin
+    entry = '0;
+    if (is_qam64) begin
+      index_ok = (int'(i_tbus_req.index) < QAM64_BRANCHES);
+      value_ok = (int'(i_tbus_req.wdata[QAM64_DELAY_W-1:0]) <= LINE_FULL);
+      in_use   = i_qam64_in_use;
+      if (index_ok) begin
+        entry[QAM64_DELAY_W-1:0] = qam64_r[i_tbus_req.index[2:0]];
+      end
+    end else begin
+      index_ok = (int'(i_tbus_req.index) < DQPSK_ENTRIES);
+      value_ok = 1'b1;
+      in_use   = i_dqpsk_in_use;
+      if (index_ok) begin
+        entry[DQPSK_STEP_W-1:0] = dqpsk_r[i_tbus_req.index[1:0]];
+      end
+    end
+  end
+
+  assign refused = !index_ok || (i_tbus_req.write && (!value_ok || in_use));
+
+  // tables
+  for (genvar branch = 0; branch < QAM64_BRANCHES; branch++) begin : g_qam64
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        qam64_r[branch] <= '0;
+      end else if (serve && is_qam64 && i_tbus_req.write && !refused &&
+                   int'(i_tbus_req.index) == branch) begin
+        qam64_r[branch] <= i_tbus_req.wdata[QAM64_DELAY_W-1:0];
+      end
+    end
+  end
+
+  for (genvar index = 0; index < DQPSK_ENTRIES; index++) begin : g_dqpsk
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        dqpsk_r[index] <= '0;
+      end else if (serve && is_dqpsk && i_tbus_req.write && !refused &&
+                   int'(i_tbus_req.index) == index) begin
+        dqpsk_r[index] <= i_tbus_req.wdata[DQPSK_STEP_W-1:0];
+      end
+    end
+  end
+
+  // response one cycle after the request
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ack_r <= 1'b0;
+    end else begin
+      ack_r <= serve;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (serve) begin
+      err_r   <= refused;
+      rdata_r <= (refused || i_tbus_req.write) ? '0 : entry;
+    end
+  end
+
+  assign o_tbus_rsp.ack   = ack_r;
+  assign o_tbus_rsp.err   = ack_r && err_r;
+  assign o_tbus_rsp.rdata = ack_r ? rdata_r : '0;
+
+`ifndef SYNTHESIS
+  a_ack_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_r |=> !ack_r);
+`endif
+
+endmodule
