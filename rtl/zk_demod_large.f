@@ -34,3 +34,11 @@ rtl/demap/zk_demap_llr.sv
 rtl/demap/zk_demap_punct.sv
 rtl/demap/zk_demap_table.sv
 rtl/demap/zk_demap.sv
+rtl/pilot/zk_pilot_pkg.sv
+rtl/pilot/zk_pilot_walk.sv
+rtl/pilot/zk_pilot_tables.sv
+rtl/pilot/zk_pilot_cordic.sv
+rtl/pilot/zk_pilot_fifo.sv
+rtl/pilot/zk_pilot_in.sv
+rtl/pilot/zk_pilot_out.sv
+rtl/pilot/zk_pilot.sv

@@ -1,0 +1,486 @@
+Pilots (zk_pilot)
+=================
+
+zk_pilot sits between zk_fft and zk_chest. It takes the active carriers of
+every symbol, removes the phase ramp of window moves, stores the symbol, and
+measures it against the symbol before: the integer carrier offset, the SP
+phase, the common phase drift and the phase slope across the band. It then
+reads the symbol back, removes the accumulated common phase error (CPE) and
+the pilot modulation, tags every carrier and sends it to zk_chest. TMCC and AC
+carriers are copied to zk_tmcc on a second stream.
+
+.. code-block:: text
+
+    o_fd (zk_fft) -> ramp derotation -> symbol bank n ----------> CPE derotation -> pilot sign -> tag -> o_fd (zk_chest)
+                                          |                                                 \
+                         symbol bank n-1 -+-> products -> offset metric, drift, slope         +-> o_tm (zk_tmcc)
+                                               power at SP candidates -> decisions -> zk_sync
+
+A symbol passes in two phases. In the input phase the carriers are accepted at
+one per clock, derotated and written to one of two symbol banks, while the
+other bank, which holds the previous symbol, is read at the same address. In
+the output phase the bank is read back at one carrier per clock and the input
+is held off (``o_fd_ready`` low). Both phases take about K clocks, well within
+the 81 clocks per cell of the budget, and a symbol leaves before the next one
+is accepted.
+
+The modules are in ``rtl/pilot``: ``zk_pilot`` (top, phases and decisions),
+``zk_pilot_walk`` (carrier classification), ``zk_pilot_tables`` (table RAMs
+and table bus), ``zk_pilot_in`` (input pipeline and accumulators),
+``zk_pilot_out`` (output pipeline), ``zk_pilot_cordic``, ``zk_pilot_fifo`` and
+the package ``zk_pilot_pkg``. Sines and cosines come from ``zk_fft_twiddle``.
+
+Ports
+-----
+
+=========================  ====  ===========================  =====================================================
+port                       dir   type / width                 meaning
+=========================  ====  ===========================  =====================================================
+``i_clk``                  in    1                            clock
+``i_rst_n``                in    1                            reset of everything, synchronous, active low
+``i_dp_rst_n``             in    1                            datapath reset, synchronous, active low
+``i_mode``                 in    ``zk_mode_e``                mode, sampled when a symbol's first carrier is accepted
+``i_param_sets``           in    ``zk_param_set_t [2]``       published parameter sets, indexed by the epoch's low bit
+``i_epoch``                in    ``zk_epoch_t``               newest published epoch
+``i_frame_valid``          in    1                            frame timing known (zk_tmcc lock or forced timing)
+``i_frame_load``           in    1                            pulse, the symbol of sequence number ``i_frame_seq`` has index ``i_frame_symbol``
+``i_frame_force``          in    1                            pulse, the next symbol started gets index ``i_frame_symbol``
+``i_frame_seq``            in    8                            sequence number of the symbol named by a load
+``i_frame_symbol``         in    8                            symbol index, 0 to 203
+``i_hyst_offset``          in    4                            ``LOCK_HYSTERESIS[7:4]``
+``i_hyst_sp``              in    4                            ``LOCK_HYSTERESIS[11:8]``
+``i_fd_valid``             in    1                            carrier stream from zk_fft
+``o_fd_ready``             out   1
+``i_fd_data``              in    ``zk_cplx_t``
+``i_fd_tag``               in    ``zk_tag_t``                 carrier, symbol start and impulse are used
+``i_fd_exp``               in    8, signed                    block exponent, taken from the first carrier
+``i_fd_move``              in    13, signed                   window move, taken from the first carrier
+``o_fd_valid``             out   1                            carrier stream to zk_chest
+``i_fd_ready``             in    1
+``o_fd_data``              out   ``zk_cplx_t``
+``o_fd_tag``               out   ``zk_tag_t``
+``o_fd_exp``               out   8, signed                    block exponent of the symbol, unchanged
+``o_tm_valid``             out   1                            TMCC and AC stream to zk_tmcc
+``i_tm_ready``             in    1
+``o_tm_item``              out   ``zk_pilot_tm_t``
+``o_offset_valid``         out   1                            pulse, integer offset report to zk_sync
+``o_offset``               out   7, signed                    offset of the signal in carriers
+``o_cfo_valid``            out   1                            pulse, residual CFO estimate to zk_sync
+``o_cfo``                  out   16, signed                   correction to add to the NCO word, 2^-24 cycles per sample
+``o_sfo_valid``            out   1                            pulse, residual SFO estimate to zk_sync
+``o_sfo``                  out   24, signed                   correction to add to the ratio word, 2^-32
+``o_offset_lock``          out   1                            ``STATUS.OFFSET_LOCK``
+``o_sp_lock``              out   1                            ``STATUS.SP_LOCK``
+``o_busy``                 out   1                            a symbol is in the unit
+``i_tbus_req``             in    ``zk_tbus_req_t``            table bus
+``o_tbus_rsp``             out   ``zk_tbus_rsp_t``
+=========================  ====  ===========================  =====================================================
+
+Every output is driven from a flop.
+
+Carrier geometry
+----------------
+
+Let mu be 0, 1 or 2 for modes 1, 2 and 3, S = 108 x 2^mu the carriers per
+segment and K = 13 S + 1. n = ``FFT_LOG2_MIN`` + mu is log2 of the FFT size N
+of the build. Carrier c (0 to K-1) has the signed bin f = c - 13 S / 2.
+
+Segment positions p = 0 to 12 run from the lowest frequency, and position p
+holds carriers p S to p S + S - 1. Segment numbers follow the standard, with
+segment 0 in the center and the others alternating outward:
+
+==========  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===
+position p  0    1    2    3    4    5    6    7    8    9    10   11   12
+segment s   11   9    7    5    3    1    0    2    4    6    8    10   12
+==========  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===
+
+Carrier c = p S + k has in-segment index k. The upper band-edge pilot
+c = 13 S is a CP and belongs to segment 12 for its tag.
+
+A symbol arrives as carriers c0 to c1 in increasing order, one per transfer.
+c0 is the ``carrier`` of the transfer with ``symbol_start`` and c1 is K - 1
+when c0 = 0 and 13 S - 1 - c0 otherwise (doc/fft.rst). A transfer with
+``symbol_start`` that arrives before c1 ends the symbol early. Its carriers
+are discarded and the new symbol starts. Note that the window move of the
+abandoned symbol has already been added to M, and that its products stay in
+the offset accumulators when it fell inside a group of four.
+
+Segment layout and layer
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The parameter copy of the unit (see `Frame timing and epoch`_) gives each
+segment a layer. With a, b and c the ``segments`` fields of layers A, B and C
+(15 counts as 0), segment s belongs to A when s < a, to B when s < a + b, to C
+when s < a + b + c, and to no layer otherwise. A segment of a layer whose
+modulation is DQPSK has the differential layout, one whose modulation is
+QPSK, 16QAM or 64QAM the coherent layout, and any other segment (no layer, or
+an unused modulation code) has an unknown layout.
+
+Carrier kind
+~~~~~~~~~~~~
+
+Tcoh(s, k) and Tdif(s, k) are the 2-bit codes of ``TABLE_PILOT_POS`` for the
+coherent and differential layouts (0 none, 1 TMCC, 2 AC, 3 CP). The kind in
+the output tag of carrier c of a symbol with index i is, in order of
+precedence:
+
+#. CP for c = 13 S.
+#. NULL when the segment's layout is unknown.
+#. TMCC, AC or CP when the table code of the segment's layout is 1, 2 or 3.
+#. SP when the layout is coherent and k mod 12 = 3 (i mod 4).
+#. data otherwise.
+
+``segment`` is s, ``layer`` the segment's layer (``LAYER_NULL`` for no
+layer), and for c = 13 S both are those of segment 12. The union flag U(c) is
+1 when Tcoh(s, k) or Tdif(s, k) is nonzero or c = 13 S, and 0 outside the band.
+The estimation flag E(c) is 1 for c = 13 S, for Tcoh(s, k) != 0 or
+Tdif(s, k) != 0 in a segment of the coherent or differential layout
+respectively, and in a segment of unknown layout for positions where both
+codes are nonzero, which carry a pilot whatever the layout. The union would
+also take data carriers, and QPSK data products of +j or -j then bias the
+drift through the sign decision below.
+
+Tables
+------
+
+Both tables are read by the datapath through the input and output phases and
+are in use whenever ``i_dp_rst_n`` is high. A write then completes with
+``err`` and changes nothing. Reads are served at any time in cycles in which
+the datapath does not read the same RAM. Writes are served while
+``i_dp_rst_n`` is low. Bits above an entry's format are ignored and read as 0.
+
+TABLE_PILOT_POS
+~~~~~~~~~~~~~~~
+
+The index is 4096 mu + 2048 d + 128 s + e (interface.rst), with d = 1 for the
+differential layout. Entry e of segment s holds the codes of in-segment
+carriers 16 e to 16 e + 15:
+
+=========  =================================================
+bits       contents
+=========  =================================================
+2 j + 1:   code of carrier k = 16 e + j (j = 0 to 15): 0 none,
+2 j        1 TMCC, 2 AC (AC1 or AC2), 3 CP
+=========  =================================================
+
+A mode has W = 7, 14 or 27 entries per segment (S / 16 rounded up). Codes of
+carriers k >= S in the last entry are ignored. An index with mu = 3, s > 12
+or e >= W is outside the table and is answered with ``err``. The continual
+pilot of a differential segment (k = 0) is in the table as code 3.
+
+The entries are kept in two RAMs of 624 words by 32 bits, one per layout,
+at address B(mu) + W s + e with B = 0, 91 and 273.
+
+TABLE_PILOT_REF
+~~~~~~~~~~~~~~~
+
+The index is 8192 mu + c, and bit 0 of the entry is the reference bit Wi of
+band carrier c. Every index below 24,576 is in the table. Thirty-two entries
+share a word of a 768 x 32 RAM (address 256 mu + c[12:5], bit c[4:0]), so a
+write takes one read and one write of the RAM.
+
+Input phase
+-----------
+
+Window-move derotation
+~~~~~~~~~~~~~~~~~~~~~~
+
+The unit keeps the accumulated window offset M (n bits, 0 after either
+reset). When the first carrier of a symbol is accepted, M becomes
+(M + ``i_fd_move``) mod N, and this value applies to the whole symbol. A
+positive move means the window starts later, which turns carrier f by
+exp(j 2 pi f m / N). Carrier c is multiplied by the twiddle
+W(u) = 16384 exp(-j 2 pi u / 8192) of doc/fft.rst with
+
+.. code-block:: text
+
+    r(c0)   = (f(c0) * M) mod N
+    r(c+1)  = (r(c) + M) mod N
+    u(c)    = r(c) * 2^(13-n)
+
+and, for an input value z,
+
+.. code-block:: text
+
+    v.re = z.re * w.re - z.im * w.im
+    v.im = z.re * w.im + z.im * w.re
+    y.re = sat16((v.re + 2^13) >> 14)
+    y.im = sat16((v.im + 2^13) >> 14)
+
+where >> is an arithmetic shift and sat16 clamps to -32768 to 32767. With
+M = 0 the value is unchanged. y is written to the symbol bank at address
+c - c0. The block exponent is ignored by every estimate, because each compares
+values within one symbol or angles only.
+
+Symbol products
+~~~~~~~~~~~~~~~
+
+The previous symbol is usable when it was received completely, with the same
+mode and c0, and no reset came between. For such a symbol x(c) is its stored
+value and, exactly,
+
+.. code-block:: text
+
+    p.re = y.re * x.re + y.im * x.im
+    p.im = y.im * x.re - y.re * x.im
+    q    = p >> 16                      (each part, arithmetic shift)
+    m(c) = |q.re| - |q.im|
+
+On pilots of a fixed position (CP, TMCC, AC) q is close to real, with a sign
+flip where a DBPSK bit is 1. On data carriers m(c) averages 0.
+
+Offset metric
+~~~~~~~~~~~~~
+
+For every candidate d from -32 to 32 the unit sums
+
+.. code-block:: text
+
+    A(d) = sum over received c with U(c - d) = 1 of m(c)
+
+in 32-bit accumulators (no overflow is possible) over four symbols with a
+valid measurement (see `Decisions`_). The accumulators are cleared at the
+start of the first symbol of each group of four, and symbols without a valid
+measurement add nothing. A signal received d carriers above its nominal
+position puts its pilots on c + d, so A(d) peaks at the offset. The decision
+d*, taken at the fourth valid symbol of a group, is the smallest d with the
+largest A(d). Four symbols are needed because a pruned range can hold as few
+as three fixed pilots per segment.
+
+Drift and slope
+~~~~~~~~~~~~~~~
+
+For every received c with E(c) = 1, with sigma = -1 when q.re < 0 and +1
+otherwise, sigma q is added to L (for f < 0) or to H (for f >= 0). Both are
+complex 32-bit accumulators, and D = L + H. The angles a = ang(D),
+aL = ang(L) and aH = ang(H) come from the CORDIC below. The drift is
+Delta = a and the slope is sl = (aH - aL) mod 2^16, both read as signed
+16-bit values in units of 2^-16 cycles.
+
+SP power
+~~~~~~~~
+
+For every received c with c mod 12 = 3 j (j = 0 to 3),
+(y.re^2 + y.im^2) >> 12 is added to the 32-bit unsigned accumulator P(j). The
+SP decision j* is the smallest j with the largest P(j). SPs carry 16/9 of the
+mean data power, and differential segments add the same expected power to
+every candidate.
+
+CORDIC
+~~~~~~
+
+ang(v) is computed by a vectoring CORDIC on 36-bit signed x and y with a
+16-bit angle z (2^16 is one cycle). Start with x = v.re, y = v.im, z = 0, or
+x = -v.re, y = -v.im, z = 32768 when v.re < 0. Then for i = 0 to 15:
+
+.. code-block:: text
+
+    y >= 0:  x, y, z = x + (y >> i), y - (x >> i), z + t(i)
+    y <  0:  x, y, z = x - (y >> i), y + (x >> i), z - t(i)
+
+with arithmetic shifts, z modulo 2^16, and t(i) = 8192, 4836, 2555, 1297,
+651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0. The result is z.
+
+Decisions
+---------
+
+The decisions of a symbol are taken after its last carrier has been through
+the input pipeline. The measurement of the symbol is valid when the previous
+symbol was usable, neither symbol has the impulse flag, and the settling count
+(below) is 0.
+
+Integer offset
+~~~~~~~~~~~~~~
+
+The offset lock starts low. A hysteresis count h is ``i_hyst_offset``, with
+0 acting as 1. At every decision:
+
+* Unlocked, d* = 0: the agreement count rises, and at 2 the lock is set.
+* Unlocked, d* != 0: ``o_offset`` = d* with ``o_offset_valid`` for one cycle,
+  the agreement count is cleared and the settling count is set to 3.
+* Locked, d* = 0: the failure count is cleared.
+* Locked, d* != 0: the failure count rises, and at h the lock is cleared with
+  both counts.
+
+The settling count falls by one after every symbol on which it is nonzero,
+so the three symbols after a report, which may have been taken before zk_sync
+applied it, measure nothing.
+
+SP phase
+~~~~~~~~
+
+The SP lock starts low, and h is ``i_hyst_sp`` with 0 acting as 1. The SP
+search is the stage after the offset, so while the offset lock (after this
+symbol's offset decision) is low, the SP lock, both counts and the previous
+decision are cleared. Otherwise the symbol index i of the symbol (next
+section) is fixed first, and for a symbol without the impulse flag:
+
+* Unlocked: when the previous decision exists and j* = (previous j* + 1)
+  mod 4, the agreement count rises, and at 2 the lock is set. Otherwise the
+  count is cleared. j* is kept as the previous decision.
+* Locked: when j* = i mod 4 the failure count is cleared. Otherwise it rises,
+  and at h the lock is cleared with both counts.
+
+The previous decision is forgotten when the previous symbol is not usable.
+
+Frame timing and epoch
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every symbol gets an 8-bit sequence number, which counts the symbols that
+reached their decisions, from 0 after either reset. The index i of a symbol is, first match:
+
+#. ``i_frame_symbol`` of an ``i_frame_force`` pulse that came after the
+   previous symbol started and before this symbol started (the last such
+   pulse).
+#. With ``i_frame_valid`` high and an ``i_frame_load`` pulse received since
+   the previous decision (the last one), Y + ((sq - X) mod 256) reduced
+   modulo 204, where X and Y are the load's sequence number and index and sq
+   is this symbol's sequence number.
+#. (i' + 1) mod 204, where i' is the previous symbol's index (0 after reset,
+   so the first symbol is 1).
+#. When ``i_frame_valid`` is low and the SP lock is low after this symbol's
+   decision, rule 3 or 1 gives i3 and i = i3 - (i3 mod 4) + j*, so the low two
+   bits follow the SP power.
+
+``frame_start`` is set on the first carrier when ``i_frame_valid`` is high and
+i = 0. When that happens, or whenever ``i_frame_valid`` is low, the unit
+loads its epoch from ``i_epoch`` and its parameter copy from
+``i_param_sets[i_epoch[0]]``. The copy applies to the output of this symbol
+and to the input phase of the next. Every carrier of a symbol carries the same
+``symbol``, ``epoch``, ``impulse`` and ``valid`` (always 1).
+
+CPE and estimates
+~~~~~~~~~~~~~~~~~
+
+The CPE theta (16 bits, modulo 2^16) is 0 for a symbol whose previous symbol
+was not usable, theta' + Delta after a valid measurement, and theta' after
+any other, where theta' is the previous symbol's CPE.
+
+After a valid measurement, and only while the offset lock is high (checked
+after this symbol's offset decision), the unit sends
+
+.. code-block:: text
+
+    o_cfo = (Delta * 256 + 2^(n-1)) >> n
+    o_sfo = sat24(-(sl * 2^G))      G = 6 - mu (c0 = 0) or 10 - mu (c0 > 0)
+
+each with a one-cycle valid. ``o_cfo`` is the drift over one symbol spread over
+N samples, so the guard interval is left out and the loop gain is up to 25%
+high. ``o_sfo`` scales the slope by the distance of the centroids of the two
+half bands (about 6.5 S carriers for the whole band and S / 2 for a pruned
+range), again without the guard interval. A positive slope means the window
+drifts late, which a smaller ratio word corrects.
+
+Output phase
+------------
+
+The output phase reads the bank of the symbol from c0 to c1. Each carrier is
+turned back by the CPE and the pilot sign is removed:
+
+.. code-block:: text
+
+    u    = ((theta + 4) >> 3) mod 8192
+    v    = y * W(u)             (as in the input phase)
+    o    = sat16((v + 2^13) >> 14)
+    data = sat16(-o)  when the kind is SP, CP, TMCC or AC and Wi(c) = 1
+    data = o          otherwise
+
+So SP and CP carry the channel times 4/3, and TMCC and AC carry the channel
+times 4/3 (1 - 2 (B'i xor Wi)), which is the channel times 4/3 in symbol 0 of
+a frame. ``o_fd_exp`` is the block exponent of the symbol. Carrier and
+impulse are passed on from the input tag.
+
+TMCC stream
+~~~~~~~~~~~
+
+A carrier whose segment has a known layout and a table code of 1 or 2 in it,
+or whose segment has an unknown layout and a code of 1 or 2 in either layout,
+is also sent on ``o_tm`` with the same value, in carrier order. After the last carrier of the symbol one closing item
+is sent. ``zk_pilot_tm_t`` holds:
+
+===============  =====  ==========================================================
+field            bits   meaning
+===============  =====  ==========================================================
+``value``        32     ``zk_cplx_t``, the carrier value as sent to zk_chest
+``carrier``      13     band carrier c
+``segment``      4      segment number s
+``code_coh``     2      Tcoh(s, k), 0 when the layout is known to be differential
+``code_dif``     2      Tdif(s, k), 0 when the layout is known to be coherent
+``symbol``       8      symbol index i
+``seq``          8      sequence number of the symbol
+``impulse``      1      impulse flag of the symbol
+``last``         1      closing item of the symbol, every other field but symbol, seq
+                        and impulse 0
+===============  =====  ==========================================================
+
+zk_tmcc detects DBPSK from consecutive symbols of the same carrier. The CPE
+removal keeps their phases aligned, so the product of two consecutive values
+is real up to noise.
+
+Flow control and resets
+-----------------------
+
+``o_fd_ready`` is high while the unit waits for the first carrier of a
+symbol and in the input phase. A transfer without ``symbol_start`` that
+arrives while no symbol is open is discarded. Both outputs leave through
+16-entry FIFOs, and the output phase reads a carrier only when both FIFOs
+have room for everything in flight, so backpressure on either output stalls
+the phase and never drops an item. ``o_fd_valid`` and ``o_tm_valid`` never
+depend on the ready inputs of the same cycle.
+
+``i_rst_n`` resets everything, including the table bus logic. ``i_dp_rst_n``
+resets every other flop that holds control state: the phase, the banks'
+validity, M, theta, the locks, counts, the sequence number, the symbol index,
+the epoch and parameter copy and the FIFOs. While it is low no transfer is
+accepted or presented and no estimate is sent, and table requests are served
+as described above. Bank and table contents are kept.
+
+Verification
+------------
+
+The ``zk_pilot`` bench (large build) and the ``zk_pilot_small`` bench (small
+build) drive symbols built by ``dv/tb/zk_pilot/gen.py``, which holds its own
+bit-true model of this chapter. Symbols carry the pilot structure of the
+model's position and reference tables, loaded over the table bus in this
+chapter's formats, with QPSK data, a common phase that steps from symbol to
+symbol, an integer carrier offset, window moves and a little noise. Input
+valid and both output readies are random. Every output carrier value and tag,
+every TMCC item, every offset, CFO and SFO report and the two locks at every
+symbol are compared for equality with the model. The generator also checks
+the model against the applied impairments: each offset report must equal the
+applied offset (which is then removed two symbols later, as zk_sync would),
+and each measured drift must be within 160 units of 2^-16 cycles (0.015 rad)
+of the applied step on the whole band, and within 500 on a pruned range.
+The table tests read entries back, access indices outside the tables and
+write while the datapath runs (refused, contents unchanged).
+
+======================  ====================================================
+test                    contents
+======================  ====================================================
+mode1_coherent          13 coherent segments, forced frame timing from
+                        symbol 200, two window moves
+mode1_mixed             one differential and twelve 64QAM segments
+mode1_unknown           no parameter set, both layouts sent on ``o_tm``
+mode1_offset_p6         offset +6 carriers found, removed, then locked
+mode1_offset_m20        offset -20 carriers found, removed, then locked
+mode1_pruned            pruned range with a 20-carrier margin
+mode1_impulse           impulse flag on one symbol
+mode2_mixed             mode 2, three differential segments
+mode3_coherent          mode 3, whole band
+mode1_backpressure      output readies at 30%
+mode1_dp_reset          ``i_dp_rst_n`` in the middle of a symbol's input
+small_mode3_offset_p6   small build, mode 3, offset +6 from the center
+                        segment and a 40-carrier margin
+small_mode1_mixed       small build, differential center segment
+small_mode2_coherent    small build, no margin
+======================  ====================================================
+
+Every test passes (``python3 dv/run_tests.py zk_pilot zk_pilot_small``). The
+benches do not cover a frame load from zk_tmcc (``i_frame_load``), an
+abandoned symbol, a mode change between symbols, ``i_rst_n`` in mid-traffic,
+or hysteresis counts other than 4.
+
+Known limits: a force pulse armed for a symbol that is then abandoned is
+lost, and the integer-offset search of one coherent mode-1 segment (three
+fixed pilots) is close to its noise floor even over four symbols, so a
+pruned mode-1 range relies on the neighbours' pilots in its margin.

@@ -1,0 +1,15 @@
+rtl/pkg/zk_build_large_pkg.sv
+rtl/pkg/zk_pkg.sv
+rtl/common/zk_spram.sv
+rtl/fft/zk_fft_pkg.sv
+rtl/fft/zk_fft_twiddle_rom.sv
+rtl/fft/zk_fft_twiddle.sv
+rtl/pilot/zk_pilot_pkg.sv
+rtl/pilot/zk_pilot_walk.sv
+rtl/pilot/zk_pilot_tables.sv
+rtl/pilot/zk_pilot_cordic.sv
+rtl/pilot/zk_pilot_fifo.sv
+rtl/pilot/zk_pilot_in.sv
+rtl/pilot/zk_pilot_out.sv
+rtl/pilot/zk_pilot.sv
+dv/tb/zk_pilot/tb_zk_pilot.sv
