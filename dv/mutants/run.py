@@ -64,8 +64,15 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--table", type=pathlib.Path, default=TABLE)
+    parser.add_argument("--only", nargs="*", help="row ids to run")
+    parser.add_argument("--test", help="run every row against this bench or test instead")
     args = parser.parse_args()
-    rows = list(csv.DictReader(TABLE.open(), delimiter="\t"))
+    rows = list(csv.DictReader(args.table.open(), delimiter="\t"))
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only]
+    if args.test:
+        rows = [dict(row, test=args.test) for row in rows]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = list(pool.map(lambda row: run(row, args.timeout), rows))
     killed = survived = 0
