@@ -34,6 +34,11 @@ rtl/demap/zk_demap_llr.sv
 rtl/demap/zk_demap_punct.sv
 rtl/demap/zk_demap_table.sv
 rtl/demap/zk_demap.sv
+rtl/fdi/zk_fdi_pkg.sv
+rtl/fdi/zk_fdi_layout.sv
+rtl/fdi/zk_fdi_table.sv
+rtl/fdi/zk_fdi_order.sv
+rtl/fdi/zk_fdi.sv
 rtl/pilot/zk_pilot_pkg.sv
 rtl/pilot/zk_pilot_walk.sv
 rtl/pilot/zk_pilot_tables.sv

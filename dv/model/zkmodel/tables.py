@@ -163,16 +163,15 @@ def slot_map(cfg):
 
 
 def table_contents(cfg=None):
-    """Loaded tables as {name: [(index, data), ...]}. The carrier
-    randomization entry at a received position holds the position before
-    randomization. apb.all_tables adds the pilot positions and TMCC codes."""
+    """Loaded tables as {name: [(index, data), ...]}. apb.all_tables adds the
+    pilot positions and TMCC codes."""
     tables = {"TABLE_CARRIER_RAND": [], "TABLE_PILOT_POS": [], "TABLE_PILOT_REF": [],
               "TABLE_TDI_DELAY": [], "TABLE_QAM64_DELAY": [], "TABLE_DQPSK_MAP": [],
               "TABLE_ED_SEED": [(0, ED_SEED)]}
     for mode in (1, 2, 3):
         code = mode - 1
         for before, after in enumerate(carrier_randomization(mode)):
-            tables["TABLE_CARRIER_RAND"].append((code * 512 + int(after), before))
+            tables["TABLE_CARRIER_RAND"].append((code * 512 + before, int(after)))
         for i, v in enumerate(tdi_factor(mode)):
             tables["TABLE_TDI_DELAY"].append((code * 512 + i, int(v)))
         for c, w in enumerate(pilot_reference(mode)):
