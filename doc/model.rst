@@ -1,0 +1,559 @@
+Reference model
+===============
+
+The reference model is a Python package, ``dv/model/zkmodel``, built on NumPy
+and SciPy. It holds the whole ISDB-T transmit chain, the channels used by the
+tests and a double-precision receiver that works with known mode, guard
+interval, frame timing and layer parameters. Testbenches get their inputs and
+expected outputs from it through the file formats below. The bit-true unit
+models live in ``dv/model/zkmodel/bittrue`` and are described with their units.
+
+The model follows "ISDB-T technical seminar (2007), Section 3: Transmission
+system" for frame, segment, coding, interleaving and TMCC structure, "Methods
+of data transmission in digital television, part 4: the ISDB-T system" for the
+same system, and "OFDM channel estimation and data detection for DVB-T" for
+channel estimation, the SDR measure and the channel profiles. Where these are
+silent the model takes the value from the public structure of ARIB STD-B31 or
+makes its own choice. Every such value is listed in `Values not in the
+reference documents`_. The RTL loads all of them from tables except where that
+section says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - module
+     - contents
+   * - ``params``
+     - modes, guard intervals, layer and configuration classes, TSP counts,
+       interleaving lengths and delay adjustments
+   * - ``tables``
+     - carrier positions, pilot reference bits, carrier randomization, delay
+       factors, bit-interleave delays, DQPSK map, energy-dispersal seed, slot map
+   * - ``rs``
+     - RS(204,188) encoder and Berlekamp-Massey, Chien and Forney decoder
+   * - ``coding``
+     - energy dispersal, byte-interleaver branch rule, convolutional code,
+       puncturing, depuncturing and a block-parallel soft Viterbi decoder
+   * - ``mapping``
+     - bit interleaving, mapping, max-log demapping, DQPSK
+   * - ``interleave``
+     - time and frequency interleaving and their inverses
+   * - ``tmcc``
+     - TMCC frame, parity, majority-logic correction, parsing, DBPSK
+   * - ``ofdm``
+     - carrier layout, frame assembly, IFFT with guard interval, FFT
+   * - ``transmitter``, ``receiver``
+     - the two chains
+   * - ``chest``
+     - SP time and frequency interpolation, delay profile, path selection, SDR
+   * - ``channel``
+     - AWGN, multipath, fading, carrier offset, resampling, impulse bursts
+   * - ``files``, ``apb``
+     - file writers and readers, table windows and APB load files
+
+Transmit chain
+--------------
+
+The transmitter takes a configuration (mode, GI, one to three layers with
+modulation, code rate, interleaving length code and segment count, and the
+partial-reception flag) and produces complex baseband at the FFT sample rate.
+Global symbol 0 is symbol 0 of multiplex frame 0. Packet frames before frame 0
+are encoded too (warm start), so every delay line holds real data from the
+first emitted symbol.
+
+Re-multiplexing
+~~~~~~~~~~~~~~~
+
+A multiplex frame has as many TSP slots as the OFDM frame has 408-sample
+periods (1,280, 1,152, 1,088 and 1,056 in mode 1 for GI 1/4 to 1/32, twice
+that in mode 2 and four times in mode 3). A layer carries its TSPs per frame
+(the seminar's per-segment counts, times the segment count, times 2 in mode 2
+and 4 in mode 3) in the slots that the slot map gives it. The rest are null
+packets (0x47, 0x1F, 0xFF, 0x10 and 184 bytes of 0xFF). The test source gives
+each layer its own PID (0x100 + layer) with running continuity counters and
+random payload.
+
+The slot map is built earliest deadline first. Packet j of a layer with N
+packets in S slots may go out from slot j S / N on and is due by slot
+(j + 1) S / N, and each slot takes the released packet with the earliest
+deadline. The map is loaded into the RTL, which does not depend on this rule.
+
+Outer code, dispersal and byte interleaving
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each layer's packets are RS(204,188) encoded (field polynomial
+x^8 + x^4 + x^3 + x^2 + 1, generator roots 2^0 to 2^15, shortened from
+RS(255,239)). The energy-dispersal PRBS 1 + x^14 + x^15 starts from
+100101010000000 (cell 1 first) at the first packet of each multiplex frame of
+the layer, is XORed MSB first into every byte except the sync bytes, and
+advances only on the bytes it scrambles. Its first bytes are 0x03, 0xF6, 0x08.
+
+The byte interleaver has 12 branches with 17 x j bytes of FIFO on branch j.
+The byte after a sync byte takes branch 0, so the byte at offset o of a packet
+takes branch (o - 1) mod 12, and the sync byte takes branch 11. A byte on branch
+j is delayed 204 j bytes at the transmitter and 204 (11 - j) at the receiver.
+
+Delay adjustment
+~~~~~~~~~~~~~~~~
+
+The model sets the transmitter's delay adjustments so that each interleaver
+pair with its adjustment delays the data by a whole number of frames. The
+time interleaver uses the adjustment symbols of the standard (mode 1: 0, 28,
+56, 112; mode 2: 0, 14, 28, 56; mode 3: 0, 109, 14, 28 for codes 0 to 3), so
+95 I plus the adjustment is 0, 1, 2, 4 or 8 frames. The bit interleaver plus
+its adjustment of 2 C - 120 cells delays every branch by two symbols, where C
+is the layer's cells per symbol. The byte adjustment is F - 11 x 204 - B2
+bytes, where F is the layer's bytes per frame and B2 the bytes carried in two
+symbols (24 m R x segments x 2^(mode-1) for m bits per cell and rate R), so
+byte and bit interleaving with their adjustments make exactly one frame.
+
+A layer's time interleaver then delays it by D frames (95 I plus the
+adjustment, over 204). The layers of one multiplex frame must leave the
+receiver together, so the packets of a layer wait Dmax - D whole frames at the
+transmitter before they are encoded, where Dmax is the largest D of the
+configuration. Multiplex frame g is then received in frame g + 1 + Dmax.
+
+Inner code, bit interleaving and mapping
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The convolutional code is K = 7, G1 = 171 (X) and G2 = 133 (Y) octal, MSB as
+the current input, started from the zero state at the warm start. Puncturing
+follows the seminar's table of transmitted sequences (1/2: X1 Y1, 2/3: X1 Y1
+Y2, 3/4: X1 Y1 Y2 X3, 5/6: X1 Y1 Y2 X3 Y4 X5, 7/8: X1 Y1 Y2 Y3 Y4 X5 Y6 X7).
+The coded bits of a frame are a whole number of puncture periods.
+
+Coded bits form cells of m bits, b0 first. Bit b of each cell is delayed by
+d_b cells: 0 and 120 for QPSK and DQPSK, 0, 40, 80 and 120 for 16QAM, and 0,
+24, 48, 72, 96 and 120 for 64QAM. Mapping is Gray with b0 (and b2, b4) on I
+and b1 (and b3, b5) on Q. A 0 sign bit gives the positive level, and the
+second and third bits select the level from the outside in (16QAM: ``|I|`` is 3
+for 0 and 1 for 1; 64QAM: 7, 5, 3 and 1 for 00, 01, 11 and 10). Levels are
+divided by sqrt(2), sqrt(10) and sqrt(42).
+
+DQPSK is pi/4-shift: the cell is the cell at the same position one symbol
+earlier (in the layer's cell stream before time interleaving) rotated by
+pi/4, -pi/4, 3 pi/4 or -3 pi/4 for (b0, b1) = 00, 01, 10, 11. The stream
+starts from the phase 0.
+
+Layers, time and frequency interleaving
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Layer A takes segments 0 to NA - 1, B the next NB and C the rest. A layer's
+cells of one symbol fill its segments in segment order, nc data carriers each
+(96, 192 and 384 in modes 1 to 3). Data carrier i of every segment is delayed
+by I x mi + adjustment symbols, with mi = (5 i) mod 96 for i from 0 to nc - 1
+in every mode.
+
+Frequency interleaving works on one symbol. The segments other than the
+partial-reception segment form a differential group and a coherent group.
+Inside a group of n segments (in segment order), output cell q of the group
+takes input cell q div n of the group's segment q mod n. Each segment s is
+then rotated (cell i takes cell (i + s) mod nc) and randomized (the cell at
+position i goes to position R[i]). The partial-reception segment is only
+rotated and randomized.
+
+OFDM frame
+~~~~~~~~~~
+
+Segments sit from the lowest frequency in the order 11, 9, 7, 5, 3, 1, 0, 2,
+4, 6, 8, 10, 12, followed by one continual pilot, and carrier c of the band is
+the signed frequency bin c - 13 S / 2 for S carriers per segment. In a
+coherent segment carrier k is an SP in symbol n when k mod 12 = 3 (n mod 4).
+A differential segment has a continual pilot on carrier 0. TMCC, AC1 and AC2
+carriers follow the position tables. The remaining carriers carry the
+segment's data cells in increasing carrier order.
+
+SP, CP and the upper band-edge pilot carry 4/3 (1 - 2 Wi), where Wi is the
+pilot PRBS at carrier c of the band. TMCC and AC carriers use DBPSK with the
+same amplitude: the transmitted bit is B'0 = Wi in symbol 0 of each frame and
+B'n = B'(n-1) xor Bn after it. AC bits are all 1 unless a test gives its own.
+The IFFT output is scaled by N / sqrt(K) for K carriers, which gives about
+unit power, and the last GI samples are copied in front of each symbol.
+
+Parameter switch
+~~~~~~~~~~~~~~~~
+
+A transmission can switch from one parameter set to another at the start of
+OFDM frame Fs. The 15 frames before Fs carry the countdown 14 down to 0 and
+the new set as the next set, and frame Fs carries 1111 and the new set as the
+current one. Multiplex frames from Fs - 1 - Dmax on use the new slot map. The
+two sets are transmitted by two warm-started chains spliced at Fs. A layer
+whose parameters and segments are the same in both sets has the same packets
+in every multiplex frame, so its stream is continuous across the switch. This
+needs the same Dmax in both sets.
+
+TMCC
+----
+
+The 204 bits of a frame are B0 (reference, replaced by Wi at modulation), the
+sync word in B1 to B16 (w0 = 0011010111101110 in even frames of the model,
+w1 = 1100101000010001 in odd frames), the segment type in B17 to B19 (000
+coherent, 111 differential), the information B20 to B121 and the parity
+B122 to B203.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - bits
+     - contents
+   * - B20-B21
+     - system, 00
+   * - B22-B25
+     - countdown, 1111 when no switch is announced
+   * - B26
+     - emergency alarm flag
+   * - B27-B66
+     - current set: partial-reception flag, then for layers A, B and C the
+       modulation (3 bits), code rate (3), interleaving length code (3) and
+       segment count (4). An unused layer is all ones.
+   * - B67-B106
+     - next set, same layout
+   * - B107-B121
+     - all ones
+
+Modulation codes are 000 DQPSK, 001 QPSK, 010 16QAM and 011 64QAM, rate codes
+000 to 100 for 1/2 to 7/8, and length codes 000 to 011. These are the
+``zk_mod_e`` and ``zk_rate_e`` codes.
+
+The parity is the difference-set cyclic code (273,191) shortened to
+(184,102), with generator x^82 + x^77 + x^76 + x^71 + x^67 + x^66 + x^56 +
+x^52 + x^48 + x^40 + x^36 + x^34 + x^24 + x^22 + x^18 + x^10 + x^4 + 1. B20 is
+the highest coefficient of the information polynomial and B122 the highest
+coefficient of the remainder of its product with x^82. The model decodes it by
+one-step majority logic over 17 orthogonal checks, the cyclic shifts of the
+difference set {5, 10, 20, 39, 40, 47, 78, 80, 91, 94, 103, 139, 156, 160,
+182, 188, 206} modulo 273, which corrects up to 8 errors. test_tmcc checks
+that the generator divides x^273 + 1 and that every check is orthogonal to
+the code.
+
+Channels
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - channel
+     - definition
+   * - AWGN
+     - C/N is the signal power over the noise power in the occupied band, K
+       carriers wide, so the noise variance at the sample rate is
+       P / (C/N) x N / K.
+   * - multipath
+     - paths at whole-sample delays with power ratios normalized to a sum of
+       1. The profiles are 1:1 at 0/50 and 0/500 samples and 5:3:2 at
+       0/250/500 samples. Ratios are power ratios.
+   * - fading
+     - each path is multiplied by its own sum of 32 sinusoids with Doppler
+       shifts fd cos(a), angles evenly spread with a random offset and random
+       phases, unit average power (39.5 Hz in the tests)
+   * - carrier offset
+     - multiplication by exp(j 2 pi f n / fs)
+   * - sampling offset
+     - output k is the input at time k (1 + ppm x 1e-6) samples, by 64-tap
+       Kaiser-windowed (beta 8) sinc interpolation, error below -60 dB
+   * - impulse burst
+     - complex Gaussian noise a given number of dB above the signal power over
+       two symbols
+
+Receiver
+--------
+
+The receiver starts at a frame boundary or at a given symbol index, with the
+FFT window ending at the end of each symbol (or ``advance`` samples earlier,
+with the phase ramp removed). Symbols whose total power exceeds a set ratio
+times the median are flagged as impulse-hit when the ratio is given.
+
+Channel estimation divides each SP and CP by its reference value and
+interpolates linearly in time between the pilots four symbols apart on every
+third carrier, leaving out flagged symbols. Frequency interpolation uses the
+delay profile, the mean power over the symbols of the IFFT of the Hann-windowed
+comb. Bins within the threshold (default -13 dB) of the peak are kept, and
+their delays are read from -N/48 up because the comb aliases delays modulo
+N/3 and the window sits on the first path. The comb is shifted to the centre
+of the kept span and interpolated by a 24-tap Hann-windowed sinc whose pass
+band is the span plus 8 samples on each side plus the window's transition
+band. Kernels are renormalized at the edges of each run of coherent segments.
+Two other frequency interpolators are available: ``sinc8``, the fixed
+eight-column filter of doc/chest.rst with its edge variants in double
+precision (the floating-point reference for the RTL's SDR while zk_chest has
+no profile-selected filter), and a linear one.
+
+Equalization is ``Z = Y conj(H) / |H|^2`` with ``|H|^2`` as the weight, and cells of
+flagged symbols get weight 0. Differential segments are not equalized, and
+DQPSK is detected from the product with the same deinterleaved position one
+symbol earlier. Demapping is max-log per axis, scaled by the weight, with a
+positive LLR for a 0. After frequency and time deinterleaving, bit
+deinterleaving (branch b delayed 120 - d_b cells), depuncturing with 0 as
+erasure and Viterbi decoding (blocks of 2,048 steps decoded together, each
+with 96 steps of overlap on both sides), the bytes are deinterleaved, the
+dispersal is removed and RS decodes every packet. The FFT and the Viterbi
+decoder can be replaced by callables, so that the bit-true unit models run
+inside this receiver.
+
+SDR is the mean of ``|H|^2`` over the mean of ``|H - H_est|^2`` on the data carriers of
+the symbols with pilots on both sides. For a faded channel the true H of a
+symbol uses the path gains averaged over its FFT window.
+
+Frame alignment at the receiver
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Because every interleaver pair with its adjustment delays by whole frames, the
+receive chain keeps the frame tag on the element at the same stream position
+in every stage. For a layer:
+
+* after time deinterleaving, the first cell of symbol 0 of received frame r
+  carries the tag, and the packets that follow it belong to multiplex frame
+  r - 1 - Dmax, the same frame for every layer;
+* after bit deinterleaving the tag stays on that cell position, and its b0 is
+  the first coded bit of a puncture period;
+* the tagged Viterbi output byte is the first byte of the frame, and the
+  receiver's byte-deinterleaver branch of the byte v bytes after it is
+  (v - 1) mod 12, so the tagged byte takes branch 11 without delay and is the
+  sync byte of the layer's first packet of the multiplex frame;
+* the energy-dispersal PRBS restarts on the byte after that sync byte.
+
+The first 95 I symbols after the receiver starts, and then the byte
+deinterleaver's first 2,244 bytes, hold unfilled data, so the model reports
+only packets whose every byte came from filled delay lines.
+
+Files
+-----
+
+All files are text. Testbenches read them with ``$fscanf``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - file
+     - format
+   * - ``samples.txt``
+     - one sample per line, I and Q as three hex digits of 12-bit two's
+       complement separated by a space (``0a3 f5c``). The signal is scaled to
+       400 RMS per component for its unfaded power, rounded and clipped to
+       -2,048 and 2,047. ``samples.txt.json`` gives mode, GI, first symbol,
+       symbol count, RMS and the number of clipped samples.
+   * - ``expected.ts``
+     - one byte per line: data, ``tuser`` and ``tlast`` in hex
+       (``47 1 0``). ``tuser`` is the layer or 3 for a null packet, with the
+       error bit clear. It holds whole multiplex frames, listed in
+       ``case.json``.
+   * - ``cells.txt``
+     - one equalized cell per line after frequency deinterleaving: symbol,
+       cell index (segment x nc + carrier), I, Q and weight, in decimal. DQPSK
+       segments give the raw FFT output with weight 1.
+   * - ``channel.txt``
+     - one carrier per line: symbol, carrier of the band, real and imaginary
+       part of the true channel, in decimal (cases with multipath, on
+       request)
+   * - ``tables.txt``
+     - one table entry per line: table name, index and entry in hex
+   * - APB load file
+     - one APB write per line: address (4 hex digits) and data (8 hex
+       digits), then an optional ``#`` comment. Each table is written through
+       its window at 0x200 + 16 T: ``TABLE_INDEX`` once, then ``TABLE_DATA``
+       for consecutive entries, and ``TABLE_INDEX`` again only where the
+       index jumps.
+
+Table entries
+~~~~~~~~~~~~~
+
+Index spaces are those of doc/interface.rst and entry formats those of the
+owning unit's chapter: ``CARRIER_RAND`` in doc/fdi.rst (R[i] at index
+512 mode + i), ``PILOT_POS`` and ``PILOT_REF`` in doc/pilot.rst (2-bit codes
+of 16 carriers per entry, and Wi in bit 0), ``QAM64_DELAY`` and
+``DQPSK_MAP`` in doc/demap.rst, ``TDI_DELAY`` in doc/tdi.rst, ``ED_SEED`` in
+doc/rs.rst (0x4A80) and ``SLOT_MAP`` in doc/interface.rst. No chapter gives
+the ``TMCC_CODES`` format yet, so the model writes its own: at index
+64 field + code (fields 0 modulation, 1 rate, 2 length code, 3 segment
+count), bit 7 is set for a valid code and bits [3:0] repeat the code. That
+section of the load file must follow the zk_tmcc chapter once it exists.
+
+Cases and scripts
+-----------------
+
+A case in ``dv/tests/cases`` is a JSON file with ``mode``, ``gi``,
+``layers`` (modulation, rate, interleave, segments), ``partial``,
+``first_symbol``, ``symbols``, ``seed`` and ``channel`` (``cn_db``,
+``profile`` or ``paths`` as [power, delay] pairs, ``phases``, ``doppler_hz``,
+``cfo_hz``, ``ppm``, ``impulse`` with ``symbol``, ``symbols`` and
+``power_db``). A ``switch`` holds ``frame`` (Fs), ``layers`` and
+``partial`` of the new set. ``model_decodes`` true makes the case fail when
+the double-precision receiver does not decode it.
+
+``python3 dv/model/make_case.py --case <case> --out <dir> [--cells]
+[--channel]`` writes the samples, expected TS, table list and ``case.json``.
+The summary holds the expected frames, the model receiver's packet and error
+counts (or "not run" for cases with a carrier or sampling offset, which it
+does not track) and, for multipath cases, the model's SDR for the
+path-selected and ``sinc8`` estimators. Expected frames are the multiplex
+frames that every layer delivers whole from the given input, after its delay
+lines have filled. In a switch case, ``unchecked_layers`` names for each frame
+the layers that are still refilling after a restart, whose packets are not
+expected. The table list then holds the first set's slot map in bank 0 and the
+new one in bank 1. For a switch, the model receiver decodes the unchanged
+layers across the switch with the first set and the others before and after
+it with their own sets. ``python3
+dv/model/write_tables.py --out <file> [--case <case>] [--bank <b>]`` writes
+the APB load file of every table, with the case's slot map in bank b and, for
+a switch, the new map in the other bank.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - case
+     - contents
+   * - ``mode1_qpsk12_awgn``
+     - mode 1, GI 1/8, 13 segments of QPSK 1/2, 20 dB, from 8 symbols before
+       frame 1
+   * - ``mode1_qpsk23_offsets``
+     - the same at QPSK 2/3 with 1.5 kHz carrier offset and +20 ppm
+   * - ``mode1_ppm100``
+     - mode 1, GI 1/16, QPSK 1/2 at +100 ppm, so the window must slip
+   * - ``mode1_gi4_echo500``
+     - 1:1 echo at 500 samples, GI 1/4, partial reception plus 16QAM 3/4
+   * - ``mode3_gi8_echo813``
+     - mode 3, GI 1/8, an echo at 813 samples 3 dB down
+   * - ``mode1_64qam_2path_noiseless``
+     - 64QAM 7/8 through a two-path channel without noise
+   * - ``mode1_impulse_i4``
+     - two-symbol impulse 20 dB up at I = 4 on QPSK 1/2 and 64QAM 7/8
+   * - ``mode3_partial_three_layers``
+     - mode 3 partial reception at I = 1 with 16QAM and 64QAM layers
+   * - ``mode1_switch_b``
+     - countdown switch at frame 3 of B from 16QAM 3/4 on 6 segments to QPSK
+       2/3 on 8 (C from 6 to 4) while A streams, all at I = 4
+   * - ``sdr_*``
+     - the three profiles, static and at 39.5 Hz, mode 1, GI 1/4, 20 dB
+       (64 symbols each)
+
+Self-tests
+----------
+
+Each test runs as ``python3 dv/model/tests/test_<name>.py --out <dir>``,
+prints ``TEST PASSED`` only when every check held and exits with 1
+otherwise. Times were taken on one core (``taskset`` with one BLAS thread).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 66 16
+
+   * - test
+     - checks
+     - time
+   * - ``test_chain``
+     - every mode with every GI and every modulation and rate, three layers
+       per run and seven runs per mode (part of a frame each, no time
+       interleaving), at 35 dB C/N with 12-bit samples: every packet past
+       the fill is error-free before RS. A last run replaces the FFT and
+       the Viterbi decoder by their bit-true models (12-bit samples, 4-bit
+       LLRs).
+     - 64 s
+   * - ``test_interleave``
+     - time interleaving is a whole-frame delay per carrier for every mode
+       and code and fills 72,960 cells at the longest length, frequency
+       interleaving inverts and keeps groups apart, mode 1 with layers at
+       I = 4 and 0 reassembled into a whole multiplex frame equal to the sent
+       TS, mode 3 at I = 1, sample and TS file round trips
+     - 20 s
+   * - ``test_switch``
+     - countdown switch of B's modulation and segment count: A decoded across
+       it without loss, B and C before and after it, the first whole frame
+       after it equal to the sent TS, TMCC countdown and sets
+     - 9 s
+   * - ``test_rs``
+     - encoder equal to reedsolo, 0 to 8 errors corrected, 9 to 16 errors
+       flagged or decoded as reedsolo does
+     - 7 s
+   * - ``test_tmcc``
+     - parity, field round trip, correction of up to 8 errors, DBPSK over two
+       frames at 8 dB C/N
+     - 2 s
+   * - ``test_coding``
+     - PRBS, byte interleaver against FIFOs, encoder against a shift
+       register, puncturing, Viterbi per rate, bit interleaving, mapping,
+       DQPSK
+     - 1 s
+   * - ``test_channel``
+     - AWGN level, multipath response, SDR of the three profiles static and
+       at 39.5 Hz (mode 1, GI 1/4, 20 dB), 0/500 decoding, fading statistics,
+       resampling at +-100 ppm, a two-symbol impulse at I = 4 decoded
+       error-free
+     - 30 s
+   * - ``test_tables``
+     - position counts and SP avoidance, permutations, Wi, slot maps, bit
+       rates against the seminar's figures, APB load file replayed through a
+       window model
+     - 1 s
+
+The SDR measured by ``test_channel`` at 20 dB C/N (static) is below.
+
+=========  ===============  ==========
+profile    path-selected    ``sinc8``
+=========  ===============  ==========
+1:1/50     29.8 dB          24.3 dB
+1:1/500    24.0 dB          -0.4 dB
+5:3:2      24.2 dB          3.6 dB
+=========  ===============  ==========
+
+The fixed filter passes delays up to about 240 samples only, so the 0/500 and
+5:3:2 profiles need the profile-selected filter.
+
+Values not in the reference documents
+-------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - model value
+   * - pilot PRBS
+     - 11-bit register started from all ones at carrier 0 of the band, output
+       from cell 11, feedback cell 9 xor cell 11 (1 + x^2 + x^11 written as
+       in DVB-T), running over the whole band. The per-segment initial values
+       are the register contents at each segment's first carrier
+       (``tables.pilot_segment_seeds``). Loaded (``PILOT_REF``).
+   * - TMCC and AC positions
+     - mode 1 coherent: the seminar's example table. Mode 1 differential:
+       values recalled from ARIB STD-B31, not checked against its text. Modes
+       2 and 3: block b (carriers 108 b to 108 b + 107) of segment s takes
+       the mode 1 positions of segment (s + 5 b) mod 13, and in differential
+       segments carrier 108 b (b > 0) is an AC2 carrier. This gives the
+       standard's counts but not its positions. Loaded (``PILOT_POS``).
+   * - carrier randomization
+     - mode 1: the 96-entry table recalled from ARIB STD-B31
+       (``tables._M1_RANDOM``). Modes 2 and 3: a Fisher-Yates shuffle driven
+       by a 32-bit xorshift (13, 17, 5) seeded 0x2545F491 + mode. Loaded
+       (``CARRIER_RAND``).
+   * - 64QAM bit delays
+     - 0, 24, 48, 72, 96, 120. Loaded (``QAM64_DELAY``).
+   * - DQPSK phase steps
+     - pi/4, -pi/4, 3 pi/4, -3 pi/4 for 00, 01, 10, 11. Loaded
+       (``DQPSK_MAP``).
+   * - 16QAM and 64QAM labels
+     - as in `Inner code, bit interleaving and mapping`_, the 16QAM labels
+       from the seminar's figure. Hardwired in the RTL.
+   * - intra-segment rotation
+     - cell i takes cell (i + s) mod nc of segment number s. Hardwired.
+   * - inter-segment order
+     - as in `Layers, time and frequency interleaving`_. Hardwired.
+   * - TMCC parity code, info layout
+     - as in `TMCC`_. The generator is verified to divide x^273 + 1.
+   * - sync word of frame 0
+     - w0 in even model frames. The receiver must accept either.
+   * - energy dispersal
+     - PRBS advances only on scrambled bytes, restarts per multiplex frame.
+       The seed is loaded (``ED_SEED``), the rest is hardwired.
+   * - delay adjustments
+     - bit and byte adjustments as in `Delay adjustment`_, chosen so that the
+       receive frame tag stays on one stream position. The time-interleave
+       adjustment symbols are the standard's.
+   * - slot map
+     - earliest-deadline rule. Loaded (``SLOT_MAP``).
+   * - AC content
+     - all ones
