@@ -5,6 +5,10 @@ rtl/common/zk_spram.sv
 rtl/regs/zk_regs_counters.sv
 rtl/regs/zk_regs_capture.sv
 rtl/regs/zk_regs.sv
+rtl/tdi/zk_tdi_pkg.sv
+rtl/tdi/zk_tdi_table.sv
+rtl/tdi/zk_tdi_config.sv
+rtl/tdi/zk_tdi.sv
 rtl/ts/zk_ts_queue.sv
 rtl/ts/zk_ts_timer.sv
 rtl/ts/zk_ts_slot_map.sv

@@ -1,0 +1,9 @@
+rtl/pkg/zk_build_large_pkg.sv
+rtl/pkg/zk_pkg.sv
+rtl/common/zk_spram.sv
+rtl/tdi/zk_tdi_pkg.sv
+rtl/tdi/zk_tdi_table.sv
+rtl/tdi/zk_tdi_config.sv
+rtl/tdi/zk_tdi.sv
+dv/tb/zk_tdi/tb_zk_tdi_env.sv
+dv/tb/zk_tdi/tb_zk_tdi.sv
