@@ -28,10 +28,22 @@ rtl/vit/zk_vit_acs.sv
 rtl/vit/zk_vit_trace.sv
 rtl/vit/zk_vit_out.sv
 rtl/vit/zk_vit.sv
+rtl/sync/zk_sync_pkg.sv
+rtl/sync/zk_sync_nco.sv
+rtl/sync/zk_sync_farrow.sv
+rtl/sync/zk_sync_corr.sv
+rtl/sync/zk_sync_impulse.sv
+rtl/sync/zk_sync_search.sv
+rtl/sync/zk_sync_cordic.sv
+rtl/sync/zk_sync_loops.sv
+rtl/sync/zk_sync_window.sv
+rtl/sync/zk_sync.sv
 rtl/chest/zk_chest_pkg.sv
 rtl/chest/zk_chest_rom_pkg.sv
 rtl/chest/zk_chest_equalize.sv
 rtl/chest/zk_chest_mer.sv
+rtl/chest/zk_chest_step.sv
+rtl/chest/zk_chest_column.sv
 rtl/chest/zk_chest.sv
 rtl/demap/zk_demap_pkg.sv
 rtl/demap/zk_demap_llr.sv

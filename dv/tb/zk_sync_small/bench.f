@@ -1,0 +1,17 @@
+rtl/pkg/zk_build_small_pkg.sv
+rtl/pkg/zk_pkg.sv
+rtl/common/zk_spram.sv
+rtl/fft/zk_fft_pkg.sv
+rtl/fft/zk_fft_twiddle_rom.sv
+rtl/fft/zk_fft_twiddle.sv
+rtl/sync/zk_sync_pkg.sv
+rtl/sync/zk_sync_nco.sv
+rtl/sync/zk_sync_farrow.sv
+rtl/sync/zk_sync_corr.sv
+rtl/sync/zk_sync_impulse.sv
+rtl/sync/zk_sync_search.sv
+rtl/sync/zk_sync_cordic.sv
+rtl/sync/zk_sync_loops.sv
+rtl/sync/zk_sync_window.sv
+rtl/sync/zk_sync.sv
+dv/tb/zk_sync/tb_zk_sync.sv

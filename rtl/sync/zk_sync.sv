@@ -1,0 +1,259 @@
+module zk_sync
+  import zk_build_pkg::*;
+  import zk_pkg::*;
+  import zk_sync_pkg::*;
+(
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_dp_rst_n,
+    input  logic                       i_bb_valid,
+    input  logic signed [SAMPLE_W-1:0] i_bb_i,
+    input  logic signed [SAMPLE_W-1:0] i_bb_q,
+    input  logic                       i_force_mode_en,
+    input  zk_mode_e                   i_force_mode,
+    input  logic                       i_force_gi_en,
+    input  zk_gi_e                     i_force_gi,
+    input  logic        [         7:0] i_gi_threshold,
+    input  logic        [         3:0] i_lock_hysteresis,
+    input  logic        [         7:0] i_impulse_threshold,
+    input  logic        [         3:0] i_move_margin,
+    input  logic                       i_offset_valid,
+    input  logic signed [OFFSET_W-1:0] i_offset,
+    input  logic                       i_cfo_valid,
+    input  logic signed [CFO_IN_W-1:0] i_cfo,
+    input  logic                       i_sfo_valid,
+    input  logic signed [SFO_IN_W-1:0] i_sfo,
+    input  logic                       i_path_valid,
+    input  logic signed [  PATH_W-1:0] i_first_path,
+    input  logic signed [  PATH_W-1:0] i_last_path,
+    output logic                       o_td_valid,
+    output zk_sample_t                 o_td_data,
+    output zk_td_tag_t                 o_td_tag,
+    output logic                       o_sample_strobe,
+    output logic                       o_gi_lock,
+    output zk_mode_e                   o_mode,
+    output zk_gi_e                     o_gi,
+    output logic signed [  FREQ_W-1:0] o_cfo,
+    output logic signed [ RATIO_W-1:0] o_sfo,
+    output logic                       o_slip_insert,
+    output logic                       o_slip_skip
+);
+
+  logic rst_n;
+  logic td_valid;
+  logic strobe_r;
+  zk_sample_t bb_sample;
+  logic mixed_valid;
+  zk_sample_t mixed;
+  logic resampled_valid;
+  zk_sample_t resampled;
+  logic corr_valid;
+  zk_sample_t corr_sample;
+  zk_sync_sum_t corr_sum;
+  logic [SUM_W-1:0] corr_mag;
+  logic [POWER_W-1:0] corr_power;
+  logic corr_full;
+  logic corr_counted;
+  logic corr_busy;
+  logic restart;
+  logic lock;
+  logic accept;
+  logic lost;
+  zk_sync_sum_t peak_sum;
+  logic [3:0] n_log2;
+  logic [3:0] g_log2;
+  logic [PERIOD_W-1:0] period;
+  logic [PERIOD_W-1:0] timing;
+  logic position_valid;
+  logic [PERIOD_W-1:0] position;
+  logic window_valid_r;
+  logic [PERIOD_W-1:0] window_position_r;
+  logic [ENERGY_W-1:0] average;
+  logic impulse;
+  logic angle_valid;
+  logic signed [ANGLE_W-1:0] angle;
+  logic signed [FREQ_W-1:0] freq;
+  logic signed [RATIO_W-1:0] ratio;
+  logic signed [RATIO_W-1:0] sample_ratio_r;
+
+  // the whole unit is datapath
+  assign rst_n = i_rst_n && i_dp_rst_n;
+  assign bb_sample.i = i_bb_i;
+  assign bb_sample.q = i_bb_q;
+
+  zk_sync_nco u_nco (
+      .i_clk   (i_clk),
+      .i_rst_n (rst_n),
+      .i_valid (i_bb_valid),
+      .i_sample(bb_sample),
+      .i_freq  (freq),
+      .o_valid (mixed_valid),
+      .o_sample(mixed)
+  );
+
+  // the ratio word travels with its input sample
+  always_ff @(posedge i_clk) begin
+    if (i_bb_valid) begin
+      sample_ratio_r <= ratio;
+    end
+  end
+
+  zk_sync_farrow u_farrow (
+      .i_clk   (i_clk),
+      .i_rst_n (rst_n),
+      .i_valid (mixed_valid),
+      .i_sample(mixed),
+      .i_ratio (sample_ratio_r),
+      .o_valid (resampled_valid),
+      .o_sample(resampled),
+      .o_insert(o_slip_insert),
+      .o_skip  (o_slip_skip)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      strobe_r <= 1'b0;
+    end else begin
+      strobe_r <= resampled_valid;
+    end
+  end
+
+  zk_sync_corr u_corr (
+      .i_clk    (i_clk),
+      .i_rst_n  (rst_n),
+      .i_valid  (resampled_valid),
+      .i_sample (resampled),
+      .i_n_log2 (n_log2),
+      .i_g_log2 (g_log2),
+      .i_restart(restart),
+      .o_valid  (corr_valid),
+      .o_sample (corr_sample),
+      .o_sum    (corr_sum),
+      .o_mag    (corr_mag),
+      .o_power  (corr_power),
+      .o_full   (corr_full),
+      .o_counted(corr_counted),
+      .o_busy   (corr_busy)
+  );
+
+  zk_sync_impulse u_impulse (
+      .i_clk      (i_clk),
+      .i_rst_n    (rst_n),
+      .i_valid    (corr_valid),
+      .i_power    (corr_power),
+      .i_busy     (corr_busy),
+      .i_threshold(i_impulse_threshold),
+      .o_average  (average),
+      .o_flag     (impulse)
+  );
+
+  zk_sync_search u_search (
+      .i_clk          (i_clk),
+      .i_rst_n        (rst_n),
+      .i_valid        (corr_valid),
+      .i_mag          (corr_mag),
+      .i_sum          (corr_sum),
+      .i_full         (corr_full),
+      .i_counted      (corr_counted),
+      .i_busy         (corr_busy),
+      .i_average      (average),
+      .i_threshold    (i_gi_threshold),
+      .i_hysteresis   (i_lock_hysteresis),
+      .i_force_mode_en(i_force_mode_en),
+      .i_force_mode   (i_force_mode),
+      .i_force_gi_en  (i_force_gi_en),
+      .i_force_gi     (i_force_gi),
+      .o_restart      (restart),
+      .o_lock         (lock),
+      .o_accept       (accept),
+      .o_lost         (lost),
+      .o_peak_sum     (peak_sum),
+      .o_mode         (o_mode),
+      .o_gi           (o_gi),
+      .o_n_log2       (n_log2),
+      .o_g_log2       (g_log2),
+      .o_period       (period),
+      .o_timing       (timing),
+      .o_sample_valid (position_valid),
+      .o_position     (position)
+  );
+
+  zk_sync_cordic u_cordic (
+      .i_clk   (i_clk),
+      .i_rst_n (rst_n),
+      .i_start (accept),
+      .i_vector(peak_sum),
+      .o_done  (angle_valid),
+      .o_angle (angle)
+  );
+
+  zk_sync_loops u_loops (
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n),
+      .i_clear       (lost),
+      .i_lock        (lock),
+      .i_n_log2      (n_log2),
+      .i_angle_valid (angle_valid),
+      .i_angle       (angle),
+      .i_offset_valid(i_offset_valid),
+      .i_offset      (i_offset),
+      .i_cfo_valid   (i_cfo_valid),
+      .i_cfo         (i_cfo),
+      .i_sfo_valid   (i_sfo_valid),
+      .i_sfo         (i_sfo),
+      .o_freq        (freq),
+      .o_ratio       (ratio)
+  );
+
+  // line up with the impulse flag
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      window_valid_r <= 1'b0;
+    end else begin
+      window_valid_r <= position_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (position_valid) begin
+      window_position_r <= position;
+    end
+  end
+
+  zk_sync_window u_window (
+      .i_clk       (i_clk),
+      .i_rst_n     (rst_n),
+      .i_lock      (lock),
+      .i_n_log2    (n_log2),
+      .i_g_log2    (g_log2),
+      .i_period    (period),
+      .i_timing    (timing),
+      .i_valid     (window_valid_r),
+      .i_position  (window_position_r),
+      .i_sample    (corr_sample),
+      .i_impulse   (impulse),
+      .i_margin    (i_move_margin),
+      .i_path_valid(i_path_valid),
+      .i_first_path(i_first_path),
+      .i_last_path (i_last_path),
+      .o_td_valid  (td_valid),
+      .o_td_data   (o_td_data),
+      .o_td_tag    (o_td_tag)
+  );
+
+  // nothing is presented from the first cycle of a reset
+  assign o_td_valid = td_valid && rst_n;
+  assign o_sample_strobe = strobe_r && rst_n;
+
+  assign o_gi_lock = lock;
+  assign o_cfo = freq;
+  assign o_sfo = ratio;
+
+`ifndef SYNTHESIS
+  a_window_only_locked :
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_td_valid |-> $past(lock));
+  a_slip_exclusive :
+  assert property (@(posedge i_clk) disable iff (!rst_n) !(o_slip_insert && o_slip_skip));
+`endif
+
+endmodule

@@ -1,0 +1,340 @@
+module zk_sync_search
+  import zk_build_pkg::*;
+  import zk_pkg::*;
+  import zk_sync_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_valid,
+    input  logic         [   SUM_W-1:0] i_mag,
+    input  zk_sync_sum_t                i_sum,
+    input  logic                        i_full,
+    input  logic                        i_counted,
+    input  logic                        i_busy,
+    input  logic         [ENERGY_W-1:0] i_average,
+    input  logic         [         7:0] i_threshold,
+    input  logic         [         3:0] i_hysteresis,
+    input  logic                        i_force_mode_en,
+    input  zk_mode_e                    i_force_mode,
+    input  logic                        i_force_gi_en,
+    input  zk_gi_e                      i_force_gi,
+    output logic                        o_restart,
+    output logic                        o_lock,
+    output logic                        o_accept,
+    output logic                        o_lost,
+    output zk_sync_sum_t                o_peak_sum,
+    output zk_mode_e                    o_mode,
+    output zk_gi_e                      o_gi,
+    output logic         [         3:0] o_n_log2,
+    output logic         [         3:0] o_g_log2,
+    output logic         [PERIOD_W-1:0] o_period,
+    output logic         [PERIOD_W-1:0] o_timing,
+    output logic                        o_sample_valid,
+    output logic         [PERIOD_W-1:0] o_position
+);
+
+  localparam int HYPOTHESES = 12;
+  localparam int HYP_W = 4;
+  localparam int THRESHOLD_W = ENERGY_W + 8;
+  localparam int CONFIRM_W = 2;
+  localparam int FAIL_W = 4;
+  localparam int PERIODS_W = 3;
+
+  typedef enum logic [1:0] {
+    SEARCH_WAIT,
+    SEARCH_RUN,
+    SEARCH_LOCKED
+  } zk_search_state_e;
+
+  zk_search_state_e state_r;
+  logic [HYP_W-1:0] hyp_r;
+  logic [HYP_W-1:0] first_hyp;
+  logic [HYP_W-1:0] next_hyp;
+  logic [PERIOD_W-1:0] period_r;
+  logic [PERIOD_W-1:0] tolerance_r;
+  logic [PERIOD_W-1:0] pc_r;
+  logic [PERIOD_W-1:0] pc_next;
+  logic [SUM_W-1:0] peak_r;
+  logic [PERIOD_W-1:0] peak_pos_r;
+  zk_sync_sum_t peak_sum_r;
+  logic [PERIOD_W-1:0] reference_r;
+  logic first_period_r;
+  logic [CONFIRM_W-1:0] confirm_r;
+  logic [PERIODS_W-1:0] periods_r;
+  logic restart_allowed_r;
+  logic [FAIL_W-1:0] fail_r;
+  logic [FAIL_W-1:0] fail_limit;
+  logic [THRESHOLD_W-1:0] threshold_r;
+  logic [THRESHOLD_W-1:0] scaled;
+
+  logic evaluate;
+  logic higher;
+  logic [SUM_W-1:0] peak_nxt;
+  logic [PERIOD_W-1:0] peak_pos_nxt;
+  zk_sync_sum_t peak_sum_nxt;
+  logic period_end;
+
+  logic end_a_r;
+  logic pass_a_r;
+  logic signed [PERIOD_W+1:0] diff_a_r;
+  logic [PERIOD_W-1:0] pos_a_r;
+  logic end_b_r;
+  logic good_b_r;
+  logic pass_b_r;
+  logic [PERIOD_W-1:0] pos_b_r;
+  logic near;
+  logic signed [PERIOD_W+1:0] diff_low;
+  logic signed [PERIOD_W+1:0] diff_high;
+
+  function automatic zk_mode_e hyp_mode(input logic [1:0] code);
+    return zk_mode_e'(code);
+  endfunction
+
+  // guard lengths are tried shortest first
+  function automatic zk_gi_e hyp_gi(input logic [1:0] code);
+    return zk_gi_e'(~code);
+  endfunction
+
+  // an out-of-range forced mode code counts as mode 3
+  function automatic logic allowed(input logic [HYP_W-1:0] hyp, input logic mode_en,
+                                   input zk_mode_e mode, input logic gi_en, input zk_gi_e gi);
+    zk_mode_e forced;
+    forced = (mode == zk_mode_e'(2'd3)) ? MODE_3 : mode;
+    return (!mode_en || hyp_mode(hyp[3:2]) == forced) && (!gi_en || hyp_gi(hyp[1:0]) == gi);
+  endfunction
+
+  // hypothesis order
+  always_comb begin
+    first_hyp = '0;
+    for (int h = HYPOTHESES - 1; h >= 0; h--) begin
+      if (allowed(
+              HYP_W'(unsigned'(h)), i_force_mode_en, i_force_mode, i_force_gi_en, i_force_gi
+          )) begin
+        first_hyp = HYP_W'(unsigned'(h));
+      end
+    end
+    next_hyp = first_hyp;
+    for (int h = HYPOTHESES - 1; h >= 0; h--) begin
+      if (HYP_W'(unsigned'(h)) > hyp_r && allowed(
+              HYP_W'(unsigned'(h)), i_force_mode_en, i_force_mode, i_force_gi_en, i_force_gi
+          )) begin
+        next_hyp = HYP_W'(unsigned'(h));
+      end
+    end
+  end
+
+  // hypothesis geometry
+  always_ff @(posedge i_clk) begin
+    logic [3:0] n_log2;
+    logic [3:0] g_log2;
+    n_log2 = 4'(unsigned'(FFT_LOG2_MIN)) + 4'(hyp_r[3:2]);
+    g_log2 = n_log2 - 4'd5 + 4'(hyp_r[1:0]);
+    if (!i_rst_n) begin
+      o_n_log2    <= 4'(FFT_LOG2_MIN);
+      o_g_log2    <= 4'(FFT_LOG2_MIN - 2);
+      period_r    <= '0;
+      tolerance_r <= '0;
+      restart_allowed_r <= 1'b0;
+    end else begin
+      o_n_log2    <= n_log2;
+      o_g_log2    <= g_log2;
+      period_r    <= PERIOD_W'((32'd1 << n_log2) + (32'd1 << g_log2));
+      tolerance_r <= PERIOD_W'(((32'd1 << g_log2) >> 2) + 32'd2);
+      restart_allowed_r <= g_log2 <= 4'(unsigned'(RESTART_GUARD_LOG2));
+    end
+  end
+
+  // threshold T G mean power
+  assign scaled = THRESHOLD_W'(i_threshold) * THRESHOLD_W'(i_average);
+  always_ff @(posedge i_clk) begin
+    if (i_busy) begin
+      threshold_r <= scaled >> (4'd14 - o_g_log2);
+    end
+  end
+
+  // peak of each period
+  assign evaluate = i_valid && i_counted && (state_r != SEARCH_WAIT);
+  assign period_end = (pc_r == period_r - PERIOD_W'(1'b1));
+  assign pc_next = period_end ? '0 : pc_r + PERIOD_W'(1'b1);
+  assign higher = (pc_r == '0) || (i_mag > peak_r);
+  assign peak_nxt = higher ? i_mag : peak_r;
+  assign peak_pos_nxt = higher ? pc_r : peak_pos_r;
+  assign peak_sum_nxt = higher ? i_sum : peak_sum_r;
+
+  always_ff @(posedge i_clk) begin
+    if (evaluate) begin
+      peak_r     <= peak_nxt;
+      peak_pos_r <= peak_pos_nxt;
+      peak_sum_r <= peak_sum_nxt;
+    end
+  end
+
+  // stage a, period pass and position difference
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      end_a_r <= 1'b0;
+    end else begin
+      end_a_r <= evaluate && period_end;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (evaluate && period_end) begin
+      pass_a_r <= (THRESHOLD_W'(peak_nxt) >= threshold_r);
+      diff_a_r <= $signed((PERIOD_W + 2)'(peak_pos_nxt) - (PERIOD_W + 2)'(reference_r));
+      pos_a_r  <= peak_pos_nxt;
+    end
+  end
+
+  // stage b, cyclic distance
+  assign diff_low  = diff_a_r - $signed((PERIOD_W + 2)'(period_r));
+  assign diff_high = diff_a_r + $signed((PERIOD_W + 2)'(period_r));
+  function automatic logic in_tolerance(input logic signed [PERIOD_W+1:0] value,
+                                        input logic [PERIOD_W-1:0] limit);
+    logic signed [PERIOD_W+1:0] bound;
+    bound = $signed({2'b00, limit});
+    return (value <= bound) && (value >= -bound);
+  endfunction
+  assign near = in_tolerance(
+      diff_a_r, tolerance_r
+  ) || in_tolerance(
+      diff_low, tolerance_r
+  ) || in_tolerance(
+      diff_high, tolerance_r
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      end_b_r <= 1'b0;
+    end else begin
+      end_b_r <= end_a_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (end_a_r) begin
+      pass_b_r <= pass_a_r;
+      good_b_r <= pass_a_r && near;
+      pos_b_r  <= pos_a_r;
+    end
+  end
+
+  // stage c, decisions
+  assign fail_limit = (i_hysteresis == '0) ? FAIL_W'(1'b1) : i_hysteresis;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r        <= SEARCH_WAIT;
+      hyp_r          <= '0;
+      pc_r           <= '0;
+      first_period_r <= 1'b1;
+      confirm_r      <= '0;
+      periods_r      <= '0;
+      fail_r         <= '0;
+      reference_r    <= '0;
+      o_restart      <= 1'b0;
+      o_accept       <= 1'b0;
+      o_lost         <= 1'b0;
+      o_lock         <= 1'b0;
+      o_timing       <= '0;
+    end else begin
+      o_restart <= 1'b0;
+      o_accept  <= 1'b0;
+      o_lost    <= 1'b0;
+      if (evaluate) begin
+        pc_r <= pc_next;
+      end
+      case (state_r)
+        SEARCH_WAIT: begin
+          if (i_valid && i_full) begin
+            state_r <= SEARCH_RUN;
+          end else begin
+            hyp_r <= first_hyp;
+          end
+        end
+        SEARCH_RUN: begin
+          if (end_b_r) begin
+            periods_r <= periods_r + PERIODS_W'(1'b1);
+            if (!first_period_r && good_b_r &&
+                (confirm_r == CONFIRM_W'(unsigned'(CONFIRM_PERIODS - 1)) ||
+                 periods_r != PERIODS_W'(unsigned'(MAX_PERIODS - 1)))) begin
+              confirm_r   <= confirm_r + CONFIRM_W'(1'b1);
+              reference_r <= pos_b_r;
+              if (confirm_r == CONFIRM_W'(unsigned'(CONFIRM_PERIODS - 1))) begin
+                state_r <= SEARCH_LOCKED;
+                o_lock <= 1'b1;
+                o_accept <= 1'b1;
+                fail_r <= '0;
+                o_timing <= (pos_b_r == period_r - PERIOD_W'(1'b1)) ? '0 : pos_b_r + PERIOD_W'(1'b1);
+              end
+            end else if (pass_b_r && (first_period_r ||
+                (restart_allowed_r && periods_r != PERIODS_W'(unsigned'(MAX_PERIODS - 1))))) begin
+              // a peak elsewhere starts a new run
+              first_period_r <= 1'b0;
+              confirm_r      <= '0;
+              reference_r    <= pos_b_r;
+            end else begin
+              hyp_r          <= next_hyp;
+              pc_r           <= '0;
+              first_period_r <= 1'b1;
+              confirm_r      <= '0;
+              periods_r      <= '0;
+              o_restart      <= 1'b1;
+            end
+          end
+        end
+        SEARCH_LOCKED: begin
+          if (end_b_r) begin
+            if (good_b_r) begin
+              fail_r <= '0;
+            end else if (fail_r + FAIL_W'(1'b1) >= fail_limit) begin
+              state_r        <= SEARCH_RUN;
+              o_lock         <= 1'b0;
+              o_lost         <= 1'b1;
+              hyp_r          <= first_hyp;
+              pc_r           <= '0;
+              first_period_r <= 1'b1;
+              confirm_r      <= '0;
+              periods_r      <= '0;
+              o_restart      <= 1'b1;
+            end else begin
+              fail_r <= fail_r + FAIL_W'(1'b1);
+            end
+          end
+        end
+        default: begin
+          state_r <= SEARCH_WAIT;
+        end
+      endcase
+    end
+  end
+
+  // per-sample position for the window generator
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_sample_valid <= 1'b0;
+    end else begin
+      o_sample_valid <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      o_position <= pc_r;
+    end
+  end
+
+  assign o_peak_sum = peak_sum_r;
+  assign o_mode = hyp_mode(hyp_r[3:2]);
+  assign o_gi = hyp_gi(hyp_r[1:0]);
+  assign o_period = period_r;
+
+`ifndef SYNTHESIS
+  a_position_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == SEARCH_LOCKED) |-> (pc_r < period_r));
+  a_accept_locks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_accept |-> o_lock);
+`endif
+
+endmodule

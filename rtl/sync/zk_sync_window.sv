@@ -1,0 +1,167 @@
+module zk_sync_window
+  import zk_pkg::*;
+  import zk_sync_pkg::*;
+(
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_lock,
+    input  logic        [         3:0] i_n_log2,
+    input  logic        [         3:0] i_g_log2,
+    input  logic        [PERIOD_W-1:0] i_period,
+    input  logic        [PERIOD_W-1:0] i_timing,
+    input  logic                       i_valid,
+    input  logic        [PERIOD_W-1:0] i_position,
+    input  zk_sample_t                 i_sample,
+    input  logic                       i_impulse,
+    input  logic        [         3:0] i_margin,
+    input  logic                       i_path_valid,
+    input  logic signed [  PATH_W-1:0] i_first_path,
+    input  logic signed [  PATH_W-1:0] i_last_path,
+    output logic                       o_td_valid,
+    output zk_sample_t                 o_td_data,
+    output zk_td_tag_t                 o_td_tag
+);
+
+  localparam int MOVE_W = PATH_W + 2;
+  localparam int COUNT_W = PERIOD_W;
+
+  logic [PERIOD_W-1:0] guard;
+  logic [PERIOD_W-1:0] advance;
+  logic [PERIOD_W-1:0] nominal;
+  logic signed [MOVE_W-1:0] guard_s;
+  logic signed [MOVE_W-1:0] advance_s;
+  logic signed [MOVE_W-1:0] nominal_s;
+  logic signed [MOVE_W-1:0] margin_s;
+  logic signed [MOVE_W-1:0] target_r;
+  logic signed [MOVE_W-1:0] offset_r;
+  logic signed [MOVE_W-1:0] offset_now;
+  logic signed [MOVE_W-1:0] move_r;
+  logic signed [MOVE_W-1:0] move_now;
+  logic [PERIOD_W+1:0] start_sum;
+  logic [PERIOD_W-1:0] start_pos;
+  logic guard_start;
+  logic window_start;
+  logic [COUNT_W-1:0] count_r;
+  logic in_window;
+  logic held_r;
+
+  logic path_r;
+  logic signed [MOVE_W-1:0] early_r;
+  logic signed [MOVE_W-1:0] late_r;
+  logic want_valid_r;
+  logic signed [MOVE_W-1:0] want_r;
+  logic signed [MOVE_W-1:0] want;
+  logic signed [MOVE_W-1:0] change;
+
+  assign guard = PERIOD_W'(1'b1) << i_g_log2;
+  assign advance = guard >> 3;
+  assign nominal = guard - advance;
+  assign guard_s = $signed(guard);
+  assign advance_s = $signed(advance);
+  assign nominal_s = $signed(nominal);
+  assign margin_s = $signed(MOVE_W'(i_margin));
+
+  // path report to target offset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_lock) begin
+      path_r       <= 1'b0;
+      want_valid_r <= 1'b0;
+    end else begin
+      path_r       <= i_path_valid;
+      want_valid_r <= path_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_path_valid) begin
+      early_r <= MOVE_W'(i_first_path) - advance_s;
+      late_r  <= MOVE_W'(i_last_path) - guard_s;
+    end
+  end
+
+  always_comb begin
+    want = (late_r > early_r) ? late_r : early_r;
+    if (want < -nominal_s) begin
+      want = -nominal_s;
+    end else if (want > advance_s) begin
+      want = advance_s;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (path_r) begin
+      want_r <= want;
+    end
+  end
+
+  assign change = want_r - target_r;
+
+  // window start on the period grid
+  assign guard_start = (i_position == i_timing);
+  assign offset_now = guard_start ? target_r : offset_r;
+  assign move_now = guard_start ? target_r - offset_r : move_r;
+  assign start_sum = (PERIOD_W + 2)'(i_timing) + (PERIOD_W + 2)'(nominal) + $unsigned(
+      (PERIOD_W + 2)'(offset_now)
+  );
+  assign start_pos = (start_sum >= (PERIOD_W + 2)'(i_period)) ?
+      PERIOD_W'(start_sum - (PERIOD_W + 2)'(i_period)) : PERIOD_W'(start_sum);
+  assign window_start = (i_position == start_pos);
+  assign in_window = window_start || (count_r < (COUNT_W'(1'b1) << i_n_log2) && count_r != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_lock) begin
+      target_r <= '0;
+      offset_r <= '0;
+      move_r   <= '0;
+      count_r  <= '0;
+      held_r   <= 1'b0;
+    end else begin
+      if (want_valid_r && (change > margin_s || change < -margin_s)) begin
+        target_r <= want_r;
+      end
+      if (i_valid) begin
+        offset_r <= offset_now;
+        move_r   <= window_start ? $signed(MOVE_W'(0)) : move_now;
+        if (window_start) begin
+          count_r <= COUNT_W'(1'b1);
+        end else if (count_r != '0 && count_r < (COUNT_W'(1'b1) << i_n_log2)) begin
+          count_r <= count_r + COUNT_W'(1'b1);
+        end else begin
+          count_r <= '0;
+        end
+        if (window_start) begin
+          held_r <= 1'b0;
+        end else if (i_impulse && !in_window) begin
+          held_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // output stream
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_td_valid <= 1'b0;
+    end else begin
+      o_td_valid <= i_valid && i_lock;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid && i_lock) begin
+      o_td_data <= i_sample;
+      o_td_tag.symbol_start <= window_start;
+      o_td_tag.impulse <= i_impulse || (window_start && held_r);
+      o_td_tag.window_move <= window_start ? (SAMPLE_W + 1)'(move_now) : $signed(
+          (SAMPLE_W + 1)'(0)
+      );
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_window_in_guard :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_lock)
+      (offset_r >= -nominal_s) && (offset_r <= advance_s));
+`endif
+
+endmodule
