@@ -63,3 +63,8 @@ rtl/pilot/zk_pilot_fifo.sv
 rtl/pilot/zk_pilot_in.sv
 rtl/pilot/zk_pilot_out.sv
 rtl/pilot/zk_pilot.sv
+rtl/tmcc/zk_tmcc_pkg.sv
+rtl/tmcc/zk_tmcc_detect.sv
+rtl/tmcc/zk_tmcc_frame.sv
+rtl/tmcc/zk_tmcc_params.sv
+rtl/tmcc/zk_tmcc.sv

@@ -1,0 +1,369 @@
+TMCC decoder (zk_tmcc)
+======================
+
+zk_tmcc turns the TMCC and AC carriers that zk_pilot copies out of every
+symbol into frame timing and parameter sets. It detects one DBPSK bit per
+symbol from the TMCC carriers, finds the sync word and locks to the frame,
+parses the transmission parameters, and owns the parameter set in use, the
+epoch that counts its switches and the published sets that the other units
+load. AC carriers are detected the same way and offered to zk_regs symbol by
+symbol, and each whole frame is offered raw.
+
+.. code-block:: text
+
+    o_tm (zk_pilot) -> previous-value RAM -> products -> sum over carriers -> bit per symbol
+                                                 \                              |
+                                                  +-> AC bits -> zk_regs        v
+                       frame timing to zk_pilot <- sync word, lock, index -> frame bits -> zk_regs (raw)
+                                                                                |
+                  o_force, o_commit (zk_regs) -> switch control <- parse, flywheel, checks
+                                                     |
+                                     epoch, published sets, sources, restarts
+
+The modules are in ``rtl/tmcc``: ``zk_tmcc`` (top), ``zk_tmcc_detect``
+(DBPSK detection and AC bits), ``zk_tmcc_frame`` (sync word, lock, index,
+frame bits), ``zk_tmcc_params`` (code table, parsing, flywheel, checks and
+switching) and the package ``zk_tmcc_pkg``. The unit works once per symbol
+and is idle between items.
+
+Ports
+-----
+
+==========================  ====  =============================  =====================================================
+port                        dir   type / width                   meaning
+==========================  ====  =============================  =====================================================
+``i_clk``                   in    1                              clock
+``i_rst_n``                 in    1                              reset of everything, synchronous, active low
+``i_dp_rst_n``              in    1                              datapath reset, synchronous, active low
+``i_tm_valid``              in    1                              TMCC and AC stream from zk_pilot
+``o_tm_ready``              out   1
+``i_tm_item``               in    ``zk_pilot_tm_t``
+``i_force``                 in    ``zk_force_t``                 committed force set (zk_regs)
+``i_commit``                in    1                              pulse, ``i_force`` has just been committed
+``i_sync_tolerance``        in    4                              ``SYNC_TOLERANCE[3:0]``
+``i_hyst_frame``            in    4                              ``LOCK_HYSTERESIS[15:12]``
+``o_frame_valid``           out   1                              frame timing known, to zk_pilot
+``o_frame_load``            out   1                              pulse, symbol ``o_frame_seq`` has index ``o_frame_symbol``
+``o_frame_force``           out   1                              pulse, the next symbol started gets ``o_frame_symbol``
+``o_frame_seq``             out   8                              sequence number named by a load
+``o_frame_symbol``          out   8                              symbol index of a load or force
+``o_epoch``                 out   ``zk_epoch_t``                 newest epoch
+``o_param_sets``            out   ``zk_param_set_t [2]``         published sets, indexed by the epoch's low bit
+``o_switch_source``         out   2                              per epoch low bit, the source of the switch that
+                                                                 opened that epoch (0 countdown, 1 commit)
+``o_layer_restart``         out   ``LAYERS_MAX``                 pulse per layer, see `Switching`_
+``o_frame_lock``            out   1                              ``STATUS.FRAME_LOCK``
+``o_param_switch``          out   1                              pulse, ``IRQ_STATUS.PARAM_SWITCH``
+``o_param_mismatch``        out   1                              pulse, ``IRQ_STATUS.PARAM_MISMATCH``
+``o_cfg_tmcc_code``         out   1                              pulse, ``IRQ_STATUS.CFG_TMCC_CODE``
+``o_info``                  out   ``zk_tmcc_info_t``             ``TMCC_INFO``, ``TMCC_CURRENT``, ``TMCC_NEXT``
+``o_tmcc_frame_valid``      out   1                              pulse, raw frame offered to zk_regs
+``o_tmcc_frame``            out   204                            B0 to B203, Bn in bit n
+``o_ac_valid``              out   1                              pulse, AC bits offered to zk_regs
+``o_ac_symbol``             out   ``zk_symbol_t``                symbol index of the AC bits
+``o_ac_count``              out   ``AC_COUNT_W``                 number of AC bits
+``o_ac_bits``               out   ``AC_BITS``                    AC bit i in bit i
+``i_tbus_req``              in    ``zk_tbus_req_t``              table bus
+``o_tbus_rsp``              out   ``zk_tbus_rsp_t``
+==========================  ====  =============================  =====================================================
+
+Every output is driven from a flop. The event pulses last one cycle and the
+raw frame and AC words are stable in the cycle of their valid pulse, which is
+the only cycle in which zk_regs reads them.
+
+DBPSK detection
+---------------
+
+``o_tm_ready`` accepts one item every second clock, because each item reads
+the previous symbol's value of its position from a single-port RAM and then
+writes its own. The RAM is addressed by the item's position n in the symbol
+(0 for the first item after a closing item) and holds the carrier number and
+the value. It has 1,024 words on the large build and 256 on the small build,
+and items past that are neither stored nor used. A closing item (``last``)
+holds ``o_tm_ready`` low for four clocks, so the frame logic gets at most one
+symbol per five clocks.
+
+For item n of symbol k with value y, the stored word x of item n of symbol
+k - 1 is usable when all of these hold:
+
+* symbol k - 1 closed with sequence number ``seq`` - 1 (modulo 256) and had
+  more than n items, and no reset came between;
+* the stored carrier equals the item's ``carrier``;
+* neither symbol has the impulse flag.
+
+The product of a usable pair is, exactly,
+
+.. code-block:: text
+
+    p = (y.re * x.re + y.im * x.im) >>> 12      (21 bits, arithmetic shift)
+
+and its sign is the detected bit of that carrier (1 for p < 0). The shift
+cannot change the sign, and the block exponent of the symbol is a positive
+scale common to every carrier, so it is ignored.
+
+Combining
+~~~~~~~~~
+
+An item is a TMCC item when ``code_coh`` or ``code_dif`` is 1, and an AC item
+when either is 2. Both can hold while zk_pilot does not know the segment's
+layout, and then carriers of the wrong layout add zero-mean noise. The soft
+products p of every usable TMCC item of a symbol are summed in a 32-bit
+accumulator S over all TMCC carriers of all segments. The symbol's bit is 1
+when S < 0 and 0 otherwise. The bit is erased when the symbol or the one
+before it has the impulse flag, or when no TMCC item of the symbol was
+usable. An impulse on symbol k therefore erases bits k and k + 1.
+
+AC bits
+~~~~~~~
+
+AC items are taken in arrival order, which is ascending carrier order. The
+bit of AC item i is 1 when its p < 0 and 0 when it is not usable, and bits
+past ``AC_BITS`` are dropped. After the closing item the unit offers the
+bits with ``o_ac_valid`` when at least one AC item was usable and neither the
+symbol nor its predecessor has the impulse flag. ``o_ac_symbol`` is the
+``symbol`` of the closing item and ``o_ac_count`` the number of AC items
+(at most ``AC_BITS``). Bits above the count are 0. Every symbol is offered,
+so zk_regs keeps the first one after firmware clears ``AC_STATUS.VALID``.
+
+Frame synchronization
+---------------------
+
+Each detected bit is shifted into a 16-bit history, newest bit in bit 0,
+with an erasure history beside it. At every symbol the history is compared
+with w0 = 0x35EE (B1 in bit 15) and w1 = ~w0, and an erased bit counts as an
+error. A word matches when its errors are at most ``i_sync_tolerance``. When
+both match, the one with fewer errors is taken, and w0 on a tie. A match
+means that the symbol just detected is index 16 of a frame, and the word
+gives the polarity of that frame. Polarity alternates from frame to frame.
+
+================  ==================================================================================
+state             at every symbol
+================  ==================================================================================
+search            a match moves to confirm, with index 16 and the matched polarity
+confirm           the index counts on (203 wraps to 0). At index 16 a match of the opposite polarity
+                  locks the frame and sends ``o_frame_load`` with the symbol's ``seq`` and index 16.
+                  Anything else returns to search from the next symbol on. A false match in
+                  the fixed fields recurs with the same polarity every frame, so it fails here
+                  and does not take the next search, which finds the true sync word.
+lock              the index counts on. At index 16 a match of the expected polarity clears the
+                  failure count, anything else raises it, and when it reaches ``i_hyst_frame``
+                  (0 acts as 1) the lock is lost and the state returns to search.
+================  ==================================================================================
+
+The expected polarity flips at every index 16. ``o_frame_lock`` is high in
+the lock state. Only the symbol at index 16 is checked once the frame is
+found, so an impulse over the sync word costs one failure and not the lock.
+
+Forced frame timing
+~~~~~~~~~~~~~~~~~~~
+
+A commit with ``FRAME_EN`` set sends ``o_frame_force`` with ``FRAME_SYMBOL``
+in the cycle after ``i_commit``, and while the committed ``FRAME_EN`` is set
+the sync search is held in the search state and the index of every symbol is
+the ``symbol`` field of its closing item, which zk_pilot has set from the
+force. A later commit with ``FRAME_EN`` clear resumes the search.
+
+``o_frame_valid`` is high in the lock state and while ``FRAME_EN`` is
+committed. The frame timing below (frame bits, parsing, boundaries) runs
+whenever it is high.
+
+Frame bits
+~~~~~~~~~~
+
+Bit Bi of the frame is the bit detected at index i, kept in a 204-bit
+register. An erased bit is stored as 0. B0 is the reference and is stored as
+0. A frame is complete when every symbol from its index 0 on was taken in the
+confirm or lock state or under forced timing, so the frame in which the lock
+is found is complete. After index 203 of a complete frame the register is offered with
+``o_tmcc_frame_valid``, parity B122 to B203 undecoded. Erasures are kept per
+field: countdown (B22 to B25), alarm (B26), current set (B27 to B66) and next
+set (B67 to B106).
+
+Parsing
+-------
+
+After index 121 of a complete frame the fields are parsed. The system bits
+B20 and B21, the countdown B22 to B25 (B22 most significant) and the alarm
+B26 are taken as they are. Each parameter set is a partial-reception flag
+followed by 13 bits per layer A, B, C: modulation (3 bits), code rate (3),
+interleaving length code (3) and segment count (4), most significant bit
+first. Each field code goes through ``TABLE_TMCC_CODES``.
+
+=================  ==========================================================
+layer field bits   layer parameters
+=================  ==========================================================
+all 13 bits 1      unused layer: ``MOD_NONE``, ``RATE_NONE``, interleave 0,
+                   segments 0
+every code valid   the four table values
+some code invalid  the layer is disabled: ``MOD_NONE``, ``RATE_NONE``,
+                   interleave 0, and the segment value when its own code is
+                   valid (else 0), so later layers keep their segments
+=================  ==========================================================
+
+A set with a disabled layer carries a mark for that layer, which raises
+``o_cfg_tmcc_code`` when the set is switched in.
+
+TABLE_TMCC_CODES
+~~~~~~~~~~~~~~~~
+
+The index is 64 f + code, with field f = 0 modulation, 1 code rate,
+2 interleaving length code and 3 segment count, and code below 8 (f = 0 to
+2) or below 16 (f = 3). The other indices of 0 to 255 are outside the table
+and are answered with ``err``.
+
+======  ==================================================================
+bits    entry
+======  ==================================================================
+7       the code is valid
+3:0     value placed in the set: the ``zk_mod_e`` or ``zk_rate_e`` code,
+        the 2-bit interleave code (bits 3:2 ignored), or the segment count
+======  ==================================================================
+
+The table is a 64 x 5 RAM (``zk_spram``, flops) at address {f, code}. A
+request is answered in the cycle after it is taken. A request is taken in a
+cycle in which the parser does not read the RAM. Reads are served at any
+time. The table is in use while ``i_dp_rst_n`` is high, so a write then
+completes with ``err`` and changes nothing. Other bits read as 0.
+
+Parameter sets
+--------------
+
+The unit keeps the set in use (``o_info.current``), the confirmed next set
+(``o_info.next``), the alarm and system bits, and a flywheel. Nothing changes
+state from one frame's reading. A field erased in a frame is no reading, and
+it neither confirms nor breaks anything.
+
+Next set, alarm and system
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each is replaced by a reading that equals the reading of the frame before,
+so a value is taken after two consecutive equal readings.
+
+Countdown flywheel
+~~~~~~~~~~~~~~~~~~
+
+The prediction P of a frame is 15 when the previous prediction was 0 or 15
+and otherwise the previous prediction minus 1. A received countdown R
+confirms P when R = P. Two confirmations in consecutive readings make the
+flywheel trusted. R != P in two consecutive readings sets P to the second R,
+clears the confirmations and the trust. When the flywheel is trusted and P =
+0, the countdown switch is armed for the end of that frame, whatever R was.
+``o_info.countdown`` shows P, and P is 15 after reset.
+
+A countdown that starts at 14 from the idle state is resynchronized at 13
+and trusted from 11 on, so it arms at 0 even when the field of the last frame
+is erased or corrupted. Armed with no confirmed next set, the switch is
+dropped, and the current-set check repairs the set two frames later.
+
+Current-set check
+~~~~~~~~~~~~~~~~~
+
+Every received current set is compared with the set in use (the four fields
+of each layer, disabled layers as parsed, and the partial flag). When it
+differs and equals the previous reading, which also differed, the received
+set is queued for the next frame boundary. Before the first set is known this
+is how parameters are acquired, with no mismatch. After that it is a
+mismatch, which raises ``o_param_mismatch`` at the switch. A reading equal to
+the set in use clears the candidate and the queue. The check is off while
+forced parameters are in use.
+
+Switching
+---------
+
+A frame boundary is the processing of index 203. A switch changes the set in
+use, adds 1 to the epoch, writes the new set to ``o_param_sets[epoch[0]]``
+of the new epoch and its source to ``o_switch_source[epoch[0]]``, and two
+cycles later raises ``o_param_switch``. At most one switch is made per frame,
+taken in this order:
+
+#. an armed countdown switch with a confirmed next set: the next set,
+   source countdown;
+#. a pending commit: the committed ``FORCE_LAYER`` set when ``PARAMS_EN`` is
+   set, and the set in use otherwise, source commit;
+#. a queued current set: that set, source countdown.
+
+TMCC switches (1 and 3) are not made while forced parameters are in use. A
+commit that meets a countdown switch waits one frame. A commit is made at
+once, two cycles after ``i_commit``, when ``o_frame_valid`` is low then. A
+commit with ``FRAME_EN`` set raises ``o_frame_valid`` itself, so its set
+waits for the first boundary of the forced timing. With two
+commits before a boundary, the committed set at the boundary is the one
+used. A commit with ``PARAMS_EN`` clear after forced parameters hands the
+set back to the TMCC, which acquires it as at start.
+
+The published sets carry the layer parameters of the set in use and, as the
+partial flag, the committed ``PARTIAL_RX``, which is the receive choice that
+the units act on. The partial-reception flag of the TMCC (or the forced
+``PARTIAL_FLAG``) stays in ``o_info``.
+
+``o_layer_restart`` pulses with ``o_param_switch`` for every layer whose
+four fields or first segment (the sum of the segment counts of the layers
+before it) differ between the old and the new set. ``o_cfg_tmcc_code``
+pulses with it when a switch from the TMCC brings in a disabled layer.
+
+The switch is made when the closing item of index 203 has been detected,
+which is before zk_pilot decides symbol 0 of the next frame as long as
+zk_pilot's input phase of a symbol is longer than 40 clocks.
+
+Resets
+------
+
+``i_rst_n`` resets everything, including the table bus logic.
+``i_dp_rst_n`` resets every other flop of control state: the detection
+state, the lock, the index, the frame bits and erasures, the parser, the
+flywheel, the sets, the epoch (0), the published sets (0) and sources (0)
+and the pending commit. Table contents and the previous-value RAM are kept,
+the RAM is not trusted until a symbol has closed after the reset, and no item
+is accepted while ``i_dp_rst_n`` is low. A loss of lock keeps the set in use
+and the epoch and restarts the flywheel, the readings and any armed switch.
+
+Verification
+------------
+
+The ``zk_tmcc`` bench (large build, ``python3 dv/run_tests.py zk_tmcc``)
+drives item streams built by ``dv/tb/zk_tmcc/gen.py``. The generator encodes
+TMCC frames from the frame layout above, with the parity of the model's
+encoder, and sends them on 13 TMCC and 26 AC carriers with DBPSK, a random
+gain and phase per carrier and Gaussian noise (amplitude 2,000, noise 250 per
+component). Impulse symbols carry large random values and the impulse flag.
+Items arrive with random gaps. The testbench gives every item the symbol
+index that zk_pilot's rules give it from the unit's own load and force
+pulses, loads ``TABLE_TMCC_CODES`` in the format above, reads entries back,
+and checks indices outside the table and a write while the datapath runs.
+
+After every symbol the testbench compares the lock, ``o_frame_valid``, the
+epoch, both published sets, the sources, ``o_info`` (current, next,
+countdown), the counts of switch, mismatch and code events and of restarts
+per layer, and the last raw frame with the generator's symbol-level model of
+this chapter. Every AC capture of a symbol that is not erased is compared bit
+for bit, with its symbol index. The generator also checks that the expected
+results show the point of each test (for example, that the epoch changes at
+index 203 of the 0000 frame).
+
+=====================  ==========================================================
+test                   contents
+=====================  ==========================================================
+acquire                lock from index 77 of a frame, sets acquired, raw frames
+countdown_switch       layer B from 16QAM 3/4 on 8 segments to 64QAM 7/8 on 12
+                       at the wrap after countdown 14 to 0, source countdown
+last_frame_erased      impulse over symbols 22 to 25 of the 0000 frame
+last_frame_corrupt     countdown of the 0000 frame sent as 0100
+sync_impulse           impulse over symbols 3 to 14, lock kept
+mismatch_one           wrong current set in one frame, no switch
+mismatch_two           wrong current set from the next frame on, mismatch, restart
+                       of layer C
+commit_switch          forced parameters with ``PARTIAL_RX``, then forced timing
+                       with the parameters handed back, source commit
+reserved_code          modulation code 5 in layer B, layer disabled
+dp_reset               ``i_dp_rst_n`` in the middle of a symbol, reacquisition
+=====================  ==========================================================
+
+Every test passes. The model in ``gen.py`` was written with this chapter by
+the same hands as the RTL, so it is not an independent check of the
+chapter's intent beyond the scenario checks. The bench does not cover the
+small build, ``i_rst_n`` in mid-traffic, a loss of lock by hysteresis, a
+false sync candidate beside a lock, sync tolerances other than 2,
+``i_tm_valid`` held against a slow ready beyond random gaps, or the layout of
+mixed and unknown segments (every item has one code). Note that an erased
+countdown field is stored as 0000, so in the ``last_frame_erased`` test the
+erased 0000 frame would also arm a flywheel that required a confirmation.

@@ -1,0 +1,532 @@
+#!/usr/bin/env python3
+"""Item streams and expected results for the zk_tmcc bench (doc/tmcc.rst)."""
+
+import argparse
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+from zkmodel import tmcc as model_tmcc  # noqa: E402
+
+SYNC_W0 = 0x35EE
+FRAME = 204
+TMCC_CARRIERS = 13
+AC_CARRIERS = 26
+AMPLITUDE = 2000.0
+NOISE = 250.0
+UNUSED = (7, 7, 0, 0)
+
+QPSK_12_A = (1, 0, 2, 1)
+QAM64_78_B = (3, 4, 2, 12)
+QAM16_34_B = (2, 2, 1, 8)
+DQPSK_C = (0, 0, 1, 4)
+
+
+class Stream:
+    """Transmitted TMCC frames as per-symbol items."""
+
+    def __init__(self, seed):
+        self.rng = np.random.default_rng(seed)
+        self.gain = AMPLITUDE * (0.7 + 0.6 * self.rng.random(TMCC_CARRIERS + AC_CARRIERS))
+        self.phase = np.exp(2j * np.pi * self.rng.random(TMCC_CARRIERS + AC_CARRIERS))
+        self.state = self.rng.integers(0, 2, TMCC_CARRIERS + AC_CARRIERS)
+        self.carriers = np.sort(self.rng.choice(5617, TMCC_CARRIERS + AC_CARRIERS, replace=False))
+        self.kinds = np.array([1] * TMCC_CARRIERS + [2] * AC_CARRIERS)
+        self.rng.shuffle(self.kinds)
+        self.symbols = []
+
+    def send(self, bit, impulse):
+        ac = self.rng.integers(0, 2, AC_CARRIERS)
+        bits = np.zeros(TMCC_CARRIERS + AC_CARRIERS, np.int64)
+        bits[self.kinds == 1] = bit
+        bits[self.kinds == 2] = ac
+        self.state ^= bits
+        values = self.gain * self.phase * (1 - 2 * self.state)
+        values = values + NOISE * (self.rng.standard_normal(len(values))
+                                   + 1j * self.rng.standard_normal(len(values)))
+        if impulse:
+            values = 20000 * (self.rng.standard_normal(len(values))
+                              + 1j * self.rng.standard_normal(len(values)))
+        self.symbols.append({"values": values, "impulse": impulse, "ac": [int(b) for b in ac]})
+
+
+def layer_bits(layer):
+    if layer is None:
+        return [1] * 13
+    mod, rate, il, seg = layer
+    out = []
+    for value, width in ((mod, 3), (rate, 3), (il, 3), (seg, 4)):
+        out += [(value >> (width - 1 - i)) & 1 for i in range(width)]
+    return out
+
+
+def set_bits(pset):
+    partial, layers = pset
+    out = [partial]
+    for layer in layers:
+        out += layer_bits(layer)
+    return out
+
+
+def frame_bits(polarity, current, nxt, countdown, alarm=0):
+    bits = [0] * FRAME
+    word = SYNC_W0 ^ (0xFFFF if polarity else 0)
+    for i in range(16):
+        bits[1 + i] = (word >> (15 - i)) & 1
+    info = [0, 0] + [(countdown >> (3 - i)) & 1 for i in range(4)] + [alarm]
+    info += set_bits(current) + set_bits(nxt) + [1] * 15
+    bits[20:122] = info
+    bits[122:204] = [int(b) for b in model_tmcc.parity_bits(np.array(info, np.uint8))]
+    return bits
+
+
+# code table in the TABLE_TMCC_CODES format
+def code_entries():
+    out = []
+    for field, count in enumerate((8, 8, 8, 16)):
+        for code in range(count):
+            valid = (code <= 3, code <= 4, code <= 3, 1 <= code <= 13)[field]
+            out.append((64 * field + code, (int(valid) << 7) | (code if valid else 0)))
+    return out
+
+
+TABLE = dict(code_entries())
+
+
+def parse_layer(bits):
+    if all(bits):
+        return UNUSED, 0
+    codes = []
+    pos = 0
+    for width in (3, 3, 3, 4):
+        codes.append(int("".join(str(b) for b in bits[pos:pos + width]), 2))
+        pos += width
+    entries = [TABLE[64 * f + c] for f, c in enumerate(codes)]
+    valid = [e >> 7 for e in entries]
+    values = [e & 15 for e in entries]
+    if all(valid):
+        return (values[0] & 7, values[1] & 7, values[2] & 3, values[3]), 0
+    return (7, 7, 0, values[3] if valid[3] else 0), 1
+
+
+def parse_set(bits):
+    layers = []
+    marks = 0
+    for layer in range(3):
+        value, mark = parse_layer(bits[1 + 13 * layer:14 + 13 * layer])
+        layers.append(value)
+        marks |= mark << layer
+    return (bits[0], tuple(layers)), marks
+
+
+def pack(pset):
+    partial, layers = pset
+    word = partial
+    for layer in reversed(range(3)):
+        mod, rate, il, seg = layers[layer]
+        word = (word << 12) | (mod << 9) | (rate << 6) | (il << 4) | seg
+    return word
+
+
+def norm(pset):
+    partial, layers = pset
+    return (partial, tuple(UNUSED if l is None else l for l in layers))
+
+
+def starts(pset):
+    out = []
+    total = 0
+    for layer in pset[1]:
+        out.append(total)
+        total += layer[3]
+    return out
+
+
+class Model:
+    """zk_tmcc as doc/tmcc.rst states it, symbol by symbol."""
+
+    def __init__(self, tolerance=2, hysteresis=4):
+        self.tolerance = tolerance
+        self.hysteresis = hysteresis
+        self.reset()
+        self.counts = [0, 0, 0, 0, 0, 0]
+        self.raw = 0
+        self.raw_count = 0
+
+    def reset(self):
+        self.hist = 0
+        self.ehist = 0xFFFF
+        self.state = "search"
+        self.index = 0
+        self.polarity = 0
+        self.failures = 0
+        self.forced_frame = 0
+        self.bits = [0] * FRAME
+        self.complete = False
+        self.erased = set()
+        self.in_use = (0, ((0, 0, 0, 0),) * 3)
+        self.set_known = False
+        self.forced = False
+        self.partial_rx = 0
+        self.commit_pending = None
+        self.epoch = 0
+        self.published = [(0, ((0, 0, 0, 0),) * 3)] * 2
+        self.source = [0, 0]
+        self.pilot_index = 0
+        self.pilot_force = None
+        self.pilot_load = None
+        self.seq = 0
+        self.clear_readings()
+
+    def clear_readings(self):
+        self.next = (0, ((0, 0, 0, 0),) * 3)
+        self.next_marks = 0
+        self.next_known = False
+        self.next_candidate = None
+        self.current_candidate = None
+        self.queued = None
+        self.prediction = 15
+        self.confirms = 0
+        self.disagree = False
+        self.trusted = False
+        self.armed = False
+
+    def frame_valid(self):
+        return self.state == "lock" or self.forced_frame
+
+    def pilot_symbol(self):
+        if self.pilot_force is not None:
+            index = self.pilot_force
+        elif self.pilot_load is not None:
+            x, y = self.pilot_load
+            index = (y + ((self.seq - x) % 256)) % FRAME
+        else:
+            index = (self.pilot_index + 1) % FRAME
+        self.pilot_force = None
+        self.pilot_load = None
+        self.pilot_index = index
+        return index
+
+    def symbol(self, bit, erased):
+        seq = self.seq
+        pilot_index = self.pilot_symbol()
+        self.seq = (self.seq + 1) % 256
+        if erased:
+            bit = 0
+        self.hist = ((self.hist << 1) | bit) & 0xFFFF
+        self.ehist = ((self.ehist << 1) | erased) & 0xFFFF
+        errors = [bin((self.hist ^ SYNC_W0) | self.ehist).count("1"),
+                  bin((self.hist ^ SYNC_W0 ^ 0xFFFF) | self.ehist).count("1")]
+        match = [e <= self.tolerance for e in errors]
+        pick = 0 if match[0] and not (match[1] and errors[1] < errors[0]) else 1
+        step = 0 if self.index == FRAME - 1 else self.index + 1
+        expected = 1 - self.polarity
+        load = False
+        if self.forced_frame:
+            self.state = "search"
+            self.index = pilot_index
+            self.failures = 0
+        elif self.state == "search":
+            self.index = step
+            if any(match):
+                self.state, self.index, self.polarity = "confirm", 16, pick
+        elif self.state == "confirm":
+            self.index = step
+            if step == 16:
+                if match[expected]:
+                    self.state, self.polarity, self.failures, load = "lock", expected, 0, True
+                else:
+                    self.state = "search"
+        else:
+            self.index = step
+            if step == 16:
+                self.polarity = expected
+                if match[expected]:
+                    self.failures = 0
+                elif self.failures + 1 >= self.hysteresis:
+                    self.state, self.failures = "search", 0
+                else:
+                    self.failures += 1
+        if load:
+            self.pilot_load = (seq, 16)
+        if not self.frame_valid():
+            self.clear_readings()
+        tracked = self.forced_frame or self.state != "search"
+        timed = self.frame_valid()
+        index = self.index
+        if index == 0:
+            self.complete = tracked
+        elif not tracked:
+            self.complete = False
+        if tracked:
+            self.bits[index] = 0 if index == 0 else (bit if not erased else 0)
+        if index == 0:
+            self.erased = set()
+        elif erased:
+            for name, first, last in (("system", 20, 21), ("countdown", 22, 25), ("alarm", 26, 26),
+                                      ("current", 27, 66), ("next", 67, 106)):
+                if first <= index <= last:
+                    self.erased.add(name)
+        if timed and self.complete and index == 121:
+            self.decide()
+        if timed and index == FRAME - 1:
+            if self.complete:
+                self.raw = sum(b << i for i, b in enumerate(self.bits))
+                self.raw_count += 1
+            self.boundary()
+
+    def decide(self):
+        bits = self.bits
+        countdown = int("".join(str(b) for b in bits[22:26]), 2)
+        current, current_marks = parse_set(bits[27:67])
+        nxt, next_marks = parse_set(bits[67:107])
+        if self.prediction in (0, 15):
+            prediction = 15
+        else:
+            prediction = self.prediction - 1
+        self.prediction = prediction
+        resync = False
+        confirm_now = False
+        if "countdown" not in self.erased:
+            if countdown == prediction:
+                confirm_now = self.confirms == 1
+                self.disagree = False
+                if self.confirms == 1:
+                    self.trusted = True
+                self.confirms = min(2, self.confirms + 1)
+            elif self.disagree:
+                resync = True
+                self.prediction = countdown
+                self.disagree, self.confirms, self.trusted = False, 0, False
+            else:
+                self.disagree = True
+        self.armed = prediction == 0 and not resync and (self.trusted or confirm_now)
+        if "next" not in self.erased:
+            if self.next_candidate is not None and nxt == self.next_candidate:
+                self.next, self.next_marks, self.next_known = nxt, next_marks, True
+            self.next_candidate = nxt
+        if "current" not in self.erased and not self.forced:
+            if current == self.in_use:
+                self.current_candidate = None
+                self.queued = None
+            else:
+                if self.current_candidate is not None and current == self.current_candidate:
+                    self.queued = (current, current_marks)
+                self.current_candidate = current
+
+    def switch(self, new, source, partial_rx, mismatch, marks):
+        old = self.published[self.epoch & 1]
+        self.in_use = new
+        self.epoch = (self.epoch + 1) % 16
+        published = (partial_rx, new[1])
+        self.published[self.epoch & 1] = published
+        self.source[self.epoch & 1] = source
+        self.counts[0] += 1
+        self.counts[1] += int(mismatch)
+        self.counts[2] += int(bool(marks))
+        old_starts, new_starts = starts(old), starts(published)
+        for layer in range(3):
+            if old[1][layer] != published[1][layer] or old_starts[layer] != new_starts[layer]:
+                self.counts[3 + layer] += 1
+
+    def boundary(self):
+        take_countdown = self.armed and self.next_known and self.set_known and not self.forced
+        self.armed = False
+        if take_countdown:
+            self.switch(self.next, 0, self.partial_rx, False, self.next_marks)
+            self.set_known = True
+            self.queued = None
+            self.current_candidate = None
+        elif self.commit_pending is not None:
+            self.apply_commit()
+            self.queued = None
+            self.current_candidate = None
+        elif self.queued is not None and not self.forced:
+            new, marks = self.queued
+            self.switch(new, 0, self.partial_rx, self.set_known, marks)
+            self.set_known = True
+            self.queued = None
+            self.current_candidate = None
+
+    def apply_commit(self):
+        force = self.commit_pending
+        self.commit_pending = None
+        new = force["params"] if force["params_en"] else self.in_use
+        self.switch(new, 1, force["partial_rx"], False, 0)
+        self.partial_rx = force["partial_rx"]
+        if force["params_en"] or self.forced:
+            self.set_known = False
+        self.forced = bool(force["params_en"])
+
+    def commit(self, force):
+        self.forced_frame = force["frame_en"]
+        if force["frame_en"]:
+            self.pilot_force = force["frame_symbol"]
+        self.commit_pending = force
+        if not self.frame_valid():
+            self.apply_commit()
+            if not self.frame_valid():
+                self.clear_readings()
+
+    def expect(self):
+        return " ".join(str(v) for v in (
+            int(self.state == "lock"), int(self.frame_valid()), self.epoch,
+            f"{pack(self.published[0]):x}", f"{pack(self.published[1]):x}",
+            self.source[0] | (self.source[1] << 1), f"{pack(self.in_use):x}",
+            f"{pack(self.next):x}", self.prediction, *self.counts, self.raw_count,
+            f"{self.raw:x}"))
+
+
+SET_1 = (0, (QPSK_12_A, QAM16_34_B, None))
+SET_2 = (0, (QPSK_12_A, QAM64_78_B, None))
+SET_3 = (1, (QPSK_12_A, QAM16_34_B, DQPSK_C))
+
+
+def schedule(test):
+    """Per-frame content: list of dicts, and stream options."""
+    frames = []
+    opts = {"start": 77, "impulses": set(), "commits": {}, "dp_reset": None, "hysteresis": 4,
+            "tolerance": 2}
+    if test == "acquire":
+        frames = [dict(cur=SET_1, nxt=SET_1, cd=15) for _ in range(5)]
+    elif test == "countdown_switch" or test.startswith("last_frame"):
+        frames = [dict(cur=SET_1, nxt=SET_1, cd=15) for _ in range(4)]
+        frames += [dict(cur=SET_1, nxt=SET_2, cd=cd) for cd in range(14, -1, -1)]
+        frames += [dict(cur=SET_2, nxt=SET_2, cd=15) for _ in range(3)]
+        last = 4 + 14
+        if test == "last_frame_erased":
+            opts["impulses"] = {(last, s) for s in range(22, 26)}
+        if test == "last_frame_corrupt":
+            frames[last]["cd_wire"] = 0b0100
+    elif test == "sync_impulse":
+        frames = [dict(cur=SET_1, nxt=SET_1, cd=15) for _ in range(6)]
+        opts["impulses"] = {(4, s) for s in range(3, 15)}
+    elif test in ("mismatch_one", "mismatch_two"):
+        frames = [dict(cur=SET_1, nxt=SET_1, cd=15) for _ in range(10)]
+        frames[6]["cur"] = SET_3
+        if test == "mismatch_two":
+            for k in range(7, 10):
+                frames[k]["cur"] = SET_3
+    elif test == "commit_switch":
+        frames = [dict(cur=SET_1, nxt=SET_1, cd=15) for _ in range(6)]
+        # frame 3 symbol 40: forced parameters, then timing forced and parameters handed back
+        opts["commits"] = {
+            (3, 40): dict(frame_en=0, frame_symbol=0, params_en=1, params=SET_3, partial_rx=1),
+            (4, 100): dict(frame_en=1, frame_symbol=120, params_en=0, params=SET_3, partial_rx=0),
+        }
+    elif test == "reserved_code":
+        bad = (0, (QPSK_12_A, (5, 2, 1, 8), None))
+        frames = [dict(cur=bad, nxt=bad, cd=15) for _ in range(5)]
+    elif test == "dp_reset":
+        frames = [dict(cur=SET_1, nxt=SET_1, cd=15) for _ in range(11)]
+        opts["dp_reset"] = (5, 90)
+    else:
+        raise SystemExit(f"unknown test {test}")
+    return frames, opts
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--test", required=True)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    out = pathlib.Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    frames, opts = schedule(args.test)
+    seed = sum(ord(c) for c in args.test)
+    stream = Stream(seed)
+    model = Model(opts["tolerance"], opts["hysteresis"])
+    lines = []
+    expect = []
+    for table_index, data in code_entries():
+        lines.append(f"T {table_index} {data}")
+    lines.append("G")
+    first = True
+    position = 0
+    history = []
+    for number, frame in enumerate(frames):
+        bits = frame_bits(number % 2, frame["cur"], frame["nxt"], frame["cd"])
+        if "cd_wire" in frame:
+            for i in range(4):
+                bits[22 + i] = (frame["cd_wire"] >> (3 - i)) & 1
+        for index in range(FRAME):
+            if number == 0 and index < opts["start"]:
+                continue
+            impulse = (number, index) in opts["impulses"]
+            stream.send(bits[index], impulse)
+            values = stream.symbols[-1]["values"]
+            lines.append(f"S {int(impulse)}")
+            reset_here = opts["dp_reset"] == (number, index)
+            for k, value in enumerate(values):
+                if reset_here and k == len(values) // 2:
+                    lines.append("D")
+                    model.reset()
+                coh = int(stream.kinds[k])
+                lines.append(f"I {stream.carriers[k]} {coh} 0 "
+                             f"{int(np.clip(np.round(value.real), -32768, 32767))} "
+                             f"{int(np.clip(np.round(value.imag), -32768, 32767))}")
+            lines.append("C")
+            prev_impulse = position > 0 and stream.symbols[-2]["impulse"]
+            erased = first or impulse or prev_impulse or reset_here or (
+                opts["dp_reset"] is not None and position > 0 and lines_reset_prev(opts, number, index))
+            model.symbol(bits[index] if index else model_b0(stream), int(erased))
+            if not erased:
+                ac_bits = stream.symbols[-1]["ac"]
+                expect.append(f"A {position} {len(ac_bits)} "
+                              f"{sum(b << i for i, b in enumerate(ac_bits)):x}")
+            expect.append(f"E {position} {model.expect()}")
+            history.append((number, index, model.state == "lock", model.epoch,
+                            list(model.source), list(model.counts)))
+            commit = opts["commits"].get((number, index))
+            if commit is not None:
+                params = pack(norm(commit["params"]))
+                lines.append(f"K {commit['frame_en']} {commit['frame_symbol']} "
+                             f"{commit['params_en']} {params:x} {commit['partial_rx']}")
+                model.commit(dict(commit, params=norm(commit["params"])))
+            first = False
+            position += 1
+    check_intent(args.test, history)
+    (out / "items.txt").write_text("\n".join(lines) + "\nX\n")
+    (out / "expect.txt").write_text("\n".join(expect) + "\nX\n")
+    (out / "tuning.txt").write_text(f"{opts['tolerance']} {opts['hysteresis']}\n")
+
+
+def check_intent(test, history):
+    """The expectation must show what the test is for."""
+    final = history[-1]
+    locked = [h[2] for h in history]
+    first_lock = locked.index(True)
+    if test in ("countdown_switch", "last_frame_erased", "last_frame_corrupt"):
+        epochs = {(h[0], h[1]): h[3] for h in history}
+        assert epochs[(18, 202)] == 1 and epochs[(18, 203)] == 2, "switch not at the wrap"
+        assert final[4][0] == 0 and final[5][1] == 0
+    if test == "sync_impulse":
+        assert all(locked[first_lock:]), "lock lost"
+    if test == "mismatch_one":
+        assert final[3] == 1 and final[5][1] == 0
+    if test == "mismatch_two":
+        assert final[3] == 2 and final[5][1] == 1 and final[5][5] == 2
+    if test == "commit_switch":
+        assert final[4] == [1, 1] and final[3] == 2
+    if test == "reserved_code":
+        assert final[5][2] == 1
+    if test == "dp_reset":
+        assert not all(locked[first_lock:]) and locked[-1] and final[3] == 1
+
+
+def model_b0(stream):
+    # the bit detected at index 0 compares two frames and carries no information
+    return 0
+
+
+def lines_reset_prev(opts, number, index):
+    frame, symbol = opts["dp_reset"]
+    if symbol == FRAME - 1:
+        return (number, index) == (frame + 1, 0)
+    return (number, index) == (frame, symbol + 1)
+
+
+if __name__ == "__main__":
+    main()
