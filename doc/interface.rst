@@ -498,17 +498,22 @@ STATUS (0x008)
      - ``MODE``
      - RO
      - 0
-     - detected or forced mode (0 mode 1, 1 mode 2, 2 mode 3)
+     - mode (0 mode 1, 1 mode 2, 2 mode 3), see below
    * - 7:6
      - ``GI``
      - RO
-     - 0
-     - detected or forced GI (0 1/4, 1 1/8, 2 1/16, 3 1/32)
+     - 3
+     - GI (0 1/4, 1 1/8, 2 1/16, 3 1/32), see below
    * - 8
      - ``DP_RUNNING``
      - RO
      - 0
      - the datapath reset is released
+
+While ``GI_LOCK`` is 0, ``MODE`` and ``GI`` show the hypothesis the search is
+testing, which starts at mode 1 and GI 1/32 after either reset, so ``STATUS``
+reads 0x0000_00C0 after reset. Once ``GI_LOCK`` is 1 they show the detected or
+forced values.
 
 IRQ_STATUS (0x00C) and IRQ_ENABLE (0x010)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -29,6 +29,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 from zkmodel import coding  # noqa: E402
+from zkmodel.bittrue import demap as bittrue_demap  # noqa: E402
 
 MOD_DQPSK, MOD_QPSK, MOD_16QAM, MOD_64QAM, MOD_NONE = 0, 1, 2, 3, 7
 RATES = {"1/2": 0, "2/3": 1, "3/4": 2, "5/6": 3, "7/8": 4}
@@ -366,6 +367,14 @@ def main():
         raise SystemExit(f"unknown test {name}")
     seed = args.seed if args.seed is not None else sum(map(ord, name))
     ops, expect = build(name, seed)
+
+    # expected steps recomputed by the independent bit-true model
+    problems = bittrue_demap.compare_bench(ops, expect)
+    for line in problems[:10]:
+        print(f"bit-true model: {line}")
+    if problems:
+        raise SystemExit(f"{name}: {len(problems)} differences from the bit-true model of doc/demap.rst")
+
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     with open(out / "input.txt", "w") as f:

@@ -35,6 +35,7 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 from zkmodel import interleave  # noqa: E402
 from zkmodel import params as P  # noqa: E402
 from zkmodel import tables  # noqa: E402
+from zkmodel.bittrue import fdi as bittrue_fdi  # noqa: E402
 
 MOD_NONE = 7
 RATE_NONE = 7
@@ -345,6 +346,14 @@ def main():
         test_random(b, small)
     else:
         raise SystemExit(f"unknown test {name}")
+
+    # expected cells recomputed by the independent bit-true model
+    problems = bittrue_fdi.compare_bench(b.inp, b.exp, b.segments)
+    for line in problems[:10]:
+        print(f"bit-true model: {line}")
+    if problems:
+        raise SystemExit(f"{name}: {len(problems)} differences from the bit-true model of doc/fdi.rst")
+
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     b.write(out)

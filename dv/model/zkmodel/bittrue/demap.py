@@ -1,0 +1,237 @@
+"""Bit-true model of zk_demap (doc/demap.rst).
+
+Cells go in one at a time and each returns the trellis steps it completes, as
+(layer, frame_start, epoch, g1, g2). The model has no pipeline, so a restart
+or reset removes nothing already returned.
+"""
+
+from dataclasses import dataclass, field
+
+MOD_DQPSK, MOD_QPSK, MOD_16QAM, MOD_64QAM, MOD_NONE = 0, 1, 2, 3, 7
+RATES = (0, 1, 2, 3, 4)
+TABLE_QAM64_DELAY = 4
+TABLE_DQPSK_MAP = 5
+
+LINE = 120
+LLR_MAX = 7
+
+# grid step and levels per axis
+AXIS = {MOD_QPSK: (64, (1,)), MOD_DQPSK: (64, (1,)), MOD_16QAM: (32, (1, 3)),
+        MOD_64QAM: (16, (1, 3, 5, 7))}
+BITS = {MOD_QPSK: 2, MOD_DQPSK: 2, MOD_16QAM: 4, MOD_64QAM: 6}
+
+# transmitted order of a puncture period per rate code
+PUNCTURE = {0: "X1 Y1", 1: "X1 Y1 Y2", 2: "X1 Y1 Y2 X3", 3: "X1 Y1 Y2 X3 Y4 X5",
+            4: "X1 Y1 Y2 Y3 Y4 X5 Y6 X7"}
+
+
+def axis_bits(level, modulation):
+    """Bits of an axis for the odd level l, first bit first."""
+    bits = [0 if level > 0 else 1]
+    if modulation == MOD_16QAM:
+        bits.append(0 if abs(level) == 3 else 1)
+    elif modulation == MOD_64QAM:
+        bits.append(0 if abs(level) in (5, 7) else 1)
+        bits.append(0 if abs(level) in (1, 7) else 1)
+    return bits
+
+
+def delta(value, bit, modulation):
+    step, mags = AXIS[modulation]
+    best = {0: None, 1: None}
+    for mag in mags:
+        for level in (mag, -mag):
+            b = axis_bits(level, modulation)[bit]
+            dist = (value - level * step) ** 2
+            if best[b] is None or dist < best[b]:
+                best[b] = dist
+    return best[1] - best[0]
+
+
+def llr(value, bit, modulation, csi, valid):
+    if not valid or csi == 0:
+        return 0
+    d = delta(value, bit, modulation)
+    m = min(LLR_MAX, (abs(d) * (1 << csi) + (1 << 19)) >> 20)
+    return m if d > 0 else -m if d < 0 else 0
+
+
+def cell_llrs(i, q, csi, valid, modulation):
+    """LLRs of b0 .. b(m-1): even bits from I, odd bits from Q."""
+    out = []
+    for b in range(BITS[modulation]):
+        out.append(llr(i if b % 2 == 0 else q, b // 2, modulation, csi, valid))
+    return out
+
+
+def transmit_delays(modulation, qam64_table):
+    if modulation == MOD_16QAM:
+        return [0, 40, 80, 120]
+    if modulation == MOD_64QAM:
+        return list(qam64_table)
+    return [0, LINE]
+
+
+@dataclass
+class Context:
+    running: bool = False
+    modulation: int = MOD_NONE
+    rate: int = 7
+    count: int = 0
+    lines: list = field(default_factory=list)
+    pointers: list = field(default_factory=list)
+    phase: int = 0
+    held: int = 0
+
+
+class Demap:
+    def __init__(self, layers=3, built=(MOD_QPSK,)):
+        self.layers = layers
+        self.built = built
+        self.param_sets = [[(MOD_NONE, 7)] * 3 for _ in range(2)]
+        self.qam64 = [0] * 6
+        self.dqpsk = [0] * 4
+        self.dp_reset()
+
+    def dp_reset(self):
+        self.ctx = [Context() for _ in range(self.layers)]
+
+    def full_reset(self):
+        self.dp_reset()
+        self.qam64 = [0] * 6
+        self.dqpsk = [0] * 4
+
+    def restart(self, layer):
+        if layer < self.layers:
+            self.ctx[layer] = Context()
+
+    def set_param(self, slot, layer, modulation, rate):
+        self.param_sets[slot][layer] = (modulation, rate)
+
+    def startable(self, modulation, rate, frame_start, valid):
+        return frame_start and valid and modulation in self.built and rate in RATES
+
+    def start(self, ctx, modulation, rate):
+        ctx.running = True
+        ctx.modulation, ctx.rate = modulation, rate
+        ctx.count = 0
+        lengths = [LINE - d for d in transmit_delays(modulation, self.qam64)]
+        ctx.lines = [[0] * n for n in lengths]
+        ctx.pointers = [0] * len(lengths)
+
+    def cell(self, layer, frame_start, epoch, valid, i, q, csi):
+        if layer >= self.layers:
+            return []
+        ctx = self.ctx[layer]
+        modulation, rate = self.param_sets[epoch & 1][layer]
+        can_start = self.startable(modulation, rate, frame_start, valid)
+        if not ctx.running:
+            if not can_start:
+                return []
+            self.start(ctx, modulation, rate)
+        elif frame_start and (modulation, rate) != (ctx.modulation, ctx.rate):
+            if not can_start:
+                ctx.running = False
+                return []
+            self.start(ctx, modulation, rate)
+
+        # bit deinterleaving, every branch leaves 120 cells late
+        soft = cell_llrs(i, q, csi, valid, ctx.modulation)
+        bits = []
+        for b, value in enumerate(soft):
+            line = ctx.lines[b]
+            if not line:
+                bits.append(value)
+                continue
+            p = ctx.pointers[b]
+            bits.append(line[p] if ctx.count >= len(line) else 0)
+            line[p] = value
+            ctx.pointers[b] = 0 if p + 1 == len(line) else p + 1
+        ctx.count = min(LINE, ctx.count + 1)
+
+        # depuncturing
+        order = PUNCTURE[ctx.rate].split()
+        steps = []
+        pending_frame = frame_start
+        for b, value in enumerate(bits):
+            if b == 0 and frame_start:
+                ctx.phase = 0
+            name = order[ctx.phase]
+            step = name[1]
+            last = ctx.phase + 1 == len(order) or order[ctx.phase + 1][1] != step
+            if name[0] == "X" and not last:
+                ctx.held = value
+            elif last:
+                if name[0] == "X":
+                    g1, g2 = value, 0
+                else:
+                    x_before = ctx.phase > 0 and order[ctx.phase - 1] == "X" + step
+                    g1, g2 = (ctx.held if x_before else 0), value
+                steps.append((layer, int(pending_frame), epoch, g1, g2))
+                pending_frame = False
+            ctx.phase = (ctx.phase + 1) % len(order)
+        return steps
+
+    def table(self, write, table, index, data):
+        """Returns (err, rdata); rdata is None where the chapter leaves it open."""
+        if table == TABLE_QAM64_DELAY:
+            store, size, width = self.qam64, 6, 7
+        elif table == TABLE_DQPSK_MAP:
+            store, size, width = self.dqpsk, 4, 3
+        else:
+            return None
+        if index >= size:
+            return 1, None
+        if not write:
+            return 0, store[index]
+        value = data & ((1 << width) - 1)
+        in_use = any(c.running and c.modulation == (MOD_64QAM if table == TABLE_QAM64_DELAY else MOD_DQPSK)
+                     for c in self.ctx)
+        # the delay limit applies to the 7-bit entry field, not to the whole write word
+        if in_use or (table == TABLE_QAM64_DELAY and value > LINE):
+            return 1, None
+        store[index] = value
+        return 0, None
+
+
+def replay_bench(commands, layers=3):
+    """Steps and table responses for the zk_demap bench's input commands.
+
+    commands holds the rows of input.txt as integer lists."""
+    model = Demap(layers)
+    steps, responses = [], []
+    for op in commands:
+        kind = op[0]
+        if kind == 0:
+            steps += model.cell(op[1], op[2], op[3], op[4], op[5], op[6], op[7])
+        elif kind == 1:
+            model.restart(op[1])
+        elif kind == 2:
+            model.dp_reset()
+        elif kind == 3:
+            model.set_param(op[1], op[2], op[3], op[4])
+        elif kind == 4:
+            responses.append(model.table(op[1], op[2], op[3], op[4]))
+        elif kind == 6:
+            model.full_reset()
+        elif kind != 5:
+            raise ValueError(f"unknown command {op}")
+    return steps, responses
+
+
+def compare_bench(commands, expected, layers=3):
+    """Differences between the bench's expected steps and this model, as text lines."""
+    steps, responses = replay_bench(commands, layers)
+    problems = []
+    if len(steps) != len(expected):
+        problems.append(f"{len(expected)} expected steps, the model gives {len(steps)}")
+    for n, (mine, row) in enumerate(zip(steps, expected)):
+        if list(mine) != list(row[:5]):
+            problems.append(f"step {n}: expected {row[:5]}, model {list(mine)}")
+    tables = [op for op in commands if op[0] == 4]
+    for n, (op, rsp) in enumerate(zip(tables, responses)):
+        err, rdata = rsp
+        if err != op[5] or (rdata is not None and rdata != op[6]):
+            problems.append(f"table request {n} {op[1:5]}: expected err {op[5]} rdata {op[6]}, "
+                            f"model err {err} rdata {rdata}")
+    return problems

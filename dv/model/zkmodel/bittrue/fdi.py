@@ -1,0 +1,234 @@
+"""Bit-true model of zk_fdi (doc/fdi.rst).
+
+deinterleave() maps one received symbol to its output cells. Fdi replays a
+stream of cells, parameter sets, mode changes, table requests and resets, and
+returns the output cells of every closed symbol. A field that the chapter
+leaves open is None.
+"""
+
+from dataclasses import dataclass, field
+
+SEGMENTS_MAX = 13
+NC = {0: 96, 1: 192, 2: 384}
+MOD_DQPSK = 0
+TABLE_MODE_STRIDE = 512
+
+
+@dataclass
+class LayerParam:
+    modulation: int
+    rate: int
+    interleave: int
+    segments: int
+
+
+@dataclass
+class ParamSet:
+    partial: int
+    layers: list
+
+
+def segment_layers(pset):
+    """Layer of every segment 0 to 12, None for a segment of no layer."""
+    owner = [None] * SEGMENTS_MAX
+    s = 0
+    for index, layer in enumerate(pset.layers):
+        for _ in range(layer.segments):
+            if s < SEGMENTS_MAX:
+                owner[s] = index
+            s += 1
+    return owner
+
+
+def groups(pset):
+    """Group of every segment that belongs to a layer, as a list of segments."""
+    owner = segment_layers(pset)
+    differential, coherent = [], []
+    member = {}
+    for s in range(SEGMENTS_MAX):
+        if owner[s] is None:
+            continue
+        if pset.partial and s == 0:
+            member[0] = [0]
+        elif pset.layers[owner[s]].modulation == MOD_DQPSK:
+            differential.append(s)
+            member[s] = differential
+        else:
+            coherent.append(s)
+            member[s] = coherent
+    return member
+
+
+@dataclass
+class Half:
+    mode: int
+    pset: ParamSet
+    symbol: int
+    frame_start: int
+    epoch: int
+    impulse: int = 0
+    valid: int = 1
+    cells: dict = field(default_factory=dict)
+    received: set = field(default_factory=set)
+
+
+def deinterleave(half, rand, segments=SEGMENTS_MAX):
+    """Output cells (data, tag dict) of a closed half, in output order."""
+    nc = NC[half.mode]
+    owner = segment_layers(half.pset)
+    member = groups(half.pset)
+    out = []
+    for s in range(segments):
+        if owner[s] is None or s not in half.received:
+            continue
+        n = len(member[s])
+        k = member[s].index(s)
+        for j in range(nc):
+            q = j * n + k
+            src = member[s][q // nc]
+            i = (q % nc - src) % nc
+            ok = src in half.received and src < segments
+            if ok:
+                # a received segment may lack this cell, whose RAM word is then undefined
+                data = half.cells.get(src * nc + rand[i])
+            else:
+                data = 0
+            out.append((data, dict(symbol_start=int(not out), frame_start=int(not out and half.frame_start),
+                                   symbol=half.symbol, carrier=s * nc + j, segment=s, layer=owner[s],
+                                   epoch=half.epoch, impulse=half.impulse, valid=int(half.valid and ok))))
+    return out
+
+
+class Fdi:
+    def __init__(self, segments=SEGMENTS_MAX):
+        self.segments = segments
+        self.table = [None] * (3 * TABLE_MODE_STRIDE)
+        self.mode = 0
+        self.published = [None, None]
+        self.full_reset()
+
+    def full_reset(self):
+        self.dp_reset()
+
+    def dp_reset(self):
+        self.loaded = None
+        self.filling = None
+
+    def rand(self, mode):
+        return self.table[mode * TABLE_MODE_STRIDE:mode * TABLE_MODE_STRIDE + NC[mode]]
+
+    def cell(self, data, symbol_start, frame_start, symbol, carrier, epoch, impulse, valid):
+        """One input cell; returns the output cells of a symbol it closes."""
+        out = []
+        if symbol_start:
+            if self.filling is not None:
+                out += self.close()
+            if self.loaded is None or (frame_start and (epoch, self.mode) != (self.loaded[2], self.loaded[0])):
+                self.loaded = (self.mode, self.published[epoch & 1], epoch)
+            mode, pset, _ = self.loaded
+            self.filling = Half(mode, pset, symbol, frame_start, epoch)
+        if self.filling is None:
+            return out
+        half = self.filling
+        nc = NC[half.mode]
+        half.cells[carrier] = data
+        half.received.add(carrier // nc)
+        half.valid &= valid
+        half.impulse |= impulse
+        if carrier == self.segments * nc - 1:
+            out += self.close()
+        return out
+
+    def close(self):
+        half, self.filling = self.filling, None
+        return deinterleave(half, self.rand(half.mode), self.segments)
+
+    def table_request(self, write, index, wdata):
+        """(err, rdata); rdata is None where the chapter leaves it open."""
+        mode = (index >> 9) & 3
+        i = index & 511
+        if index >> 11 or mode == 3 or i >= NC[mode]:
+            return 1, None
+        if not write:
+            return 0, self.table[index]
+        # in use: the loaded mode or the mode of a symbol still held (the filling one here,
+        # a closed symbol is taken as read out at once)
+        in_use = {m for m in ((self.loaded[0] if self.loaded else None),
+                              (self.filling.mode if self.filling else None)) if m is not None}
+        if mode in in_use:
+            return 1, None
+        self.table[index] = wdata & 0x1FF
+        return 0, None
+
+
+def parse_param(fields):
+    slot, partial = int(fields[0]), int(fields[1])
+    layers = []
+    for k in range(3):
+        mod, rate, il, seg = (int(v) for v in fields[2 + 4 * k:6 + 4 * k])
+        layers.append(LayerParam(mod, rate, il, seg))
+    return slot, ParamSet(partial, layers)
+
+
+def replay_bench(lines, segments=SEGMENTS_MAX):
+    """Phases of output cells and table responses for the zk_fdi bench's in.txt lines."""
+    model = Fdi(segments)
+    phases = [[]]
+    tables = []
+    for line in lines:
+        f = line.split()
+        if not f:
+            continue
+        op = f[0]
+        if op == "C":
+            phases[-1] += model.cell(int(f[1], 16), *(int(v) for v in f[2:6]), *(int(v) for v in f[7:10]))
+        elif op == "P":
+            slot, pset = parse_param(f[1:])
+            model.published[slot] = pset
+        elif op == "M":
+            model.mode = int(f[1])
+        elif op == "T":
+            tables.append(((int(f[1]), int(f[2], 16), int(f[3], 16)), (int(f[4]), int(f[5], 16)),
+                           model.table_request(int(f[1]), int(f[2], 16), int(f[3], 16))))
+        elif op == "R":
+            model.dp_reset()
+            phases.append([])
+        elif op == "F":
+            model.full_reset()
+            phases.append([])
+        elif op not in ("J", "U", "G", "W"):
+            raise ValueError(f"unknown line {line}")
+    return phases, tables
+
+
+TAG_ORDER = ("symbol_start", "frame_start", "symbol", "carrier", "segment", "layer", "epoch", "impulse", "valid")
+
+
+def compare_bench(in_lines, exp_lines, segments=SEGMENTS_MAX):
+    phases, tables = replay_bench(in_lines, segments)
+    expected = [[]]
+    for line in exp_lines:
+        f = line.split()
+        if not f:
+            continue
+        if f[0] == "X":
+            expected.append([])
+        elif f[0] == "O":
+            expected[-1].append([int(f[1], 16)] + [int(v) for v in f[2:11]])
+        else:
+            raise ValueError(f"unknown expected line {line}")
+    problems = []
+    if len(phases) != len(expected):
+        problems.append(f"{len(expected)} expected phases, the model has {len(phases)}")
+    for ph, (mine, theirs) in enumerate(zip(phases, expected)):
+        if len(mine) != len(theirs):
+            problems.append(f"phase {ph}: {len(theirs)} expected cells, the model gives {len(mine)}")
+        for n, ((data, tag), row) in enumerate(zip(mine, theirs)):
+            ours = [data] + [tag[k] for k in TAG_ORDER]
+            if any(o is not None and o != t for o, t in zip(ours, row)):
+                problems.append(f"phase {ph} cell {n}: expected {row}, model {ours}")
+    for (request, (err, rdata), (my_err, my_rdata)) in tables:
+        if err != my_err or (my_rdata is not None and not err and my_rdata != rdata):
+            problems.append(f"table request {request}: expected err {err} rdata {rdata:x}, "
+                            f"model err {my_err} rdata {my_rdata}")
+    return problems
