@@ -49,10 +49,8 @@ def log_mantissa(f):
 
 
 def sv_list(values, fmt):
-    lines = []
-    for start in range(0, len(values), 8):
-        lines.append("      " + ", ".join(fmt(v) for v in values[start:start + 8]))
-    return ",\n".join(lines)
+    # one value a line, as verible-verilog-format lays out a long list
+    return ",\n".join("      " + fmt(v) for v in values)
 
 
 def main():

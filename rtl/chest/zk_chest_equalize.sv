@@ -190,12 +190,18 @@ module zk_chest_equalize
     if (valid_r[10]) scale16_r <= 16'((32'(scale_r) + 32'h4000) >> 15);
   end
 
-  logic signed [PZ_W-1:0] pz_re_r;
-  logic signed [PZ_W-1:0] pz_im_r;
+  // the 27 x 16 scale product is split at bit 8 and summed with the rounding half
+  localparam int PART_W = Z_W + 9;
+  logic signed [PART_W-1:0] low_re_r;
+  logic signed [PART_W-1:0] low_im_r;
+  logic signed [PART_W-1:0] high_re_r;
+  logic signed [PART_W-1:0] high_im_r;
   always_ff @(posedge i_clk) begin
     if (valid_r[11]) begin
-      pz_re_r <= PZ_W'(z_re_r[5]) * PZ_W'($signed({1'b0, scale16_r}));
-      pz_im_r <= PZ_W'(z_im_r[5]) * PZ_W'($signed({1'b0, scale16_r}));
+      low_re_r  <= PART_W'(z_re_r[5]) * PART_W'($signed({1'b0, scale16_r[7:0]}));
+      low_im_r  <= PART_W'(z_im_r[5]) * PART_W'($signed({1'b0, scale16_r[7:0]}));
+      high_re_r <= PART_W'(z_re_r[5]) * PART_W'($signed({1'b0, scale16_r[15:8]}));
+      high_im_r <= PART_W'(z_im_r[5]) * PART_W'($signed({1'b0, scale16_r[15:8]}));
     end
   end
 
@@ -205,8 +211,8 @@ module zk_chest_equalize
   assign half = PZ_W'(1) <<< (n_r[5] + 5'd6);
   always_ff @(posedge i_clk) begin
     if (valid_r[12]) begin
-      rounded_re_r <= pz_re_r + half;
-      rounded_im_r <= pz_im_r + half;
+      rounded_re_r <= PZ_W'(low_re_r) + (PZ_W'(high_re_r) <<< 8) + half;
+      rounded_im_r <= PZ_W'(low_im_r) + (PZ_W'(high_im_r) <<< 8) + half;
     end
   end
 

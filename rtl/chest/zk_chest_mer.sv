@@ -57,6 +57,11 @@ module zk_chest_mer
   logic signed [8:0] err_q_r;
   logic [1:0] err_layer_r;
   zk_mod_e err_mod_r;
+  logic square_valid_r;
+  logic [13:0] square_i_r;
+  logic [13:0] square_q_r;
+  logic [1:0] square_layer_r;
+  zk_mod_e square_mod_r;
   logic sq_valid_r;
   logic [ERR_W-1:0] sq_r;
   logic [1:0] sq_layer_r;
@@ -65,10 +70,12 @@ module zk_chest_mer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_valid_r <= 1'b0;
-      sq_valid_r  <= 1'b0;
+      square_valid_r <= 1'b0;
+      sq_valid_r <= 1'b0;
     end else begin
       err_valid_r <= i_valid;
-      sq_valid_r  <= err_valid_r;
+      square_valid_r <= err_valid_r;
+      sq_valid_r <= square_valid_r;
     end
   end
 
@@ -80,9 +87,15 @@ module zk_chest_mer
       err_mod_r <= i_modulation;
     end
     if (err_valid_r) begin
-      sq_r <= ERR_W'(unsigned'(18'(err_i_r * err_i_r) + 18'(err_q_r * err_q_r)));
-      sq_layer_r <= err_layer_r;
-      sq_mod_r <= err_mod_r;
+      square_i_r <= 14'(unsigned'(18'(err_i_r * err_i_r)));
+      square_q_r <= 14'(unsigned'(18'(err_q_r * err_q_r)));
+      square_layer_r <= err_layer_r;
+      square_mod_r <= err_mod_r;
+    end
+    if (square_valid_r) begin
+      sq_r <= ERR_W'(square_i_r) + ERR_W'(square_q_r);
+      sq_layer_r <= square_layer_r;
+      sq_mod_r <= square_mod_r;
     end
   end
 
@@ -123,18 +136,28 @@ module zk_chest_mer
     end
   end
 
-  // log2 of the error sum
+  // log2 of the error sum, then the dB value in four stages
   logic log_valid_r;
   logic [LZ_W-1:0] log_n_r;
   logic log_zero_r;
   logic [ACC_W-1:0] log_sum_r;
   logic [1:0] log_layer_r;
   zk_mod_e log_mod_r;
+  logic mant_valid_r;
+  logic [LZ_W-1:0] mant_n_r;
+  logic [5:0] mant_r;
+  logic mant_zero_r;
+  logic [1:0] mant_layer_r;
+  zk_mod_e mant_mod_r;
   logic lg_valid_r;
   logic [13:0] lg_r;
   logic lg_zero_r;
   logic [1:0] lg_layer_r;
   zk_mod_e lg_mod_r;
+  logic diff_valid_r;
+  logic signed [14:0] diff_r;
+  logic diff_zero_r;
+  logic [1:0] diff_layer_r;
   logic db_valid_r;
   logic signed [24:0] db_r;
   logic db_zero_r;
@@ -158,13 +181,17 @@ module zk_chest_mer
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      log_valid_r <= 1'b0;
-      lg_valid_r  <= 1'b0;
-      db_valid_r  <= 1'b0;
+      log_valid_r  <= 1'b0;
+      mant_valid_r <= 1'b0;
+      lg_valid_r   <= 1'b0;
+      diff_valid_r <= 1'b0;
+      db_valid_r   <= 1'b0;
     end else begin
-      log_valid_r <= done_valid_r;
-      lg_valid_r  <= log_valid_r;
-      db_valid_r  <= lg_valid_r;
+      log_valid_r  <= done_valid_r;
+      mant_valid_r <= log_valid_r;
+      lg_valid_r   <= mant_valid_r;
+      diff_valid_r <= lg_valid_r;
+      db_valid_r   <= diff_valid_r;
     end
   end
 
@@ -177,21 +204,27 @@ module zk_chest_mer
       log_mod_r <= done_mod_r;
     end
     if (log_valid_r) begin
-      lg_r <= 14'({log_n_r, 8'd0}) + 14'(LOG_MANTISSA[log_normalized[ACC_W-2-:6]]);
-      lg_zero_r <= log_zero_r;
-      lg_layer_r <= log_layer_r;
-      lg_mod_r <= log_mod_r;
+      mant_n_r <= log_n_r;
+      mant_r <= log_normalized[ACC_W-2-:6];
+      mant_zero_r <= log_zero_r;
+      mant_layer_r <= log_layer_r;
+      mant_mod_r <= log_mod_r;
+    end
+    if (mant_valid_r) begin
+      lg_r <= 14'({mant_n_r, 8'd0}) + 14'(LOG_MANTISSA[mant_r]);
+      lg_zero_r <= mant_zero_r;
+      lg_layer_r <= mant_layer_r;
+      lg_mod_r <= mant_mod_r;
     end
     if (lg_valid_r) begin
-      db_r <= (25'($signed(
-          {2'b0, mer_c}
-      )) - 25'($signed(
-          {1'b0, lg_r}
-      ))) * 25'($signed(
-          {1'b0, MER_DB_PER_LOG2}
-      ));
-      db_zero_r <= lg_zero_r;
-      db_layer_r <= lg_layer_r;
+      diff_r <= $signed({2'b0, mer_c}) - $signed({1'b0, lg_r});
+      diff_zero_r <= lg_zero_r;
+      diff_layer_r <= lg_layer_r;
+    end
+    if (diff_valid_r) begin
+      db_r <= 25'(diff_r) * 25'($signed({1'b0, MER_DB_PER_LOG2}));
+      db_zero_r <= diff_zero_r;
+      db_layer_r <= diff_layer_r;
     end
   end
 

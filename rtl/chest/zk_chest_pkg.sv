@@ -15,6 +15,11 @@ package zk_chest_pkg;
   localparam int LZ_W = 5;
   localparam int TAPS = 8;
 
+  // RAM depths, the small build covers the center segment and a margin of 63 carriers
+  localparam int DATA_DEPTH_SMALL = 558;
+  localparam int COL_DEPTH_SMALL = 186;
+  localparam int COL_DEPTH_LARGE = 1873;
+
   // output carrier trails the input carrier by this many steps
   localparam int LAG = 16;
 
@@ -48,6 +53,42 @@ package zk_chest_pkg;
     logic signed [H_W-1:0] re;
     logic signed [H_W-1:0] im;
   } zk_chest_h_t;
+
+  // column part of a pipeline step
+  typedef struct packed {
+    logic                  first;
+    logic                  has_col;
+    logic                  present;
+    logic [1:0]            age;
+    logic                  bank_last;
+    logic signed [EXP_W:0] shift_last;
+    logic signed [EXP_W:0] shift_prev;
+    logic                  impulse_last;
+    logic                  impulse_prev;
+    logic [1:0]            out_phase;
+  } zk_chest_col_t;
+
+  // one step of the pipeline
+  typedef struct packed {
+    logic                    has_in;
+    logic                    in_last;
+    logic                    in_data;
+    zk_segment_t             in_segment;
+    zk_chest_y_t             in_y;
+    logic                    in_impulse;
+    logic signed [EXP_W-1:0] in_exp;
+    zk_chest_col_t           col;
+    logic                    has_out;
+    zk_segment_t             out_segment;
+    zk_layer_e               out_layer;
+    logic                    out_whole;
+    logic                    out_valid;
+    logic                    out_impulse;
+    logic                    out_frame;
+    zk_symbol_t              out_symbol;
+    zk_epoch_t               out_epoch;
+    logic signed [EXP_W-1:0] out_exp;
+  } zk_chest_step_t;
 
   // what an output carrier needs besides its arithmetic
   typedef struct packed {

@@ -2,11 +2,14 @@ module tb_zk_chest;
   import zk_pkg::*;
   import zk_chest_pkg::*;
 
+  localparam int RESET_CYCLES = 7;
+
   logic clk = 1'b0;
   logic rst_n;
   logic dp_rst_n;
   always #1 clk = ~clk;
 
+  zk_mode_e mode;
   zk_param_set_t param_sets[2];
   logic fd_valid;
   logic fd_ready;
@@ -30,7 +33,7 @@ module tb_zk_chest;
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_dp_rst_n      (dp_rst_n),
-      .i_mode          (MODE_1),
+      .i_mode          (mode),
       .i_param_sets    (param_sets),
       .i_fd_valid      (fd_valid),
       .o_fd_ready      (fd_ready),
@@ -57,12 +60,14 @@ module tb_zk_chest;
       .o_busy          (busy)
   );
 
-  // stimulus
+  // stimulus and expected cells
   int in_count;
   int in_re[];
   int in_im[];
   int in_field[][11];
-  int out_count;
+  int count_before;
+  int count_after;
+  int out_total;
   int tolerance;
   int exp_first[];
   int exp_symbol[];
@@ -79,24 +84,48 @@ module tb_zk_chest;
   real exp_hf_re[];
   real exp_hf_im[];
   int exp_fade[];
+  int exp_est_fade[];
+  int exp_cell_i[];
+  int exp_cell_q[];
+  int exp_csi[];
+  int exp_mer[3];
+  int reset_kind;
+  int reset_at;
+  int restart_index;
+  int wait_idle;
   int valid_pct;
   int ready_pct;
+  int min_est_fades;
+  int sdr_target;
   longint cycles;
 
   task automatic load_files();
     int fd;
     int code;
-    int mods [3];
+    int mods[3];
+    int mode_index;
     fd = $fopen("params.txt", "r");
     if (fd == 0) $fatal(1, "params.txt missing");
-    code = $fscanf(fd, "%d %d %d", mods[0], mods[1], mods[2]);
+    code = $fscanf(fd, "%d %d %d %d", mods[0], mods[1], mods[2], mode_index);
+    if (code != 4) $fatal(1, "params.txt unparsed");
     $fclose(fd);
+    mode = zk_mode_e'(mode_index);
     for (int e = 0; e < 2; e++) begin
       param_sets[e] = '0;
       for (int layer = 0; layer < 3; layer++) begin
         param_sets[e].layer[layer].modulation = zk_mod_e'(mods[layer]);
       end
     end
+    fd = $fopen("plan.txt", "r");
+    if (fd == 0) $fatal(1, "plan.txt missing");
+    code = $fscanf(fd, "%d %d %d %d", reset_kind, reset_at, restart_index, wait_idle);
+    if (code != 4) $fatal(1, "plan.txt unparsed");
+    $fclose(fd);
+    fd = $fopen("mer.txt", "r");
+    if (fd == 0) $fatal(1, "mer.txt missing");
+    code = $fscanf(fd, "%d %d %d", exp_mer[0], exp_mer[1], exp_mer[2]);
+    if (code != 3) $fatal(1, "mer.txt unparsed");
+    $fclose(fd);
     fd = $fopen("input.txt", "r");
     if (fd == 0) $fatal(1, "input.txt missing");
     code = $fscanf(fd, "%d", in_count);
@@ -126,28 +155,32 @@ module tb_zk_chest;
     $fclose(fd);
     fd = $fopen("expected.txt", "r");
     if (fd == 0) $fatal(1, "expected.txt missing");
-    code = $fscanf(fd, "%d %d", out_count, tolerance);
-    exp_first = new[out_count];
-    exp_symbol = new[out_count];
-    exp_index = new[out_count];
-    exp_segment = new[out_count];
-    exp_layer = new[out_count];
-    exp_impulse = new[out_count];
-    exp_valid = new[out_count];
-    exp_coherent = new[out_count];
-    exp_i = new[out_count];
-    exp_q = new[out_count];
-    exp_ht_re = new[out_count];
-    exp_ht_im = new[out_count];
-    exp_hf_re = new[out_count];
-    exp_hf_im = new[out_count];
-    exp_fade = new[out_count];
-    for (int n = 0; n < out_count; n++) begin
-      real xr;
-      real xi;
+    code = $fscanf(fd, "%d %d %d", count_before, count_after, tolerance);
+    if (code != 3) $fatal(1, "expected.txt header unparsed");
+    out_total = count_before + count_after;
+    exp_first = new[out_total];
+    exp_symbol = new[out_total];
+    exp_index = new[out_total];
+    exp_segment = new[out_total];
+    exp_layer = new[out_total];
+    exp_impulse = new[out_total];
+    exp_valid = new[out_total];
+    exp_coherent = new[out_total];
+    exp_i = new[out_total];
+    exp_q = new[out_total];
+    exp_ht_re = new[out_total];
+    exp_ht_im = new[out_total];
+    exp_hf_re = new[out_total];
+    exp_hf_im = new[out_total];
+    exp_fade = new[out_total];
+    exp_est_fade = new[out_total];
+    exp_cell_i = new[out_total];
+    exp_cell_q = new[out_total];
+    exp_csi = new[out_total];
+    for (int n = 0; n < out_total; n++) begin
       code = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d %f %f %f %f %d %f %f",
+          "%d %d %d %d %d %d %d %d %d %d %f %f %f %f %d %d %d %d %d",
           exp_first[n],
           exp_symbol[n],
           exp_index[n],
@@ -163,42 +196,94 @@ module tb_zk_chest;
           exp_hf_re[n],
           exp_hf_im[n],
           exp_fade[n],
-          xr,
-          xi
+          exp_est_fade[n],
+          exp_cell_i[n],
+          exp_cell_q[n],
+          exp_csi[n]
       );
-      if (code != 17) $fatal(1, "expected.txt line %0d unparsed", n);
+      if (code != 19) $fatal(1, "expected.txt line %0d unparsed", n);
     end
     $fclose(fd);
   endtask
 
-  // driver with random valid
-  int in_pos;
+  // reset plan: the chosen reset is asserted once reset_at carriers were taken,
+  // and the driver offers the first carrier of the next symbol throughout it. With
+  // wait_idle the driver holds carrier reset_at back and the reset waits for o_busy low.
+  logic bench_rst_n;
+  logic in_reset;
+  logic reset_done;
+  logic after_reset;
+  int   reset_count;
+  int   in_pos;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!bench_rst_n) begin
+      in_reset <= 1'b0;
+      reset_done <= 1'b0;
+      reset_count <= 0;
+    end else if (in_reset) begin
+      reset_count <= reset_count + 1;
+      if (reset_count == RESET_CYCLES - 1) begin
+        in_reset   <= 1'b0;
+        reset_done <= 1'b1;
+      end
+    end else if (reset_kind != 0 && !reset_done && in_pos >= reset_at && (wait_idle == 0 || !busy))
+    begin
+      in_reset <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    rst_n = bench_rst_n && !(in_reset && reset_kind == 1);
+    dp_rst_n = bench_rst_n && !(in_reset && reset_kind == 2);
+  end
+
+  always_ff @(posedge clk) begin
+    after_reset <= bench_rst_n && in_reset;
+    if (bench_rst_n && in_reset) begin
+      if (fd_ready) $fatal(1, "o_fd_ready high in reset");
+      if (cell_valid) $fatal(1, "o_cell_valid high in reset");
+    end
+    if (bench_rst_n && after_reset && !in_reset && !(fd_valid && fd_ready)) begin
+      $fatal(1, "carrier offered in the first cycle after reset was not taken");
+    end
+  end
+
+  // driver with random valid
+  task automatic offer(input int index);
+    fd_valid <= 1'b1;
+    fd_data.re <= 16'(in_re[index]);
+    fd_data.im <= 16'(in_im[index]);
+    fd_tag.carrier <= 13'(in_field[index][0]);
+    fd_tag.symbol_start <= in_field[index][1][0];
+    fd_tag.frame_start <= in_field[index][2][0];
+    fd_tag.symbol <= 8'(in_field[index][3] % 204);
+    fd_tag.segment <= 4'(in_field[index][4]);
+    fd_tag.kind <= zk_kind_e'(in_field[index][5]);
+    fd_tag.layer <= zk_layer_e'(in_field[index][6]);
+    fd_tag.epoch <= 4'(in_field[index][7]);
+    fd_tag.impulse <= in_field[index][8][0];
+    fd_tag.valid <= in_field[index][9][0];
+    fd_exp <= 8'(in_field[index][10]);
+  endtask
+
+  always_ff @(posedge clk) begin
+    if (!bench_rst_n) begin
       in_pos   <= 0;
       fd_valid <= 1'b0;
+    end else if (in_reset) begin
+      in_pos <= restart_index;
+      offer(restart_index);
     end else begin
       if (fd_valid && fd_ready) in_pos <= in_pos + 1;
       if (!fd_valid || fd_ready) begin
         automatic int next = in_pos + ((fd_valid && fd_ready) ? 1 : 0);
-        if (next < in_count && ($urandom_range(99) < valid_pct)) begin
-          fd_valid <= 1'b1;
-          fd_data.re <= 16'(in_re[next]);
-          fd_data.im <= 16'(in_im[next]);
-          fd_tag.carrier <= 13'(in_field[next][0]);
-          fd_tag.symbol_start <= in_field[next][1][0];
-          fd_tag.frame_start <= in_field[next][2][0];
-          fd_tag.symbol <= 8'(in_field[next][3] % 204);
-          fd_tag.segment <= 4'(in_field[next][4]);
-          fd_tag.kind <= zk_kind_e'(in_field[next][5]);
-          fd_tag.layer <= zk_layer_e'(in_field[next][6]);
-          fd_tag.epoch <= 4'(in_field[next][7]);
-          fd_tag.impulse <= in_field[next][8][0];
-          fd_tag.valid <= in_field[next][9][0];
-          fd_exp <= 8'(in_field[next][10]);
-        end else begin
-          fd_valid <= 1'b0;
-        end
+        if (next < in_count && !(wait_idle != 0 && !reset_done && next >= reset_at) &&
+            ($urandom_range(
+                99
+            ) < valid_pct))
+          offer(next);
+        else fd_valid <= 1'b0;
       end
     end
   end
@@ -212,14 +297,18 @@ module tb_zk_chest;
   real sum_err_float;
   int  sdr_cells;
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!bench_rst_n) begin
       h_pos <= 0;
       sum_power <= 0.0;
       sum_err_rtl <= 0.0;
       sum_err_float <= 0.0;
       sdr_cells <= 0;
+    end else if (in_reset) begin
+      h_pos <= count_before;
     end else if (dut.u_equalize.valid_r[4] && dut.u_equalize.meta_r[4].out) begin
-      if (h_pos >= out_count) $fatal(1, "more channel estimates than expected cells");
+      if (h_pos >= (reset_done ? out_total : count_before)) begin
+        $fatal(1, "more channel estimates than expected cells");
+      end
       if (exp_valid[h_pos] != 0 && exp_impulse[h_pos] == 0 && exp_coherent[h_pos] != 0) begin
         automatic real er = real'(dut.u_equalize.h_r.re) - exp_ht_re[h_pos];
         automatic real ei = real'(dut.u_equalize.h_r.im) - exp_ht_im[h_pos];
@@ -238,23 +327,36 @@ module tb_zk_chest;
   int out_pos;
   int worst;
   int checked_points;
+  int exact_cells;
+  int dqpsk_cells;
   int csi_zero_fade;
+  int csi_zero_est_fade;
   int csi_zero_impulse;
+  int cells_before_reset;
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!bench_rst_n) begin
       out_pos <= 0;
       worst <= 0;
       checked_points <= 0;
+      exact_cells <= 0;
+      dqpsk_cells <= 0;
       csi_zero_fade <= 0;
+      csi_zero_est_fade <= 0;
       csi_zero_impulse <= 0;
+      cells_before_reset <= 0;
+    end else if (in_reset) begin
+      if (!reset_done && out_pos < count_before) cells_before_reset <= out_pos;
+      out_pos <= count_before;
     end else if (cell_valid && cell_ready) begin
-      if (out_pos >= out_count) $fatal(1, "unexpected cell %0d", out_pos);
+      if (out_pos >= (reset_done ? out_total : count_before)) begin
+        $fatal(1, "unexpected cell %0d", out_pos);
+      end
       if (cell_tag.carrier != 13'(exp_index[out_pos]) || cell_tag.segment != 4'(exp_segment[out_pos])
           || cell_tag.layer != zk_layer_e'(exp_layer[out_pos])
           || cell_tag.symbol != 8'(exp_symbol[out_pos])
           || cell_tag.symbol_start != exp_first[out_pos][0]
-          || cell_tag.frame_start != (exp_first[out_pos] != 0 && exp_symbol[out_pos] == 0) || cell_tag.kind != KIND_DATA
-          || cell_tag.impulse != exp_impulse[out_pos][0]
+          || cell_tag.frame_start != (exp_first[out_pos] != 0 && exp_symbol[out_pos] == 0)
+          || cell_tag.kind != KIND_DATA || cell_tag.impulse != exp_impulse[out_pos][0]
           || cell_tag.valid != exp_valid[out_pos][0]) begin
         $fatal(
             1,
@@ -267,20 +369,47 @@ module tb_zk_chest;
         $fatal(1, "cell %0d: CSI %0d on an invalid or impulse symbol", out_pos, cell_data.csi);
       end
       if (exp_impulse[out_pos] != 0) csi_zero_impulse <= csi_zero_impulse + 1;
-      if (exp_valid[out_pos] != 0 && exp_impulse[out_pos] == 0 && exp_coherent[out_pos] != 0) begin
-        if (exp_fade[out_pos] != 0 && tolerance >= 0) begin
-          if (cell_data.csi != '0)
+
+      // bit-true cell of the chapter, on every cell of a valid symbol
+      if (exp_valid[out_pos] != 0) begin
+        if (int'(cell_data.i) != exp_cell_i[out_pos] || int'(cell_data.q) != exp_cell_q[out_pos]
+            || int'(cell_data.csi) != exp_csi[out_pos]) begin
+          $fatal(1, "cell %0d (%s): (%0d, %0d) CSI %0d, bit-true model (%0d, %0d) CSI %0d",
+                 out_pos, exp_coherent[out_pos] != 0 ? "coherent" : "differential",
+                 int'(cell_data.i), int'(cell_data.q), int'(cell_data.csi), exp_cell_i[out_pos],
+                 exp_cell_q[out_pos], exp_csi[out_pos]);
+        end
+        exact_cells <= exact_cells + 1;
+        if (exp_coherent[out_pos] == 0) dqpsk_cells <= dqpsk_cells + 1;
+      end
+
+      // deep fade of the double-precision estimate
+      if (exp_valid[out_pos] != 0 && exp_coherent[out_pos] != 0 && exp_est_fade[out_pos] != 0) begin
+        if (cell_data.csi != '0) begin
+          $fatal(1, "cell %0d: CSI %0d where the estimate is in a deep fade", out_pos,
+                 cell_data.csi);
+        end
+        csi_zero_est_fade <= csi_zero_est_fade + 1;
+      end
+
+      // transmitted points and true deep fades at high C/N
+      if (exp_valid[out_pos] != 0 && exp_impulse[out_pos] == 0 && exp_coherent[out_pos] != 0
+          && tolerance >= 0) begin
+        if (exp_fade[out_pos] != 0) begin
+          if (cell_data.csi != '0) begin
             $fatal(1, "cell %0d: CSI %0d in a deep fade", out_pos, cell_data.csi);
+          end
           csi_zero_fade <= csi_zero_fade + 1;
-        end else if (tolerance >= 0) begin
+        end else begin
           automatic int di = int'(cell_data.i) - exp_i[out_pos];
           automatic int dq = int'(cell_data.q) - exp_q[out_pos];
-          automatic
-          int
-          d = (di < 0 ? -di : di) > (dq < 0 ? -dq : dq) ? (di < 0 ? -di : di) : (dq < 0 ? -dq : dq);
+          automatic int da = di < 0 ? -di : di;
+          automatic int db = dq < 0 ? -dq : dq;
+          automatic int d = da > db ? da : db;
           if (d > tolerance && cell_data.csi > 4'd2) begin
-            $fatal(1, "cell %0d: (%0d, %0d) csi %0d, transmitted (%0d, %0d)", out_pos, cell_data.i,
-                   cell_data.q, cell_data.csi, exp_i[out_pos], exp_q[out_pos]);
+            $fatal(1, "cell %0d: (%0d, %0d) csi %0d, transmitted (%0d, %0d)", out_pos,
+                   int'(cell_data.i), int'(cell_data.q), int'(cell_data.csi), exp_i[out_pos],
+                   exp_q[out_pos]);
           end
           if (d > worst) worst <= d;
           checked_points <= checked_points + 1;
@@ -296,34 +425,56 @@ module tb_zk_chest;
     if (!$value$plusargs("valid_pct=%d", valid_pct)) valid_pct = 80;
     if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 80;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 400000;
+    if (!$value$plusargs("min_est_fades=%d", min_est_fades)) min_est_fades = 0;
+    sdr_target = $test$plusargs("sdr_target");
     load_files();
-    rst_n = 1'b0;
-    dp_rst_n = 1'b0;
+    bench_rst_n = 1'b0;
     repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
-    dp_rst_n <= 1'b1;
+    bench_rst_n <= 1'b1;
     fork
       begin
-        wait (out_pos == out_count);
+        wait (reset_kind == 0 || reset_done);
+        wait (out_pos == (reset_kind == 0 ? count_before : out_total));
+        wait (!busy);
         repeat (50) @(posedge clk);
       end
       begin
         repeat (cycles) @(posedge clk);
-        $fatal(1, "watchdog: %0d of %0d cells after %0d cycles", out_pos, out_count, cycles);
+        $fatal(1, "watchdog: %0d of %0d cells after %0d cycles", out_pos, out_total, cycles);
       end
     join_any
-    if (cell_valid) $fatal(1, "cells beyond the expected %0d", out_count);
+    if (cell_valid) $fatal(1, "cells beyond the expected %0d", out_total);
+    if (reset_kind != 0) begin
+      $display("reset %s after %0d carriers, %0d of %0d cells before it, %0d after",
+               reset_kind == 1 ? "i_rst_n" : "i_dp_rst_n", reset_at, cells_before_reset,
+               count_before, count_after);
+    end
     $display(
-        "cells %0d, points checked %0d, worst distance %0d LSB, fade CSI 0 %0d, impulse CSI 0 %0d",
-        out_count, checked_points, worst, csi_zero_fade, csi_zero_impulse);
-    $display("MER A %0.2f dB, B %0.2f dB, C %0.2f dB", real'(mer[0]) / 256.0,
-             real'(mer[1]) / 256.0, real'(mer[2]) / 256.0);
+        "cells %0d, bit-true %0d (differential %0d), points checked %0d, worst distance %0d LSB",
+        out_total, exact_cells, dqpsk_cells, checked_points, worst);
+    $display("CSI 0: true fade %0d, estimate fade %0d, impulse %0d", csi_zero_fade,
+             csi_zero_est_fade, csi_zero_impulse);
+    if (csi_zero_est_fade < min_est_fades) begin
+      $fatal(1, "only %0d cells with a faded estimate, %0d wanted", csi_zero_est_fade,
+             min_est_fades);
+    end
+    for (int layer = 0; layer < 3; layer++) begin
+      if (32'(mer[layer]) != exp_mer[layer]) begin
+        $fatal(1, "MER of layer %0d is %0d, the chapter's rule gives %0d", layer, mer[layer],
+               exp_mer[layer]);
+      end
+    end
+    $display("MER A %0.2f dB, B %0.2f dB, C %0.2f dB (registers %0d %0d %0d as expected)",
+             real'(mer[0]) / 256.0, real'(mer[1]) / 256.0, real'(mer[2]) / 256.0, mer[0], mer[1],
+             mer[2]);
     if (sdr_cells > 0) begin
       sdr_rtl   = 10.0 * $log10(sum_power / sum_err_rtl);
       sdr_float = 10.0 * $log10(sum_power / sum_err_float);
       $display("SDR over %0d cells: RTL %0.2f dB, double-precision estimator %0.2f dB", sdr_cells,
                sdr_rtl, sdr_float);
-      if (sdr_rtl < sdr_float - 1.0) $fatal(1, "SDR more than 1 dB below the model");
+      if (sdr_target != 0 && sdr_rtl < sdr_float - 1.0) begin
+        $fatal(1, "SDR more than 1 dB below the model");
+      end
     end
     $display("TEST PASSED");
     $finish;

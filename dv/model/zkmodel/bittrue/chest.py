@@ -1,0 +1,345 @@
+"""Bit-true model of zk_chest (doc/chest.rst).
+
+Symbols go in one at a time with their carriers, tags and block exponent. Each
+symbol m releases the cells of symbol d = m - 3. A cell field that the chapter
+leaves open is None, and a comparison must skip it.
+"""
+
+import math
+from dataclasses import dataclass, field
+
+LAG = 3
+SEG_ORDER = [11, 9, 7, 5, 3, 1, 0, 2, 4, 6, 8, 10, 12]
+
+KIND_DATA, KIND_SP, KIND_CP = 0, 1, 2
+MOD_DQPSK, MOD_QPSK, MOD_16QAM, MOD_64QAM, MOD_NONE = 0, 1, 2, 3, 7
+LAYER_NULL = 3
+COHERENT_MODS = (MOD_QPSK, MOD_16QAM, MOD_64QAM)
+
+# grid step G, largest level, mean grid power, scale N
+GRID = {MOD_QPSK: (64, 1, 8192, math.sqrt(2)),
+        MOD_16QAM: (32, 3, 10240, math.sqrt(10)),
+        MOD_64QAM: (16, 7, 10752, math.sqrt(42))}
+
+MER_CELLS = 4096
+MER_DB_STEP = 771
+
+
+def floor_log2(value):
+    return int(value).bit_length() - 1
+
+
+def sat(value, width):
+    top = (1 << (width - 1)) - 1
+    return max(-top - 1, min(top, value))
+
+
+def clamp(value, low, high):
+    return max(low, min(high, value))
+
+
+def round_away(x):
+    return int(math.floor(abs(x) + 0.5)) * (1 if x >= 0 else -1)
+
+
+def shift(value, amount):
+    return value << amount if amount >= 0 else value >> -amount
+
+
+def sinc_taps(p):
+    x = [p / 3 - (k - 3) for k in range(8)]
+    g = [(math.sin(math.pi * v) / (math.pi * v) if v != 0 else 1.0) * (0.5 + 0.5 * math.cos(math.pi * v / 5))
+         for v in x]
+    total = sum(g)
+    return [round_away(4096 * v / total) for v in g]
+
+
+def filter_taps(variant, p):
+    taps = [0] * 8
+    if p == 0:
+        taps[3] = 4096
+        return taps
+    lin = round_away(4096 * p / 3)
+    if variant == 0:
+        return sinc_taps(p)
+    if variant == 1:
+        taps[3], taps[4] = 4096 - lin, lin
+    elif variant == 2:
+        taps[2], taps[3] = -lin, 4096 + lin
+    else:
+        taps[3] = 4096
+    return taps
+
+
+TAPS = {(v, p): filter_taps(v, p) for v in range(4) for p in range(3)}
+RECIP = [round_away(65536 / (1 + (f + 0.5) / 128)) for f in range(128)]
+LOG_MANT = [round_away(256 * math.log2(1 + (f + 0.5) / 64)) for f in range(64)]
+KQ = {m: round_away(64 * 8 * g[3] * g[0] / 3) for m, g in GRID.items()}
+MER_C = {m: round_away(256 * math.log2(4096 * g[2])) for m, g in GRID.items()}
+
+
+def geometry(mode):
+    mu = mode - 1
+    return 108 << mu, 96 << mu, mu
+
+
+def equalize(y_re, y_im, h_re, h_im, modulation):
+    """Coherent cell (i, q, csi) before the impulse and valid rules."""
+    u = h_re * h_re + h_im * h_im
+    if u == 0:
+        return 0, 0, 0
+    z_re = y_re * h_re + y_im * h_im
+    z_im = y_im * h_re - y_re * h_im
+    n = floor_log2(u)
+    f = shift(u, 7 - n) - 128
+    w = (RECIP[f] * KQ[modulation] + (1 << 14)) >> 15
+    i = clamp((z_re * w + (1 << (n + 6))) >> (n + 7), -127, 127)
+    q = clamp((z_im * w + (1 << (n + 6))) >> (n + 7), -127, 127)
+    return i, q, clamp(n - 9, 0, 15)
+
+
+def differential(value, t):
+    if t > 0:
+        return clamp((value + (1 << (t - 1))) >> t, -127, 127)
+    return clamp(value << -t, -127, 127)
+
+
+def mer_register(total, modulation):
+    if total == 0:
+        return 65535
+    n = floor_log2(total)
+    f = shift(total, 6 - n) - 64
+    lg = 256 * n + LOG_MANT[f]
+    return clamp(((MER_C[modulation] - lg) * MER_DB_STEP + 128) >> 8, 0, 65535)
+
+
+@dataclass
+class Carrier:
+    c: int
+    re: int
+    im: int
+    kind: int
+    segment: int
+    layer: int
+
+
+@dataclass
+class Cell:
+    symbol_start: int
+    frame_start: int
+    symbol: int
+    carrier: int
+    segment: int
+    layer: int
+    epoch: int
+    impulse: int
+    valid: int
+    i: object
+    q: object
+    csi: object
+
+
+@dataclass
+class Held:
+    c0: int
+    c1: int
+    exp: int
+    symbol: int
+    frame_start: int
+    epoch: int
+    impulse: int
+    valid: int
+    mods: list
+    carriers: dict
+    y: dict = field(default_factory=dict)
+    pilot: dict = field(default_factory=dict)
+    coherent: dict = field(default_factory=dict)
+    power: dict = field(default_factory=dict)
+    clear: object = None
+
+
+class Chest:
+    def __init__(self, mode, param_sets):
+        """param_sets[epoch & 1] is the list of the three layers' modulation codes."""
+        self.mode = mode
+        self.S, self.nc, self.mu = geometry(mode)
+        self.param_sets = param_sets
+        self.reset()
+
+    def reset(self):
+        self.held = []
+        self.arrived = 0
+        self.mer_sum = [0, 0, 0]
+        self.mer_count = [0, 0, 0]
+        self.mer = [0, 0, 0]
+
+    def carrier_range(self, c0):
+        return (c0, 13 * self.S) if c0 == 0 else (c0, 13 * self.S - 1 - c0)
+
+    def symbol(self, carriers, exp):
+        """One symbol of carriers in increasing c, first one carrying the tag fields."""
+        first = carriers[0]
+        c0, c1 = self.carrier_range(first["c"])
+        assert [x["c"] for x in carriers] == list(range(c0, c1 + 1)), "carriers not contiguous"
+        mods = list(self.param_sets[first["epoch"] & 1])
+        sym = Held(c0, c1, exp, first["symbol"], first["frame_start"], first["epoch"],
+                   first["impulse"], first["valid"], mods,
+                   {x["c"]: Carrier(x["c"], x["re"], x["im"], x["kind"], x["segment"], x["layer"])
+                    for x in carriers})
+
+        # storage
+        for c, car in sym.carriers.items():
+            # MOD_NONE is taken as not coherent, so its cells get the differential scaling
+            sym.coherent[c] = car.layer != LAYER_NULL and mods[car.layer] in COHERENT_MODS
+            sym.y[c] = (sat((car.re + 16) >> 5, 11), sat((car.im + 16) >> 5, 11))
+            if sym.coherent[c] and car.kind in (KIND_SP, KIND_CP) and c % 12 == 3 * (sym.symbol % 4):
+                sym.pilot[c // 3] = (sat((car.re + 8) >> 4, 12), sat((car.im + 8) >> 4, 12))
+            if car.kind == KIND_DATA:
+                yr, yi = sym.y[c]
+                sym.power[car.segment] = sym.power.get(car.segment, 0) + yr * yr + yi * yi
+
+        # newest segment powers of a symbol without the impulse flag
+        previous = self.held[-1].clear if self.held else None
+        sym.clear = previous if sym.impulse else (sym.power, sym.exp)
+
+        self.held.append(sym)
+        self.arrived += 1
+        if len(self.held) > 8:
+            self.held.pop(0)
+        if self.arrived <= LAG:
+            return []
+        return self.output()
+
+    def past(self, back):
+        """Symbol `back` arrivals before the newest, or None before the reset."""
+        if back >= self.arrived or back >= len(self.held):
+            return None
+        return self.held[-1 - back]
+
+    def column_value(self, j, d_sym, newest):
+        a = (newest.symbol - j) % 4
+        pl, pp = self.past(a), self.past(a + 4)
+        wl, wp = 1 + a, 3 - a
+        flag_l = pl.impulse if pl is not None else 0
+        flag_p = pp.impulse if pp is not None else 0
+        if flag_l and not flag_p:
+            wl, wp = 0, 4
+        elif flag_p and not flag_l:
+            wl, wp = 4, 0
+        total = [0, 0]
+        for weight, src in ((wl, pl), (wp, pp)):
+            if weight == 0:
+                continue
+            # a pilot that was never received leaves the cell open
+            if src is None or j not in src.pilot:
+                return None
+            s = clamp(src.exp - d_sym.exp, -15, 2)
+            for k in range(2):
+                total[k] += weight * shift(src.pilot[j][k], s)
+        return total
+
+    def output(self):
+        d_sym = self.past(LAG)
+        newest = self.past(0)
+        valid = int(d_sym.valid and self.arrived > 2 * LAG)
+        lo, hi = max(d_sym.c0, newest.c0), min(d_sym.c1, newest.c1)
+
+        # columns present for d: inside the range of d + 3 and coherent there
+        def present(j):
+            return newest.c0 <= 3 * j <= newest.c1 and newest.coherent.get(3 * j, False)
+
+        # segments complete in the range of d
+        complete = set()
+        for pos, seg in enumerate(SEG_ORDER):
+            if lo <= pos * self.S and (pos + 1) * self.S - 1 <= hi:
+                complete.add(seg)
+        if d_sym.c0 != 0:
+            complete &= {0}
+
+        column_cache = {}
+
+        def column(j):
+            if j not in column_cache:
+                column_cache[j] = self.column_value(j, d_sym, newest)
+            return column_cache[j]
+
+        cells = []
+        rank = {}
+        for c in range(lo, hi + 1):
+            car = d_sym.carriers[c]
+            if car.kind != KIND_DATA or car.segment not in complete:
+                continue
+            r = rank.get(car.segment, 0)
+            rank[car.segment] = r + 1
+            yr, yi = d_sym.y[c]
+            mod = d_sym.mods[car.layer] if car.layer != LAYER_NULL else MOD_NONE
+            i = q = csi = None
+            if d_sym.coherent[c]:
+                j0, p = c // 3, c % 3
+                cols = [j0 - 3 + k for k in range(8)]
+                pres = [present(j) for j in cols]
+                if all(pres):
+                    variant = 0
+                elif pres[3] and pres[4]:
+                    variant = 1
+                elif pres[2]:
+                    variant = 2
+                else:
+                    variant = 3
+                taps = TAPS[(variant, p)]
+                acc = [0, 0]
+                known = True
+                for k in range(8):
+                    if taps[k] == 0:
+                        continue
+                    # an absent column under a non-zero tap contributes 0
+                    if not pres[k]:
+                        continue
+                    t = column(cols[k])
+                    if t is None:
+                        known = False
+                        break
+                    acc[0] += taps[k] * t[0]
+                    acc[1] += taps[k] * t[1]
+                if known:
+                    h_re = sat((acc[0] + (1 << 13)) >> 14, 15)
+                    h_im = sat((acc[1] + (1 << 13)) >> 14, 15)
+                    i, q, csi = equalize(yr, yi, h_re, h_im, mod)
+            else:
+                i, q = self.differential_cell(car.segment, yr, yi, d_sym)
+                csi = 8
+            if d_sym.impulse or not valid:
+                csi = 0
+
+            # mer over coherent cells with csi above 0 of valid symbols
+            if valid and d_sym.coherent[c] and csi is not None and csi > 0 and i is not None:
+                g, lmax = GRID[mod][0], GRID[mod][1]
+                err = 0
+                for v in (i, q):
+                    level = clamp(2 * (v // (2 * g)) + 1, -lmax, lmax)
+                    err += (v - level * g) ** 2
+                layer = car.layer
+                self.mer_sum[layer] += err
+                self.mer_count[layer] += 1
+                if self.mer_count[layer] == MER_CELLS:
+                    self.mer[layer] = mer_register(self.mer_sum[layer], mod)
+                    self.mer_sum[layer] = 0
+                    self.mer_count[layer] = 0
+
+            cells.append(Cell(int(not cells), int(not cells and d_sym.frame_start), d_sym.symbol,
+                              car.segment * self.nc + r, car.segment, car.layer, d_sym.epoch,
+                              d_sym.impulse, valid, i, q, csi))
+        return cells
+
+    def differential_cell(self, segment, yr, yi, d_sym):
+        # newest symbol at or before d + 2 with the impulse flag clear
+        source = self.past(1).clear
+        if source is None:
+            return None, None
+        power, exp = source
+        total = power.get(segment, 0)
+        if total == 0:
+            return 0, 0
+        h = floor_log2(total) + 2 * (exp - d_sym.exp) - self.mu - 6
+        t = clamp((h >> 1) - 6, -7, 10)
+        return differential(yr, t), differential(yi, t)

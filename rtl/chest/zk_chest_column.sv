@@ -1,0 +1,192 @@
+module zk_chest_column
+  import zk_pkg::*;
+  import zk_chest_pkg::*;
+  import zk_chest_rom_pkg::*;
+#(
+    parameter  bit SMALL     = zk_build_pkg::SMALL_BUILD,
+    localparam int COL_DEPTH = SMALL ? COL_DEPTH_SMALL : COL_DEPTH_LARGE,
+    localparam int COL_AW    = $clog2(COL_DEPTH),
+    localparam int STAGES    = 5
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic [       1:0] i_col_we,
+    input logic              i_col_re,
+    input logic [COL_AW-1:0] i_col_addr,
+    input logic [ 2*P_W-1:0] i_col_wdata,
+
+    // column part of the tokens in stages 0 to 4
+    input logic          i_valid[STAGES],
+    input zk_chest_col_t i_token[STAGES],
+
+    // window and taps of the token that left stage 4
+    output zk_chest_t_t             o_window[TAPS],
+    output logic signed [TAP_W-1:0] o_taps  [TAPS]
+);
+
+  // pilot columns, two banks
+  logic [2*P_W-1:0] col_rdata[2];
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_column
+    zk_spram #(
+        .DEPTH(COL_DEPTH),
+        .WIDTH(2 * P_W)
+    ) u_column (
+        .i_clk  (i_clk),
+        .i_ce   (i_col_we[bank] || i_col_re),
+        .i_we   (i_col_we[bank]),
+        .i_addr (i_col_addr),
+        .i_wdata(i_col_wdata),
+        .o_rdata(col_rdata[bank]),
+        .i_sleep(1'b0)
+    );
+  end
+
+  // stage 1: registered RAM outputs
+  logic signed [P_W-1:0] last_re_r;
+  logic signed [P_W-1:0] last_im_r;
+  logic signed [P_W-1:0] prev_re_r;
+  logic signed [P_W-1:0] prev_im_r;
+  logic [2*P_W-1:0] pilot_last;
+  logic [2*P_W-1:0] pilot_prev;
+  assign pilot_last = i_token[0].bank_last ? col_rdata[1] : col_rdata[0];
+  assign pilot_prev = i_token[0].bank_last ? col_rdata[0] : col_rdata[1];
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid[0] && i_token[0].present) begin
+      last_re_r <= $signed(pilot_last[2*P_W-1-:P_W]);
+      last_im_r <= $signed(pilot_last[P_W-1:0]);
+      prev_re_r <= $signed(pilot_prev[2*P_W-1-:P_W]);
+      prev_im_r <= $signed(pilot_prev[P_W-1:0]);
+    end
+  end
+
+  // stage 2: exponent alignment
+  function automatic logic signed [A_W-1:0] align(input logic signed [P_W-1:0] value,
+                                                  input logic signed [EXP_W:0] shift);
+    logic signed [A_W-1:0] wide;
+    wide = A_W'(value);
+    if (shift >= 2) return wide <<< 2;
+    if (shift >= 0) return wide <<< shift;
+    if (shift <= -15) return wide >>> (A_W - 1);
+    return wide >>> (-shift);
+  endfunction
+
+  logic signed [A_W-1:0] a_last_re_r;
+  logic signed [A_W-1:0] a_last_im_r;
+  logic signed [A_W-1:0] a_prev_re_r;
+  logic signed [A_W-1:0] a_prev_im_r;
+  logic [2:0] weight_last_r;
+  logic [2:0] weight_prev_r;
+  logic [2:0] weight_last;
+  logic [2:0] weight_prev;
+
+  always_comb begin
+    weight_last = 3'd1 + 3'(i_token[1].age);
+    weight_prev = 3'd3 - 3'(i_token[1].age);
+    if (i_token[1].impulse_last && !i_token[1].impulse_prev) begin
+      weight_last = 3'd0;
+      weight_prev = 3'd4;
+    end else if (i_token[1].impulse_prev && !i_token[1].impulse_last) begin
+      weight_last = 3'd4;
+      weight_prev = 3'd0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid[1] && i_token[1].present) begin
+      a_last_re_r   <= align(last_re_r, i_token[1].shift_last);
+      a_last_im_r   <= align(last_im_r, i_token[1].shift_last);
+      a_prev_re_r   <= align(prev_re_r, i_token[1].shift_prev);
+      a_prev_im_r   <= align(prev_im_r, i_token[1].shift_prev);
+      weight_last_r <= weight_last;
+      weight_prev_r <= weight_prev;
+    end
+  end
+
+  // stage 3: weighted pilots, stage 4: their sum
+  function automatic logic signed [T_W-1:0] weigh(input logic signed [A_W-1:0] value,
+                                                  input logic [2:0] weight);
+    logic signed [T_W-1:0] wide;
+    wide = T_W'(value);
+    case (weight)
+      3'd1: return wide;
+      3'd2: return wide <<< 1;
+      3'd3: return wide + (wide <<< 1);
+      3'd4: return wide <<< 2;
+      default: return '0;
+    endcase
+  endfunction
+
+  zk_chest_t_t term_last_r;
+  zk_chest_t_t term_prev_r;
+  zk_chest_t_t column_t_r;
+  always_ff @(posedge i_clk) begin
+    if (i_valid[2] && i_token[2].present) begin
+      term_last_r.re <= weigh(a_last_re_r, weight_last_r);
+      term_last_r.im <= weigh(a_last_im_r, weight_last_r);
+      term_prev_r.re <= weigh(a_prev_re_r, weight_prev_r);
+      term_prev_r.im <= weigh(a_prev_im_r, weight_prev_r);
+    end
+    if (i_valid[3] && i_token[3].present) begin
+      column_t_r.re <= term_last_r.re + term_prev_r.re;
+      column_t_r.im <= term_last_r.im + term_prev_r.im;
+    end
+  end
+
+  // stage 4: column window, updated and used by the same token
+  zk_chest_t_t window_r[TAPS];
+  logic [TAPS-1:0] present_r;
+  zk_chest_t_t window_nxt[TAPS];
+  logic [TAPS-1:0] present_nxt;
+  logic window_update;
+
+  always_comb begin
+    window_nxt  = window_r;
+    present_nxt = i_token[4].first ? '0 : present_r;
+    if (i_token[4].has_col) begin
+      for (int tap = 0; tap < TAPS - 1; tap++) window_nxt[tap] = window_r[tap+1];
+      window_nxt[TAPS-1] = column_t_r;
+      present_nxt = {i_token[4].present, present_nxt[TAPS-1:1]};
+    end
+  end
+
+  assign window_update = i_valid[4] && (i_token[4].has_col || i_token[4].first);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      present_r <= '0;
+    end else if (window_update) begin
+      present_r <= present_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (window_update) window_r <= window_nxt;
+  end
+
+  // filter variant
+  logic [1:0] variant;
+  logic [3:0] tap_row;
+  always_comb begin
+    if (present_nxt == '1) variant = 2'd0;
+    else if (present_nxt[3] && present_nxt[4]) variant = 2'd1;
+    else if (present_nxt[2]) variant = 2'd2;
+    else variant = 2'd3;
+  end
+  assign tap_row = 4'(variant) * 4'd3 + 4'(i_token[4].out_phase);
+
+  // the taps are registered so the filter products start from flops
+  logic signed [TAP_W-1:0] taps_r[TAPS];
+  always_ff @(posedge i_clk) begin
+    if (i_valid[4]) begin
+      for (int tap = 0; tap < TAPS; tap++) taps_r[tap] <= FILTER_TAPS[tap_row][tap];
+    end
+  end
+
+  // a later token changes window_r only at the edge where this one is multiplied
+  assign o_window = window_r;
+  assign o_taps   = taps_r;
+
+endmodule
