@@ -1,7 +1,7 @@
 SHELL := /bin/bash
 BUILDS := large small
 # units linted and elaborated on their own until the top is wired
-TOPS ?= zk_spram zk_fft zk_regs zk_vit zk_chest zk_ts zk_demap zk_pilot zk_fdi zk_tdi zk_sync zk_tmcc
+TOPS ?= zk_demod
 FAKERAM_LIBS := $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_*.lib)
 
 VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint.vlt

@@ -28,6 +28,15 @@ rtl/vit/zk_vit_acs.sv
 rtl/vit/zk_vit_trace.sv
 rtl/vit/zk_vit_out.sv
 rtl/vit/zk_vit.sv
+rtl/rs/zk_rs_pkg.sv
+rtl/rs/zk_rs_deint.sv
+rtl/rs/zk_rs_descramble.sv
+rtl/rs/zk_rs_syndrome.sv
+rtl/rs/zk_rs_bm.sv
+rtl/rs/zk_rs_chien.sv
+rtl/rs/zk_rs_forney.sv
+rtl/rs/zk_rs_pktbuf.sv
+rtl/rs/zk_rs.sv
 rtl/sync/zk_sync_pkg.sv
 rtl/sync/zk_sync_nco.sv
 rtl/sync/zk_sync_farrow.sv
@@ -68,3 +77,6 @@ rtl/tmcc/zk_tmcc_detect.sv
 rtl/tmcc/zk_tmcc_frame.sv
 rtl/tmcc/zk_tmcc_params.sv
 rtl/tmcc/zk_tmcc.sv
+rtl/top/zk_demod_control.sv
+rtl/top/zk_demod_ts_timing.sv
+rtl/zk_demod.sv

@@ -1,0 +1,438 @@
+module zk_rs_deint
+  import zk_pkg::*;
+  import zk_rs_pkg::*;
+#(
+    parameter  int LAYERS  = zk_build_pkg::LAYERS,
+    localparam int LAYER_W = (LAYERS > 1) ? $clog2(LAYERS) : 1
+) (
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    // byte stream from zk_vit
+    input  logic                  i_byte_valid,
+    output logic                  o_byte_ready,
+    input  logic     [       7:0] i_byte_data,
+    input  zk_btag_t              i_byte_tag,
+    input  logic     [LAYERS-1:0] i_restart,
+    // admission from the ring and the syndrome slots
+    input  logic     [LAYERS-1:0] i_ring_room,
+    input  logic     [LAYERS-1:0] i_slot_busy,
+    output logic     [LAYERS-1:0] o_reserve,
+    // deinterleaved bytes
+    output logic                  o_valid,
+    output rs_byte_t              o_byte,
+    // restart reaching the end of the byte pipeline
+    output logic     [LAYERS-1:0] o_abandon,
+    output logic     [LAYERS-1:0] o_active,
+    output logic     [LAYERS-1:0] o_locked
+);
+
+  localparam int MISS_W = $clog2(LOCK_OUT + 1);
+  localparam int GOOD_W = $clog2(LOCK_IN + 1);
+  localparam int FILL_W = $clog2(FILL_PACKETS + 1);
+  localparam int ABANDON_DELAY = 3;
+
+  typedef logic [DEINT_PTR_W-1:0] branch_ptrs_t[BRANCHES-1];
+
+  // per-layer lock, position and frame state
+  lock_state_e                     lock_r             [       LAYERS];
+  logic         [       POS_W-1:0] pos_r              [       LAYERS];
+  logic         [    BRANCH_W-1:0] branch_r           [       LAYERS];
+  logic         [      GOOD_W-1:0] good_r             [       LAYERS];
+  logic         [      MISS_W-1:0] miss_r             [       LAYERS];
+  logic         [      FILL_W-1:0] fill_r             [       LAYERS];
+  zk_epoch_t                       epoch_r            [       LAYERS];
+  logic                            running_r          [       LAYERS];
+  logic                            cw_run_r           [       LAYERS];
+  logic                            cw_frame_first_r   [       LAYERS];
+  branch_ptrs_t                    ptr_r              [       LAYERS];
+
+  logic         [      LAYERS-1:0] restart_r;
+  logic         [      LAYERS-1:0] abandon_pipe_r     [ABANDON_DELAY];
+
+  // input register
+  logic                            in_valid_r;
+  logic         [             7:0] in_data_r;
+  zk_btag_t                        in_tag_r;
+  logic                            consume;
+  logic                            accept;
+
+  // ram phase register
+  logic                            a_valid_r;
+  rs_byte_t                        a_byte_r;
+  logic                            a_bypass_r;
+  logic         [DEINT_ADDR_W-1:0] a_addr_r;
+
+  logic                            b_valid_r;
+  rs_byte_t                        b_byte_r;
+
+  // decoded view of the byte in the input register
+  logic         [     LAYER_W-1:0] layer;
+  logic                            layer_ok;
+  lock_state_e                     lock_now;
+  logic         [       POS_W-1:0] pos_now;
+  logic         [    BRANCH_W-1:0] branch_now;
+  logic                            candidate;
+  logic         [       POS_W-1:0] pos_nxt;
+  logic         [    BRANCH_W-1:0] branch_nxt;
+  logic                            enters;
+  logic                            sync_exact;
+  logic                            sync_near;
+  logic                            at_sync;
+
+  lock_state_e                     lock_nxt;
+  logic         [      GOOD_W-1:0] good_nxt;
+  logic         [      MISS_W-1:0] miss_nxt;
+  logic         [      FILL_W-1:0] fill_nxt;
+  zk_epoch_t                       epoch_nxt;
+  logic                            running_nxt;
+  logic                            cw_run_nxt;
+  logic                            cw_frame_first_nxt;
+  logic                            frame_first;
+  logic                            frame_tag;
+
+  logic                            byte_run;
+  logic                            byte_store;
+  logic                            byte_last;
+  logic                            admit;
+  logic                            issue;
+  logic                            bypass;
+  logic         [DEINT_ADDR_W-1:0] issue_addr;
+  logic         [ DEINT_PTR_W-1:0] ptr_now;
+  rs_byte_t                        issue_byte;
+
+  logic         [             7:0] ram_rdata          [       LAYERS];
+
+  // bytes of a layer the build lacks, or with valid low, are dropped
+  assign layer_ok = (int'(in_tag_r.layer) < LAYERS) && in_tag_r.valid;
+  assign layer = layer_ok ? in_tag_r.layer[LAYER_W-1:0] : '0;
+
+  always_comb begin
+    lock_now   = lock_r[layer];
+    pos_now    = pos_r[layer];
+    branch_now = branch_r[layer];
+    ptr_now    = '0;
+    for (int branch = 0; branch < BRANCHES - 1; branch++) begin
+      if (branch_now == BRANCH_W'(unsigned'(branch))) ptr_now = ptr_r[layer][branch];
+    end
+  end
+
+  // sync byte checks
+  assign sync_exact = in_data_r == SYNC_BYTE;
+  assign sync_near = bit_distance(in_data_r, SYNC_BYTE) <= 8'(unsigned'(SYNC_TOLERANCE));
+  assign candidate = (lock_now == LOCK_HUNT) && sync_exact;
+  assign at_sync = candidate || ((lock_now != LOCK_HUNT) && (pos_now == '0));
+
+  // lock state
+  always_comb begin
+    lock_nxt = lock_now;
+    good_nxt = good_r[layer];
+    miss_nxt = miss_r[layer];
+    unique case (lock_now)
+      LOCK_HUNT: begin
+        if (sync_exact) begin
+          lock_nxt = LOCK_VERIFY;
+          good_nxt = GOOD_W'(unsigned'(1));
+        end
+      end
+      LOCK_VERIFY: begin
+        if (pos_now == '0) begin
+          if (!sync_exact) begin
+            lock_nxt = LOCK_HUNT;
+          end else if (good_r[layer] == GOOD_W'(unsigned'(LOCK_IN - 1))) begin
+            lock_nxt = LOCK_HELD;
+            miss_nxt = '0;
+          end else begin
+            good_nxt = good_r[layer] + GOOD_W'(unsigned'(1));
+          end
+        end
+      end
+      LOCK_HELD: begin
+        if (pos_now == '0) begin
+          if (sync_near) begin
+            miss_nxt = '0;
+          end else if (miss_r[layer] == MISS_W'(unsigned'(LOCK_OUT - 1))) begin
+            lock_nxt = LOCK_HUNT;
+          end else begin
+            miss_nxt = miss_r[layer] + MISS_W'(unsigned'(1));
+          end
+        end
+      end
+    endcase
+  end
+
+  assign enters = lock_nxt != LOCK_HUNT;
+
+  // delay line fill and codeword start
+  assign frame_tag = in_tag_r.frame_start && (lock_nxt == LOCK_HELD);
+
+  always_comb begin
+    fill_nxt           = fill_r[layer];
+    epoch_nxt          = epoch_r[layer];
+    running_nxt        = running_r[layer];
+    cw_run_nxt         = cw_run_r[layer];
+    cw_frame_first_nxt = cw_frame_first_r[layer];
+    frame_first        = 1'b0;
+    if (!enters) begin
+      running_nxt = 1'b0;
+      cw_run_nxt = 1'b0;
+      cw_frame_first_nxt = 1'b0;
+    end else if (at_sync) begin
+      if (candidate) begin
+        fill_nxt = '0;
+      end else if (fill_r[layer] != FILL_W'(unsigned'(FILL_PACKETS))) begin
+        fill_nxt = fill_r[layer] + FILL_W'(unsigned'(1));
+      end
+      // a frame can start only once every branch holds bytes written since the lock began
+      frame_first = frame_tag && (fill_nxt == FILL_W'(unsigned'(FILL_PACKETS)));
+      if (frame_first) begin
+        running_nxt = 1'b1;
+        epoch_nxt   = in_tag_r.epoch;
+      end
+      cw_run_nxt = running_nxt;
+      cw_frame_first_nxt = frame_first;
+    end
+  end
+
+  // byte flags
+  assign byte_run   = enters && cw_run_nxt;
+  assign byte_store = byte_run && !at_sync && (pos_now <= POS_W'(unsigned'(STORED_LAST)));
+  assign byte_last  = byte_run && !at_sync && (pos_now == POS_W'(unsigned'(RS_N - 1)));
+
+  always_comb begin
+    issue_byte = '0;
+    issue_byte.layer = in_tag_r.layer;
+    issue_byte.run = byte_run;
+    issue_byte.first = at_sync;
+    issue_byte.last = byte_last;
+    issue_byte.store = byte_store;
+    issue_byte.prbs_reset       = byte_run && cw_frame_first_r[layer] && (pos_now == POS_W'(unsigned'(1)));
+    issue_byte.meta.frame_first = frame_first;
+    issue_byte.meta.epoch = epoch_nxt;
+    issue_byte.data = in_data_r;
+  end
+
+  // next position, the sync byte is position 0 on branch 11
+  always_comb begin
+    if (at_sync) begin
+      pos_nxt = POS_W'(unsigned'(1));
+    end else if (pos_now == POS_W'(unsigned'(RS_N - 1))) begin
+      pos_nxt = '0;
+    end else begin
+      pos_nxt = pos_now + POS_W'(unsigned'(1));
+    end
+    if (at_sync || (branch_now == BRANCH_W'(unsigned'(BRANCHES - 1)))) begin
+      branch_nxt = '0;
+    end else begin
+      branch_nxt = branch_now + BRANCH_W'(unsigned'(1));
+    end
+  end
+
+  // branch 11 carries the sync byte and has no delay
+  assign bypass = at_sync || (branch_now == BRANCH_W'(unsigned'(BRANCHES - 1)));
+
+  always_comb begin
+    issue_addr = '0;
+    for (int branch = 0; branch < BRANCHES - 1; branch++) begin
+      if (branch_now == BRANCH_W'(unsigned'(branch))) begin
+        issue_addr = DEINT_ADDR_W'(branch_base(branch)) + DEINT_ADDR_W'(ptr_now);
+      end
+    end
+  end
+
+  // admission
+  always_comb begin
+    admit = 1'b1;
+    if (byte_store && !i_ring_room[layer]) admit = 1'b0;
+    if (byte_last && i_slot_busy[layer]) admit = 1'b0;
+  end
+
+  assign issue = in_valid_r && layer_ok && enters && !a_valid_r && !restart_r[layer] && admit;
+  assign consume = in_valid_r && (!layer_ok || (!restart_r[layer] && !enters) || issue);
+  assign o_byte_ready = !in_valid_r || consume;
+  assign accept = i_byte_valid && o_byte_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+    end else if (accept || consume) begin
+      in_valid_r <= accept;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      in_data_r <= i_byte_data;
+      in_tag_r  <= i_byte_tag;
+    end
+  end
+
+  // layer state update
+  for (genvar layer_index = 0; layer_index < LAYERS; layer_index++) begin : g_layer
+    logic step;
+    logic restart;
+    assign step = consume && layer_ok && !restart_r[layer_index] && (layer == LAYER_W'(unsigned'(layer_index)));
+    assign restart = restart_r[layer_index];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        lock_r[layer_index]           <= LOCK_HUNT;
+        pos_r[layer_index]            <= '0;
+        branch_r[layer_index]         <= '0;
+        good_r[layer_index]           <= '0;
+        miss_r[layer_index]           <= '0;
+        fill_r[layer_index]           <= '0;
+        epoch_r[layer_index]          <= '0;
+        running_r[layer_index]        <= 1'b0;
+        cw_run_r[layer_index]         <= 1'b0;
+        cw_frame_first_r[layer_index] <= 1'b0;
+      end else if (restart) begin
+        lock_r[layer_index]           <= LOCK_HUNT;
+        running_r[layer_index]        <= 1'b0;
+        cw_run_r[layer_index]         <= 1'b0;
+        cw_frame_first_r[layer_index] <= 1'b0;
+      end else if (step) begin
+        lock_r[layer_index]           <= lock_nxt;
+        good_r[layer_index]           <= good_nxt;
+        miss_r[layer_index]           <= miss_nxt;
+        fill_r[layer_index]           <= fill_nxt;
+        epoch_r[layer_index]          <= epoch_nxt;
+        running_r[layer_index]        <= running_nxt;
+        cw_run_r[layer_index]         <= cw_run_nxt;
+        cw_frame_first_r[layer_index] <= cw_frame_first_nxt;
+        if (enters) begin
+          pos_r[layer_index]    <= pos_nxt;
+          branch_r[layer_index] <= branch_nxt;
+        end
+      end
+    end
+
+    // branch pointers
+    for (genvar branch = 0; branch < BRANCHES - 1; branch++) begin : g_branch
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          ptr_r[layer_index][branch] <= '0;
+        end else if (issue && (layer == LAYER_W'(unsigned'(layer_index))) && !bypass &&
+                     (branch_now == BRANCH_W'(unsigned'(branch)))) begin
+          ptr_r[layer_index][branch] <= (ptr_now == DEINT_PTR_W'(branch_length(branch) - 1)) ? '0 :
+              ptr_now + DEINT_PTR_W'(unsigned'(1));
+        end
+      end
+    end
+
+    // delay line ram, asleep while hunting because its contents are not needed
+    logic ram_sleep;
+    logic ram_read;
+    logic ram_write;
+    logic ram_ce;
+    assign ram_sleep = lock_r[layer_index] == LOCK_HUNT;
+    assign ram_read = issue && (layer == LAYER_W'(unsigned'(layer_index))) && !bypass;
+    assign ram_write = a_valid_r && !a_bypass_r && (a_byte_r.layer == 2'(unsigned'(layer_index)));
+    // no access before the first reset has settled the control state
+    assign ram_ce = (ram_read || ram_write) && !ram_sleep && i_rst_n;
+
+    zk_spram #(
+        .DEPTH(DEINT_DEPTH),
+        .WIDTH(8)
+    ) u_delay_ram (
+        .i_clk  (i_clk),
+        .i_ce   (ram_ce),
+        .i_we   (ram_write),
+        .i_addr (ram_write ? a_addr_r : issue_addr),
+        .i_wdata(a_byte_r.data),
+        .o_rdata(ram_rdata[layer_index]),
+        .i_sleep(ram_sleep)
+    );
+
+    assign o_reserve[layer_index] = issue && byte_store && (layer == LAYER_W'(unsigned'(layer_index)));
+    assign o_active[layer_index] = lock_r[layer_index] != LOCK_HUNT;
+    assign o_locked[layer_index] = lock_r[layer_index] == LOCK_HELD;
+    assign o_abandon[layer_index] = abandon_pipe_r[ABANDON_DELAY-1][layer_index];
+  end
+
+  // restart is applied one cycle late, and reaches the ring after the bytes issued before it
+  logic restart_pending;
+  always_comb begin
+    restart_pending = |restart_r;
+    for (int stage = 0; stage < ABANDON_DELAY; stage++) begin
+      restart_pending = restart_pending || (|abandon_pipe_r[stage]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restart_r <= '0;
+      for (int stage = 0; stage < ABANDON_DELAY; stage++) abandon_pipe_r[stage] <= '0;
+    end else if ((|i_restart) || restart_pending) begin
+      restart_r <= i_restart;
+      abandon_pipe_r[0] <= restart_r;
+      for (int stage = 1; stage < ABANDON_DELAY; stage++) begin
+        abandon_pipe_r[stage] <= abandon_pipe_r[stage-1];
+      end
+    end
+  end
+
+  // ram phase
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a_valid_r <= 1'b0;
+    end else if (issue || a_valid_r) begin
+      a_valid_r <= issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      a_byte_r   <= issue_byte;
+      a_bypass_r <= bypass;
+      a_addr_r   <= issue_addr;
+    end
+  end
+
+  // delayed byte out of the ram
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_valid_r <= 1'b0;
+    end else if (a_valid_r || b_valid_r) begin
+      b_valid_r <= a_valid_r && a_byte_r.run;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (a_valid_r && a_byte_r.run) begin
+      b_byte_r <= a_byte_r;
+      if (!a_bypass_r) b_byte_r.data <= ram_rdata[a_byte_r.layer[LAYER_W-1:0]];
+    end
+  end
+
+  assign o_valid = b_valid_r;
+  assign o_byte  = b_byte_r;
+
+`ifndef SYNTHESIS
+  a_in_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_byte_valid && !o_byte_ready |=> i_byte_valid && $stable(
+      i_byte_data
+  ) && $stable(
+      i_byte_tag
+  ));
+  a_issue_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) a_valid_r |-> !issue);
+  a_position_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_valid_r && layer_ok |-> pos_now < POS_W'(unsigned'(RS_N)) && branch_now < BRANCH_W'(unsigned'(BRANCHES)));
+  a_sync_on_branch_11 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_valid_r && layer_ok && (lock_now != LOCK_HUNT) && (pos_now == '0)
+      |-> branch_now == BRANCH_W'(unsigned'(BRANCHES - 1)));
+  for (genvar layer_index = 0; layer_index < LAYERS; layer_index++) begin : g_ptr_check
+    for (genvar branch = 0; branch < BRANCHES - 1; branch++) begin : g_branch_check
+      a_ptr_range :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          ptr_r[layer_index][branch] < DEINT_PTR_W'(branch_length(
+          branch
+      )));
+    end
+  end
+`endif
+
+endmodule
