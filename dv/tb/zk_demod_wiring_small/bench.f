@@ -1,0 +1,2 @@
+-f rtl/zk_demod_small.f
+dv/tb/zk_demod_wiring/tb_zk_demod_wiring.sv
