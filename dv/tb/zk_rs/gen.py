@@ -42,6 +42,7 @@ TESTS = {
     "throughput": dict(layers=1, packets=120, clean=True),
     "throughput3": dict(layers=3, packets=70, clean=True),
     "backpressure": dict(layers=3, packets=60),
+    "discard": dict(layers=3, packets=70),
     # one layer, for the small build
     "single_errors": dict(layers=1, packets=90, heavy=True),
     "single_lock": dict(layers=1, packets=70, sync_noise=True),

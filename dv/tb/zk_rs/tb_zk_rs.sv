@@ -63,6 +63,8 @@ module tb_zk_rs;
 
   int valid_pct;
   int ready_pct;
+  int junk_pct;
+  int junk_bytes;
   bit throughput;
   longint cycle;
   int segment;
@@ -178,6 +180,26 @@ module tb_zk_rs;
         byte_valid = 1'b0;
         @(negedge clk);
       end
+    end
+    // bytes with the tag's valid low, or of a layer the build lacks, must vanish
+    while ($urandom_range(
+        99
+    ) < junk_pct) begin
+      byte_valid = 1'b1;
+      byte_data = 8'($urandom);
+      byte_tag.frame_start = 1'($urandom);
+      byte_tag.epoch = 4'($urandom);
+      if ($urandom_range(3) == 0) begin
+        byte_tag.layer = LAYER_NULL;
+        byte_tag.valid = 1'b1;
+      end else begin
+        byte_tag.layer = zk_layer_e'(layer);
+        byte_tag.valid = 1'b0;
+      end
+      do @(posedge clk); while (!byte_ready);
+      #0.1;
+      @(negedge clk);
+      junk_bytes++;
     end
     byte_valid = 1'b1;
     byte_data = 8'(data);
@@ -379,6 +401,7 @@ module tb_zk_rs;
   initial begin
     if (!$value$plusargs("valid_pct=%d", valid_pct)) valid_pct = 70;
     if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 70;
+    if (!$value$plusargs("junk_pct=%d", junk_pct)) junk_pct = 0;
     throughput = $test$plusargs("throughput");
     rst_n = 1'b0;
     dp_rst_n = 1'b0;
@@ -413,6 +436,9 @@ module tb_zk_rs;
     end
     $display("%0d packets checked", received_packets);
     $display("%0d clocks with a codeword waiting for its layer's result register", result_wait);
+    if (junk_pct > 0 && junk_bytes < 100) begin
+      $fatal(1, "only %0d discarded bytes were offered", junk_bytes);
+    end
     if ($test$plusargs("expect_result_wait") && result_wait == 0) begin
       $fatal(1, "the backpressure did not fill a ring with two packets");
     end
