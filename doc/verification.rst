@@ -4,9 +4,22 @@ Verification
 Verification rests on one reference model and on self-checking SystemVerilog
 testbenches. The Python model (``dv/model``, described in doc/model.rst) holds
 the transmit chain of the reference documents, the channels and a
-double-precision receiver. Its bit-true part follows the fixed-point chapters
-of doc/ and is written from them alone. Expected values come from the model or
-from an independent implementation (reedsolo for RS), never from the RTL.
+double-precision receiver. Its bit-true part (``dv/model/zkmodel/bittrue``)
+follows the fixed-point chapters of doc/ and was written from them alone,
+without the RTL. Expected values come from the model or from an independent
+implementation (reedsolo for RS), never from the RTL.
+
+Each unit bench computes its expected values in its generator
+(``dv/tb/<bench>/gen.py``). Where that generator was written by the unit's
+designer, the bench also recomputes every expected value with the bit-true
+model and stops before simulation on any difference. This holds for zk_fft,
+zk_vit, zk_pilot, zk_tmcc, zk_demap and zk_fdi. zk_chest's generator is
+compared with the bit-true model by ``test_bittrue_chest`` on four of its
+tests. zk_tdi and zk_ts check their outputs inside the testbench against
+models in SystemVerilog and Python written from their chapters by the units'
+designers, and zk_tdi's chapter has a separate model in
+``bittrue/tdi.py`` with its own self-test. zk_regs is checked against
+doc/interface.rst by its bench.
 
 Running the tests
 -----------------
@@ -19,125 +32,133 @@ built with assertions on, ``--x-assign unique`` and ``--x-initial unique``,
 and runs with random initial state from the seed in its ``tests`` line. A test
 passes only if the simulation exits cleanly and prints ``TEST PASSED``. Every
 bench has a cycle watchdog that ends the test with ``$fatal``. The runner
-prints one line per test and a closing ``N passed, N failed`` line. A test in
-the known-issues list below is reported on its own line and is not counted.
+prints one line per test and a closing ``N passed, N failed`` line. A test
+named in ``dv/known_issues.txt`` is reported on its own line and is not
+counted, and is listed below.
 
-``make lint`` runs ``verilator --lint-only -Wall`` and slang on each build,
-with the waivers in ``rtl/lint.vlt`` (each has its reason beside it).
-``make elab`` reads each build into Yosys with ``read_slang`` and fails on any
-latch, combinational loop, undriven or multiply driven net. ``make mutants``
-runs the mutant table (below).
+``make lint`` runs ``verilator --lint-only -Wall`` and slang on the top of
+each build, with the waivers in ``rtl/lint.vlt`` and the Makefile (each has its
+reason beside it). ``make elab`` reads each build into Yosys with
+``read_slang`` and fails on any latch, combinational loop, undriven or
+multiply driven net. ``make mutants`` runs the mutant table. ``make formal``
+runs the SymbiYosys proofs under ``formal/``. ``.ci/run`` runs lint, elab,
+test and mutants.
 
-Test plan
----------
+Benches
+-------
 
-Each row gives the bench, what it checks and its clock budget. The budget is
-the most simulated clocks a test of the bench may use, so that ``make test``
-stays near ten minutes on eight cores.
+Benches named ``*_small`` run the same testbench on the small build. The
+budget is the cycle watchdog of the bench's longest test.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 60 12 14
+   :widths: 18 62 20
 
    * - bench
      - checks
      - budget (clocks)
-     - state
-   * - ``zk_spram``
-     - random reads and writes against an array model for a deep, a wide and
-       a flop array, and sleep followed by rewrite
+   * - ``zk_spram``, ``zk_spram_tiled``
+     - random reads and writes against an array model for a deep, a wide and a
+       flop array, sleep and rewrite, once on the plain model and once through
+       the ASAP7 macro tiling
      - 0.2 M
-     - passes
-   * - ``zk_spram_tiled``
-     - the same through the ASAP7 macro tiling and the project's macro models
-     - 0.2 M
-     - passes
    * - ``zk_regs``
-     - see doc/interface.rst and the bench's tests file
+     - reset values, APB wait states and idle cycles, PSLVERR, byte strobes,
+       W1C against events, interrupts, shadow commit, table windows through a
+       bench owner with random delays, slot-map bank state, each reset alone in
+       mid-traffic and an access in the first cycle after it
+     - 0.4 M
+   * - ``zk_sync``, ``zk_sync_small``
+     - every sample to zk_fft against a model of the NCO and resampler, mode
+       and GI for all twelve combinations, coarse timing, CFO, tracking at
+       +-100 ppm with window slips counted, window moves on the fixed grid,
+       forces, DP reset, lock loss and re-acquisition, impulse detector
+     - 3 M
+   * - ``zk_fft``, ``zk_fft_small``
+     - bit-exact against the bit-true model, SQNR against double precision per
+       size and for the IFFT job, busy clocks per mode (DR-13), pruning, mode
+       switches, overrun, both resets mid-symbol
+     - 4 M
+   * - ``zk_pilot``, ``zk_pilot_small``
+     - every carrier, tag, TMCC item, offset, CFO and SFO report and lock
+       against the chapter, integer offsets of +6, -20 and +30 (DR-03), SP
+       phase, CPE, window-move derotation, impulse, pruning, DP reset
+     - 3 M
+   * - ``zk_tmcc``
+     - acquisition, countdown switch at the wrap, the last frame's field erased
+       or read wrong (DR-17), impulse over the sync word (DR-06), a wrong
+       current set for one frame and for two, commit switch, reserved code, DP
+       reset
+     - 4 M
+   * - ``zk_chest``, ``zk_chest_small``
+     - every cell bit-exact against the chapter, SDR against the
+       floating-point version of the same estimator at C/N 20 dB (static 0/50
+       and 39.5 Hz Doppler), CSI 0 in deep fades of the estimate and on
+       impulse symbols, DQPSK, modes 2 and 3, pruning, both resets
+     - 0.4 M
+   * - ``zk_fdi``
+     - every output cell and tag for one, two and three layers, partial
+       reception, split coherent and differential groups, epoch and mode
+       switches, missing segments, table writes refused while in use, both
+       resets, and small-build sizes
      - 1 M
-     - see below
-   * - ``zk_fft``
-     - SQNR against double precision per size and for the IFFT, bit-exact
-       against the bit-true model, busy clocks per mode (DR-13), overrun
-     - 20 M
-     - see below
-   * - ``zk_vit``
-     - error-free decoding for every rate with erasures, layer contexts,
-       ring-full backpressure, occupancy, bit-exact against the bit-true model
-     - 20 M
-     - see below
-   * - ``zk_rs``
-     - against reedsolo with 0 to 8 and 9 or more symbol errors, sync lock,
-       byte deinterleaving, energy dispersal, restart, table write refused
-     - 10 M
-     - see below
    * - ``zk_tdi``
-     - exact delay per carrier for every mode and interleaving length, random
-       pointer RAM, restart of one segment while others stream, overflow
-     - 40 M
-     - see below
-   * - ``zk_ts``
-     - order and nulls, random tready, 2 ms stall without loss, longer stall
-       with counted drops (DR-09), DP reset with the sink stalled (DR-08,
-       DR-18), bank switching (DR-04, DR-16)
-     - 40 M
-     - see below
+     - every carrier exactly D symbols late for every mode and interleaving
+       length, random pointer RAM, restart of one segment while others stream,
+       region overflow, table writes refused while in use, bank sleep, access
+       counts, both resets, small-build sizes
+     - 4 M
+   * - ``zk_demap``, ``zk_demap_small``
+     - every LLR pair bit-exact for QPSK at each code rate with one and three
+       layers, restarts, parameter changes, backpressure, both resets, tables,
+       clocks per cell
+     - 2 M
+   * - ``zk_vit``, ``zk_vit_small``
+     - error-free decoding at each code rate with erasures, bit-exact against
+       the bit-true model at moderate C/N, layer contexts under random
+       valid/ready, ring-full backpressure, restarts, both resets, traceback
+       tie-break, occupancy
+     - 6 M
+   * - ``zk_rs``, ``zk_rs_small``
+     - every byte and flag against reedsolo and the chapter with 0 to 8 and 9
+       or more symbol errors, miscorrection, sync lock and its loss, byte
+       deinterleaver fill, restart, tables, both resets, backpressure, bytes
+       per clock
+     - 4 M
+   * - ``zk_ts``, ``zk_ts_small``
+     - TS order, nulls and flags against a slot-level model, random tready,
+       a 2 ms stall without loss, a longer stall with counted drops (DR-09),
+       DP reset with the sink stalled mid-packet (DR-08, DR-18), bank switches
+       (DR-04, DR-16), late packets, both resets
+     - per test, one frame past the last expected packet
+   * - ``zk_demod_wiring``, ``zk_demod_wiring_small``
+     - outputs quiet and PREADY low through reset, a register read across the
+       end of reset, one entry of each table through its window, samples
+       reaching zk_sync after DP reset
+     - 0.3 M
+   * - ``zk_demod``, ``zk_demod_small``
+     - top-level tests written from doc/interface.rst and the model, see the
+       bench's tests file
+     - see the tests file
    * - model self-tests
-     - transmit then receive error-free at high C/N, RS against reedsolo,
-       interleaver inverses, TMCC round trip, bit-true FFT SQNR
-     - 3 min each
-     - see below
-
-Planned tests
--------------
-
-These tests belong to units that are not built yet. They are listed so that
-each design-review finding has its test named before its unit lands.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - test
-     - checks
-   * - DQPSK-only acquisition (DR-14)
-     - 13 DQPSK segments on the large build, and a DQPSK center segment on the
-       small build, acquire with no frame timing forced and deliver TS. A
-       DQPSK layer A with a coherent layer B switched to partial reception
-       stays locked.
-   * - window move once (DR-15)
-     - mode 1, GI 1/32, the first path steps from 0 to 40 samples late. The
-       window moves once by 40 and stays, and lock is kept.
-   * - countdown last-frame corruption (DR-17)
-     - an impulse over symbols 22 to 25 of the 0000 frame, and a field read as
-       0100 in that frame. The switch happens at the wrap with no restart.
-   * - TMCC robustness (DR-06)
-     - impulse over the sync word, and a wrong current set for one frame (no
-       restart) and for two (restart)
-   * - integer offset (DR-03)
-     - small build, mode 3, +6 carriers, and mode 1, -20 carriers, acquire
-   * - first path (DR-02)
-     - 0/500 profile at GI 1/4 in mode 1, and an 813-sample echo at GI 1/8 in
-       mode 3, error-free at high C/N
-   * - impulse (DR-05)
-     - two-symbol impulse at I = 4 on 64QAM 7/8 and QPSK 1/2, error-free
-   * - cell scale (DR-01)
-     - noiseless two-path 64QAM chain error-free, and the BER targets
-   * - end-to-end path
-     - large build, mode 1, GI 1/8, 13 segments in layer A, QPSK 1/2 and 2/3,
-       AWGN, small carrier offset and +20 ppm. TS equals the transmitted TS.
+     - transmit then receive error-free for every mode, GI, modulation and
+       rate, interleaver inverses, RS against reedsolo, TMCC round trip,
+       channels, switching, and each bit-true model against its chapter
+     - 3 minutes each
 
 Cover points
 ------------
 
-Each bench reports its cover points in its log. The points that the plan
-requires are: every mode and GI for the FFT sizes, each code rate with
-erasures, 0 to 8 and 9 or more RS symbol errors, each interleaving length per
-mode, a stall past the absorbed length, DP reset with the sink stalled
-mid-packet, each slot-map bank switch outcome (switched, kept with error,
-unrelated switch), and each reset alone in mid-traffic followed by an access
-in the first cycle after it ends. Coverage collection (``make coverage``) is
-not set up yet.
+The points the plan requires, and the bench that reaches each: every mode and
+GI (``zk_sync``, ``zk_fft``), each code rate with erasures (``zk_vit``,
+``zk_demap``), 0 to 8 and 9 or more RS symbol errors (``zk_rs``), each
+interleaving length per mode (``zk_tdi``), a stall past the absorbed length
+(``zk_ts`` ``stall_long``), DP reset with the sink stalled mid-packet
+(``zk_ts`` ``dp_reset``), each slot-map bank outcome (``zk_ts``), and each
+reset alone in mid-traffic followed by an access in the first cycle after it
+(every bench). They are reached by directed tests. Coverage collection
+(``make coverage``) is not set up, so line, branch and cover-point figures do
+not exist yet.
 
 Mutants
 -------
@@ -146,31 +167,111 @@ The mutant table ``dv/mutants/table.tsv`` holds deliberate test bugs. Each row
 is one line of RTL, its original text, the faulty text and the test that must
 catch it. ``dv/mutants/draw.py`` draws a unit's lines with ``shuf`` from a
 fixed random source, half of them in control logic, and picks each fault from
-a fixed list of operators. A unit's rows are drawn and committed in the
-landing where its own tests first pass, before any mutant run. The shares are
-three rows each for zk_fft, zk_vit, zk_rs, zk_tdi, zk_ts and zk_chest and two
-each for zk_sync, zk_pilot, zk_tmcc, zk_fdi, zk_demap and zk_regs, 30 in all.
-``dv/mutants/run.py`` applies each row to a copy of the tree and runs its
+a fixed list of operators. A unit's rows were drawn and committed in the
+landing where its own tests first passed, before any mutant run. The shares
+are three rows each for zk_fft, zk_vit, zk_rs, zk_tdi, zk_ts and zk_chest and
+two each for zk_sync, zk_pilot, zk_tmcc, zk_fdi, zk_demap and zk_regs, 30 in
+all. ``dv/mutants/run.py`` applies each row to a copy of the tree and runs its
 test. A row counts as killed only when the test fails or its watchdog fires.
-A build error or a wall-clock time-out is not a kill.
+A build error or a wall-clock time-out is not a kill. A row that survived its
+first test names the test that was added or found to catch it.
+
+Formal
+------
+
+``make formal`` runs each ``.sby`` file under ``formal/``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 55 20
+
+   * - proof
+     - property
+     - depth
+   * - ``formal/ts/ts_queue.sby``
+     - one zk_ts packet queue of two packets of two words loses, duplicates
+       and reorders nothing under a free writer, reader and DP reset
+     - unbounded (abc pdr)
+   * - ``formal/tdi/tdi.sby`` ``steady``
+     - every cell of a reduced zk_tdi comes out exactly its delay later, no
+       two carriers share an address, with no stalls and delays up to 8
+     - 136 steps
+   * - ``formal/tdi/tdi.sby`` ``stall``
+     - the same with free valid/ready and delays up to 4
+     - 56 steps
+   * - ``formal/mutants/``
+     - equivalence of mutant rows that no input can expose
+     - see each file
+
+The zk_vit, zk_tmcc and zk_ts ordering properties that the requirements name
+for formal proof exist as concurrent assertions in simulation only.
 
 Known issues
 ------------
 
-Each entry is a failing test, a missed target or a feature not built yet.
+Each entry is a failing test, a missed target, a weakness or a feature not
+built yet.
 
 .. list-table::
    :header-rows: 1
-   :widths: 35 65
+   :widths: 32 68
 
    * - item
      - reason
-   * - units not built
-     - zk_sync, zk_pilot, zk_tmcc, zk_chest, zk_fdi and zk_demap have no RTL
-       yet, so the top level zk_demod is not wired and no chain test runs.
-   * - coverage, formal and mutant targets
-     - ``make coverage`` and ``make formal`` are not set up. They join CI once
-       every unit runs at the top level.
-   * - layout
-     - ``make synth`` and ``make pnr`` are not set up, so no timing figure
-       exists for the 390.1 MHz clock.
+   * - ``zk_ts:stall_2ms_mixed`` fails
+     - With a 12-segment 64QAM 7/8 layer beside a 1-segment QPSK 1/2 layer,
+       the fast layer's 64-packet queue already holds about 44 packets for the
+       12-symbol output delay, so it absorbs a 1.30 ms stall and drops about
+       10 packets in a 2 ms one (doc/ts.rst). A shared packet pool would fix
+       it.
+   * - ``zk_sync_small`` short guards fail
+     - On the small build a single-symbol guard correlation over 16 samples or
+       fewer does not place its peak reliably, so mode 1 at GI 1/16 and 1/32
+       and mode 2 at GI 1/32 are not found, and four further tests fail
+       through it (``dv/known_issues.txt``). Averaging over symbols needs a
+       RAM the architecture does not list.
+   * - delay-profile path selection not built
+     - zk_chest has the fixed frequency filter only and reports no first or
+       last path, so the 0/500 and 5:3:2 SDR cases, DR-02 and the window
+       placement from the profile are not met. The model's fixed-filter
+       figures are -0.4 dB and 3.6 dB SDR on those profiles.
+   * - 16QAM, 64QAM and DQPSK demapping not built
+     - zk_demap decodes QPSK only. Layers of other modulations never start,
+       so the BER targets for 16QAM 3/4 and 64QAM 7/8, DR-01's chain test and
+       every DQPSK case are not run.
+   * - FFT butterfly pruning not built
+     - zk_fft prunes its readout only and the IFFT job is always N/4 points,
+       so the partial-reception power target (DR-11) is expected to fail. It
+       has not been measured.
+   * - targets not measured
+     - BER after Viterbi, the partial-reception power ratio and the zk_vit
+       occupancy at nominal spacing in the whole chain are not measured. The
+       zk_vit occupancy figure is from the unit bench at the configuration's
+       input rate.
+   * - end-to-end chain
+     - see the ``zk_demod`` bench and ``dv/known_issues.txt``
+   * - top-level control glue
+     - Layer restarts on symbol overrun and on loss of lock, FFT pruning, the
+       zk_ts frame start and the symbol length are made by glue in
+       ``rtl/top`` rather than by a unit, and none of it is exercised beyond
+       reset. The prune margin is a constant 32 carriers.
+   * - zk_rs packet ring
+     - The ring holds two packets per layer (374 bytes) rather than the
+       architecture's 204, because three layers in bursts reached only 0.49
+       bytes per clock with one.
+   * - energy-dispersal clocking
+     - The PRBS is not clocked during sync bytes, as in the model. The
+       reference documents at hand do not settle this.
+   * - table values
+     - Several table contents in the model (mode 2 and 3 TMCC and AC
+       positions and randomization, pilot PRBS seeds per segment) are the
+       model's own construction, listed in doc/model.rst. The RTL does not
+       depend on them.
+   * - small-build coverage
+     - zk_tdi runs its small-build sizes as a second instance under the large
+       package, and zk_tmcc has no small-build bench.
+   * - timing and layout
+     - See doc/synthesis.rst. ``make pnr`` is not set up, and no gate-level
+       simulation has been run.
+   * - coverage
+     - ``make coverage`` is not set up.
