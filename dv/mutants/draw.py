@@ -90,14 +90,20 @@ def main():
     parser.add_argument("unit_dir")
     parser.add_argument("count", type=int)
     parser.add_argument("test", help="bench:test that the rows are run against")
+    parser.add_argument("--refill", action="store_true",
+                        help="add rows for a unit whose rows left the table because their lines are gone")
     args = parser.parse_args()
 
     rows = list(csv.DictReader(TABLE.open(), delimiter="\t")) if TABLE.exists() else []
+    seed = args.unit
     if any(row["unit"] == args.unit for row in rows):
-        raise SystemExit(f"{args.unit} already has rows: later draws only add rows of new units")
+        if not args.refill:
+            raise SystemExit(f"{args.unit} already has rows: later draws only add rows")
+        seed = f"{args.unit}/{len(rows)}"
 
-    lines = candidates(args.unit_dir)
-    order = shuffled(lines, args.unit)
+    used = {(row["file"], row["old"]) for row in rows}
+    lines = [line for line in candidates(args.unit_dir) if (line[0], line[2].strip()) not in used]
+    order = shuffled(lines, seed)
     control = [line for line in order if CONTROL.search(line[2])]
     data = [line for line in order if not CONTROL.search(line[2])]
     want_control = (args.count + 1) // 2
@@ -105,8 +111,8 @@ def main():
     if len(picked) < args.count:
         picked += [line for line in order if line not in picked][:args.count - len(picked)]
 
-    rng = random.Random(args.unit)
-    next_id = len(rows) + 1
+    rng = random.Random(seed)
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     for path, number, code in picked:
         new, _ = mutate(code, rng)
         rows.append({

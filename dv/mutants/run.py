@@ -75,17 +75,24 @@ def main():
         rows = [dict(row, test=args.test) for row in rows]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = list(pool.map(lambda row: run(row, args.timeout), rows))
-    killed = survived = 0
-    waived = 0
+    killed = survived = waived = proved = 0
     for row, outcome in zip(rows, outcomes):
         note = ""
-        if outcome == "survived" and row["waiver"]:
+        proof = re.match(r"proved equivalent by (\S+)", row["waiver"])
+        if outcome == "survived" and proof:
+            if not (ROOT / proof.group(1)).exists():
+                outcome = "proof missing"
+            else:
+                outcome = "equivalent"
+                proved += 1
+                note = f"  {row['waiver']}"
+        elif outcome == "survived" and row["waiver"]:
             waived += 1
             note = f"  waived: {row['waiver']}"
         print(f"{row['id']} {row['unit']:9s} {outcome:20s} {row['file']}:{row['line']}{note}")
         killed += outcome == "killed"
-        survived += outcome != "killed" and not (outcome == "survived" and row["waiver"])
-    print(f"mutants: {killed} killed, {survived} not killed, {waived} waived")
+        survived += outcome not in ("killed", "equivalent") and not (outcome == "survived" and row["waiver"])
+    print(f"mutants: {killed} killed, {proved} proved equivalent, {survived} not killed, {waived} waived")
     failed = survived > 0 or waived > 2
     return 1 if failed else 0
 

@@ -40,6 +40,8 @@ TESTS = {
                             frame=None, cpe=(0.4, 0.04), tx_layers=[("qpsk", 13)]),
     "mode1_offset_m20": dict(seed=5, mode=1, nsym=18, layers=[], offset=-20, moves={},
                              frame=None, cpe=(-0.4, 0.02), tx_layers=[("16qam", 13)]),
+    "mode1_offset_p30": dict(seed=12, mode=1, nsym=18, layers=[], offset=30, moves={},
+                             frame=None, cpe=(0.6, -0.03), tx_layers=[("qpsk", 13)]),
     "mode1_pruned": dict(seed=6, mode=1, nsym=12, layers=[("qpsk", 1), ("64qam", 12)], offset=0,
                          moves={5: 1}, frame=None, cpe=(1.0, 0.06), margin=20,
                          tolerance=500),
@@ -535,6 +537,12 @@ def main():
             fh.write(f"{a} {b}\n")
     print(f"{args.test}: {len(fd)} carriers, {len(tm)} TMCC items, {len(events)} events, "
           f"locks {locks}")
+
+    # independent model of the chapter over the files just written
+    from zkmodel.bittrue import pilot as bittrue_pilot
+    differences, _ = bittrue_pilot.check_bench(out, LOG2_MIN)
+    if differences:
+        raise SystemExit("bit-true model disagrees:\n" + "\n".join(differences[:20]))
 
 
 if __name__ == "__main__":

@@ -59,6 +59,8 @@ TESTS = {
     # frame 2 starts five slots early, so the last slots of frame 1 fall due at once
     "frame_early": dict(layers={0: (12, 1), 1: (12 * 63, None)}, delay=3, frames=3, tready=80,
                         early={2: 5}),
+    # no enable while idle before the run, then two layers
+    "idle_enables": dict(layers={0: (12, 1), 1: (12 * 63, None)}, delay=3, frames=2, tready=80),
     "small_one_layer": dict(layers={0: (63, None)}, delay=3, frames=3, tready=50),
     "small_stall_2ms": dict(layers={0: (63, None)}, delay=3, frames=3, tready=90,
                             stalls=[(1, 500, 40)]),

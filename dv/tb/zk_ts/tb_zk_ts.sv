@@ -657,6 +657,41 @@ module tb_zk_ts;
     @(negedge clk);
   endtask
 
+  // explicit flop enables and RAM chip enables, all low while the unit has no work
+  bit quiet_check = 1'b0;
+  logic [LAYERS_MAX-1:0] queue_active;
+  logic [8:0] unit_active;
+
+  for (genvar layer = 0; layer < LAYERS_MAX; layer++) begin : g_queue_active
+    if (layer < zk_build_pkg::LAYERS) begin : g_built
+      assign queue_active[layer] = u_dut.g_queue[layer].u_queue.pointer_en ||
+          u_dut.g_queue[layer].u_queue.u_ram.i_ce;
+    end else begin : g_absent
+      assign queue_active[layer] = 1'b0;
+    end
+  end
+
+  assign unit_active = {
+    u_dut.drop_en,
+    u_dut.u_timer.symbol_last_en,
+    u_dut.u_timer.grid_en || u_dut.u_timer.backlog_en,
+    u_dut.u_slot_map.word_en || u_dut.u_slot_map.rsp_en || u_dut.u_slot_map.u_ram.i_ce,
+    u_dut.u_sender.engine_en,
+    u_dut.u_sender.pulse_en,
+    u_dut.u_sender.send_en,
+    u_dut.u_sender.out_en,
+    |queue_active
+  };
+
+  always @(posedge clk) begin
+    if (quiet_check && unit_active != '0) begin
+      $fatal(
+          1,
+          "idle unit: enables %09b (drop, symbol, timer, slot map, engine, pulse, send, out, queues %03b)",
+          unit_active, queue_active);
+    end
+  end
+
   longint watchdog_limit;
   always @(posedge clk) begin
     if (run_start >= 0 && now > watchdog_limit) begin
@@ -692,6 +727,14 @@ module tb_zk_ts;
     if (cfg_load_bank1 == 0) begin
       load_bank(1);
       if (cfg_ready1 >= 0) mark_bank1(cfg_ready1);
+    end
+    if ($test$plusargs("idle_check")) begin
+      // no strobe, packet or table access until the run starts
+      repeat (8) @(negedge clk);
+      quiet_check = 1'b1;
+      repeat (2000) @(negedge clk);
+      quiet_check = 1'b0;
+      $display("no flop or RAM enable over 2000 idle clocks");
     end
     run_start = cycle;
 
