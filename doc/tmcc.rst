@@ -132,9 +132,11 @@ Each detected bit is shifted into a 16-bit history, newest bit in bit 0,
 with an erasure history beside it. At every symbol the history is compared
 with w0 = 0x35EE (B1 in bit 15) and w1 = ~w0, and an erased bit counts as an
 error. A word matches when its errors are at most ``i_sync_tolerance``. When
-both match, the one with fewer errors is taken, and w0 on a tie. A match
-means that the symbol just detected is index 16 of a frame, and the word
-gives the polarity of that frame. Polarity alternates from frame to frame.
+both match, the one with fewer errors is taken, and w0 on a tie. Only the
+word taken counts as a match, which matters from a tolerance of 8 on, where
+both words can be within tolerance. A match means that the symbol just
+detected is index 16 of a frame, and the word gives the polarity of that
+frame. Polarity alternates from frame to frame.
 
 ================  ==================================================================================
 state             at every symbol
@@ -144,7 +146,8 @@ confirm           the index counts on (203 wraps to 0). At index 16 a match of t
                   locks the frame and sends ``o_frame_load`` with the symbol's ``seq`` and index 16.
                   Anything else returns to search from the next symbol on. A false match in
                   the fixed fields recurs with the same polarity every frame, so it fails here
-                  and does not take the next search, which finds the true sync word.
+                  and costs one frame of search. Several such candidates can come one after
+                  another before the true sync word (two in ``sync_tie``).
 lock              the index counts on. At index 16 a match of the expected polarity clears the
                   failure count, anything else raises it, and when it reaches ``i_hyst_frame``
                   (0 acts as 1) the lock is lost and the state returns to search.
@@ -176,8 +179,8 @@ register. An erased bit is stored as 0. B0 is the reference and is stored as
 confirm or lock state or under forced timing, so the frame in which the lock
 is found is complete. After index 203 of a complete frame the register is offered with
 ``o_tmcc_frame_valid``, parity B122 to B203 undecoded. Erasures are kept per
-field: countdown (B22 to B25), alarm (B26), current set (B27 to B66) and next
-set (B67 to B106).
+field: system (B20 and B21), countdown (B22 to B25), alarm (B26), current set
+(B27 to B66) and next set (B67 to B106).
 
 Parsing
 -------
@@ -242,13 +245,15 @@ so a value is taken after two consecutive equal readings.
 Countdown flywheel
 ~~~~~~~~~~~~~~~~~~
 
-The prediction P of a frame is 15 when the previous prediction was 0 or 15
-and otherwise the previous prediction minus 1. A received countdown R
-confirms P when R = P. Two confirmations in consecutive readings make the
-flywheel trusted. R != P in two consecutive readings sets P to the second R,
-clears the confirmations and the trust. When the flywheel is trusted and P =
-0, the countdown switch is armed for the end of that frame, whatever R was.
-``o_info.countdown`` shows P, and P is 15 after reset.
+The prediction P of a frame is 15 when the previous prediction was 0 or 15 and
+otherwise the previous prediction minus 1. A received countdown R confirms P
+when R = P. Two confirmations in consecutive readings make the flywheel
+trusted. A disagreeing reading between them breaks the run, and an erased field
+does not. R != P in two consecutive readings sets P to the second R, clears the
+confirmations and the trust. A single R != P leaves the trust as it was. When
+the flywheel is trusted and P = 0, the countdown switch is armed for the end of
+that frame, whatever R was. ``o_info.countdown`` shows P, and P is 15 after
+reset.
 
 A countdown that starts at 14 from the idle state is resynchronized at 13
 and trusted from 11 on, so it arms at 0 even when the field of the last frame
@@ -277,7 +282,7 @@ cycles later raises ``o_param_switch``. At most one switch is made per frame,
 taken in this order:
 
 #. an armed countdown switch with a confirmed next set: the next set,
-   source countdown;
+   source countdown, also while no set has been acquired;
 #. a pending commit: the committed ``FORCE_LAYER`` set when ``PARAMS_EN`` is
    set, and the set in use otherwise, source commit;
 #. a queued current set: that set, source countdown.
@@ -332,13 +337,17 @@ pulses, loads ``TABLE_TMCC_CODES`` in the format above, reads entries back,
 and checks indices outside the table and a write while the datapath runs.
 
 After every symbol the testbench compares the lock, ``o_frame_valid``, the
-epoch, both published sets, the sources, ``o_info`` (current, next,
-countdown), the counts of switch, mismatch and code events and of restarts
-per layer, and the last raw frame with the generator's symbol-level model of
-this chapter. Every AC capture of a symbol that is not erased is compared bit
-for bit, with its symbol index. The generator also checks that the expected
-results show the point of each test (for example, that the epoch changes at
-index 203 of the 0000 frame).
+epoch, both published sets, the sources, ``o_info`` (current, next, countdown),
+the counts of switch, mismatch and code events and of restarts per layer, and
+the last raw frame with the expected file. Every AC capture of a symbol that is
+not erased is compared bit for bit, with its symbol index. The expected file of
+every test is computed twice, by the generator's own symbol-level model and by
+the bit-true model ``dv/model/zkmodel/bittrue/tmcc.py``, which was written from
+this chapter apart from the RTL and the generator, and the generator stops when
+the two differ anywhere. The tests marked (m) below take their expected file
+from the bit-true model. The generator also checks that the expected results
+show the point of each test (for example, that the epoch changes at index 203
+of the 0000 frame).
 
 =====================  ==========================================================
 test                   contents
@@ -356,14 +365,32 @@ commit_switch          forced parameters with ``PARTIAL_RX``, then forced timing
                        with the parameters handed back, source commit
 reserved_code          modulation code 5 in layer B, layer disabled
 dp_reset               ``i_dp_rst_n`` in the middle of a symbol, reacquisition
+rst_table              ``i_rst_n`` after the table load with a table read offered
+                       through it, the table kept
+countdown_trust (m)    countdowns 15, 15, 15, 3, 3, 2, 7, 0 with the lock in the
+                       frame of the third 15: confirm, disagree and confirm leave
+                       the flywheel untrusted, so the 0000 frame is not armed and
+                       the current-set check switches two frames later as a
+                       mismatch
+countdown_unknown (m)  countdowns 15, 15, 4 to 0 with an impulse at index 40 of
+                       every read frame up to the 0000 frame, so no set is ever
+                       acquired, countdown switch at the wrap
+sync_tie (m)           tolerance 8 and hysteresis 1 while locked, sync words sent
+                       with 8 wrong bits in two frames: the tie takes w0, which
+                       keeps the lock on a w0 frame and loses it on a w1 frame,
+                       then reacquisition at tolerance 2
+rst_mid (m)            ``i_rst_n`` in the middle of a symbol, reacquisition with
+                       the table kept
 =====================  ==========================================================
 
-Every test passes. The model in ``gen.py`` was written with this chapter by
-the same hands as the RTL, so it is not an independent check of the
-chapter's intent beyond the scenario checks. The bench does not cover the
-small build, ``i_rst_n`` in mid-traffic, a loss of lock by hysteresis, a
-false sync candidate beside a lock, sync tolerances other than 2,
-``i_tm_valid`` held against a slow ready beyond random gaps, or the layout of
-mixed and unknown segments (every item has one code). Note that an erased
-countdown field is stored as 0000, so in the ``last_frame_erased`` test the
-erased 0000 frame would also arm a flywheel that required a confirmation.
+The ``zk_tmcc_small`` bench (``python3 dv/run_tests.py zk_tmcc_small``) runs
+the same testbench on the small build with 24 AC carriers (the tests acquire,
+countdown_switch, countdown_unknown and rst_mid). Every test of both benches
+passes. The benches do not cover a false sync candidate beside a lock, a sync
+search at tolerances other than 2 (``sync_tie`` raises the tolerance only
+while locked), a loss of lock by hysteresis above 1, the system and alarm
+outputs of ``o_info``, ``i_tm_valid`` held against a slow ready beyond random
+gaps, or the layout of mixed and unknown segments (every item has one code).
+Note that an erased countdown field is stored as 0000, so in the
+``last_frame_erased`` test the erased 0000 frame would also arm a flywheel
+that required a confirmation.

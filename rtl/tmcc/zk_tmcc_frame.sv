@@ -112,12 +112,19 @@ module zk_tmcc_frame
   logic       [1:0] match;
   logic             pick;
   logic             expected;
+  logic             taken_expected;
   zk_symbol_t       index_step;
   logic       [3:0] hysteresis;
 
   assign match[0] = b_errors_r[0] <= 5'(i_sync_tolerance);
   assign match[1] = b_errors_r[1] <= 5'(i_sync_tolerance);
   assign pick = !match[0] || (match[1] && (b_errors_r[1] < b_errors_r[0]));
+
+  assign expected = !polarity_r;
+
+  // from a tolerance of 8 both words can match, and only the word taken counts
+  assign taken_expected = match[expected] && (pick == expected);
+
   assign index_step = (index_r == INDEX_LAST) ? '0 : index_r + 1'b1;
   assign hysteresis = (i_hyst_frame == '0) ? 4'd1 : i_hyst_frame;
 
@@ -127,7 +134,6 @@ module zk_tmcc_frame
     polarity_nxt = polarity_r;
     failures_nxt = failures_r;
     load_nxt = 1'b0;
-    expected = !polarity_r;
     if (forced_r) begin
       state_nxt = SEARCH;
       index_nxt = b_symbol_r.symbol;
@@ -143,7 +149,7 @@ module zk_tmcc_frame
         end
         CONFIRM: begin
           if (index_step == INDEX_SYNC) begin
-            if (match[expected]) begin
+            if (taken_expected) begin
               state_nxt = LOCK;
               polarity_nxt = expected;
               failures_nxt = '0;
@@ -156,7 +162,7 @@ module zk_tmcc_frame
         LOCK: begin
           if (index_step == INDEX_SYNC) begin
             polarity_nxt = expected;
-            if (match[expected]) begin
+            if (taken_expected) begin
               failures_nxt = '0;
             end else if (failures_r + 4'd1 >= hysteresis) begin
               state_nxt = SEARCH;

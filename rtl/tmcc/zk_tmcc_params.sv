@@ -283,7 +283,7 @@ module zk_tmcc_params
   logic                 mismatch_nxt;
   logic                 marks_nxt;
 
-  assign take_countdown = i_boundary && armed_r && next_known_r && set_known_r && !forced_r;
+  assign take_countdown = i_boundary && armed_r && next_known_r && !forced_r;
   assign take_commit = commit_pending_r && !take_countdown && (i_boundary || !i_frame_valid);
   assign take_queued = i_boundary && queued_r && !forced_r && !take_countdown && !take_commit;
   assign switch_now = take_countdown || take_commit || take_queued;
@@ -392,7 +392,9 @@ module zk_tmcc_params
           confirms_r   <= '0;
           trusted_r    <= 1'b0;
         end else begin
+          // a disagreement breaks the run, trust needs two confirmations in a row
           disagree_r <= 1'b1;
+          confirms_r <= '0;
         end
       end
       armed_r <= (prediction == '0) && !resync &&

@@ -27,19 +27,21 @@ DQPSK_C = (0, 0, 1, 4)
 class Stream:
     """Transmitted TMCC frames as per-symbol items."""
 
-    def __init__(self, seed):
+    def __init__(self, seed, ac_carriers=AC_CARRIERS):
+        self.ac_carriers = ac_carriers
+        carriers = TMCC_CARRIERS + ac_carriers
         self.rng = np.random.default_rng(seed)
-        self.gain = AMPLITUDE * (0.7 + 0.6 * self.rng.random(TMCC_CARRIERS + AC_CARRIERS))
-        self.phase = np.exp(2j * np.pi * self.rng.random(TMCC_CARRIERS + AC_CARRIERS))
-        self.state = self.rng.integers(0, 2, TMCC_CARRIERS + AC_CARRIERS)
-        self.carriers = np.sort(self.rng.choice(5617, TMCC_CARRIERS + AC_CARRIERS, replace=False))
-        self.kinds = np.array([1] * TMCC_CARRIERS + [2] * AC_CARRIERS)
+        self.gain = AMPLITUDE * (0.7 + 0.6 * self.rng.random(carriers))
+        self.phase = np.exp(2j * np.pi * self.rng.random(carriers))
+        self.state = self.rng.integers(0, 2, carriers)
+        self.carriers = np.sort(self.rng.choice(5617, carriers, replace=False))
+        self.kinds = np.array([1] * TMCC_CARRIERS + [2] * ac_carriers)
         self.rng.shuffle(self.kinds)
         self.symbols = []
 
     def send(self, bit, impulse):
-        ac = self.rng.integers(0, 2, AC_CARRIERS)
-        bits = np.zeros(TMCC_CARRIERS + AC_CARRIERS, np.int64)
+        ac = self.rng.integers(0, 2, self.ac_carriers)
+        bits = np.zeros(TMCC_CARRIERS + self.ac_carriers, np.int64)
         bits[self.kinds == 1] = bit
         bits[self.kinds == 2] = ac
         self.state ^= bits
@@ -221,6 +223,7 @@ class Model:
                   bin((self.hist ^ SYNC_W0 ^ 0xFFFF) | self.ehist).count("1")]
         match = [e <= self.tolerance for e in errors]
         pick = 0 if match[0] and not (match[1] and errors[1] < errors[0]) else 1
+        taken = pick if any(match) else None
         step = 0 if self.index == FRAME - 1 else self.index + 1
         expected = 1 - self.polarity
         load = False
@@ -235,7 +238,7 @@ class Model:
         elif self.state == "confirm":
             self.index = step
             if step == 16:
-                if match[expected]:
+                if taken == expected:
                     self.state, self.polarity, self.failures, load = "lock", expected, 0, True
                 else:
                     self.state = "search"
@@ -243,7 +246,7 @@ class Model:
             self.index = step
             if step == 16:
                 self.polarity = expected
-                if match[expected]:
+                if taken == expected:
                     self.failures = 0
                 elif self.failures + 1 >= self.hysteresis:
                     self.state, self.failures = "search", 0
@@ -302,6 +305,7 @@ class Model:
                 self.disagree, self.confirms, self.trusted = False, 0, False
             else:
                 self.disagree = True
+                self.confirms = 0
         self.armed = prediction == 0 and not resync and (self.trusted or confirm_now)
         if "next" not in self.erased:
             if self.next_candidate is not None and nxt == self.next_candidate:
@@ -332,7 +336,7 @@ class Model:
                 self.counts[3 + layer] += 1
 
     def boundary(self):
-        take_countdown = self.armed and self.next_known and self.set_known and not self.forced
+        take_countdown = self.armed and self.next_known and not self.forced
         self.armed = False
         if take_countdown:
             self.switch(self.next, 0, self.partial_rx, False, self.next_marks)
@@ -387,8 +391,12 @@ SET_3 = (1, (QPSK_12_A, QAM16_34_B, DQPSK_C))
 def schedule(test):
     """Per-frame content: list of dicts, and stream options."""
     frames = []
-    opts = {"start": 77, "impulses": set(), "commits": {}, "dp_reset": None, "hysteresis": 4,
-            "tolerance": 2}
+    opts = {"start": 77, "impulses": set(), "commits": {}, "dp_reset": None, "rst": None,
+            "tuning": {}, "hysteresis": 4, "tolerance": 2, "ac_carriers": AC_CARRIERS}
+    # the small build offers 24 AC bits, one segment's worth
+    if test.startswith("small_"):
+        test = test[len("small_"):]
+        opts["ac_carriers"] = 24
     if test == "acquire":
         frames = [dict(cur=SET_1, nxt=SET_1, cd=15) for _ in range(5)]
     elif test == "countdown_switch" or test.startswith("last_frame"):
@@ -419,9 +427,29 @@ def schedule(test):
     elif test == "reserved_code":
         bad = (0, (QPSK_12_A, (5, 2, 1, 8), None))
         frames = [dict(cur=bad, nxt=bad, cd=15) for _ in range(5)]
+    elif test == "rst_table":
+        frames = [dict(cur=SET_1, nxt=SET_1, cd=15) for _ in range(5)]
     elif test == "dp_reset":
         frames = [dict(cur=SET_1, nxt=SET_1, cd=15) for _ in range(11)]
         opts["dp_reset"] = (5, 90)
+    elif test == "rst_mid":
+        frames = [dict(cur=SET_1, nxt=SET_1, cd=15) for _ in range(11)]
+        opts["rst"] = (5, 90)
+    elif test == "countdown_trust":
+        # confirm, disagree, confirm: the 0000 frame is not armed
+        frames = [dict(cur=SET_1, nxt=SET_2, cd=cd) for cd in (15, 15, 15, 3, 3, 2, 7, 0)]
+        frames += [dict(cur=SET_2, nxt=SET_2, cd=15) for _ in range(3)]
+    elif test == "countdown_unknown":
+        # the current set is erased in every frame up to the wrap, so it is never known
+        frames = [dict(cur=SET_1, nxt=SET_2, cd=cd) for cd in (15, 15, 4, 3, 2, 1, 0)]
+        frames += [dict(cur=SET_2, nxt=SET_2, cd=15) for _ in range(2)]
+        opts["impulses"] = {(number, 40) for number in range(2, 7)}
+    elif test == "sync_tie":
+        # eight wrong sync bits give both words 8 errors, and the tie takes w0
+        frames = [dict(cur=SET_1, nxt=SET_1, cd=15) for _ in range(11)]
+        frames[4]["sync_flip"] = 0x00FF
+        frames[5]["sync_flip"] = 0x00FF
+        opts["tuning"] = {(3, 100): (8, 1), (5, 16): (2, 4)}
     else:
         raise SystemExit(f"unknown test {test}")
     return frames, opts
@@ -436,7 +464,7 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     frames, opts = schedule(args.test)
     seed = sum(ord(c) for c in args.test)
-    stream = Stream(seed)
+    stream = Stream(seed, opts["ac_carriers"])
     model = Model(opts["tolerance"], opts["hysteresis"])
     lines = []
     expect = []
@@ -446,11 +474,14 @@ def main():
     first = True
     position = 0
     history = []
+    places = []
     for number, frame in enumerate(frames):
         bits = frame_bits(number % 2, frame["cur"], frame["nxt"], frame["cd"])
         if "cd_wire" in frame:
             for i in range(4):
                 bits[22 + i] = (frame["cd_wire"] >> (3 - i)) & 1
+        for i in range(16):
+            bits[1 + i] ^= (frame.get("sync_flip", 0) >> (15 - i)) & 1
         for index in range(FRAME):
             if number == 0 and index < opts["start"]:
                 continue
@@ -458,10 +489,10 @@ def main():
             stream.send(bits[index], impulse)
             values = stream.symbols[-1]["values"]
             lines.append(f"S {int(impulse)}")
-            reset_here = opts["dp_reset"] == (number, index)
+            reset_here = (number, index) in (opts["dp_reset"], opts["rst"])
             for k, value in enumerate(values):
                 if reset_here and k == len(values) // 2:
-                    lines.append("D")
+                    lines.append("D" if opts["dp_reset"] == (number, index) else "R")
                     model.reset()
                 coh = int(stream.kinds[k])
                 lines.append(f"I {stream.carriers[k]} {coh} 0 "
@@ -470,7 +501,7 @@ def main():
             lines.append("C")
             prev_impulse = position > 0 and stream.symbols[-2]["impulse"]
             erased = first or impulse or prev_impulse or reset_here or (
-                opts["dp_reset"] is not None and position > 0 and lines_reset_prev(opts, number, index))
+                position > 0 and lines_reset_prev(opts, number, index))
             model.symbol(bits[index] if index else model_b0(stream), int(erased))
             if not erased:
                 ac_bits = stream.symbols[-1]["ac"]
@@ -479,18 +510,49 @@ def main():
             expect.append(f"E {position} {model.expect()}")
             history.append((number, index, model.state == "lock", model.epoch,
                             list(model.source), list(model.counts)))
+            places.append((number, index))
             commit = opts["commits"].get((number, index))
             if commit is not None:
                 params = pack(norm(commit["params"]))
                 lines.append(f"K {commit['frame_en']} {commit['frame_symbol']} "
                              f"{commit['params_en']} {params:x} {commit['partial_rx']}")
                 model.commit(dict(commit, params=norm(commit["params"])))
+            tuning = opts["tuning"].get((number, index))
+            if tuning is not None:
+                lines.append(f"U {tuning[0]} {tuning[1]}")
+                model.tolerance, model.hysteresis = tuning
             first = False
             position += 1
-    check_intent(args.test, history)
     (out / "items.txt").write_text("\n".join(lines) + "\nX\n")
-    (out / "expect.txt").write_text("\n".join(expect) + "\nX\n")
     (out / "tuning.txt").write_text(f"{opts['tolerance']} {opts['hysteresis']}\n")
+
+    # independent model of the chapter over the same items
+    from zkmodel.bittrue import tmcc as bittrue_tmcc
+    rows, captures, problems = bittrue_tmcc.replay_bench(out)
+    if problems:
+        raise SystemExit("bit-true model: " + "; ".join(problems[:5]))
+    independent = []
+    for position, row in enumerate(rows):
+        if position in captures:
+            count, bits = captures[position]
+            independent.append(f"A {position} {count} {bits:x}")
+        independent.append(f"E {position} " + " ".join(str(v) for v in row))
+    differences = [f"generator {mine}, bit-true model {theirs}"
+                   for mine, theirs in zip(expect, independent) if mine != theirs]
+    if len(expect) != len(independent) or differences:
+        raise SystemExit(f"bit-true model disagrees ({len(expect)} and {len(independent)} "
+                         "lines):\n" + "\n".join(differences[:20]))
+
+    # tests added from the model's cases take their expectation from the model
+    if args.test.removeprefix("small_") in MODEL_EXPECTED:
+        expect = independent
+        history = [(number, index, bool(row[0]), row[2], [row[5] & 1, row[5] >> 1], row[9:15])
+                   for (number, index), row in zip(places, rows)]
+    check_intent(args.test.removeprefix("small_"), history)
+    (out / "expect.txt").write_text("\n".join(expect) + "\nX\n")
+
+
+MODEL_EXPECTED = ("countdown_trust", "countdown_unknown", "sync_tie", "rst_mid")
 
 
 def check_intent(test, history):
@@ -512,8 +574,20 @@ def check_intent(test, history):
         assert final[4] == [1, 1] and final[3] == 2
     if test == "reserved_code":
         assert final[5][2] == 1
-    if test == "dp_reset":
+    if test in ("dp_reset", "rst_mid"):
         assert not all(locked[first_lock:]) and locked[-1] and final[3] == 1
+    epochs = {(h[0], h[1]): (h[3], h[5]) for h in history}
+    if test == "countdown_trust":
+        assert epochs[(7, 203)][0] == 1, "switch at the wrap without trust"
+        assert epochs[(9, 202)][0] == 1 and epochs[(9, 203)][0] == 2, "no repair"
+        assert final[5][1] == 1 and final[4][0] == 0
+    if test == "countdown_unknown":
+        assert epochs[(6, 202)][0] == 0 and epochs[(6, 203)][0] == 1, "switch not at the wrap"
+        assert final[3] == 1 and final[4][1] == 0 and final[5][1] == 0
+    if test == "sync_tie":
+        lock_at = {(h[0], h[1]): h[2] for h in history}
+        assert lock_at[(4, 16)] and lock_at[(5, 15)] and not lock_at[(5, 16)], "tie not seen"
+        assert locked[-1], "no lock after the tie"
 
 
 def model_b0(stream):
@@ -522,7 +596,9 @@ def model_b0(stream):
 
 
 def lines_reset_prev(opts, number, index):
-    frame, symbol = opts["dp_reset"]
+    if opts["dp_reset"] is None and opts["rst"] is None:
+        return False
+    frame, symbol = opts["dp_reset"] or opts["rst"]
     if symbol == FRAME - 1:
         return (number, index) == (frame + 1, 0)
     return (number, index) == (frame, symbol + 1)

@@ -332,6 +332,29 @@ module tb_zk_tmcc;
         @(posedge clk);
         table_access(1'b1, 3, 0, 1'b1, 0);
         table_access(1'b0, 3, 0, 1'b0, 32'h83);
+        if ($test$plusargs("rst_access")) begin
+          // i_rst_n with a read offered throughout it and in the first cycle after it
+          tbus_req.valid <= 1'b1;
+          tbus_req.write <= 1'b0;
+          tbus_req.table_id <= TABLE_TMCC_CODES;
+          tbus_req.index <= 16'd3;
+          rst_n <= 1'b0;
+          repeat (7) begin
+            @(negedge clk);
+            if (tbus_rsp.ack) $fatal(1, "table bus ack while i_rst_n is low");
+          end
+          @(posedge clk);
+          rst_n <= 1'b1;
+          @(posedge clk);
+          while (!tbus_rsp.ack) @(posedge clk);
+          if (tbus_rsp.err || tbus_rsp.rdata !== 32'h83) begin
+            $fatal(1, "read after i_rst_n: err %0b data %h, expected 83", tbus_rsp.err,
+                   tbus_rsp.rdata);
+          end
+          tbus_req.valid <= 1'b0;
+          @(posedge clk);
+          $display("table kept and read in the first cycle after i_rst_n");
+        end
       end else if (kind == "S") begin
         void'($fscanf(items, "%d", data));
         impulse = 1'(data);
@@ -381,6 +404,20 @@ module tb_zk_tmcc;
         pilot_index = '0;
         force_seen = 1'b0;
         load_seen = 1'b0;
+      end else if (kind == "R") begin
+        // reset of everything in the middle of a symbol, zk_regs drops its commit too
+        rst_n <= 1'b0;
+        repeat (7) @(posedge clk);
+        rst_n <= 1'b1;
+        force_set = '0;
+        seq = '0;
+        pilot_index = '0;
+        force_seen = 1'b0;
+        load_seen = 1'b0;
+      end else if (kind == "U") begin
+        void'($fscanf(items, "%d %d", data, index));
+        sync_tolerance = 4'(data);
+        hyst_frame = 4'(index);
       end else if (kind == "X") begin
         break;
       end else begin

@@ -14,8 +14,8 @@ FIELD_WIDTHS = (3, 3, 3, 4)
 FIELD_CODES = (8, 8, 8, 16)
 
 # frame bit ranges of the fields whose erasures are kept
-ERASURE_FIELDS = {"countdown": (22, 25), "alarm": (26, 26), "current": (27, 66),
-                  "next": (67, 106)}
+ERASURE_FIELDS = {"system": (20, 21), "countdown": (22, 25), "alarm": (26, 26),
+                  "current": (27, 66), "next": (67, 106)}
 
 
 def wrap(value, bits):
@@ -278,10 +278,10 @@ class Tmcc:
         current, current_marks = self._parse_set(b[27:67])
         upcoming, upcoming_marks = self._parse_set(b[67:107])
 
-        # the system bits keep no erasure, so they are always a reading
-        if self.system_reading == system:
-            self.system = system
-        self.system_reading = system
+        if "system" not in self.erased_fields:
+            if self.system_reading == system:
+                self.system = system
+            self.system_reading = system
         if "alarm" not in self.erased_fields:
             if self.alarm_reading == alarm:
                 self.alarm = alarm
@@ -441,8 +441,11 @@ def pilot_index_rule(state, frame_valid, seq):
     return index
 
 
-def check_bench(folder):
-    """Recompute a zk_tmcc bench folder written by its gen.py; return the differences."""
+def replay_bench(folder):
+    """Run the items file of a zk_tmcc bench folder through the model.
+
+    Returns the state rows that the testbench checks after every symbol, the
+    AC captures by symbol position, and any lines that could not be run."""
     import pathlib
     folder = pathlib.Path(folder)
     tolerance, hysteresis = (int(v) for v in folder.joinpath("tuning.txt").read_text().split())
@@ -451,17 +454,9 @@ def check_bench(folder):
     seq = 0
     items = []
     impulse = 0
-    expected_ac = {}
-    expected_state = {}
-    for line in folder.joinpath("expect.txt").read_text().split("\n"):
-        fields = line.split()
-        if fields and fields[0] == "A":
-            expected_ac[int(fields[1])] = (int(fields[2]), int(fields[3], 16))
-        elif fields and fields[0] == "E":
-            expected_state[int(fields[1])] = fields[2:]
-    differences = []
-    position = 0
-    ac_compared = 0
+    rows = []
+    captures = {}
+    problems = []
     in_reset = True
     symbol = 0
     for line in folder.joinpath("items.txt").read_text().split("\n"):
@@ -472,7 +467,7 @@ def check_bench(folder):
         if kind == "T":
             err, _ = model.codes.access(True, int(fields[1]), int(fields[2]), not in_reset)
             if err:
-                differences.append(f"table write {fields[1]} refused")
+                problems.append(f"table write {fields[1]} refused")
         elif kind == "G":
             in_reset = False
         elif kind == "S":
@@ -481,12 +476,20 @@ def check_bench(folder):
             items = []
         elif kind == "I":
             items.append(tuple(int(v) for v in fields[1:6]))
-        elif kind == "D":
+        elif kind in ("D", "R"):
+            # i_rst_n also resets zk_regs, so no committed force survives it,
+            # while the code table is a RAM and keeps its contents
+            if kind == "R":
+                model.force_set = dict(frame_en=0, frame_symbol=0, params_en=0,
+                                       params=EMPTY_SET, partial_rx=0)
             model.dp_reset()
             items = []
             seq = 0
             pilot.update(force=None, load=None, index=0)
             symbol = 0
+        elif kind == "U":
+            model.tolerance = int(fields[1])
+            model.hysteresis = int(fields[2]) or 1
         elif kind == "C":
             result = model.symbol(items, symbol, seq, impulse)
             if model.frame_force is not None:
@@ -496,24 +499,16 @@ def check_bench(folder):
                 pilot["load"] = model.frame_load
                 model.frame_load = None
             seq = (seq + 1) % 256
-            mine_ac = None if result["ac"] is None else result["ac"]
-            seen_ac = expected_ac.get(position)
-            if mine_ac != seen_ac:
-                differences.append(f"symbol {position}: AC file {seen_ac}, model {mine_ac}")
-            elif mine_ac is not None:
-                ac_compared += 1
+            if result["ac"] is not None:
+                captures[len(rows)] = result["ac"]
             info = model.info()
             counts = model.counts
-            mine = [int(model.state == LOCK), int(model.frame_valid()), model.epoch,
-                    f"{pack(model.published[0]):x}", f"{pack(model.published[1]):x}",
-                    model.source[0] | (model.source[1] << 1), f"{pack(info['current']):x}",
-                    f"{pack(info['next']):x}", info["countdown"], counts["switch"],
-                    counts["mismatch"], counts["code"], *counts["restart"], model.raw_count,
-                    f"{model.raw:x}"]
-            seen = expected_state.get(position)
-            if seen is None or [str(v) for v in mine] != seen:
-                differences.append(f"symbol {position}: file {seen}, model {mine}")
-            position += 1
+            rows.append([int(model.state == LOCK), int(model.frame_valid()), model.epoch,
+                         f"{pack(model.published[0]):x}", f"{pack(model.published[1]):x}",
+                         model.source[0] | (model.source[1] << 1), f"{pack(info['current']):x}",
+                         f"{pack(info['next']):x}", info["countdown"], counts["switch"],
+                         counts["mismatch"], counts["code"], *counts["restart"],
+                         model.raw_count, f"{model.raw:x}"])
         elif kind == "K":
             frame_en, frame_symbol, params_en = (int(v) for v in fields[1:4])
             force = dict(frame_en=frame_en, frame_symbol=frame_symbol, params_en=params_en,
@@ -525,7 +520,34 @@ def check_bench(folder):
         elif kind == "X":
             break
         else:
-            differences.append(f"items file: unknown line {line}")
-    if position != len(expected_state):
-        differences.append(f"{position} symbols run, {len(expected_state)} expected")
-    return differences, dict(symbols=position, ac=ac_compared)
+            problems.append(f"items file: unknown line {line}")
+    return rows, captures, problems
+
+
+def check_bench(folder):
+    """Recompute a zk_tmcc bench folder written by its gen.py; return the differences."""
+    import pathlib
+    folder = pathlib.Path(folder)
+    rows, captures, differences = replay_bench(folder)
+    expected_ac = {}
+    expected_state = {}
+    for line in folder.joinpath("expect.txt").read_text().split("\n"):
+        fields = line.split()
+        if fields and fields[0] == "A":
+            expected_ac[int(fields[1])] = (int(fields[2]), int(fields[3], 16))
+        elif fields and fields[0] == "E":
+            expected_state[int(fields[1])] = fields[2:]
+    ac_compared = 0
+    for position, mine in enumerate(rows):
+        mine_ac = captures.get(position)
+        seen_ac = expected_ac.get(position)
+        if mine_ac != seen_ac:
+            differences.append(f"symbol {position}: AC file {seen_ac}, model {mine_ac}")
+        elif mine_ac is not None:
+            ac_compared += 1
+        seen = expected_state.get(position)
+        if seen is None or [str(v) for v in mine] != seen:
+            differences.append(f"symbol {position}: file {seen}, model {mine}")
+    if len(rows) != len(expected_state):
+        differences.append(f"{len(rows)} symbols run, {len(expected_state)} expected")
+    return differences, dict(symbols=len(rows), ac=ac_compared)

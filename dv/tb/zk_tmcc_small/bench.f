@@ -1,0 +1,11 @@
+rtl/pkg/zk_build_small_pkg.sv
+rtl/pkg/zk_pkg.sv
+rtl/pkg/zk_regs_pkg.sv
+rtl/pilot/zk_pilot_pkg.sv
+rtl/common/zk_spram.sv
+rtl/tmcc/zk_tmcc_pkg.sv
+rtl/tmcc/zk_tmcc_detect.sv
+rtl/tmcc/zk_tmcc_frame.sv
+rtl/tmcc/zk_tmcc_params.sv
+rtl/tmcc/zk_tmcc.sv
+dv/tb/zk_tmcc/tb_zk_tmcc.sv
