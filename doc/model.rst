@@ -557,3 +557,121 @@ Values not in the reference documents
      - earliest-deadline rule. Loaded (``SLOT_MAP``).
    * - AC content
      - all ones
+
+Bit-true chain
+--------------
+
+``dv/model/zkmodel/bittrue/chain.py`` runs the bit-true unit models in the
+order of the receive path on the 12-bit samples of a case and writes the
+expected stream at every unit boundary. ``chain.run(case, out)`` takes a case
+dict, a case name from ``dv/tests/cases`` or a path, generates the samples
+exactly as ``make_case.py`` does, and writes the files below into the folder
+``out``. It returns the decoded bytes, the codewords of zk_rs and the TS
+frames.
+
+The chain is set up as firmware would force it through ``FORCE_CTRL`` and
+``FORCE_LAYER_A..C`` (doc/interface.rst): mode, GI, frame timing and the
+parameter set are forced, and the commit is taken at the datapath reset.
+Symbol timing is still found by the zk_sync search. The frame timing gives the
+first window the index of its symbol in the case (global symbol modulo 204),
+and the forced set takes effect at the first frame boundary with epoch 1,
+as doc/tmcc.rst gives it for a commit with ``FRAME_EN`` set. Before that
+boundary every unit sees the empty set of epoch 0. The frequency word, the
+ratio word and the window offset stay at 0, because the loops and the path
+reports are not closed in the chain. The tables are those of
+``apb.all_tables``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - file
+     - one line per item, a ``#`` header line first (except in ``ts.txt``),
+       decimal unless noted
+   * - ``samples.txt``
+     - the input samples, in the format of `Files`_
+   * - ``sync.txt``
+     - every presented sample of zk_sync: recovered sample index s, input
+       sample index of the strobe that produced it, I, Q, ``symbol_start``,
+       ``impulse`` and ``window_move``
+   * - ``fft.txt``
+     - every carrier of every window: global symbol, carrier c of the band
+       (0 to 13 S), re, im, block exponent, impulse and move of the window
+   * - ``pilot.txt``
+     - zk_pilot's carrier stream: symbol index (tag), carrier, re, im,
+       ``kind``, segment, layer, ``frame_start``, ``impulse``, exponent,
+       ``epoch``
+   * - ``chest.txt``
+     - zk_chest's cells: symbol index, cell (segment x nc + r), segment,
+       layer, ``frame_start``, ``epoch``, ``impulse``, ``valid``, I, Q and
+       CSI, with ``x`` for a value the chapter leaves open
+   * - ``fdi.txt``
+     - zk_fdi's output cells, same columns
+   * - ``tdi.txt``
+     - zk_tdi's output cells: symbol index and cell of the input cell,
+       layer, ``frame_start``, ``epoch``, ``valid``, I, Q and CSI
+   * - ``llr.txt``
+     - zk_demap's steps: layer, step number, ``frame_start``, ``epoch``,
+       ``g1``, ``g2`` and 1 when every cell behind the step was defined
+   * - ``vit.txt``
+     - zk_vit's bytes per layer: layer, byte number, byte in hex,
+       ``frame_start``, ``epoch`` and 1 when the whole decoding block
+       (with its 64 warm-up and 64 tail steps) had defined steps
+   * - ``rs_in.txt``
+     - the bytes into zk_rs, per layer in the order of ``vit.txt``
+   * - ``rs_out.txt``
+     - zk_rs's packets: layer, packet number, byte number, byte in hex,
+       ``packet_start``, ``packet_end``, ``frame_start``, ``epoch``,
+       ``error`` and 1 when every byte of the codeword was defined
+   * - ``ts.txt``
+     - the TS of every multiplex frame that every layer delivered whole, in
+       slot-map order with null packets, in the format of ``expected.ts``
+       (``tuser`` bit 2 is the error flag)
+   * - ``chain.json``
+     - case, lock sample, mode, GI and T0 of zk_sync, codewords per layer,
+       the received frames whose tags were seen and the TS frames written
+
+The chain differs from the RTL, or cannot be made exact, in these places.
+
+* zk_sync adds the CORDIC step to the frequency word at lock and takes the
+  estimates of zk_pilot, at clocks that doc/sync.rst leaves to the pipeline.
+  The chain keeps both words at 0, so ``sync.txt`` and every later file match
+  the RTL only when the bench replays the words seen on ``o_cfo`` and
+  ``o_sfo`` at each strobe through ``sync.datapath``. The CORDIC step at lock
+  is in ``chain.json``.
+* The symbols before the first frame boundary carry the empty set, so their
+  pilots are not stored by zk_chest, and cells of the first symbols of the
+  first frame whose interpolation needs them are open (doc/chest.rst). The
+  chain passes them on as I = Q = CSI = 0, marks them ``x``, and marks every
+  step, block and codeword that depends on them as undefined.
+* doc/fdi.rst sets ``frame_start`` only on the first output cell of a symbol,
+  which is a cell of layer A, while doc/demap.rst starts each layer and sets
+  its puncture phase on a ``frame_start`` cell of that layer. Layers B and C
+  therefore never start, and the chain follows both chapters and delivers
+  nothing for them.
+* zk_demap is built for QPSK only, so a layer of another modulation delivers
+  nothing unless ``demap_built`` names it.
+* Layer interleaving in front of zk_rs and at its output depends on the
+  clock, so ``rs_in.txt`` and ``rs_out.txt`` hold one stream per layer.
+  ``ts.txt`` holds frame contents only: the pacing by the recovered sample
+  strobe, the output delay and null packets sent for late ones are not
+  modelled.
+* zk_tmcc is not in the chain, since the frame timing and set are forced.
+* zk_rs counts a frame start only once its delay line is full, so nothing
+  leaves zk_rs before the second frame boundary the chain receives.
+
+``dv/model/tests/test_bittrue_chain.py`` runs 450 symbols of
+``mode1_qpsk12_awgn`` from symbol 184 at 30 dB C/N. It checks that every
+file is written, that the presented samples are the input samples two
+samples late at zero words, N + G apart, with the window G/8 into the guard,
+the FFT output against a double-precision transform (above 40 dB), that open
+cells occur only in the first eight symbols after the commit, that the
+decoded packets of frame 0 past the fill and every codeword of zk_rs equal
+the sent packets without errors, and that the TS of multiplex frame 1 equals
+the sent frame with the slot map's ``tuser``.
+``dv/model/tests/test_bittrue_sync.py`` checks the NCO against a scalar
+reading of doc/sync.rst, the resampler's delay at ratio 0, its error on a
+cubic and the slip counts at +-100 and 37 ppm, the CORDIC angle, lock,
+coarse timing and window spacing for forced and searched mode and GI, the
+window moves +6, none and -16 for reports of +6, +6 and -10, an impulse that
+flags only its own window, and the fractional frequency step at lock.

@@ -1,0 +1,193 @@
+#!/usr/bin/env python3
+import math
+
+import numpy as np
+
+from common import Checker
+
+from zkmodel.bittrue import sync as zs
+
+c = Checker("test_bittrue_sync")
+rng = np.random.default_rng(7)
+
+
+def ofdm(mode_code, gi_code, symbols, cn_db=20.0, build="large", cfo=0.0):
+    """QPSK OFDM with a cyclic prefix, 12-bit, starting 137 samples into a
+    symbol so the search meets an arbitrary phase."""
+    size, guard, length, _, _ = zs.sizes(mode_code, gi_code, build)
+    used = int(0.343 * size)
+    f = np.arange(-used, used + 1) % size
+    out = []
+    for _ in range(symbols):
+        spec = np.zeros(size, complex)
+        spec[f] = rng.choice([-1, 1], f.size) + 1j * rng.choice([-1, 1], f.size)
+        x = np.fft.ifft(spec)
+        out.append(np.concatenate((x[-guard:], x)))
+    x = np.concatenate(out)
+    x *= 400 / np.sqrt(np.mean(np.abs(x) ** 2))
+    x = x * np.exp(2j * np.pi * cfo * np.arange(x.size))
+    noise = 400 * 10 ** (-cn_db / 20) / math.sqrt(2)
+    x = x + noise * (rng.standard_normal(x.size) + 1j * rng.standard_normal(x.size))
+    x = x[137:]
+    i = np.clip(np.round(x.real), -2048, 2047).astype(np.int64)
+    q = np.clip(np.round(x.imag), -2048, 2047).astype(np.int64)
+    return i, q, length - 137
+
+
+# nco against a scalar reading of the chapter and against exp()
+def scalar_nco(i, q, words):
+    ph = 0
+    out = []
+    for k in range(len(i)):
+        u = ((ph + 1024) >> 11) % 8192
+        w_re = math.floor(16384 * math.cos(2 * math.pi * u / 8192) + 0.5)
+        w_im = math.floor(-16384 * math.sin(2 * math.pi * u / 8192) + 0.5)
+        v_re = int(i[k]) * w_re - int(q[k]) * w_im
+        v_im = int(i[k]) * w_im + int(q[k]) * w_re
+        out.append((min(max((v_re + 8192) >> 14, -2048), 2047),
+                    min(max((v_im + 8192) >> 14, -2048), 2047)))
+        ph = (ph + int(words[k])) % (1 << 24)
+    return np.array(out)
+
+
+count = 4000
+i = rng.integers(-2048, 2048, count)
+q = rng.integers(-2048, 2048, count)
+words = rng.integers(-(1 << 23), 1 << 23, count)
+y_i, y_q = zs.nco(i, q, words)
+ref = scalar_nco(i, q, words)
+c.check(np.array_equal(ref[:, 0], y_i) and np.array_equal(ref[:, 1], y_q),
+        "nco differs from the scalar reading")
+c.check(np.array_equal(zs.nco_phases(count, words)[1:],
+                       np.cumsum(words[:-1]) % (1 << 24)), "nco phase accumulation")
+
+word = 12345
+ph = zs.nco_phases(count, word)
+x = (i + 1j * q) * 0.5
+y_i, y_q = zs.nco(np.round(x.real).astype(int), np.round(x.imag).astype(int), word)
+ideal = np.round(x.real) + 1j * np.round(x.imag)
+ideal = ideal * np.exp(-2j * np.pi * ph / 2 ** 24)
+err = np.abs((y_i + 1j * y_q) - ideal)
+# the table index drops 11 phase bits, at most 2 pi / 16384 of angle
+c.check(err.max() < 1024 * 2 * math.pi / 16384 * 1.5 + 1.5, f"nco angle error {err.max():.2f}")
+c.check(np.array_equal(zs.nco([2047], [-2048], 0)[0], [2047]), "nco passes a sample at phase 0")
+
+# farrow: delay of two at ratio 0, cubic exactness, slip counts
+y_i = rng.integers(-2048, 2048, 500)
+y_q = rng.integers(-2048, 2048, 500)
+o_i, o_q, index, slip = zs.farrow(y_i, y_q, 0)
+c.check(o_i.size == 500 and np.array_equal(o_i[2:], y_i[:-2]) and np.array_equal(o_q[2:], y_q[:-2])
+        and not o_i[:2].any() and not slip.any(), "farrow at ratio 0 is a delay of two")
+
+k = np.arange(400)
+poly = lambda t: 1e-6 * (t - 200) ** 3 - 2e-4 * (t - 150) ** 2 + 2.0 * t - 400
+ratio = -1 << 26
+o_i, _, index, slip = zs.farrow(np.round(poly(k)).astype(int), np.zeros(400, int), ratio)
+times = []
+phase = 1 << 32
+for kk in range(400):
+    phase -= 1 << 32
+    while phase < 1 << 32:
+        times.append(kk - 2 + phase / 2 ** 32)
+        phase += (1 << 32) + ratio
+times = np.array(times)
+err = np.abs(o_i[10:] - poly(times[10:]))
+c.check(err.max() <= 2.0, f"farrow cubic error {err.max():.2f}")
+
+for ppm in (100, -100, 37):
+    count = 200000
+    r = int(round(-ppm * 1e-6 * 2 ** 32))
+    index, mu, slip = zs.farrow_schedule(count, r)
+    inserts = int(np.sum(slip == 1))
+    skips = int(np.sum(slip == -1))
+    expected = count * ppm * 1e-6
+    c.check(abs((inserts - skips) - expected) <= 1, f"slips at {ppm} ppm: {inserts - skips} vs {expected:.1f}")
+    c.check(inserts == 0 or skips == 0, f"slips of both kinds at {ppm} ppm")
+    c.check(index.size == count + inserts - skips, "one output per input plus slips")
+    c.check(np.all(mu < 65536) and np.all(mu >= 0), "mu range")
+
+# cordic and the fractional word
+for angle in (0.1, -0.3, 0.49, -0.49, 0.25):
+    z = zs.cordic(round(1e6 * math.cos(2 * math.pi * angle)), round(1e6 * math.sin(2 * math.pi * angle)))
+    c.check(abs(z / 65536 - angle) < 3 / 65536, f"cordic at {angle}: {z}")
+c.check(zs.fractional_word(32767, 11) == 4096, "fractional word of half a turn in mode 1")
+
+
+# search, window and moves
+def starts_ok(result, mode_code, gi_code, first_guard, label):
+    size, guard, length, _, _ = zs.sizes(mode_code, gi_code)
+    ok = c.check(len(result.locks) >= 1, f"{label}: no lock")
+    if not ok:
+        return None
+    lock = result.locks[0]
+    c.check((lock["mode"], lock["gi"]) == (mode_code, gi_code), f"{label}: locked {lock}")
+    starts = np.nonzero(result.symbol_start)[0]
+    spacing = np.diff(starts) - result.move[starts[1:]]
+    c.check(np.all(spacing == length), f"{label}: window spacing {set(spacing.tolist())}")
+    nominal = (first_guard - 2) + guard - (guard >> 3)
+    error = ((starts[0] - result.move[starts[0]] - nominal + length // 2) % length) - length // 2
+    c.check(abs(error) <= (guard >> 2) + 2, f"{label}: coarse timing error {error}")
+    c.check(np.array_equal(np.nonzero(result.lock)[0], np.arange(lock["sample"], result.lock.size)),
+            f"{label}: presented samples")
+    c.check(not result.symbol_start[~result.lock].any(), f"{label}: start without lock")
+    return starts, error
+
+
+for mode_code, gi_code, forced in ((0, 1, True), (0, 0, False), (1, 3, True), (0, 2, False)):
+    size, guard, length, _, _ = zs.sizes(mode_code, gi_code)
+    i, q, first_guard = ofdm(mode_code, gi_code, (8192 + 12 * length) // length + 1)
+    model = zs.Sync(force_mode=mode_code if forced else None, force_gi=gi_code if forced else None)
+    result = model.run(i, q)
+    label = f"mode code {mode_code} gi code {gi_code} {'forced' if forced else 'searched'}"
+    starts_ok(result, mode_code, gi_code, first_guard, label)
+    for s, m, g in result.hypotheses:
+        if forced:
+            c.check((m, g) == (mode_code, gi_code), f"{label}: hypothesis {m} {g} outside the force")
+    if result.locks:
+        presented = result.presented()
+        windows = [presented[0][k:k + size] for k in np.nonzero(presented[2])[0]
+                   if k + size <= presented[0].size]
+        c.check(windows and all(w.size == size for w in windows), f"{label}: window length")
+
+# window moves: reports +6, +6 and -10 from the nominal position
+mode_code, gi_code = 0, 1
+size, guard, length, _, _ = zs.sizes(mode_code, gi_code)
+i, q, first_guard = ofdm(mode_code, gi_code, 16)
+probe = zs.Sync(force_mode=0, force_gi=1).run(i, q)
+lock = probe.locks[0]["sample"]
+reports = [(lock + 2 * length + 5, 6 + (guard >> 3), 0),
+           (lock + 4 * length + 5, 6 + (guard >> 3), 0),
+           (lock + 6 * length + 5, -10 + (guard >> 3), 0)]
+result = zs.Sync(force_mode=0, force_gi=1).run(i, q, path_reports=reports)
+moves = result.move[result.move != 0].tolist()
+c.check(moves == [6, -16], f"moves {moves}")
+starts_ok(result, mode_code, gi_code, first_guard, "moves")
+
+# impulse: 20 dB burst inside one window
+i, q, first_guard = ofdm(0, 1, 14)
+result = zs.Sync(force_mode=0, force_gi=1).run(i, q)
+starts = np.nonzero(result.symbol_start)[0]
+target = starts[2]
+x = (i + 1j * q).astype(complex)
+burst = slice(target + 600 + 2, target + 1000 + 2)
+x[burst] += 4000 * (rng.standard_normal(400) + 1j * rng.standard_normal(400)) / math.sqrt(2)
+bi = np.clip(np.round(x.real), -2048, 2047).astype(np.int64)
+bq = np.clip(np.round(x.imag), -2048, 2047).astype(np.int64)
+hit = zs.Sync(force_mode=0, force_gi=1).run(bi, bq)
+flagged_windows = [k for k, s in enumerate(starts) if hit.impulse[s:s + size].any()]
+c.check(flagged_windows == [2], f"impulse windows {flagged_windows}")
+
+# fractional offset from the accepting period
+spacing = 2 ** 24 // 2048
+for fraction in (0.3, -0.42):
+    i, q, first_guard = ofdm(0, 1, 12, cfo=fraction / 2048)
+    result = zs.Sync(force_mode=0, force_gi=1).run(i, q)
+    truth = fraction * spacing
+    step = result.locks[0]["cfo_step"] if result.locks else None
+    c.check(step is not None and abs(step - truth) < 0.05 * spacing, f"cfo step {step} vs {truth:.0f}")
+    if step is not None:
+        # the matching word removes the offset: the guard correlation turns real
+        fixed = zs.Sync(force_mode=0, force_gi=1).run(i, q, cfo_words=step)
+        z = fixed.locks[0]["cordic"] if fixed.locks else 99999
+        c.check(abs(z) < 0.05 * 65536 / 2, f"residual angle {z} after the word")
+c.finish()

@@ -1,0 +1,425 @@
+"""Bit-true receive chain from 12-bit samples to TS (doc/model.rst, Bit-true
+chain).
+
+Mode, GI, frame timing and parameters are forced as the registers force
+them, the loop words stay at zero and no path report is made, so the window
+stays where the search put it.
+"""
+
+import json
+import pathlib
+import sys
+
+import numpy as np
+
+from . import chest as bt_chest
+from . import demap as bt_demap
+from . import fdi as bt_fdi
+from . import fft as bt_fft
+from . import pilot as bt_pilot
+from . import sync as bt_sync
+from . import tdi as bt_tdi
+from . import vit as bt_vit
+from .. import apb, coding, files, rs, tables, transmitter
+from .. import params as P
+
+MODEL_DIR = pathlib.Path(__file__).resolve().parents[2]
+CASE_DIR = MODEL_DIR.parent / "tests" / "cases"
+MOD_NONE = 7
+RATE_NONE = 7
+SYNC_BYTE = 0x47
+HELD_MISSES = 4
+VERIFY_MATCHES = 3
+FULL_SYNC = 11
+
+
+def load_case(case):
+    """Case dict from a dict, a case name or a path."""
+    if isinstance(case, dict):
+        return dict(case)
+    path = pathlib.Path(case)
+    if not path.exists():
+        path = CASE_DIR / (str(case) if str(case).endswith(".json") else f"{case}.json")
+    spec = json.loads(path.read_text())
+    spec.setdefault("name", path.stem)
+    return spec
+
+
+def case_samples(spec):
+    """Sent signal and 12-bit samples of a case, as make_case.py writes them."""
+    sys.path.insert(0, str(MODEL_DIR))
+    import make_case
+    cfg = make_case.make_config(spec, spec["mode"], spec["gi"])
+    rng = np.random.default_rng(spec.get("seed", 1))
+    first = spec.get("first_symbol", 0)
+    sent = transmitter.Transmitter(cfg, seed=spec.get("seed", 1)).run(spec["symbols"], first)
+    samples, power, _ = make_case.apply_channel(spec, cfg, sent.samples, rng)
+    i, q, _ = files.quantize(samples, reference_power=power)
+    return cfg, sent, samples, power, i, q
+
+
+def param_set(cfg):
+    """(partial, three (mod, rate, interleave, segments) codes)."""
+    layers = []
+    for index in range(3):
+        if index < len(cfg.layers):
+            layer = cfg.layers[index]
+            layers.append((P.MOD_CODE[layer.modulation], P.RATE_CODE[layer.rate],
+                           layer.interleave, layer.segments))
+        else:
+            layers.append((MOD_NONE, RATE_NONE, 0, 0))
+    return int(cfg.partial), tuple(layers)
+
+
+EMPTY_SET = (0, ((MOD_NONE, RATE_NONE, 0, 0),) * 3)
+
+
+class Writer:
+    def __init__(self, folder, name, header):
+        self.path = pathlib.Path(folder) / name
+        self.file = open(self.path, "w")
+        if header:
+            self.file.write(f"# {header}\n")
+        self.lines = 0
+
+    def row(self, *values):
+        self.file.write(" ".join(str(v) for v in values) + "\n")
+        self.lines += 1
+
+    def close(self):
+        self.file.close()
+
+
+def cell_text(value):
+    return "x" if value is None else value
+
+
+class RsLayer:
+    """zk_rs on the byte stream of one layer: lock, deinterleaver, frames,
+    dispersal removal and decoding (doc/rs.rst)."""
+
+    def __init__(self, seed=tables.ED_SEED):
+        self.seed = seed
+        # enough of the sequence for the longest frame (mode 3, 64QAM 7/8)
+        self.prbs = coding.energy_prbs_bytes(203 * 4 * 13 * 63, seed)
+        self.state = "hunt"
+        self.codewords = []
+        self.hunt()
+
+    def hunt(self):
+        self.state = "hunt"
+        self.position = 0
+        self.matches = 0
+        self.misses = 0
+        self.sync_count = 0
+        self.running = False
+        self.branches = [[(0, True)] * (17 * (11 - j)) for j in range(11)]
+        self.pointers = [0] * 11
+        self.word = None
+
+    def byte(self, data, frame_start, epoch, undefined=False, frame=None):
+        data = int(data)
+        if self.state == "hunt":
+            if data != SYNC_BYTE:
+                return
+            self.state = "verify"
+            self.position = 0
+            self.matches = 1
+            self.sync_count = 1
+        else:
+            self.position = (self.position + 1) % P.RS_BYTES
+            if self.position == 0:
+                if self.state == "verify":
+                    if data != SYNC_BYTE:
+                        self.hunt()
+                        return
+                    self.matches += 1
+                    if self.matches == VERIFY_MATCHES:
+                        self.state = "held"
+                else:
+                    if bin(data ^ SYNC_BYTE).count("1") <= 1:
+                        self.misses = 0
+                    else:
+                        self.misses += 1
+                        if self.misses == HELD_MISSES:
+                            self.hunt()
+                            return
+                self.sync_count += 1
+
+        # deinterleaver: branch (p - 1) mod 12, branch 11 straight through
+        p = self.position
+        branch = (p - 1) % 12
+        if branch == 11:
+            out = data
+        else:
+            line = self.branches[branch]
+            k = self.pointers[branch]
+            out = line[k]
+            line[k] = (data, undefined)
+            self.pointers[branch] = (k + 1) % len(line)
+
+        # frames
+        if p == 0:
+            full = self.sync_count >= FULL_SYNC
+            if frame_start and self.state == "held" and full:
+                self.running = True
+                self.epoch = epoch
+                self.frame = frame
+                self.frame_codeword = 0
+            elif self.running:
+                self.frame_codeword += 1
+            self.word = [] if self.running else None
+            self.word_frame = frame_start and self.running and self.frame_codeword == 0
+        if self.word is not None:
+            self.word.append(out if isinstance(out, tuple) else (out, undefined))
+            if len(self.word) == P.RS_BYTES:
+                self.finish()
+
+    def finish(self):
+        raw = np.array([v if isinstance(v, int) else 0 for v, _ in self.word], np.int64)
+        undefined = any(u for _, u in self.word)
+        start = 203 * self.frame_codeword
+        plain = raw.copy()
+        plain[1:] ^= self.prbs[start:start + 203]
+        data, count = rs.decode(plain[None, :])
+        packet = data[0].copy()
+        error = int(count[0]) < 0
+        if error:
+            packet[1:] = plain[1:P.TSP_BYTES]
+            packet[1] |= 0x80
+        packet[0] = SYNC_BYTE
+        self.codewords.append(dict(input=raw, packet=packet, error=error,
+                                   corrected=int(count[0]), frame_start=self.word_frame,
+                                   epoch=self.epoch, frame=self.frame, undefined=undefined))
+        self.word = None
+
+
+def run(case, out, build="large", demap_built=(bt_demap.MOD_QPSK,)):
+    """Run the chain on a case (dict, name or path) and write the boundary
+    files into the folder `out`. Returns the summary, the decoded bytes,
+    codewords and TS frames. demap_built lists the modulations zk_demap is
+    built for (QPSK only, as doc/demap.rst says)."""
+    if build != "large":
+        raise ValueError("the chain is assembled for the large build only")
+    spec = load_case(case)
+    out = pathlib.Path(out)
+    out.mkdir(parents=True, exist_ok=True)
+    cfg, sent, samples, power, i_in, q_in = case_samples(spec)
+    first = spec.get("first_symbol", 0)
+    mode, gi = cfg.mode, cfg.gi
+    length = P.symbol_samples(mode, gi)
+    size = P.fft_size(mode)
+    pset = param_set(cfg)
+    summary = {"case": spec.get("name", "dict"), "first_symbol": first, "symbols": spec["symbols"]}
+    files.write_samples(out / "samples.txt", samples, {"mode": mode, "gi": gi,
+                                                             "first_symbol": first,
+                                                         "symbols": spec["symbols"]},
+                        reference_power=power)
+
+    # sync
+    sync = bt_sync.Sync(force_mode=mode - 1, force_gi=gi)
+    recovered = sync.run(i_in, q_in)
+    if not recovered.locks:
+        raise RuntimeError("zk_sync model found no lock")
+    summary["sync_lock"] = recovered.locks[0]
+    td_writer = Writer(out, "sync.txt", "sample input_sample i q symbol_start impulse move")
+    locked = np.nonzero(recovered.lock)[0]
+    for s in locked:
+        td_writer.row(s, recovered.input_index[s], recovered.i[s], recovered.q[s],
+                      int(recovered.symbol_start[s]), int(recovered.impulse[s]), recovered.move[s])
+    td_writer.close()
+
+    # fft windows and their symbol numbers
+    starts = locked[recovered.symbol_start[locked]]
+    windows = []
+    for s in starts:
+        if s + size > recovered.i.size or not recovered.lock[s:s + size].all():
+            break
+        position = int(recovered.input_index[s]) - 2
+        windows.append((first + position // length, s))
+    fft_writer = Writer(out, "fft.txt", "symbol carrier re im exp impulse move")
+
+    # units
+    table = apb.all_tables(cfg)
+    pilot_tables = bt_pilot.Tables()
+    for index, data in table["TABLE_PILOT_POS"]:
+        pilot_tables.write(bt_pilot.TABLE_PILOT_POS, index, data)
+    for index, data in table["TABLE_PILOT_REF"]:
+        pilot_tables.write(bt_pilot.TABLE_PILOT_REF, index, data)
+    pilot = bt_pilot.Pilot(pilot_tables)
+    pilot.frame_valid = True
+    pilot.param_sets = [EMPTY_SET, pset]
+    # the committed set takes effect at the first frame boundary of the forced timing
+    pilot.epoch = 1
+    chest = bt_chest.Chest(mode, [[m for m, _, _, _ in EMPTY_SET[1]], [m for m, _, _, _ in pset[1]]])
+    fdi = bt_fdi.Fdi()
+    for index, data in table["TABLE_CARRIER_RAND"]:
+        fdi.table_request(True, index, data)
+    fdi.mode = mode - 1
+    fdi.published = [bt_fdi.ParamSet(0, [bt_fdi.LayerParam(*l) for l in EMPTY_SET[1]]),
+                     bt_fdi.ParamSet(pset[0], [bt_fdi.LayerParam(*l) for l in pset[1]])]
+    tdi = bt_tdi.Tdi()
+    for index, data in table["TABLE_TDI_DELAY"]:
+        tdi.table_access(True, index, data)
+    tdi_sets = [EMPTY_SET, pset]
+    demap = bt_demap.Demap(3, built=tuple(demap_built))
+    for index, data in table["TABLE_QAM64_DELAY"]:
+        demap.table(True, bt_demap.TABLE_QAM64_DELAY, index, data)
+    for index, data in table["TABLE_DQPSK_MAP"]:
+        demap.table(True, bt_demap.TABLE_DQPSK_MAP, index, data)
+    for layer, (modulation, rate, _, _) in enumerate(pset[1]):
+        demap.set_param(1, layer, modulation, rate)
+
+    pilot_writer = Writer(out, "pilot.txt", "symbol carrier re im kind segment layer frame_start "
+                                            "impulse exp epoch")
+    chest_writer = Writer(out, "chest.txt", "symbol cell segment layer frame_start epoch impulse "
+                                            "valid i q csi")
+    fdi_writer = Writer(out, "fdi.txt", "symbol cell segment layer frame_start epoch impulse "
+                                        "valid i q csi")
+    tdi_writer = Writer(out, "tdi.txt", "symbol cell layer frame_start epoch valid i q csi")
+    llr_writer = Writer(out, "llr.txt", "layer step frame_start epoch g1 g2 defined")
+    steps = [[] for _ in range(3)]
+    frame_list = [symbol // P.SYMBOLS_PER_FRAME for symbol, _ in windows
+                  if symbol % P.SYMBOLS_PER_FRAME == 0]
+    tdi_frames = []
+    first_symbol_index = windows[0][0] % P.SYMBOLS_PER_FRAME if windows else 0
+    pilot.force(first_symbol_index)
+
+    def to_tdi(cells):
+        for data, tag in cells:
+            i, q, csi, defined = data if data is not None else (None, None, None, False)
+            fdi_writer.row(tag["symbol"], tag["carrier"], tag["segment"], tag["layer"],
+                           tag["frame_start"], tag["epoch"], tag["impulse"], tag["valid"],
+                           cell_text(i), cell_text(q), cell_text(csi))
+            value, btag, _ = tdi.cell((i, q, csi, defined), tag, mode, tdi_sets)
+            ti, tq, tcsi, tdef = value if isinstance(value, tuple) and len(value) == 4 \
+                else (None, None, None, False)
+            tdi_writer.row(tag["symbol"], tag["carrier"], btag["layer"], int(btag["frame_start"]),
+                           btag["epoch"], int(btag["valid"]), cell_text(ti), cell_text(tq),
+                           cell_text(tcsi))
+            if btag["frame_start"]:
+                tdi_frames.append(frame_list[len(tdi_frames)])
+            # an undefined cell enters the demapper as an erasure and stays marked
+            known = ti is not None and tcsi is not None and tdef
+            for layer, fs, epoch, g1, g2 in demap.cell(
+                    btag["layer"], btag["frame_start"], btag["epoch"], btag["valid"],
+                    ti if known else 0, tq if known else 0, tcsi if known else 0):
+                steps[layer].append((g1, g2, fs, epoch, known,
+                                     tdi_frames[-1] if fs else None))
+                llr_writer.row(layer, len(steps[layer]) - 1, int(fs), epoch, g1, g2, int(known))
+
+    for symbol, s in windows:
+        wi = recovered.i[s:s + size]
+        wq = recovered.q[s:s + size]
+        impulse = bool(recovered.impulse[s:s + size].any())
+        move = int(recovered.move[s])
+        carriers, re, im, exp = bt_fft.symbol(wi, wq, mode)
+        for c, a, b in zip(carriers, re, im):
+            fft_writer.row(symbol, c, a, b, exp, int(impulse), move)
+        values = np.stack([re, im], axis=1)
+        result = pilot.symbol(mode, 0, values, move, impulse, exp)
+        items = []
+        for (o_re, o_im, _, fs, index, c, seg, kind, layer, imp, e, epoch) in result["fd"]:
+            pilot_writer.row(index, c, o_re, o_im, kind, seg, layer, fs, imp, e, epoch)
+            items.append(dict(c=c, re=o_re, im=o_im, kind=kind, segment=seg, layer=layer,
+                              symbol=index, frame_start=fs, epoch=epoch, impulse=imp, valid=1))
+        cells = chest.symbol(items, exp)
+        for cell in cells:
+            chest_writer.row(cell.symbol, cell.carrier, cell.segment, cell.layer, cell.frame_start,
+                             cell.epoch, cell.impulse, cell.valid, cell_text(cell.i),
+                             cell_text(cell.q), cell_text(cell.csi))
+            defined = cell.i is not None and cell.csi is not None
+            data = (cell.i if defined else 0, cell.q if defined else 0,
+                    cell.csi if defined else 0, defined)
+            to_tdi(fdi.cell(data, cell.symbol_start, cell.frame_start, cell.symbol,
+                            cell.carrier, cell.epoch, cell.impulse, cell.valid))
+    if fdi.filling is not None:
+        to_tdi(fdi.close())
+    for w in (fft_writer, pilot_writer, chest_writer, fdi_writer, tdi_writer, llr_writer):
+        w.close()
+
+    # viterbi per layer; a block holding an undefined step is marked undefined
+    vit_writer = Writer(out, "vit.txt", "layer byte data frame_start epoch defined")
+    rs_in_writer = Writer(out, "rs_in.txt", "layer byte data frame_start epoch")
+    decoded = []
+    for layer in range(3):
+        if not steps[layer]:
+            decoded.append(None)
+            continue
+        g1 = [s[0] for s in steps[layer]]
+        g2 = [s[1] for s in steps[layer]]
+        fs = [s[2] for s in steps[layer]]
+        ep = [s[3] for s in steps[layer]]
+        data, tags = bt_vit.decode_layer(g1, g2, fs, ep, layer=layer)
+        known = np.array([s[4] for s in steps[layer]], bool)
+        defined = np.ones(data.size, bool)
+        for block in range(data.size // bt_vit.BYTES_PER_BLOCK):
+            lo = block * bt_vit.DECODED
+            span = known[max(lo - bt_vit.WARMUP, 0):lo + bt_vit.DECODED + bt_vit.TAIL]
+            if not span.all():
+                defined[block * bt_vit.BYTES_PER_BLOCK:(block + 1) * bt_vit.BYTES_PER_BLOCK] = False
+        for k, (byte, tag) in enumerate(zip(data, tags)):
+            vit_writer.row(layer, k, f"{int(byte):02x}", int(tag.frame_start), tag.epoch,
+                           int(defined[k]))
+            rs_in_writer.row(layer, k, f"{int(byte):02x}", int(tag.frame_start), tag.epoch)
+        decoded.append((data, tags, defined))
+    vit_writer.close()
+    rs_in_writer.close()
+
+    # rs per layer
+    rs_writer = Writer(out, "rs_out.txt", "layer packet byte data packet_start packet_end "
+                                          "frame_start epoch error defined")
+    packets = []
+    for layer in range(3):
+        if decoded[layer] is None:
+            packets.append([])
+            continue
+        data, tags, defined = decoded[layer]
+        unit = RsLayer(int(table["TABLE_ED_SEED"][0][1]))
+        tag_frames = iter([s[5] for s in steps[layer] if s[2]])
+        for byte, tag, ok in zip(data, tags, defined):
+            frame = next(tag_frames) if tag.frame_start else None
+            unit.byte(byte, tag.frame_start, tag.epoch, not ok, frame)
+        for n, word in enumerate(unit.codewords):
+            for k, byte in enumerate(word["packet"]):
+                rs_writer.row(layer, n, k, f"{int(byte):02x}", int(k == 0),
+                              int(k == P.TSP_BYTES - 1), int(word["frame_start"]), word["epoch"],
+                              int(word["error"]), int(not word["undefined"]))
+        packets.append(unit.codewords)
+    rs_writer.close()
+
+    # multiplex frames: received frame r carries multiplex frame r - 1 - Dmax
+    lag = cfg.max_ti_frames()
+    ts_writer = Writer(out, "ts.txt", None)
+    by_frame = [{} for _ in range(3)]
+    for layer in range(len(cfg.layers)):
+        for word in packets[layer]:
+            by_frame[layer].setdefault(word["frame"] - 1 - lag, []).append(word)
+    slot_map = np.asarray(sent.slot_map)
+    ts_frames = {}
+    common = set.intersection(*[set(by_frame[l]) for l in range(len(cfg.layers))])
+    for g in sorted(common):
+        if any(len(by_frame[l][g]) != cfg.tsp_per_frame(l) for l in range(len(cfg.layers))):
+            continue
+        rows, users = [], []
+        count = [0, 0, 0]
+        for layer in slot_map:
+            if layer == 3:
+                rows.append(transmitter.null_packet())
+                users.append(3)
+                continue
+            word = by_frame[layer][g][count[layer]]
+            count[layer] += 1
+            rows.append(word["packet"])
+            users.append(int(layer) | (4 * int(word["error"])))
+        ts_frames[g] = (np.array(rows, np.uint8), users)
+        for row, user in zip(rows, users):
+            for k, byte in enumerate(row):
+                ts_writer.row(f"{int(byte):02x}", f"{user:x}", int(k == P.TSP_BYTES - 1))
+    ts_writer.close()
+    summary["layer_codewords"] = [len(packets[l]) for l in range(3)]
+    summary["ts_frames"] = sorted(ts_frames)
+    summary["frame_tags"] = frame_list
+    (out / "chain.json").write_text(json.dumps(summary, indent=1, default=str))
+    return dict(summary=summary, cfg=cfg, sent=sent, decoded=decoded, packets=packets,
+                ts_frames=ts_frames, windows=windows, steps=steps, lag=lag)
