@@ -89,7 +89,7 @@ zk_tmcc (or the forced frame timing), and every later unit passes them on.
 field             bits   meaning
 ================  =====  ==============================================================
 ``symbol_start``  1      first element of a symbol
-``frame_start``   1      first element of symbol 0 of a frame
+``frame_start``   1      first element of symbol 0 of a frame, per layer after zk_fdi
 ``symbol``        8      symbol index in the frame, 0 to 203
 ``carrier``       13     carrier index (0 to 5,616) or, after zk_chest, cell index
 ``segment``       4      segment index in transmission order, 0 is the center segment

@@ -188,7 +188,7 @@ order.
 tag field           value
 ==================  ==========================================================================
 ``symbol_start``    set on the first output cell of the symbol
-``frame_start``     set on the first output cell if the symbol's opening cell had it
+``frame_start``     set on the first output cell of each layer if the opening cell had it
 ``symbol``          symbol index of the opening cell
 ``carrier``         cell index within the symbol, s x nc + j
 ``segment``         s
@@ -199,6 +199,12 @@ tag field           value
 ``valid``           AND of the input cells' valid flags, cleared for a cell whose source
                     segment s' was not received or is not below ``SEGMENTS``
 ==================  ==========================================================================
+
+zk_demap starts each layer on a ``frame_start`` cell of that layer, so in a
+symbol that opened with ``frame_start`` the first output cell of every layer
+carries it. That cell is j = 0 of the layer's lowest received segment, and a
+layer with no received segment has none. ``symbol_start`` stays on the first
+output cell of the symbol only.
 
 This is the input order zk_tdi expects: the cells of each segment in
 increasing j from 0, j = carrier - s x nc, with no other cell between them. A
@@ -306,6 +312,9 @@ diff_m2                a differential group over two layers of 4 and 9 segments
 switch                 epoch switches with mode changes 1, 3, 2, 1 at frame starts, a frame
                        start with an unchanged epoch whose published set was changed (the
                        loaded set stays)
+layers3                partial reception with three layers, frame starts on the first cell of
+                       every layer, also with layer A and the first segments of B or C missing,
+                       and after a switch to three other layers in mode 3
 missing                symbols without some segments, including segment 12, so a symbol is
                        closed by the next symbol start and cells of missing sources leave
                        invalid with data 0

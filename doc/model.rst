@@ -644,11 +644,6 @@ The chain differs from the RTL, or cannot be made exact, in these places.
   first frame whose interpolation needs them are open (doc/chest.rst). The
   chain passes them on as I = Q = CSI = 0, marks them ``x``, and marks every
   step, block and codeword that depends on them as undefined.
-* doc/fdi.rst sets ``frame_start`` only on the first output cell of a symbol,
-  which is a cell of layer A, while doc/demap.rst starts each layer and sets
-  its puncture phase on a ``frame_start`` cell of that layer. Layers B and C
-  therefore never start, and the chain follows both chapters and delivers
-  nothing for them.
 * zk_demap is built for QPSK only, so a layer of another modulation delivers
   nothing unless ``demap_built`` names it.
 * Layer interleaving in front of zk_rs and at its output depends on the

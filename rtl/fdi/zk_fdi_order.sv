@@ -199,6 +199,18 @@ module zk_fdi_order
     end
   end
 
+  // first cell of each layer, which carries the frame start because later units start
+  // every layer on a frame start of its own
+  logic layer_first_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_dp_rst_n) begin
+      layer_first_r <= 1'b0;
+    end else if ((state_r == R_SEGMENT && segment_out) || issue) begin
+      layer_first_r <= !issue && (first_r || zk_layer_e'(segment_layer) != layer_r);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (state_r == R_SETUP) begin
       segment_r <= '0;
@@ -239,7 +251,7 @@ module zk_fdi_order
   always_comb begin
     issue_tag              = '0;
     issue_tag.symbol_start = first_r;
-    issue_tag.frame_start  = first_r && meta_r.frame_start;
+    issue_tag.frame_start  = layer_first_r && meta_r.frame_start;
     issue_tag.symbol       = meta_r.symbol;
     issue_tag.carrier      = carrier_r;
     issue_tag.segment      = segment_r;
@@ -383,6 +395,9 @@ module zk_fdi_order
   a_qsegment_in_group :
   assert property (@(posedge i_clk) disable iff (!i_dp_rst_n)
       issue |-> (qsegment_r < group_r.size));
+  a_layer_first_at_segment_start :
+  assert property (@(posedge i_clk) disable iff (!i_dp_rst_n)
+      (issue && layer_first_r) |-> (index_r == '0));
   a_position_in_segment :
   assert property (@(posedge i_clk) disable iff (!i_dp_rst_n) issue |-> (qposition_r < nc));
   a_table_position_in_segment :

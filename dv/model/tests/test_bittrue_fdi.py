@@ -15,7 +15,7 @@ from zkmodel.bittrue import fdi  # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[3]
 BENCH_GEN = ROOT / "dv" / "tb" / "zk_fdi" / "gen.py"
-CROSS_TESTS = [("switch", 13), ("missing", 13), ("random", 13), ("small_random", 1)]
+CROSS_TESTS = [("switch", 13), ("missing", 13), ("layers3", 13), ("random", 13), ("small_random", 1)]
 MOD_NAME = {0: "dqpsk", 1: "qpsk", 2: "16qam", 3: "64qam"}
 
 # (partial, [(modulation, segments)])
@@ -152,6 +152,23 @@ def stream(ck, table):
     ck.check(model.table_request(1, 5, table[5]) == (0, None), "mode still in use after a datapath reset")
 
 
+def layer_starts(ck, table):
+    """Frame start on the first output cell of every layer, symbol start on the first only."""
+    rand = table[:96]
+    pset = pset_of(1, [(1, 1), (0, 5), (3, 7)])
+    cells = {c: c for c in range(13 * 96)}
+    for received, want in ((set(range(13)), [0, 1, 6]),
+                           (set(range(13)) - {0, 1}, [2, 6]),
+                           (set(range(13)) - {6, 7}, [0, 1, 8])):
+        out = fdi.deinterleave(fdi.Half(0, pset, 0, 1, 0, cells=dict(cells), received=received), rand)
+        starts = [(t["segment"], t["carrier"] % 96, t["layer"]) for _, t in out if t["frame_start"]]
+        ck.check(starts == [(s, 0, fdi.segment_layers(pset)[s]) for s in want],
+                 f"frame starts {starts} with segments {sorted(set(range(13)) - received)} missing")
+        ck.check([n for n, (_, t) in enumerate(out) if t["symbol_start"]] == [0], "symbol start not only on cell 0")
+        out = fdi.deinterleave(fdi.Half(0, pset, 1, 0, 0, cells=dict(cells), received=received), rand)
+        ck.check(not any(t["frame_start"] for _, t in out), "frame start in a symbol without one")
+
+
 def cross_check(ck, name, segments):
     folder = ck.out / "bench" / name
     run = subprocess.run([sys.executable, str(BENCH_GEN), "--test", name, "--out", str(folder)],
@@ -179,6 +196,7 @@ def main():
     table = loaded_table()
     symbol_rule(ck, table)
     stream(ck, table)
+    layer_starts(ck, table)
     for name, segments in CROSS_TESTS:
         cross_check(ck, name, segments)
     ck.finish()

@@ -122,16 +122,20 @@ class Bench:
         where = np.argsort(perm)
         owner = cfg.segment_layer()
         first = True
+        started = set()
         for s in range(self.segments):
             if s not in received:
                 continue
+            layer_first = owner[s] not in started
+            started.add(owner[s])
             for j in range(nc):
                 m = s * nc + j
                 source = int(where[m]) // nc
                 ok = source in received and source < self.segments
                 data = int(orig[m]) if ok else 0
                 valid = int(ok and not bad)
-                self.exp.append(f"O {data:x} {int(first)} {int(first and frame_start)} {symbol} "
+                fs = int(layer_first and j == 0 and frame_start)
+                self.exp.append(f"O {data:x} {int(first)} {fs} {symbol} "
                                 f"{m} {s} {owner[s]} {epoch} {int(impulse)} {valid}")
                 first = False
 
@@ -205,6 +209,41 @@ def test_missing(b):
     b.param(1, three)
     b.symbol(three, 0, 1, frame_start=True, received=set(range(13)) - {2})
     b.symbol(three, 1, 1)
+
+
+def frame_starts(b, since):
+    """(symbol, segment, layer) of every expected frame start after line since."""
+    starts = []
+    for line in b.exp[since:]:
+        f = line.split()
+        if f[0] == "O" and f[3] == "1":
+            starts.append((int(f[4]), int(f[6]), int(f[7])))
+    return starts
+
+
+def test_layers3(b):
+    three = config(1, THREE)
+    split = config(3, SPLIT)
+    start(b, three)
+    since = len(b.exp)
+    b.symbol(three, 203, 0)
+    b.symbol(three, 0, 0, frame_start=True)
+    b.symbol(three, 1, 0)
+    # layer A missing, and the first segment of B, so B starts at segment 2
+    b.symbol(three, 0, 0, frame_start=True, received=set(range(13)) - {0, 1})
+    # the first two segments of C missing
+    b.symbol(three, 0, 0, frame_start=True, received=set(range(13)) - {6, 7})
+    b.param(1, split)
+    b.mode(3)
+    b.symbol(split, 0, 1, frame_start=True)
+    b.symbol(split, 1, 1)
+    want = [(0, 0, 0), (0, 1, 1), (0, 6, 2),
+            (0, 2, 1), (0, 6, 2),
+            (0, 0, 0), (0, 1, 1), (0, 8, 2),
+            (0, 0, 0), (0, 3, 1), (0, 7, 2)]
+    got = frame_starts(b, since)
+    if got != want:
+        raise SystemExit(f"layers3: frame starts {got}, intended {want}")
 
 
 def test_center(b, mode):
@@ -334,6 +373,8 @@ def main():
         test_switch(b)
     elif base == "missing":
         test_missing(b)
+    elif base == "layers3":
+        test_layers3(b)
     elif base.startswith("center_m"):
         test_center(b, int(base[-1]))
     elif base == "table":

@@ -78,9 +78,13 @@ def deinterleave(half, rand, segments=SEGMENTS_MAX):
     owner = segment_layers(half.pset)
     member = groups(half.pset)
     out = []
+    started = set()
     for s in range(segments):
         if owner[s] is None or s not in half.received:
             continue
+        # the first output cell of every layer carries the frame start
+        layer_first = owner[s] not in started
+        started.add(owner[s])
         n = len(member[s])
         k = member[s].index(s)
         for j in range(nc):
@@ -93,7 +97,8 @@ def deinterleave(half, rand, segments=SEGMENTS_MAX):
                 data = half.cells.get(src * nc + rand[i])
             else:
                 data = 0
-            out.append((data, dict(symbol_start=int(not out), frame_start=int(not out and half.frame_start),
+            first = layer_first and j == 0
+            out.append((data, dict(symbol_start=int(not out), frame_start=int(first and bool(half.frame_start)),
                                    symbol=half.symbol, carrier=s * nc + j, segment=s, layer=owner[s],
                                    epoch=half.epoch, impulse=half.impulse, valid=int(half.valid and ok))))
     return out
