@@ -39,10 +39,12 @@ N (modes 1, 2, 3)              2,048 / 4,096 /      256 / 512 / 1,024
                                8,192
 sample delay line (D words)    8,192 x 16           1,024 x 16
 product RAM (P words)          2,048 x 32           256 x 32
+block sum RAM (B words)        not built            1,280 x 31
 =============================  ===================  ===================
 
-D is ``2**FFT_LOG2_MAX`` and P is ``2**(FFT_LOG2_MAX-2)``. Both are
-``zk_spram`` instances.
+D is ``2**FFT_LOG2_MAX``, P is ``2**(FFT_LOG2_MAX-2)`` and B is D + P, the
+longest symbol. All three are ``zk_spram`` instances. The block sum RAM is
+built only when more than one period is summed per decision (see Block sums).
 
 Ports
 -----
@@ -60,7 +62,7 @@ port                       dir   type / width     meaning
 ``i_force_gi_en``          in    1                search only the forced GI
 ``i_force_gi``             in    ``zk_gi_e``
 ``i_gi_threshold``         in    8                correlation threshold T, unsigned 0.8
-``i_lock_hysteresis``      in    4                consecutive failed periods before GI lock is lost (0 acts as 1)
+``i_lock_hysteresis``      in    4                consecutive failed blocks before GI lock is lost (0 acts as 1)
 ``i_impulse_threshold``    in    8                impulse threshold, unsigned 4.4
 ``i_move_margin``          in    4                window moves smaller than or equal to this are not made
 ``i_offset_valid``         in    1                integer carrier offset from zk_pilot
@@ -263,33 +265,42 @@ The first hypothesis starts at recovered sample s = D, once the delay line is
 full, and every later one at the sample after the previous one failed.
 
 Within a hypothesis, sample k = 0, 1, ... is counted from its start, and the
-period position pc starts at 0 on k = G and counts 0 to L - 1 cyclically. In
-each period the peak is the first largest m, with its pc (pk) and C (Cpk). At
-the last sample of a period the period passes when
+period position pc starts at 0 on k = G and counts 0 to L - 1 cyclically. The
+periods are grouped into blocks of K periods, and every decision is taken on a
+block. K depends on the build and the guard length:
+
+=====================  =====  =====
+hypothesis             large  small
+=====================  =====  =====
+G of 16 or fewer       1      8
+G of 32 or more        1      4
+=====================  =====  =====
+
+These are ``AVERAGE_LOG2``, ``AVERAGE_LONG_LOG2`` and ``SHORT_GUARD_LOG2`` in
+``zk_sync_pkg``. The block sum S(pc) is m at position pc summed over the K
+periods of the block. In the last period of the block the peak is the first
+largest S, with its pc (pk) and the C of that sample (Cpk, from the last
+period alone). At the last sample of the block the block passes when
 
 .. code-block:: text
 
-    m_peak >= thr,   thr = (T A) >> (14 - g)
+    S_peak >= K thr,   thr = (T A) >> (14 - g)
 
-with T = ``i_gi_threshold`` and A as updated by the blocks that ended before
-that sample. Because A is 64 times the mean sample power, thr is
+with T = ``i_gi_threshold`` and A as updated by the blocks of 64 samples that
+ended before that sample. Because A is 64 times the mean sample power, thr is
 T/256 x G x the mean power, which is the peak expected from a fully
-correlated guard interval scaled by T. The first period only has to pass. Each
-later period must pass, and its pk must also be within tol = (G >> 2) + 2 of
-the previous period's pk, measured cyclically (the difference d is mapped to
--L/2 < d <= L/2 before the comparison). After 3 consecutive good periods
-following the first (4 periods), the hypothesis is accepted. A period below
-the threshold ends the hypothesis. A period above the threshold whose pk is
-not near the previous one ends the hypothesis for G of 64 samples or more.
-For G of 32 samples or fewer (small build only), whose single-period peak
-position is noisy, such a period instead starts a new run with its own pk as
-the reference, unless it is the eighth period of the hypothesis, which ends
-the hypothesis when it does not complete a run.
+correlated guard interval scaled by T. The first block only has to pass. Each
+later block must pass, and its pk must also be within tol = (G >> 2) + 2 of
+the previous block's pk, measured cyclically (the difference d is mapped to
+-L/2 < d <= L/2 before the comparison). After 3 consecutive good blocks
+following the first (4 blocks), the hypothesis is accepted. Any other block
+ends the hypothesis.
 
-A guard-too-short hypothesis, which is tried before the true one, passes the threshold but fails the position check,
-because its period is shorter by the difference in guard lengths (at least its
-own guard length) and its peak sits anywhere on a plateau of that width. A
-wrong mode gives peaks at random positions. The threshold is low on purpose:
+A guard-too-short hypothesis, which is tried before the true one, passes the
+threshold but fails the position check, because its period is shorter by the
+difference in guard lengths (at least its own guard length), so the true peak
+moves by that much from one period to the next and smears over the block sum.
+A wrong mode gives peaks at random positions. The threshold is low on purpose:
 at a sampling offset of 100 ppm in mode 3 the guard and its copy are 0.8
 samples apart, which lowers the correlation peak to about 0.6 of its nominal
 value until the timing loop has settled.
@@ -298,10 +309,46 @@ On acceptance ``o_gi_lock`` rises from the next sample, ``o_mode`` and
 ``o_gi`` hold the hypothesis, and the timing point is T0 = (pk + 1) mod L: the
 position in the period of the first sample of a guard interval.
 
+Block sums
+~~~~~~~~~~
+
+In the small build a single period does not place the peak reliably. The
+signal of about one segment fills only part of the FFT band (about 108 of 256
+carriers in mode 1), so neighboring samples are strongly correlated and a
+guard of 8 or 16 samples holds only a few independent values. The guard
+correlation of one period then peaks away from the end of the symbol often
+enough that consecutive periods disagree. Even at 64 samples the single-period
+peak moves by more than the tolerance from time to time. Summing m over
+several periods at each position brings the peak position within the
+tolerance at every guard length.
+Magnitudes are summed rather than C, so that a change of the frequency word
+during tracking cannot cancel the sum.
+
+S(pc) is held in the block sum RAM (B words of ``AVERAGE_W`` = 31 bits,
+address pc). In the first period of a block m is written, in the later periods
+S(pc) + m is written, and in the last period the sum goes to the peak search
+and is not written. After each write the word of the next position is read
+and registered, so it is ready before the next magnitude arrives, at least 12
+clocks later. A word read before a restart is never used, because the block starts
+again with the new hypothesis. The RAM is not read or written in reset.
+
+The large build's shortest guard is 64 samples, and its 13 segments fill most
+of the band (1,405 of 2,048 carriers in mode 1). A single period places the
+peak within the tolerance in every large-build test, so K is 1 there and the
+RAM, which would need 10,240 words, is not built.
+
+The sums cost acquisition time in the small build. A hypothesis is accepted
+after G + 4 K L samples from its start, against G + 4 L without sums, and a
+rejected one normally ends on its second block, after G + 2 K L samples.
+Acceptance therefore takes from 8,456 samples (mode 1 GI 1/32) to 20,736
+samples (mode 3 GI 1/4), and a pass over all twelve hypotheses with each
+rejected on its second block takes 73,416 samples, 72 ms at the small build's
+sample rate of 1.016 MHz.
+
 Fractional carrier offset
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Cpk of the accepting period is turned into an angle by a vectoring CORDIC on
+Cpk of the accepting block is turned into an angle by a vectoring CORDIC on
 (x, y) = (Cpk.re, Cpk.im), sign-extended to 30 bits. If x < 0 both are negated
 and z = 32768, otherwise z = 0. Then for i = 0 to 13:
 
@@ -357,15 +404,16 @@ Lock monitor
 ~~~~~~~~~~~~
 
 While locked, the correlator keeps running with the accepted mode and GI (the
-tracking correlator) and every period is checked as during the search, except
+tracking correlator) and every block is checked as during the search, except
 that pk is compared with the accepted position T0 - 1 rather than the previous
-period. A period that fails increments a failure count, a period that passes
-clears it. When the count reaches ``i_lock_hysteresis`` (0 acts as 1), the
+block. A block that fails increments a failure count, a block that passes
+clears it, so in the small build a loss takes K times as many periods as the
+count. When the count reaches ``i_lock_hysteresis`` (0 acts as 1), the
 lock is lost: ``o_gi_lock`` falls, the loops, window offset and impulse hold
 are cleared, and the search restarts with the first allowed hypothesis at the
-next sample. While locked, the hypothesis, run and period counters of the
-search hold with their enables low, and only the tracking correlator and its
-period check run. There is one correlator, used for the search and then for
+next sample. While locked, the hypothesis and run counters of the search hold
+with their enables low, and only the tracking correlator, its block sums and
+its block check run. There is one correlator, used for the search and then for
 tracking, so no separate search correlator is left to stop.
 
 Window generation
@@ -445,7 +493,8 @@ datapath            every presented sample equals, bit for bit, a model of the N
 mode and GI         the first lock shows the generated mode and GI, one test per combination
 coarse timing       first window start within (G >> 2) + 2 samples of the nominal start (G/8
                     into the guard interval); the window placement from zk_chest corrects the rest
-CFO acquisition     word before the first estimate within 5% of a carrier spacing of the truth
+CFO acquisition     word before the first estimate within 5% of a carrier spacing of the truth,
+                    checked after every lock
 tracking            at the end, ratio word within 1 ppm and frequency word within 0.5% of a
                     carrier spacing of the truth
 window slips        net insertions minus skips from 12 windows after lock to the end within 2 of
@@ -464,8 +513,8 @@ level step          a lasting 12 dB step is flagged, and no window starting more
 ==================  ==============================================================================
 
 The results below come from ``python3 dv/run_tests.py zk_sync zk_sync_small``
-(48 tests, 640 s of CPU time and 3.4 minutes on eight shared cores, the
-longest test 56 s).
+(48 tests, 212 s of CPU time and 72 s on eight shared cores, the longest test
+33 s).
 
 ===========  ===================================================================================
 build        result
@@ -475,13 +524,11 @@ large        24 of 24 tests pass. Coarse timing error -2 to +3 samples. CFO acqu
              word within 6 of the truth (0.0014 ppm) at +-100 ppm. Net slips 8 (+100 ppm,
              mode 1), -9 (-100 ppm, mode 1) and 18 (+100 ppm, mode 3) against 8.7, -8.5 and
              17.7 expected.
-small        18 of 24 tests pass. Coarse timing error -10 to +10 samples. The six failures are
-             listed in ``dv/known_issues.txt``: guards of 16 samples or fewer are not found,
-             and the 64-sample guard is found too slowly for the lock-loss test.
+small        24 of 24 tests pass. Coarse timing error -1 to +1 samples. CFO acquisition error
+             at most 292 in 2^-24 cycles per sample, at most 0.9% of the carrier spacing of
+             the test's mode. Lock
+             from 9,481 input samples (mode 1 GI 1/32) to 80,713 (mode 3 GI 1/4) in the
+             detection tests, including the 1,024 samples that fill the delay line. Ratio word
+             within 1 of the truth at +-100 ppm. Net slips -8, 14 and 8 against -8.5, 13.8 and
+             8.6 expected.
 ===========  ===================================================================================
-
-The small build's shortest guards (8 and 16 samples) correlate too few
-samples for a single-symbol peak to stand out from the data, so the period
-peaks land at random positions and the search does not confirm them. Averaging
-the correlation over several symbols per period position would fix this but
-needs a RAM of L words that the plan does not hold.

@@ -692,6 +692,14 @@ module zk_demod
         ts_tbus_rsp.ack
       }
   ));
+
+  // the responses are ORed, so an owner drives zeros while it does not answer
+  a_tbus_idle_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (pilot_tbus_rsp.ack || pilot_tbus_rsp == '0) && (tmcc_tbus_rsp.ack || tmcc_tbus_rsp == '0)
+      && (fdi_tbus_rsp.ack || fdi_tbus_rsp == '0) && (tdi_tbus_rsp.ack || tdi_tbus_rsp == '0)
+      && (demap_tbus_rsp.ack || demap_tbus_rsp == '0) && (rs_tbus_rsp.ack || rs_tbus_rsp == '0)
+      && (ts_tbus_rsp.ack || ts_tbus_rsp == '0));
 `endif
 
 endmodule

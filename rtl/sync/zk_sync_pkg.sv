@@ -12,6 +12,7 @@ package zk_sync_pkg;
   localparam int PROD_LOG2 = FFT_LOG2_MAX - 2;
   localparam int DELAY_DEPTH = 1 << DELAY_LOG2;
   localparam int PROD_DEPTH = 1 << PROD_LOG2;
+  localparam int AVERAGE_DEPTH = (1 << FFT_LOG2_MAX) + (1 << (FFT_LOG2_MAX - 2));
 
   // word widths
   localparam int PHASE_W = 24;
@@ -34,8 +35,11 @@ package zk_sync_pkg;
 
   // search and lock
   localparam int CONFIRM_PERIODS = 3;
-  localparam int MAX_PERIODS = 8;
-  localparam int RESTART_GUARD_LOG2 = 5;
+  // periods summed per decision, more for the shortest guards
+  localparam int AVERAGE_LOG2 = SMALL_BUILD ? 3 : 0;
+  localparam int AVERAGE_LONG_LOG2 = SMALL_BUILD ? 2 : 0;
+  localparam int SHORT_GUARD_LOG2 = 4;
+  localparam int AVERAGE_W = SUM_W + AVERAGE_LOG2;
   localparam int BLOCK_LOG2 = 6;
   localparam int AVG_SHIFT = 4;
   localparam int WARM_BLOCKS = 16;

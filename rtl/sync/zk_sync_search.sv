@@ -38,7 +38,10 @@ module zk_sync_search
   localparam int THRESHOLD_W = ENERGY_W + 8;
   localparam int CONFIRM_W = 2;
   localparam int FAIL_W = 4;
-  localparam int PERIODS_W = 3;
+  localparam int BLOCK_W = (AVERAGE_LOG2 > 0) ? AVERAGE_LOG2 : 1;
+  localparam int AVERAGE_ADDR_W = $clog2(AVERAGE_DEPTH);
+  localparam int COMPARE_W = ((THRESHOLD_W > AVERAGE_W) ? THRESHOLD_W : AVERAGE_W) + AVERAGE_LOG2 + 1;
+  localparam int SHIFT_W = 2;
 
   typedef enum logic [1:0] {
     SEARCH_WAIT,
@@ -54,22 +57,36 @@ module zk_sync_search
   logic [PERIOD_W-1:0] tolerance_r;
   logic [PERIOD_W-1:0] pc_r;
   logic [PERIOD_W-1:0] pc_next;
-  logic [SUM_W-1:0] peak_r;
+  logic [AVERAGE_W-1:0] peak_r;
   logic [PERIOD_W-1:0] peak_pos_r;
   zk_sync_sum_t peak_sum_r;
   logic [PERIOD_W-1:0] reference_r;
   logic first_period_r;
   logic [CONFIRM_W-1:0] confirm_r;
-  logic [PERIODS_W-1:0] periods_r;
-  logic restart_allowed_r;
   logic [FAIL_W-1:0] fail_r;
   logic [FAIL_W-1:0] fail_limit;
   logic [THRESHOLD_W-1:0] threshold_r;
   logic [THRESHOLD_W-1:0] scaled;
 
   logic evaluate;
+  logic [BLOCK_W-1:0] block_r;
+  logic [BLOCK_W-1:0] block_end_r;
+  logic [SHIFT_W-1:0] block_log2_r;
+  logic block_first;
+  logic block_last;
+  logic [AVERAGE_W-1:0] stored_r;
+  logic [AVERAGE_W-1:0] stored;
+  logic sum_valid_r;
+  logic [AVERAGE_W-1:0] sum_mag_r;
+  logic [PERIOD_W-1:0] sum_pos_r;
+  zk_sync_sum_t sum_r;
+  logic sum_end_r;
+  logic sum_last_r;
+  logic fetch_r;
+  logic fetched_r;
+  logic peak_valid;
   logic higher;
-  logic [SUM_W-1:0] peak_nxt;
+  logic [AVERAGE_W-1:0] peak_nxt;
   logic [PERIOD_W-1:0] peak_pos_nxt;
   zk_sync_sum_t peak_sum_nxt;
   logic period_end;
@@ -134,13 +151,20 @@ module zk_sync_search
       o_g_log2    <= 4'(FFT_LOG2_MIN - 2);
       period_r    <= '0;
       tolerance_r <= '0;
-      restart_allowed_r <= 1'b0;
+      block_end_r <= '0;
+      block_log2_r <= '0;
     end else begin
       o_n_log2    <= n_log2;
       o_g_log2    <= g_log2;
       period_r    <= PERIOD_W'((32'd1 << n_log2) + (32'd1 << g_log2));
       tolerance_r <= PERIOD_W'(((32'd1 << g_log2) >> 2) + 32'd2);
-      restart_allowed_r <= g_log2 <= 4'(unsigned'(RESTART_GUARD_LOG2));
+      if (g_log2 <= 4'(unsigned'(SHORT_GUARD_LOG2))) begin
+        block_end_r  <= BLOCK_W'((32'd1 << AVERAGE_LOG2) - 32'd1);
+        block_log2_r <= SHIFT_W'(unsigned'(AVERAGE_LOG2));
+      end else begin
+        block_end_r  <= BLOCK_W'((32'd1 << AVERAGE_LONG_LOG2) - 32'd1);
+        block_log2_r <= SHIFT_W'(unsigned'(AVERAGE_LONG_LOG2));
+      end
     end
   end
 
@@ -152,35 +176,102 @@ module zk_sync_search
     end
   end
 
-  // peak of each period
   assign evaluate = i_valid && i_counted && (state_r != SEARCH_WAIT);
   assign period_end = (pc_r == period_r - PERIOD_W'(1'b1));
   assign pc_next = period_end ? '0 : pc_r + PERIOD_W'(1'b1);
-  assign higher = (pc_r == '0) || (i_mag > peak_r);
-  assign peak_nxt = higher ? i_mag : peak_r;
-  assign peak_pos_nxt = higher ? pc_r : peak_pos_r;
-  assign peak_sum_nxt = higher ? i_sum : peak_sum_r;
+  assign block_first = (block_r == '0);
+  assign block_last = (block_r == block_end_r);
+
+  function automatic logic [AVERAGE_W-1:0] widen(input logic [SUM_W-1:0] value);
+    logic [AVERAGE_W-1:0] wide;
+    wide = '0;
+    wide[SUM_W-1:0] = value;
+    return wide;
+  endfunction
+
+  // magnitude summed over the periods of a block
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_valid_r <= 1'b0;
+      fetch_r     <= 1'b0;
+      fetched_r   <= 1'b0;
+    end else begin
+      sum_valid_r <= evaluate;
+      fetch_r     <= sum_valid_r && (AVERAGE_LOG2 > 0);
+      fetched_r   <= fetch_r;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (evaluate) begin
+      sum_mag_r  <= (block_first ? '0 : stored_r) + widen(i_mag);
+      sum_pos_r  <= pc_r;
+      sum_r      <= i_sum;
+      sum_end_r  <= period_end;
+      sum_last_r <= block_last;
+    end
+  end
+
+  // write this position's sum, then fetch the next position's
+  if (AVERAGE_LOG2 > 0) begin : g_average
+    logic ram_ce;
+    logic ram_we;
+    logic [AVERAGE_ADDR_W-1:0] ram_addr;
+
+    assign ram_ce   = i_rst_n && ((sum_valid_r && !sum_last_r) || fetch_r);
+    assign ram_we   = sum_valid_r;
+    assign ram_addr = AVERAGE_ADDR_W'(sum_valid_r ? sum_pos_r : pc_r);
+
+    zk_spram #(
+        .DEPTH(AVERAGE_DEPTH),
+        .WIDTH(AVERAGE_W)
+    ) u_average (
+        .i_clk  (i_clk),
+        .i_ce   (ram_ce),
+        .i_we   (ram_we),
+        .i_addr (ram_addr),
+        .i_wdata(sum_mag_r),
+        .o_rdata(stored),
+        .i_sleep(1'b0)
+    );
+  end else begin : g_single
+    assign stored = '0;
+  end
+
+  // a read after a restart is not used, because the block starts again
+  always_ff @(posedge i_clk) begin
+    if (fetched_r) begin
+      stored_r <= stored;
+    end
+  end
+
+  // peak of the block's last period
+  assign peak_valid = sum_valid_r && sum_last_r;
+  assign higher = (sum_pos_r == '0) || (sum_mag_r > peak_r);
+  assign peak_nxt = higher ? sum_mag_r : peak_r;
+  assign peak_pos_nxt = higher ? sum_pos_r : peak_pos_r;
+  assign peak_sum_nxt = higher ? sum_r : peak_sum_r;
+
+  always_ff @(posedge i_clk) begin
+    if (peak_valid) begin
       peak_r     <= peak_nxt;
       peak_pos_r <= peak_pos_nxt;
       peak_sum_r <= peak_sum_nxt;
     end
   end
 
-  // stage a, period pass and position difference
+  // stage a, block pass and position difference
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       end_a_r <= 1'b0;
     end else begin
-      end_a_r <= evaluate && period_end;
+      end_a_r <= peak_valid && sum_end_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (evaluate && period_end) begin
-      pass_a_r <= (THRESHOLD_W'(peak_nxt) >= threshold_r);
+    if (peak_valid && sum_end_r) begin
+      pass_a_r <= (COMPARE_W'(peak_nxt) >= (COMPARE_W'(threshold_r) << block_log2_r));
       diff_a_r <= $signed((PERIOD_W + 2)'(peak_pos_nxt) - (PERIOD_W + 2)'(reference_r));
       pos_a_r  <= peak_pos_nxt;
     end
@@ -227,9 +318,9 @@ module zk_sync_search
       state_r        <= SEARCH_WAIT;
       hyp_r          <= '0;
       pc_r           <= '0;
+      block_r        <= '0;
       first_period_r <= 1'b1;
       confirm_r      <= '0;
-      periods_r      <= '0;
       fail_r         <= '0;
       reference_r    <= '0;
       o_restart      <= 1'b0;
@@ -243,6 +334,9 @@ module zk_sync_search
       o_lost    <= 1'b0;
       if (evaluate) begin
         pc_r <= pc_next;
+        if (period_end) begin
+          block_r <= block_last ? '0 : block_r + BLOCK_W'(unsigned'(1));
+        end
       end
       case (state_r)
         SEARCH_WAIT: begin
@@ -254,10 +348,7 @@ module zk_sync_search
         end
         SEARCH_RUN: begin
           if (end_b_r) begin
-            periods_r <= periods_r + PERIODS_W'(1'b1);
-            if (!first_period_r && good_b_r &&
-                (confirm_r == CONFIRM_W'(unsigned'(CONFIRM_PERIODS - 1)) ||
-                 periods_r != PERIODS_W'(unsigned'(MAX_PERIODS - 1)))) begin
+            if (!first_period_r && good_b_r) begin
               confirm_r   <= confirm_r + CONFIRM_W'(1'b1);
               reference_r <= pos_b_r;
               if (confirm_r == CONFIRM_W'(unsigned'(CONFIRM_PERIODS - 1))) begin
@@ -267,18 +358,15 @@ module zk_sync_search
                 fail_r <= '0;
                 o_timing <= (pos_b_r == period_r - PERIOD_W'(1'b1)) ? '0 : pos_b_r + PERIOD_W'(1'b1);
               end
-            end else if (pass_b_r && (first_period_r ||
-                (restart_allowed_r && periods_r != PERIODS_W'(unsigned'(MAX_PERIODS - 1))))) begin
-              // a peak elsewhere starts a new run
+            end else if (pass_b_r && first_period_r) begin
               first_period_r <= 1'b0;
-              confirm_r      <= '0;
               reference_r    <= pos_b_r;
             end else begin
               hyp_r          <= next_hyp;
               pc_r           <= '0;
+              block_r        <= '0;
               first_period_r <= 1'b1;
               confirm_r      <= '0;
-              periods_r      <= '0;
               o_restart      <= 1'b1;
             end
           end
@@ -293,9 +381,9 @@ module zk_sync_search
               o_lost         <= 1'b1;
               hyp_r          <= first_hyp;
               pc_r           <= '0;
+              block_r        <= '0;
               first_period_r <= 1'b1;
               confirm_r      <= '0;
-              periods_r      <= '0;
               o_restart      <= 1'b1;
             end else begin
               fail_r <= fail_r + FAIL_W'(1'b1);
@@ -335,6 +423,13 @@ module zk_sync_search
       (state_r == SEARCH_LOCKED) |-> (pc_r < period_r));
   a_accept_locks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_accept |-> o_lock);
+  a_average_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r != SEARCH_WAIT) |-> (int'(period_r) <= AVERAGE_DEPTH));
+  a_fetch_before_sample :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_r |-> !i_valid);
+  a_block_start_on_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_restart |-> (block_r == '0));
 `endif
 
 endmodule

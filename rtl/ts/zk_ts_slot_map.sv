@@ -152,7 +152,7 @@ module zk_ts_slot_map
     o_tbus_rsp = TBUS_RSP_IDLE;
     o_tbus_rsp.ack = ack_r;
     o_tbus_rsp.err = err_r;
-    o_tbus_rsp.rdata = 32'(rdata_r);
+    o_tbus_rsp.rdata = ack_r ? 32'(rdata_r) : '0;
   end
 
   // merged word for a table write

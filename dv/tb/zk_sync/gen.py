@@ -77,10 +77,12 @@ def search_samples(build, mode, gi, forced_mode=None, forced_gi=None):
                 continue
             n, _ = sizes(build, m)
             length = n + guard(n, g)
+            # periods summed per decision in zk_sync_search
+            block = 1 if build == "large" else (8 if guard(n, g) <= 16 else 4)
             if (m, g) == (mode, gi):
-                return total + guard(n, g) + 6 * length
-            # guards of 32 samples or fewer may use up to eight periods
-            total += guard(n, g) + (8 if guard(n, g) <= 32 else 3) * length
+                return total + guard(n, g) + (4 * block + 2) * length
+            # a rejected hypothesis normally ends on its second block
+            total += guard(n, g) + (2 * block if block > 1 else 3) * length
     raise ValueError("hypothesis not searched")
 
 
@@ -132,7 +134,7 @@ def main():
     delay_line = 1 << (13 if build == "large" else 10)
     need = delay_line + search_samples(build, mode, gi, forced_mode, forced_gi)
     if build == "small":
-        # short guards give a noisy peak position, so allow a second pass of the search
+        # the peak position is noisier at the small build's rate, so allow a second pass
         need += search_samples(build, mode, gi, forced_mode, forced_gi)
     if spec.get("pilot"):
         # about seven slips after the loops have settled

@@ -210,6 +210,7 @@ module tb_zk_sync;
   int pilot_sfo[MAX_WINDOWS];
   real timing_err_worst;
   int cfo_err_worst;
+  int cfo_checks;
 
   function automatic int wrap(int value, int period);
     int v;
@@ -436,6 +437,7 @@ module tb_zk_sync;
       $display("acquired CFO word %0d, true %0d, error %0d (tolerance %0d)", cfo_word,
                cfg_cfo_word, diff, tolerance);
       if (diff > tolerance || diff < -tolerance) $fatal(1, "CFO acquisition error %0d", diff);
+      cfo_checks++;
       if ((diff < 0 ? -diff : diff) > cfo_err_worst) cfo_err_worst = (diff < 0 ? -diff : diff);
     end
     // bench model of zk_pilot from the true offsets
@@ -552,6 +554,7 @@ module tb_zk_sync;
     first_after_reset = 1'b0;
     timing_err_worst = 0.0;
     cfo_err_worst = 0;
+    cfo_checks = 0;
     load();
     set_part(0);
     force_mode_en = cfg_force_mode_en != 0;
@@ -575,6 +578,7 @@ module tb_zk_sync;
 
     // results
     if (locks == 0) $fatal(1, "never locked");
+    if (cfo_checks != locks) $fatal(1, "%0d locks but %0d CFO checks", locks, cfo_checks);
     if (cfg_dp_reset_at >= 0 && locks != 2)
       $fatal(1, "%0d locks, expected a re-lock after reset", locks);
     if (cfg_switch_at >= 0) begin
