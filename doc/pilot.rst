@@ -24,11 +24,27 @@ is held off (``o_fd_ready`` low). Both phases take about K clocks, well within
 the 81 clocks per cell of the budget, and a symbol leaves before the next one
 is accepted.
 
-The modules are in ``rtl/pilot``: ``zk_pilot`` (top, phases and decisions),
-``zk_pilot_walk`` (carrier classification), ``zk_pilot_tables`` (table RAMs
-and table bus), ``zk_pilot_in`` (input pipeline and accumulators),
-``zk_pilot_out`` (output pipeline), ``zk_pilot_cordic``, ``zk_pilot_fifo`` and
-the package ``zk_pilot_pkg``. Sines and cosines come from ``zk_fft_twiddle``.
+The modules are in ``rtl/pilot``, and sines and cosines come from
+``zk_fft_twiddle``.
+
+=====================  ==============================================================
+module                 contents
+=====================  ==============================================================
+``zk_pilot``           top, phase sequencing, first carrier and symbol geometry
+``zk_pilot_ramp``      window offset M, ramp phase, SP slot of each input carrier
+``zk_pilot_walk``      carrier classification from the position and reference tables
+``zk_pilot_kind``      segment layouts, U and E flags, output kind and tag
+``zk_pilot_tables``    table RAMs and table bus
+``zk_pilot_in``        input pipeline, symbol products and accumulators
+``zk_pilot_bank``      the two symbol banks
+``zk_pilot_decide``    offset and SP decisions, locks, symbol index, epoch and
+                       parameter copy
+``zk_pilot_estimate``  CORDIC runs, CPE, CFO and SFO reports
+``zk_pilot_cordic``    vectoring CORDIC
+``zk_pilot_out``       output pipeline
+``zk_pilot_fifo``      output FIFOs
+``zk_pilot_pkg``       constants, types and table addressing
+=====================  ==============================================================
 
 Ports
 -----
@@ -289,6 +305,13 @@ the input pipeline. The measurement of the symbol is valid when the previous
 symbol was usable, neither symbol has the impulse flag, and the settling count
 (below) is 0.
 
+The offset scan compares one candidate per clock, in 65 clocks, and each
+candidate is fetched into a register a clock ahead of its compare. The SP
+powers are compared in pairs and then between the pair winners in the first
+two clocks of the scan, and ``o_cfo`` and ``o_sfo`` are formed as soon as the
+three CORDIC runs are done. When both the scan and the CORDIC runs are done,
+the locks, the symbol index, the CPE and the reports are updated in one clock.
+
 Integer offset
 ~~~~~~~~~~~~~~
 
@@ -480,7 +503,19 @@ benches do not cover a frame load from zk_tmcc (``i_frame_load``), an
 abandoned symbol, a mode change between symbols, ``i_rst_n`` in mid-traffic,
 or hysteresis counts other than 4.
 
-Known limits: a force pulse armed for a symbol that is then abandoned is
-lost, and the integer-offset search of one coherent mode-1 segment (three
-fixed pilots) is close to its noise floor even over four symbols, so a
-pruned mode-1 range relies on the neighbours' pilots in its margin.
+Known limits
+------------
+
+A force pulse armed for a symbol that is then abandoned is lost.
+
+The integer-offset search of one coherent mode-1 segment (three fixed pilots)
+is close to its noise floor even over four symbols, so a pruned mode-1 range
+relies on the neighbours' pilots in its margin.
+
+The clock that applies the decisions evaluates the offset lock, then the SP
+lock that depends on it, the symbol index with its reduction modulo 204, and
+the enable of the epoch and parameter copy, in series. The path has not been
+through synthesis timing at 390.1 MHz. It stays in one clock because
+``i_frame_valid`` is sampled in that clock and an ``i_frame_load`` pulse counts
+up to the clock before, so taking any of these steps earlier would change the
+symbol index or the SP lock when those inputs change during the scan.

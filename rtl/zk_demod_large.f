@@ -72,6 +72,11 @@ rtl/pilot/zk_pilot_fifo.sv
 rtl/pilot/zk_pilot_in.sv
 rtl/pilot/zk_pilot_out.sv
 rtl/pilot/zk_pilot.sv
+rtl/pilot/zk_pilot_ramp.sv
+rtl/pilot/zk_pilot_kind.sv
+rtl/pilot/zk_pilot_bank.sv
+rtl/pilot/zk_pilot_decide.sv
+rtl/pilot/zk_pilot_estimate.sv
 rtl/tmcc/zk_tmcc_pkg.sv
 rtl/tmcc/zk_tmcc_detect.sv
 rtl/tmcc/zk_tmcc_frame.sv

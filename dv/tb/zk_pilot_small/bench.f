@@ -12,4 +12,9 @@ rtl/pilot/zk_pilot_fifo.sv
 rtl/pilot/zk_pilot_in.sv
 rtl/pilot/zk_pilot_out.sv
 rtl/pilot/zk_pilot.sv
+rtl/pilot/zk_pilot_ramp.sv
+rtl/pilot/zk_pilot_kind.sv
+rtl/pilot/zk_pilot_bank.sv
+rtl/pilot/zk_pilot_decide.sv
+rtl/pilot/zk_pilot_estimate.sv
 dv/tb/zk_pilot/tb_zk_pilot.sv

@@ -1,0 +1,336 @@
+module zk_pilot_decide
+  import zk_build_pkg::*;
+  import zk_pkg::*;
+  import zk_pilot_pkg::*;
+(
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_drain,
+    input  logic                             i_decide,
+    input  logic                             i_apply,
+    input  logic                             i_symbol_start,
+    input  logic                             i_usable,
+    input  logic                             i_impulse,
+    input  logic                             i_prev_impulse,
+    input  logic signed     [     ACC_W-1:0] i_metric         [CANDIDATES],
+    input  logic            [     ACC_W-1:0] i_power          [         4],
+    input  logic                             i_frame_valid,
+    input  logic                             i_frame_load,
+    input  logic                             i_frame_force,
+    input  logic            [           7:0] i_frame_seq,
+    input  logic            [           7:0] i_frame_symbol,
+    input  logic            [           3:0] i_hyst_offset,
+    input  logic            [           3:0] i_hyst_sp,
+    input  zk_param_set_t                    i_param_sets     [         2],
+    input  zk_epoch_t                        i_epoch,
+    output logic                             o_scan_done,
+    output logic                             o_measure,
+    output logic                             o_group_start,
+    output logic                             o_offset_lock_nxt,
+    output logic                             o_offset_valid,
+    output logic signed     [           6:0] o_offset,
+    output logic                             o_offset_lock,
+    output logic                             o_sp_lock,
+    output logic            [           7:0] o_symbol,
+    output logic            [           7:0] o_symbol_seq,
+    output logic                             o_frame_start,
+    output zk_epoch_t                        o_epoch,
+    output zk_layer_param_t [LAYERS_MAX-1:0] o_layers
+);
+
+  localparam int CAND_W = 7;
+  localparam logic [CAND_W-1:0] CAND_LAST = CAND_W'(unsigned'(CANDIDATES - 1));
+  localparam logic [7:0] FRAME_LAST = 8'(SYMBOLS_PER_FRAME - 1);
+
+  // offset argmax, first maximum wins
+  logic [CAND_W-1:0] scan_r;
+  logic [CAND_W-1:0] fetch_r;
+  logic signed [ACC_W-1:0] fetch_value_r;
+  logic [CAND_W-1:0] best_r;
+  logic signed [ACC_W-1:0] best_value_r;
+  logic scan_done_r;
+
+  // The candidate is fetched a clock ahead of its compare to keep the 65-to-1
+  // multiplexer and the 32-bit compare in separate clocks.
+  always_ff @(posedge i_clk) begin
+    if (i_drain) begin
+      scan_r <= '0;
+      fetch_r <= CAND_W'(1);
+      fetch_value_r <= i_metric[0];
+      scan_done_r <= 1'b0;
+      best_r <= '0;
+      best_value_r <= i_metric[0];
+    end else if (i_decide && !scan_done_r) begin
+      if (fetch_value_r > best_value_r) begin
+        best_r <= scan_r;
+        best_value_r <= fetch_value_r;
+      end
+      if (scan_r == CAND_LAST) begin
+        scan_done_r <= 1'b1;
+      end else begin
+        scan_r <= scan_r + 7'd1;
+        fetch_r <= fetch_r + 7'd1;
+        fetch_value_r <= i_metric[fetch_r];
+      end
+    end
+  end
+
+  assign o_scan_done = scan_done_r;
+
+  // SP argmax as pairs then the pair winners, first maximum wins
+  logic pair_low_r;
+  logic pair_high_r;
+  logic [ACC_W-1:0] pair_low_value_r;
+  logic [ACC_W-1:0] pair_high_value_r;
+  logic [1:0] sp_best_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_decide) begin
+      pair_low_r <= (i_power[1] > i_power[0]);
+      pair_low_value_r <= (i_power[1] > i_power[0]) ? i_power[1] : i_power[0];
+      pair_high_r <= (i_power[3] > i_power[2]);
+      pair_high_value_r <= (i_power[3] > i_power[2]) ? i_power[3] : i_power[2];
+      sp_best_r <= (pair_high_value_r > pair_low_value_r) ? {1'b1, pair_high_r} :
+          {1'b0, pair_low_r};
+    end
+  end
+
+  // lock state
+  logic offset_lock_r;
+  logic [1:0] offset_agree_r;
+  logic [3:0] offset_fail_r;
+  logic [1:0] settle_r;
+  logic [1:0] offset_count_r;
+  logic measure;
+  logic sp_lock_r;
+  logic [1:0] sp_agree_r;
+  logic [3:0] sp_fail_r;
+  logic sp_prev_valid_r;
+  logic [1:0] sp_prev_r;
+  logic [7:0] seq_r;
+  logic [7:0] symbol_r;
+  logic force_pending_r;
+  logic force_armed_r;
+  logic [7:0] force_symbol_r;
+  logic load_pending_r;
+  logic [7:0] load_seq_r;
+  logic [7:0] load_symbol_r;
+
+  // decisions of the symbol
+  logic signed [CAND_W-1:0] offset_best;
+  logic [3:0] hyst_offset;
+  logic [3:0] hyst_sp;
+  logic offset_lock_nxt;
+  logic [1:0] offset_agree_nxt;
+  logic [3:0] offset_fail_nxt;
+  logic [1:0] settle_nxt;
+  logic report;
+  logic sp_lock_nxt;
+  logic [1:0] sp_agree_nxt;
+  logic [3:0] sp_fail_nxt;
+  logic sp_prev_valid_nxt;
+  logic [1:0] sp_prev_nxt;
+  logic [7:0] symbol_base;
+  logic [7:0] symbol_nxt;
+  logic [8:0] load_sum;
+  logic [7:0] load_distance;
+
+  assign offset_best = $signed(best_r) - CAND_W'(OFFSET_MAX);
+  assign measure = i_usable && !i_impulse && !i_prev_impulse && (settle_r == '0);
+  assign hyst_offset = (i_hyst_offset == '0) ? 4'd1 : i_hyst_offset;
+  assign hyst_sp = (i_hyst_sp == '0) ? 4'd1 : i_hyst_sp;
+  assign load_distance = seq_r - load_seq_r;
+  assign load_sum = {1'b0, load_symbol_r} + {1'b0, load_distance};
+
+  always_comb begin
+    offset_lock_nxt = offset_lock_r;
+    offset_agree_nxt = offset_agree_r;
+    offset_fail_nxt = offset_fail_r;
+    settle_nxt = (settle_r != '0) ? settle_r - 2'd1 : settle_r;
+    report = 1'b0;
+    if (measure && (offset_count_r == 2'(unsigned'(OFFSET_SYMBOLS - 1)))) begin
+      if (!offset_lock_r) begin
+        if (offset_best == '0) begin
+          offset_agree_nxt = offset_agree_r + 2'd1;
+          if (offset_agree_r + 2'd1 >= 2'(unsigned'(LOCK_CONFIRM))) begin
+            offset_lock_nxt  = 1'b1;
+            offset_agree_nxt = '0;
+            offset_fail_nxt  = '0;
+          end
+        end else begin
+          report = 1'b1;
+          offset_agree_nxt = '0;
+          settle_nxt = 2'(SETTLE_SYMBOLS);
+        end
+      end else if (offset_best != '0) begin
+        offset_fail_nxt = offset_fail_r + 4'd1;
+        if (offset_fail_r + 4'd1 >= hyst_offset) begin
+          offset_lock_nxt  = 1'b0;
+          offset_fail_nxt  = '0;
+          offset_agree_nxt = '0;
+        end
+      end else begin
+        offset_fail_nxt = '0;
+      end
+    end
+  end
+
+  // symbol index
+  always_comb begin
+    if (force_armed_r) begin
+      symbol_base = force_symbol_r;
+    end else if (i_frame_valid && load_pending_r) begin
+      if (load_sum >= 9'd408) begin
+        symbol_base = 8'(load_sum - 9'd408);
+      end else if (load_sum >= 9'd204) begin
+        symbol_base = 8'(load_sum - 9'd204);
+      end else begin
+        symbol_base = 8'(load_sum);
+      end
+    end else begin
+      symbol_base = (symbol_r == FRAME_LAST) ? 8'd0 : symbol_r + 8'd1;
+    end
+  end
+
+  always_comb begin
+    logic prev_known;
+    sp_lock_nxt = sp_lock_r;
+    sp_agree_nxt = sp_agree_r;
+    sp_fail_nxt = sp_fail_r;
+    sp_prev_valid_nxt = sp_prev_valid_r && i_usable;
+    sp_prev_nxt = sp_prev_r;
+    prev_known = sp_prev_valid_r && i_usable;
+    if (!offset_lock_nxt) begin
+      sp_lock_nxt = 1'b0;
+      sp_agree_nxt = '0;
+      sp_fail_nxt = '0;
+      sp_prev_valid_nxt = 1'b0;
+    end else if (!i_impulse) begin
+      if (!sp_lock_r) begin
+        if (prev_known && (sp_best_r == sp_prev_r + 2'd1)) begin
+          sp_agree_nxt = sp_agree_r + 2'd1;
+          if (sp_agree_r + 2'd1 >= 2'(unsigned'(LOCK_CONFIRM))) begin
+            sp_lock_nxt  = 1'b1;
+            sp_agree_nxt = '0;
+            sp_fail_nxt  = '0;
+          end
+        end else begin
+          sp_agree_nxt = '0;
+        end
+        sp_prev_nxt = sp_best_r;
+        sp_prev_valid_nxt = 1'b1;
+      end else if (sp_best_r == symbol_base[1:0]) begin
+        sp_fail_nxt = '0;
+      end else begin
+        sp_fail_nxt = sp_fail_r + 4'd1;
+        if (sp_fail_r + 4'd1 >= hyst_sp) begin
+          sp_lock_nxt  = 1'b0;
+          sp_fail_nxt  = '0;
+          sp_agree_nxt = '0;
+        end
+      end
+    end
+    symbol_nxt = symbol_base;
+    if (!i_frame_valid && !sp_lock_nxt) begin
+      symbol_nxt = {symbol_base[7:2], sp_best_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offset_lock_r <= 1'b0;
+      offset_agree_r <= '0;
+      offset_fail_r <= '0;
+      settle_r <= '0;
+      offset_count_r <= '0;
+      sp_lock_r <= 1'b0;
+      sp_agree_r <= '0;
+      sp_fail_r <= '0;
+      sp_prev_valid_r <= 1'b0;
+      seq_r <= '0;
+      symbol_r <= '0;
+      o_frame_start <= 1'b0;
+      o_epoch <= '0;
+      o_layers <= '0;
+      o_offset_valid <= 1'b0;
+    end else begin
+      o_offset_valid <= 1'b0;
+      if (i_apply) begin
+        offset_lock_r <= offset_lock_nxt;
+        offset_agree_r <= offset_agree_nxt;
+        offset_fail_r <= offset_fail_nxt;
+        settle_r <= settle_nxt;
+        if (measure) begin
+          offset_count_r <= offset_count_r + 2'd1;
+        end
+        sp_lock_r <= sp_lock_nxt;
+        sp_agree_r <= sp_agree_nxt;
+        sp_fail_r <= sp_fail_nxt;
+        sp_prev_valid_r <= sp_prev_valid_nxt;
+        sp_prev_r <= sp_prev_nxt;
+        symbol_r <= symbol_nxt;
+        o_symbol_seq <= seq_r;
+        seq_r <= seq_r + 8'd1;
+        o_frame_start <= i_frame_valid && (symbol_nxt == '0);
+        if (!i_frame_valid || (symbol_nxt == '0)) begin
+          o_epoch  <= i_epoch;
+          o_layers <= i_param_sets[i_epoch[0]].layer;
+        end
+        if (report) begin
+          o_offset_valid <= 1'b1;
+          o_offset <= offset_best;
+        end
+      end
+    end
+  end
+
+  // frame timing requests
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      force_pending_r <= 1'b0;
+      force_armed_r   <= 1'b0;
+      load_pending_r  <= 1'b0;
+    end else begin
+      if (i_symbol_start) begin
+        force_armed_r   <= force_pending_r;
+        force_pending_r <= i_frame_force;
+      end else if (i_frame_force) begin
+        force_pending_r <= 1'b1;
+      end
+      if (i_apply) begin
+        force_armed_r <= 1'b0;
+      end
+      if (i_frame_load) begin
+        load_pending_r <= 1'b1;
+      end else if (i_apply) begin
+        load_pending_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_frame_force) begin
+      force_symbol_r <= i_frame_symbol;
+    end
+    if (i_frame_load) begin
+      load_seq_r <= i_frame_seq;
+      load_symbol_r <= i_frame_symbol;
+    end
+  end
+
+  assign o_measure = measure;
+  assign o_group_start = (offset_count_r == '0);
+  assign o_offset_lock_nxt = offset_lock_nxt;
+  assign o_offset_lock = offset_lock_r;
+  assign o_sp_lock = sp_lock_r;
+  assign o_symbol = symbol_r;
+
+`ifndef SYNTHESIS
+  a_scan_before_apply :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apply |-> scan_done_r);
+  a_scan_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_decide && !scan_done_r) |-> (scan_r <= CAND_LAST && fetch_r == scan_r + 7'd1));
+`endif
+
+endmodule
