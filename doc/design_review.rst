@@ -184,3 +184,43 @@ not exist yet says so, and the test is in the test plan
        bytes and flags. Only packets not yet started are discarded.
      - ``zk_ts`` bench ``dp_reset`` (the cut packet is an error-flagged one
        and leaves with its real bytes)
+   * - DR-19 short guards, small build
+     - On the small build a guard of 8 or 16 samples gave a single-period
+       correlation peak that wandered by more than the position tolerance, so
+       mode 1 at GI 1/16 and 1/32 and mode 2 at GI 1/32 were never found.
+     - high
+     - zk_sync sums the correlation magnitude over blocks of 8 periods (4
+       for longer guards) in a 1,280 x 31 RAM that only the small build has
+       (doc/sync.rst).
+     - ``zk_sync_small`` ``small_detect_*``, ``small_force_mode``,
+       ``small_track_minus100`` and ``small_lock_loss``
+   * - DR-20 frame tag per layer
+     - With three layers only layer A's first cell of symbol 0 carried the
+       frame tag out of zk_fdi, so zk_demap never started layers B and C.
+     - high
+     - zk_fdi tags the first cell of each layer in symbol 0 (doc/fdi.rst).
+     - ``zk_fdi`` ``layers3``, ``test_bittrue_fdi`` and ``test_bittrue_chain``
+   * - DR-21 table-bus responses
+     - zk_ts held its last slot-map read data on its response while idle.
+       The responses are ORed, so reads of other tables while running came
+       back with bits 1:0 set.
+     - medium
+     - Every owner drives zeros while it does not answer, checked by an
+       assertion at the top.
+     - ``zk_demod`` ``tables`` and the top's ``a_tbus_idle_zero`` assertion
+   * - DR-22 RS packet ring
+     - With one packet of room per layer, a decoded packet waiting behind
+       another layer's packet on the shared output stalled the input, and
+       three layers in bursts reached only 0.49 bytes per clock.
+     - medium
+     - The ring holds two packets per layer (374 bytes instead of 204).
+     - ``zk_rs`` ``throughput3``
+   * - DR-23 first frame after start
+     - zk_rs counts a frame start only once its byte deinterleaver is full,
+       so the first multiplex frame after decoding starts is not delivered.
+       The armed layers of zk_ts then take the next frame's first packet in a
+       late slot of the current output frame, so that frame leaves 59 slots
+       early and misaligned.
+     - high
+     - none yet (doc/verification.rst, known issues)
+     - ``zk_demod`` ``main_qpsk12`` and ``main_qpsk23_offsets`` fail

@@ -439,7 +439,7 @@ A path report asks for the offset
     want = max(first - (G >> 3), last - G),   clamped to -W0 .. (G >> 3)
 
 so the window starts G/8 samples before the first path, unless the last path
-needs it later to stay out of the previous symbol. If |want - At| exceeds
+needs it later to stay out of the previous symbol. If the magnitude of want - At exceeds
 ``i_move_margin``, the target At becomes want. At is applied at the next
 guard start (the sample at pc = T0): Aw takes the value of At there, and the
 next window start carries ``window_move`` = At - Aw(old), every other sample 0.

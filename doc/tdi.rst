@@ -352,7 +352,7 @@ task          choices                                      expected    depth   r
 steady        no stalls, I = 2, 4 or 8, every D up to 8,   pass        136     pass, 149 s
               watched symbol 0 to 3, overflowing regions
 stall         free input valid and output ready, I = 2     pass        56      pass, 414 s
-              or 4, every D up to 4, watched symbol 0 or 1
+              or 4, D up to 4, watched symbol 0 or 1      
 sanity        as stall, expecting one symbol more delay    fail        60      fails at step 41
 reach         as steady, latest watched output (symbol     fail        136     fails at step 133
               3, D = 8) asserted never to appear
