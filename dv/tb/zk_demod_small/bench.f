@@ -1,0 +1,7 @@
+-f rtl/zk_demod_small.f
+-f rtl/sim_macros.f
+dv/tb/zk_demod/zk_demod_tb_pkg.sv
+dv/tb/zk_demod/zk_apb_if.sv
+dv/tb/zk_demod/zk_bb_player.sv
+dv/tb/zk_demod/zk_axis_sink.sv
+dv/tb/zk_demod/tb_zk_demod.sv
