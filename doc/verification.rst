@@ -137,9 +137,15 @@ budget is the cycle watchdog of the bench's longest test.
        reaching zk_sync after DP reset
      - 0.3 M
    * - ``zk_demod``, ``zk_demod_small``
-     - top-level tests written from doc/interface.rst and the model, see the
-       bench's tests file
-     - see the tests file
+     - written from doc/interface.rst and the model without the RTL: every
+       register's reset value and access, interrupts, table loading from the
+       model's load file with read-back and refused writes, i_rst_n and
+       DP_RESET in mid-traffic with a sample and an access in the first cycle
+       after each, DP_RESET with the sink stalled mid-packet, random tready
+       and stalls, and the main path (13 segments QPSK 1/2 and 2/3, forced
+       parameters and frame timing) against the model's TS, with AXI4-Stream
+       and APB checks in the sink and driver
+     - 26 M
    * - model self-tests
      - transmit then receive error-free for every mode, GI, modulation and
        rate, interleaver inverses, RS against reedsolo, TMCC round trip,
@@ -224,12 +230,6 @@ built yet.
        12-symbol output delay, so it absorbs a 1.30 ms stall and drops about
        10 packets in a 2 ms one (doc/ts.rst). A shared packet pool would fix
        it.
-   * - ``zk_sync_small`` short guards fail
-     - On the small build a single-symbol guard correlation over 16 samples or
-       fewer does not place its peak reliably, so mode 1 at GI 1/16 and 1/32
-       and mode 2 at GI 1/32 are not found, and four further tests fail
-       through it (``dv/known_issues.txt``). Averaging over symbols needs a
-       RAM the architecture does not list.
    * - delay-profile path selection not built
      - zk_chest has the fixed frequency filter only and reports no first or
        last path, so the 0/500 and 5:3:2 SDR cases, DR-02 and the window
@@ -248,8 +248,20 @@ built yet.
        occupancy at nominal spacing in the whole chain are not measured. The
        zk_vit occupancy figure is from the unit bench at the configuration's
        input rate.
-   * - end-to-end chain
-     - see the ``zk_demod`` bench and ``dv/known_issues.txt``
+   * - end-to-end chain (DR-23)
+     - ``zk_demod:main_qpsk12``, ``main_qpsk12_first`` and
+       ``main_qpsk23_offsets`` fail. The chain locks, MER and the parameter
+       set read back correctly, and decoded packets from multiplex frame 1 on
+       are correct, but zk_rs delivers nothing of the first multiplex frame
+       after decoding starts, and zk_ts, whose layer stays armed through an
+       empty output frame, sends the next frame's packets in that frame's
+       last slots, so the output frames are misaligned. ``main_qpsk12_first``
+       expects packets of that first frame, which doc/rs.rst does not
+       deliver.
+   * - top-level run time
+     - The three main-path tests run 26 million clocks each, about 6 minutes,
+       above the 3-minute aim, because frame 1 ends near symbol 628 at the
+       minimum sample spacing of 24 clocks.
    * - top-level control glue
      - Layer restarts on symbol overrun and on loss of lock, FFT pruning, the
        zk_ts frame start and the symbol length are made by glue in
