@@ -84,7 +84,7 @@ budget is the cycle watchdog of the bench's longest test.
        against the chapter, integer offsets of +6, -20 and +30 (DR-03), SP
        phase, CPE, window-move derotation, impulse, pruning, DP reset
      - 3 M
-   * - ``zk_tmcc``
+   * - ``zk_tmcc``, ``zk_tmcc_small``
      - acquisition, countdown switch at the wrap, the last frame's field erased
        or read wrong (DR-17), impulse over the sync word (DR-06), a wrong
        current set for one frame and for two, commit switch, reserved code, DP
@@ -281,7 +281,7 @@ built yet.
        depend on them.
    * - small-build coverage
      - zk_tdi runs its small-build sizes as a second instance under the large
-       package, and zk_tmcc has no small-build bench.
+       package rather than from the small file list.
    * - timing and layout
      - See doc/synthesis.rst. ``make pnr`` is not set up, and no gate-level
        simulation has been run.
