@@ -9,7 +9,7 @@ VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint.vlt
 # top is wired each unit is linted alone, so the other modules count as unused
 SLANG := slang --quiet -Weverything -Werror -Wno-unused-package-parameter -Wno-unused-package-typedef -Wno-unused-package-subroutine -Wno-unused-wildcard-import -Wno-unused-def
 
-.PHONY: all lint lint-unit test elab mutants formal clean
+.PHONY: all lint lint-unit test elab mutants formal synth clean
 
 all: lint test elab
 
@@ -52,3 +52,6 @@ formal:
 	  echo "formal $$f"; \
 	  (cd $$(dirname $$f) && sby -f --prefix $(CURDIR)/build/formal/$$(basename $$f .sby) $$(basename $$f)); \
 	done
+
+synth:
+	syn/synth.sh $(UNITS)
