@@ -2,21 +2,22 @@ TS output stage (zk_ts)
 =======================
 
 zk_ts takes the decoded packets of up to three layers from zk_rs, holds them
-in one queue per layer, and sends them on the AXI4-Stream output in the order
-of the multiplex frame. The order comes from a slot map loaded by firmware, and
+in one pool of packet places shared by the layers, and sends them on the
+AXI4-Stream output in the order of the multiplex frame. The order comes from a slot map loaded by firmware, and
 the pace comes from the recovered sample strobe, so the output rate follows
 the transmitter. Slots without a packet are filled with null packets.
 
 .. code-block:: text
 
-    i_pkt --> input (pairing, drop) --> queue A ---+
-                                    --> queue B ---+--> sender --> o_ts
-                                    --> queue C ---+      ^
+                                        +-- list A --+
+    i_pkt --> input (pairing, drop) --> pool --- list B --+--> sender --> o_ts
+                                        +-- list C --+      ^
     i_sample_strobe, i_frame_start --> slot timer --------+
     i_tbus_req <--> slot map (two banks) -----------------+
 
-The unit is split into ``zk_ts`` (input side and wiring), ``zk_ts_queue`` (one
-per layer), ``zk_ts_timer``, ``zk_ts_slot_map`` and ``zk_ts_sender``.
+The unit is split into ``zk_ts`` (input side and wiring), ``zk_ts_queue`` (the
+pool with its free list and layer lists), ``zk_ts_timer``, ``zk_ts_slot_map``
+and ``zk_ts_sender``.
 
 Ports
 -----
@@ -64,30 +65,54 @@ turns them into status bits and the interrupt. It applies ``o_bank_switch`` to
 the bank state (new active bank, ready mark of that bank cleared) in the cycle
 after the pulse.
 
-Queues
-------
+Queue pool
+----------
 
-Each layer has a queue of ``TS_QUEUE_PACKETS`` packets (64 in the large
-build, 16 in the small build) in its own ``zk_spram`` of 16-bit words, two
-bytes to a word and 94 words to a packet. A packet occupies a place in its
-queue from its first byte at the input until its last word has been read for
-the output. Only whole packets are read, so a packet counts as present once its
-last word has been written. The first byte of a packet carries its tag, and
-the layer, frame-start and error flags of the tag are kept with the packet.
+The packets of every layer are held in one pool of ``TS_QUEUE_PACKETS`` x
+``LAYERS`` places (192 in the large build, 16 in the small build). The places
+are in one ``zk_spram`` of 16-bit words, two bytes to a word and 94 words to a
+place, so place p starts at word 94 x p. A free list holds the numbers of the
+free places, and each layer has a list of the places it holds, oldest first.
+Both kinds of list are circular buffers in flops, one entry per place, and a
+layer list entry also carries the packet's frame-start and error flags.
+
+A packet's first byte takes the place at the head of the free list and appends
+it to its layer's list. A place returns to the tail of the free list when the
+last word of its packet has been read for the output, or when the sender
+discards it as late. A packet counts as present for its layer once its last
+word has been written, and only whole packets are read. Every place is thus
+either free or held by exactly one layer, and the free count plus the places
+held by all layers is always the pool size.
 
 The input accepts a byte in every cycle, except the second byte of a word
-while the word before it still waits for its queue's RAM port. The output's
-reads have priority on that port, so the input can sustain one byte per two
-clocks under any output load, which is the zk_rs rate.
+while the word before it still waits for the RAM port. The output's reads have
+priority on the port, and the sender reads at most one word per two clocks
+over a packet, so the input can sustain one byte per two clocks under any
+output load, which is the zk_rs rate.
+
+The place-to-address product is formed in a register stage of its own. For
+writes it is formed the clock after a place is taken, which is before the
+packet's first word can be written. For reads each layer keeps the base
+address of its head place, updated the clock after the head moves, and a read
+can start no earlier than the clock after that.
+
+The pool is first come, first served, with no share reserved for any layer.
+In steady operation the pool holds about the sum of R x L over the layers
+(see Pacing and stalls), at most 45 places at the worst configuration, so
+places are left over. A layer cannot be starved while the output runs,
+because the sender drains every layer at its own slot rate whatever the
+others hold. The pool only fills during a sink stall longer than it absorbs,
+and then the packets of every layer that arrive while it is full are dropped
+alike, in proportion to the layers' rates.
 
 Drop rule
 ---------
 
-A packet whose first byte finds its queue with all places taken is dropped
-whole. Its 188 bytes are accepted and discarded, and ``o_drop`` pulses once for
-its layer in the cycle after its first byte. A packet for a layer the build
-does not have is dropped the same way. Nothing else drops a packet at the
-input.
+A packet whose first byte finds no free place in the pool is dropped whole.
+Its 188 bytes are accepted and discarded, and ``o_drop`` pulses once for its
+layer in the cycle after its first byte. A place released in the same cycle
+as the first byte is not yet free for it. A packet for a layer the build does
+not have is dropped the same way. Nothing else drops a packet at the input.
 
 Slot timer
 ----------
@@ -164,27 +189,33 @@ resumes, the sender sends them back to back until it has caught up with the
 slot timer, and then follows the timer again. The order of the output never
 depends on a stall.
 
-During a stall each layer's queue fills at the layer's packet rate R. A layer
+During a stall the pool fills at the sum of the layers' packet rates. A layer
 whose packets arrive a time L ahead of their slots holds about R x L packets
-before the stall, and one more is being written, so a stall of T is absorbed
-without loss while R x (L + T) + 1 is at most the queue size. L is about the
-output delay less the layer's own decoding latency.
+at its rate R before the stall, and one more packet is being written, so a
+stall of T is absorbed without loss while the sum of R x (L + T) over the
+layers, plus one, is at most the pool size. L is about the output delay less
+the layer's own decoding latency.
 
 =====================================================  ==========  ======  =========  ========
 configuration (GI 1/32, nominal spacing)                R (pkt/s)   delay   R x L      stall
 =====================================================  ==========  ======  =========  ========
-one layer, 13 segments 64QAM 7/8, large build           15,449      2 sym   8 pkt      3.56 ms
-A 1 segment QPSK 1/2 and B 12 segments 64QAM 7/8        14,260      12 sym  44.5 pkt   1.30 ms
+one layer, 13 segments 64QAM 7/8, large build           15,449      2 sym   8 pkt      11.8 ms
+A 1 segment QPSK 1/2 and B 12 segments 64QAM 7/8        226         12 sym  0.06 pkt   10.1 ms
+                                                        14,260              44.5 pkt
 one layer, 1 segment 64QAM 7/8, small build             1,188       3 sym   0.9 pkt    11.8 ms
 =====================================================  ==========  ======  =========  ========
 
-The second row is the worst configuration. The slowest layer (about 11 mode-1
-symbols of Viterbi block fill for one QPSK 1/2 segment) forces a delay of 12
-symbols, which the fast layer B spends in its queue. There the queues absorb
-1.30 ms, short of a 2 ms stall, which loses about 10 of B's packets (the
-``stall_2ms_mixed`` test of ``make test`` drops 10). The highest TS rate
-(first row) absorbs 3.56 ms. The figures come from the formula above with a
-64-packet (16 in the small build) queue and a slot rate of 19,919 per second.
+The second row is the worst configuration. The slowest layer A (about 11
+mode-1 symbols of Viterbi block fill for one QPSK 1/2 segment) forces a delay
+of 12 symbols, which the fast layer B spends in the pool. The pool of 192
+places absorbs 10.1 ms there, against the 2 ms required, and 11.8 ms at the
+highest TS rate (first row). The figures come from the formula above with a
+slot rate of 19,919 per second. The ``zk_ts`` bench of ``make test`` checks a
+2 ms stall at both configurations with no loss, B holding more than 128
+places while A streams (``pool_shared``), and the drop rule once the pool is
+full (``pool_full`` and ``stall_long``). Each test prints the most places
+each layer held. In ``stall_2ms_mixed`` B holds at most 74, more than a
+private 64-packet queue could, and in ``pool_shared`` at most 163.
 
 Bank switching
 --------------
@@ -243,10 +274,11 @@ low, so no transfer takes place on the output during reset, and ``o_pkt_ready``
 is low too.
 
 ``i_dp_rst_n`` resets the timer, the sender's slot state, the input side and
-every queue, and discards every packet not yet started on the output. The
-packet already started on the AXI port is exempt. Its queue place, read
-pointer, remaining bytes and ``tuser`` are kept, it finishes with its real
-bytes and flags, and ``o_ts_tvalid`` is held through every remaining
+the pool, and discards every packet not yet started on the output. The
+packet already started on the AXI port is exempt. Its place stays at the head
+of its layer's list, and its read position, remaining bytes and ``tuser`` are
+kept, while every other place returns to the free list. The packet finishes
+with its real bytes and flags, and ``o_ts_tvalid`` is held through every remaining
 handshake. The port then goes idle. A packet counts as started once its first
 byte has been presented on ``o_ts_tdata``. The input accepts nothing while
 ``i_dp_rst_n`` is low. The slot-map contents and the table bus are kept.
@@ -261,7 +293,7 @@ uncorrectable packet (error flag)          sent in its slot with ``tuser[2]`` se
 packet not complete by its slot            late null (``tuser`` 7), packet sent one slot
                                            later, frame realigned at the next frame with
                                            ``o_late`` per discarded packet
-queue full at a packet's first byte        whole packet dropped, ``o_drop``
+no free place at a packet's first byte     whole packet dropped, ``o_drop``
 sink stall                                 due slots sent back to back on resume
 epoch change, bank ready for its source    bank switch at that output frame, ``o_bank_switch``
 epoch change, bank not ready for it        old bank kept, ``o_bank_error``
@@ -283,7 +315,9 @@ slots, rounded up to 40). Every test drives a random ``i_ts_tready`` and
 checks each packet's 188 bytes, ``tuser`` and ``tlast``, the order against
 the model, that no slot leaves before it falls due and that the output keeps
 up with the slot timer outside stalls, and the AXI4-Stream rules by
-assertion.
+assertion. It also checks at every first byte that ``o_drop`` pulses exactly
+when the pool has no free place, and records the most places each layer
+holds.
 
 ===================  ===========================================================
 test                 case
@@ -294,10 +328,16 @@ three_layers         A 1 segment QPSK 1/2, B 7 segments 16QAM 3/4, C 5 segments
                      64QAM 7/8, sink ready half the time
 errors_flagged       30% uncorrectable packets, ``tuser[2]`` on each
 stall_2ms            40-slot stall at the highest TS rate, no loss
-stall_2ms_mixed      40-slot stall at the worst configuration, expected to lose
-                     about 10 packets (a known issue, see Pacing and stalls)
-stall_long           110-slot stall, whole packets dropped and counted, every
-                     packet accounted for, exact output from the next frame
+stall_2ms_mixed      40-slot stall at the worst configuration, no loss
+stall_long           330-slot stall at the highest TS rate, which fills the
+                     pool, whole packets dropped and counted, every packet
+                     accounted for, exact output from the next frame
+pool_shared          A 1 segment 64QAM 7/8 and B 12 segments 64QAM 7/8 at a
+                     12-symbol delay, 165-slot stall, B holds at least 128
+                     places while A streams, no loss
+pool_full            the same layers with a 300-slot stall, the pool fills and
+                     both layers drop whole packets, every packet accounted
+                     for, exact output from the next frame
 late_packet          a packet 30 slots late, late null, one packet discarded at
                      the next frame
 frame_early          a frame boundary five slots early
@@ -315,15 +355,37 @@ rst                  ``i_rst_n`` alone mid-traffic, table write in the first
                      cycle after it
 ===================  ===========================================================
 
-``gen.py`` also holds small-build tests (``small_*``), which need the small
-build package and therefore a bench of their own. They were run by hand with
-``dv/tb/zk_ts/bench.f`` switched to ``rtl/pkg/zk_build_small_pkg.sv`` and one
-strobe per eight clocks, and passed. No committed bench runs them yet.
+``gen.py`` also holds the small-build tests (``small_*``), which the
+``zk_ts_small`` bench runs with the small build package and one strobe per
+eight clocks (``python3 dv/run_tests.py zk_ts_small``). They cover one layer,
+a 2 ms stall, a 300-slot stall that fills the 16 places, a DP reset and an
+unrelated bank switch.
 
 The proof ``formal/ts/ts_queue.sby`` (``sby -f ts_queue.sby`` in that folder)
-covers one queue with two packets of two words, driven by a writer and a
-reader shaped like the input side and the sender, with a free datapath reset.
-Every word read must be the next word of the next packet allocated since the
-last reset, and the head and full flags must match the number of packets held.
-abc pdr proves this without a depth bound. The proof does not cover the
-sender's slot rules or the input's drop decision, which the bench covers.
+covers the pool at two layers, three places and two words per packet, driven
+by a writer and a reader shaped like the input side and the sender, with free
+choices of layer, timing, discards and datapath reset. The writer numbers each
+layer's packets and writes the layer, number and word index into every word.
+It may take a place while the last word of the packet before still waits, as
+the input side can. The reader reads or discards one layer's head at a time,
+and a packet once read from is exempt from the datapath reset.
+
+===========  ==========================================================  ===================
+task         property                                                    depth
+===========  ==========================================================  ===================
+``lists``    every head packet read or discarded carries the flags of    unbounded (abc pdr)
+             the next packet taken on its layer since the last reset,
+             each layer's head flag and the full flag match the number
+             of packets held
+``words``    the same, and every word read is the next word of the next  20 steps (abc bmc3)
+             packet taken on its layer
+===========  ==========================================================  ===================
+
+The flags carry the two low bits of the packet's number, which tell apart any
+four consecutive packets of a layer, one more than a layer can hold. So the
+``lists`` task shows without a bound that no packet is lost, duplicated or
+reordered within a layer. The word check needs an invariant over the RAM
+contents that abc pdr did not find in 15 minutes, so it is bounded. The
+writer needs four steps per packet after the two reset steps, so twenty steps
+reach a full pool and a released place taken again. The proof does not cover the sender's slot rules or the input's
+drop decision, which the bench covers.

@@ -1,14 +1,19 @@
 [tasks]
-prove
+lists
+words
 
 [options]
-prove: mode prove
+lists: mode prove
+words: mode bmc
+words: depth 20
 
 [engines]
-prove: abc pdr
+lists: abc pdr
+words: abc bmc3
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL zk_build_small_pkg.sv zk_pkg.sv zk_spram.sv zk_ts_queue.sv ts_queue_harness.sv --top ts_queue_harness
+lists: read_slang -D SYNTHESIS -D FORMAL -D TS_LISTS_ONLY zk_build_small_pkg.sv zk_pkg.sv zk_spram.sv zk_ts_queue.sv ts_queue_harness.sv --top ts_queue_harness
+words: read_slang -D SYNTHESIS -D FORMAL zk_build_small_pkg.sv zk_pkg.sv zk_spram.sv zk_ts_queue.sv ts_queue_harness.sv --top ts_queue_harness
 prep -top ts_queue_harness
 
 [files]

@@ -4,17 +4,22 @@ module ts_queue_harness (
     // free choices of the writer, the reader and the datapath reset
     input logic i_dp_rst_n,
     input logic i_start_packet,
+    input logic i_packet_layer,
     input logic i_write_word,
     input logic i_start_read,
+    input logic i_read_layer,
     input logic i_read_word,
     input logic i_purge
 );
 
-  // reduced queue: two packets of two words
-  localparam int PACKETS = 2;
+  // reduced pool: two layers sharing three places of two words, each word naming its layer,
+  // packet sequence number and word index
+  localparam int LAYERS = 2;
+  localparam int PLACES = 3;
   localparam int PACKET_WORDS = 2;
   localparam int SEQ_W = 4;
-  localparam int WORD_INDEX_W = 4;
+  localparam int WORD_INDEX_W = 1;
+  localparam int WORD_W = 1 + SEQ_W + WORD_INDEX_W;
   localparam int COUNT_W = 2;
 
   logic [1:0] step = 2'd0;
@@ -31,35 +36,41 @@ module ts_queue_harness (
   logic alloc;
   logic full;
   logic wr_done;
-  logic head_valid;
-  logic head_frame_start;
-  logic head_error;
-  logic purge;
-  logic rd_issue;
-  logic [15:0] rd_data;
-  logic exempt;
+  logic [LAYERS-1:0] head_valid;
+  logic [LAYERS-1:0] head_frame_start;
+  logic [LAYERS-1:0] head_error;
+  logic [LAYERS-1:0] purge;
+  logic [LAYERS-1:0] rd_issue;
+  logic [LAYERS-1:0][WORD_W-1:0] rd_data;
+  logic [LAYERS-1:0] exempt;
 
-  // writer, shaped like the input side of zk_ts: every word carries its packet's sequence number
+  // writer, shaped like the input side of zk_ts: every word carries its layer and sequence number
   logic gen_active_r;
+  logic gen_layer_r;
   logic [WORD_INDEX_W-1:0] gen_word_r;
   logic [SEQ_W-1:0] gen_seq_r;
-  logic [SEQ_W-1:0] alloc_seq_r;
+  logic [SEQ_W-1:0] alloc_seq_r[LAYERS];
   logic pend_valid_r;
   logic pend_last_r;
-  logic [15:0] pend_data_r;
+  logic pend_layer_r;
+  logic [WORD_W-1:0] pend_data_r;
   logic gen;
 
+  // a new packet may take its place while the last word of the one before still waits
   assign alloc = dp_rst_n && i_start_packet && !gen_active_r && !full;
   assign gen   = dp_rst_n && gen_active_r && i_write_word && !pend_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       gen_active_r <= 1'b0;
+      gen_layer_r <= 1'b0;
       gen_word_r <= '0;
       gen_seq_r <= '0;
-      alloc_seq_r <= '0;
+      alloc_seq_r[0] <= '0;
+      alloc_seq_r[1] <= '0;
       pend_valid_r <= 1'b0;
       pend_last_r <= 1'b0;
+      pend_layer_r <= 1'b0;
       pend_data_r <= '0;
     end else if (!dp_rst_n) begin
       gen_active_r <= 1'b0;
@@ -67,16 +78,18 @@ module ts_queue_harness (
     end else begin
       if (alloc) begin
         gen_active_r <= 1'b1;
-        gen_seq_r <= alloc_seq_r;
+        gen_layer_r <= i_packet_layer;
+        gen_seq_r <= alloc_seq_r[i_packet_layer];
         gen_word_r <= '0;
-        alloc_seq_r <= alloc_seq_r + 1'b1;
+        alloc_seq_r[i_packet_layer] <= alloc_seq_r[i_packet_layer] + 1'b1;
       end
       if (wr_done) begin
         pend_valid_r <= 1'b0;
       end
       if (gen) begin
         pend_valid_r <= 1'b1;
-        pend_data_r  <= {4'h0, gen_seq_r, 4'h0, gen_word_r};
+        pend_layer_r <= gen_layer_r;
+        pend_data_r  <= {gen_layer_r, gen_seq_r, gen_word_r};
         pend_last_r  <= (gen_word_r == WORD_INDEX_W'(PACKET_WORDS - 1));
         gen_word_r   <= gen_word_r + 1'b1;
         if (gen_word_r == WORD_INDEX_W'(PACKET_WORDS - 1)) begin
@@ -86,101 +99,128 @@ module ts_queue_harness (
     end
   end
 
-  // reader, shaped like the sender: a packet once read from is exempt from the datapath reset
+  // reader, shaped like the sender: one layer's head at a time, and a packet once read from is
+  // exempt from the datapath reset
   logic reading_r;
+  logic read_layer_r;
   logic [WORD_INDEX_W-1:0] issued_r;
-  logic [SEQ_W-1:0] expect_seq_r;
-  logic [SEQ_W-1:0] expect_next;
+  logic [SEQ_W-1:0] expect_seq_r[LAYERS];
   logic check_r;
-  logic [15:0] check_data_r;
+  logic [WORD_W-1:0] check_data_r;
   logic resync_r;
   logic [SEQ_W-1:0] resync_seq_r;
   logic start_read;
+  logic purge_any;
+  logic read_issue;
   logic read_done;
+  logic keep;
 
-  assign exempt = reading_r && (issued_r != '0);
-  assign start_read = dp_rst_n && !reading_r && head_valid && i_start_read;
-  assign purge = dp_rst_n && !reading_r && head_valid && i_purge && !i_start_read;
-  assign rd_issue = reading_r && i_read_word && (dp_rst_n || exempt);
-  assign read_done = rd_issue && (issued_r == WORD_INDEX_W'(PACKET_WORDS - 1));
-  assign expect_next = resync_r ? resync_seq_r : expect_seq_r + 1'b1;
+  assign keep = reading_r && (issued_r != '0);
+  assign start_read = dp_rst_n && !reading_r && head_valid[i_read_layer] && i_start_read;
+  assign purge_any = dp_rst_n && !reading_r && head_valid[i_read_layer] && i_purge && !i_start_read;
+  assign read_issue = reading_r && i_read_word && (dp_rst_n || keep);
+  assign read_done = read_issue && (issued_r == WORD_INDEX_W'(PACKET_WORDS - 1));
+
+  always_comb begin
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      purge[layer] = purge_any && (i_read_layer == layer[0]);
+      rd_issue[layer] = read_issue && (read_layer_r == layer[0]);
+      exempt[layer] = keep && (read_layer_r == layer[0]);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       reading_r <= 1'b0;
+      read_layer_r <= 1'b0;
       issued_r <= '0;
-      expect_seq_r <= '0;
+      expect_seq_r[0] <= '0;
+      expect_seq_r[1] <= '0;
       check_r <= 1'b0;
       check_data_r <= '0;
       resync_r <= 1'b0;
       resync_seq_r <= '0;
     end else begin
-      check_r <= rd_issue;
-      check_data_r <= {4'h0, expect_seq_r, 4'h0, issued_r};
+      check_r <= read_issue;
+      check_data_r <= {read_layer_r, expect_seq_r[read_layer_r], issued_r};
       if (start_read) begin
         reading_r <= 1'b1;
-        issued_r  <= '0;
+        read_layer_r <= i_read_layer;
+        issued_r <= '0;
       end
-      if (rd_issue) begin
+      if (read_issue) begin
         issued_r <= issued_r + 1'b1;
       end
-      if (read_done || purge) begin
+      if (read_done) begin
         reading_r <= 1'b0;
-        expect_seq_r <= expect_next;
+        expect_seq_r[read_layer_r] <= resync_r ? resync_seq_r : expect_seq_r[read_layer_r] + 1'b1;
         resync_r <= 1'b0;
+      end
+      if (purge_any) begin
+        expect_seq_r[i_read_layer] <= expect_seq_r[i_read_layer] + 1'b1;
       end
 
       // everything not yet read from is discarded, later packets are numbered on
       if (!dp_rst_n) begin
-        if (!exempt || read_done) begin
+        expect_seq_r[0] <= alloc_seq_r[0];
+        expect_seq_r[1] <= alloc_seq_r[1];
+        if (!keep || read_done) begin
           reading_r <= 1'b0;
-          expect_seq_r <= alloc_seq_r;
-          resync_r <= 1'b0;
+          resync_r  <= 1'b0;
         end else begin
+          expect_seq_r[read_layer_r] <= expect_seq_r[read_layer_r];
           resync_r <= 1'b1;
-          resync_seq_r <= alloc_seq_r;
+          resync_seq_r <= alloc_seq_r[read_layer_r];
         end
-      end else if (resync_r && !reading_r) begin
-        expect_seq_r <= resync_seq_r;
-        resync_r <= 1'b0;
       end
     end
   end
 
-  // packets held, as the queue must report them
+  // places held, as the pool must report them
   logic [COUNT_W-1:0] model_used_r;
-  logic [COUNT_W-1:0] model_ready_r;
+  logic [COUNT_W-1:0] model_ready_r[LAYERS];
   logic consumed;
 
-  assign consumed = read_done || purge;
+  assign consumed = read_done || purge_any;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      model_used_r  <= '0;
-      model_ready_r <= '0;
+      model_used_r <= '0;
+      model_ready_r[0] <= '0;
+      model_ready_r[1] <= '0;
     end else if (!dp_rst_n) begin
-      model_used_r  <= (exempt && !read_done) ? 2'd1 : 2'd0;
-      model_ready_r <= (exempt && !read_done) ? 2'd1 : 2'd0;
+      model_used_r <= COUNT_W'(keep && !read_done);
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        model_ready_r[layer] <= COUNT_W'(exempt[layer] && !read_done);
+      end
     end else begin
-      model_used_r  <= model_used_r + COUNT_W'(alloc) - COUNT_W'(consumed);
-      model_ready_r <= model_ready_r + COUNT_W'(wr_done && pend_last_r) - COUNT_W'(consumed);
+      model_used_r <= model_used_r + COUNT_W'(alloc) - COUNT_W'(consumed);
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        model_ready_r[layer] <= model_ready_r[layer] +
+            COUNT_W'(wr_done && pend_last_r && pend_layer_r == layer[0]) -
+            COUNT_W'(rd_issue[layer] && read_done) - COUNT_W'(purge[layer]);
+      end
     end
   end
 
   zk_ts_queue #(
-      .PACKETS     (PACKETS),
-      .PACKET_WORDS(PACKET_WORDS)
+      .LAYERS      (LAYERS),
+      .PLACES      (PLACES),
+      .PACKET_WORDS(PACKET_WORDS),
+      .WORD_W      (WORD_W)
   ) u_queue (
       .i_clk              (i_clk),
       .i_rst_n            (rst_n),
       .i_dp_rst_n         (dp_rst_n),
       .i_alloc            (alloc),
-      .i_alloc_frame_start(alloc_seq_r[0]),
-      .i_alloc_error      (alloc_seq_r[1]),
+      .i_alloc_layer      ({1'b0, i_packet_layer}),
+      .i_alloc_frame_start(alloc_seq_r[i_packet_layer][0]),
+      .i_alloc_error      (alloc_seq_r[i_packet_layer][1]),
       .o_full             (full),
       .i_wr_valid         (pend_valid_r && dp_rst_n),
       .i_wr_data          (pend_data_r),
       .i_wr_last          (pend_last_r),
+      .i_wr_layer         ({1'b0, pend_layer_r}),
       .o_wr_done          (wr_done),
       .o_head_valid       (head_valid),
       .o_head_frame_start (head_frame_start),
@@ -191,18 +231,22 @@ module ts_queue_harness (
       .i_exempt           (exempt)
   );
 
-  // every word read is the next word of the next packet written, so none is lost or repeated
+  // every word read is the next word of the next packet written on its layer, so none is
+  // lost, repeated or reordered within a layer
   always_comb begin
+`ifndef TS_LISTS_ONLY
     if (rst_n && check_r) begin
-      assert (rd_data == check_data_r);
+      assert (rd_data[0] == check_data_r);
     end
+`endif
     if (start_read) begin
-      assert (head_frame_start == expect_seq_r[0]);
-      assert (head_error == expect_seq_r[1]);
+      assert (head_frame_start[i_read_layer] == expect_seq_r[i_read_layer][0]);
+      assert (head_error[i_read_layer] == expect_seq_r[i_read_layer][1]);
     end
     if (rst_n) begin
-      assert (head_valid == (model_ready_r != '0));
-      assert (full == (model_used_r == COUNT_W'(PACKETS)));
+      assert (head_valid[0] == (model_ready_r[0] != '0));
+      assert (head_valid[1] == (model_ready_r[1] != '0));
+      assert (full == (model_used_r == COUNT_W'(PLACES)));
     end
   end
 

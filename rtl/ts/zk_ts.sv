@@ -2,7 +2,7 @@ module zk_ts
   import zk_pkg::*;
 #(
     localparam int LAYERS    = zk_build_pkg::LAYERS,
-    localparam int PACKETS   = zk_build_pkg::TS_QUEUE_PACKETS,
+    localparam int PLACES    = zk_build_pkg::TS_QUEUE_PACKETS * LAYERS,
     localparam int SLOT_W    = 13,
     localparam int WORD_W    = 16,
     localparam int SAMPLES_W = 14,
@@ -56,10 +56,9 @@ module zk_ts
   logic dp_rst_n;
   assign dp_rst_n = i_rst_n && i_dp_rst_n;
 
-  logic [LAYERS-1:0] queue_full;
-  logic [LAYERS-1:0] alloc;
-  logic [LAYERS-1:0] wr_valid;
-  logic [LAYERS-1:0] wr_done;
+  logic pool_full;
+  logic alloc;
+  logic wr_done;
   logic [LAYERS-1:0] head_valid;
   logic [LAYERS-1:0] head_frame_start;
   logic [LAYERS-1:0] head_error;
@@ -98,37 +97,26 @@ module zk_ts
     layer_free = 1'b0;
     for (int layer = 0; layer < LAYERS; layer++) begin
       if (i_pkt_tag.layer == zk_layer_e'(layer)) begin
-        layer_free = !queue_full[layer];
+        layer_free = !pool_full;
       end
     end
   end
 
   assign cur_accept = i_pkt_tag.packet_start ? layer_free : in_accept_r;
-  assign cur_layer  = i_pkt_tag.packet_start ? i_pkt_tag.layer : in_layer_r;
+  assign cur_layer = i_pkt_tag.packet_start ? i_pkt_tag.layer : in_layer_r;
+
+  assign alloc = first_byte && layer_free;
 
   always_comb begin
-    alloc = '0;
     drop_nxt = '0;
     for (int layer = 0; layer < LAYERS_MAX; layer++) begin
       if (first_byte && i_pkt_tag.layer == zk_layer_e'(layer)) begin
         drop_nxt[layer] = !layer_free;
       end
     end
-    for (int layer = 0; layer < LAYERS; layer++) begin
-      alloc[layer] = first_byte && layer_free && (i_pkt_tag.layer == zk_layer_e'(layer));
-    end
   end
 
-  always_comb begin
-    wr_valid = '0;
-    pend_written = 1'b0;
-    for (int layer = 0; layer < LAYERS; layer++) begin
-      if (int'(pend_layer_r) == layer) begin
-        wr_valid[layer] = pend_valid_r;
-        pend_written = wr_done[layer];
-      end
-    end
-  end
+  assign pend_written = wr_done;
 
   always_ff @(posedge i_clk) begin
     if (!dp_rst_n) begin
@@ -191,31 +179,32 @@ module zk_ts
 
   assign o_drop = drop_r;
 
-  // queues
-  for (genvar layer = 0; layer < LAYERS; layer++) begin : g_queue
-    zk_ts_queue #(
-        .PACKETS(PACKETS)
-    ) u_queue (
-        .i_clk              (i_clk),
-        .i_rst_n            (i_rst_n),
-        .i_dp_rst_n         (i_dp_rst_n),
-        .i_alloc            (alloc[layer]),
-        .i_alloc_frame_start(i_pkt_tag.frame_start),
-        .i_alloc_error      (i_pkt_tag.error),
-        .o_full             (queue_full[layer]),
-        .i_wr_valid         (wr_valid[layer]),
-        .i_wr_data          (pend_data_r),
-        .i_wr_last          (pend_last_r),
-        .o_wr_done          (wr_done[layer]),
-        .o_head_valid       (head_valid[layer]),
-        .o_head_frame_start (head_frame_start[layer]),
-        .o_head_error       (head_error[layer]),
-        .i_purge            (purge[layer]),
-        .i_rd_issue         (rd_issue[layer]),
-        .o_rd_data          (rd_data[layer]),
-        .i_exempt           (exempt[layer])
-    );
-  end
+  // one pool of packet places shared by the layers
+  zk_ts_queue #(
+      .LAYERS(LAYERS),
+      .PLACES(PLACES)
+  ) u_queue (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_dp_rst_n         (i_dp_rst_n),
+      .i_alloc            (alloc),
+      .i_alloc_layer      (i_pkt_tag.layer),
+      .i_alloc_frame_start(i_pkt_tag.frame_start),
+      .i_alloc_error      (i_pkt_tag.error),
+      .o_full             (pool_full),
+      .i_wr_valid         (pend_valid_r),
+      .i_wr_data          (pend_data_r),
+      .i_wr_last          (pend_last_r),
+      .i_wr_layer         (pend_layer_r),
+      .o_wr_done          (wr_done),
+      .o_head_valid       (head_valid),
+      .o_head_frame_start (head_frame_start),
+      .o_head_error       (head_error),
+      .i_purge            (purge),
+      .i_rd_issue         (rd_issue),
+      .o_rd_data          (rd_data),
+      .i_exempt           (exempt)
+  );
 
   // slot timer
   logic slot_pending;
@@ -326,8 +315,9 @@ module zk_ts
   a_layer_named :
   assert property (@(posedge i_clk) disable iff (!dp_rst_n)
       first_byte |-> (i_pkt_tag.layer != LAYER_NULL));
-  a_one_alloc :
-  assert property (@(posedge i_clk) disable iff (!dp_rst_n) $onehot0(alloc));
+  a_drop_only_full :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n)
+      (first_byte && int'(i_pkt_tag.layer) < LAYERS) |-> (alloc == !pool_full));
 `endif
 
 endmodule

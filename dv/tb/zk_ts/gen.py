@@ -37,8 +37,15 @@ TESTS = {
                       stalls=[(1, 500, 40)]),
     "stall_2ms_mixed": dict(layers={0: (12, 1), 1: (12 * 63, None)}, delay=12, frames=3,
                             tready=90, stalls=[(1, 500, 40)]),
+    # past the 236 slots that fill the pool at the highest TS rate
     "stall_long": dict(layers={0: (13 * 63, None)}, delay=2, frames=4, tready=90,
-                       stalls=[(1, 300, 110)], loose={1}, count_drops=True),
+                       stalls=[(1, 100, 330)], loose={1}, count_drops=True),
+    # B holds more than two private queues would while A streams beside it, no loss
+    "pool_shared": dict(layers={0: (63, 1), 1: (12 * 63, None)}, delay=12, frames=3, tready=90,
+                        stalls=[(1, 100, 165)], peak={1: 128}),
+    # the pool fills after about 190 slots, so both layers drop until the sink resumes
+    "pool_full": dict(layers={0: (63, 1), 1: (12 * 63, None)}, delay=12, frames=4, tready=90,
+                      stalls=[(1, 100, 300)], loose={1}, count_drops=True, drop_layers={0, 1}),
     "late_packet": dict(layers={0: (12, 1), 1: (6 * 63, None)}, delay=3, frames=3, tready=80,
                         late=[(0, 1, 4, 30)]),
     "bank_switch": dict(layers={0: (12, 1), 1: (12 * 63, None)}, delay=3, frames=4,
@@ -280,6 +287,9 @@ def main():
         for layer in range(3):
             put(f"late{layer}", late_count.get(layer, 0))
         put("count_drops", cfg.get("count_drops", False))
+        put("drop_layers", sum(1 << layer for layer in cfg.get("drop_layers", set())))
+        for layer in range(3):
+            put(f"peak{layer}", cfg.get("peak", {}).get(layer, 0))
         put("ready1", ready_marks.get(1, -1) if ready_marks else -1)
         load = cfg.get("load_bank1")
         put("load_bank1", -1 if load is None else (0 if load[0] == "start" else due(0, 100)))

@@ -85,6 +85,8 @@ module tb_zk_ts;
   int cfg_lines;
   int cfg_late[3];
   int cfg_count_drops;
+  int cfg_drop_layers;
+  int cfg_peak[3];
   int cfg_ready1;
   int cfg_load_bank1;
   int cfg_mark_at;
@@ -162,6 +164,10 @@ module tb_zk_ts;
         "late1": cfg_late[1] = value;
         "late2": cfg_late[2] = value;
         "count_drops": cfg_count_drops = value;
+        "drop_layers": cfg_drop_layers = value;
+        "peak0": cfg_peak[0] = value;
+        "peak1": cfg_peak[1] = value;
+        "peak2": cfg_peak[2] = value;
         "ready1": cfg_ready1 = value;
         "load_bank1": cfg_load_bank1 = value;
         "mark_at": cfg_mark_at = value;
@@ -536,6 +542,28 @@ module tb_zk_ts;
     end
   end
 
+  // pool use per layer, and drops exactly when no place is free at a first byte
+  int peak[3];
+  logic [2:0] drop_expect = '0;
+
+  always @(posedge clk) begin
+    if (rst_n && dp_rst_n) begin
+      for (int layer = 0; layer < zk_build_pkg::LAYERS; layer++) begin
+        if (int'(u_dut.u_queue.used_r[layer]) > peak[layer]) begin
+          peak[layer] = int'(u_dut.u_queue.used_r[layer]);
+        end
+      end
+      if (drop != drop_expect) begin
+        $fatal(1, "drop pulses %03b where the pool gives %03b", drop, drop_expect);
+      end
+    end
+    drop_expect <= '0;
+    if (pkt_valid && pkt_ready && pkt_tag.packet_start && rst_n && dp_rst_n) begin
+      drop_expect[pkt_tag.layer] <= (int'(pkt_tag.layer) >= zk_build_pkg::LAYERS) ||
+          (u_dut.u_queue.free_count_r == '0);
+    end
+  end
+
   // events
   always @(posedge clk) begin
     if (rst_n) begin
@@ -658,18 +686,11 @@ module tb_zk_ts;
   endtask
 
   // explicit flop enables and RAM chip enables, all low while the unit has no work
-  bit quiet_check = 1'b0;
-  logic [LAYERS_MAX-1:0] queue_active;
-  logic [8:0] unit_active;
+  bit   quiet_check = 1'b0;
+  logic queue_active;
 
-  for (genvar layer = 0; layer < LAYERS_MAX; layer++) begin : g_queue_active
-    if (layer < zk_build_pkg::LAYERS) begin : g_built
-      assign queue_active[layer] = u_dut.g_queue[layer].u_queue.pointer_en ||
-          u_dut.g_queue[layer].u_queue.u_ram.i_ce;
-    end else begin : g_absent
-      assign queue_active[layer] = 1'b0;
-    end
-  end
+  assign queue_active = u_dut.u_queue.pointer_en || u_dut.u_queue.base_en ||
+      u_dut.u_queue.base_pending_r || u_dut.u_queue.u_ram.i_ce;
 
   assign unit_active = {
     u_dut.drop_en,
@@ -680,15 +701,15 @@ module tb_zk_ts;
     u_dut.u_sender.pulse_en,
     u_dut.u_sender.send_en,
     u_dut.u_sender.out_en,
-    |queue_active
+    queue_active
   };
 
   always @(posedge clk) begin
     if (quiet_check && unit_active != '0) begin
       $fatal(
           1,
-          "idle unit: enables %09b (drop, symbol, timer, slot map, engine, pulse, send, out, queues %03b)",
-          unit_active, queue_active);
+          "idle unit: enables %09b (drop, symbol, timer, slot map, engine, pulse, send, out, queue)",
+          unit_active);
     end
   end
 
@@ -715,6 +736,7 @@ module tb_zk_ts;
     fed = '{default: 0};
     out_count = '{default: 0};
     drops = '{default: 0};
+    peak = '{default: 0};
     lates = '{default: 0};
     have_last = '{default: 1'b0};
     source_set = '{default: 1'b0};
@@ -770,6 +792,14 @@ module tb_zk_ts;
     end
     if (cfg_count_drops != 0 && drops[0] + drops[1] + drops[2] == 0)
       $fatal(1, "the long stall dropped nothing");
+    for (int layer = 0; layer < 3; layer++) begin
+      $display("layer %0d: at most %0d places held", layer, peak[layer]);
+      if (cfg_drop_layers[layer] && drops[layer] == 0) $fatal(1, "layer %0d: no drop", layer);
+      if (peak[layer] < cfg_peak[layer]) begin
+        $fatal(1, "layer %0d: at most %0d places held, expected %0d or more", layer, peak[layer],
+               cfg_peak[layer]);
+      end
+    end
     if (event_seen != events) $fatal(1, "%0d of %0d bank events seen", event_seen, events);
     $display("closest packet starts: %0d clocks apart", min_spacing);
     $display("TEST PASSED");
