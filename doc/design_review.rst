@@ -99,9 +99,9 @@ not exist yet says so, and the test is in the test plan
      - medium
      - Slots that fell due during a stall go out back to back until the output
        is back on the slot timer. doc/ts.rst states the longest stall absorbed.
-     - ``zk_ts`` bench ``stall_2ms`` (13 segments of 64QAM 7/8, no loss) and
-       ``stall_long`` (counted drops, realignment). ``stall_2ms_mixed`` fails
-       and is a known issue (doc/verification.rst).
+     - ``zk_ts`` bench ``stall_2ms`` (13 segments of 64QAM 7/8, no loss),
+       ``stall_2ms_mixed`` (a fast layer beside a slow one, no loss in the
+       shared packet pool) and ``stall_long`` (counted drops, realignment)
    * - DR-10 CI cost of targets
      - Measuring BER, SDR, occupancy and power on the whole chain needs about
        460 million clocks, far past a ten-minute CI.

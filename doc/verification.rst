@@ -127,7 +127,9 @@ budget is the cycle watchdog of the bench's longest test.
      - 4 M
    * - ``zk_ts``, ``zk_ts_small``
      - TS order, nulls and flags against a slot-level model, random tready,
-       a 2 ms stall without loss, a longer stall with counted drops (DR-09),
+       a 2 ms stall without loss at the worst configuration, the shared pool
+       held by one layer while another streams, a full pool, a longer stall
+       with counted drops (DR-09),
        DP reset with the sink stalled mid-packet (DR-08, DR-18), bank switches
        (DR-04, DR-16), late packets, both resets
      - per test, one frame past the last expected packet
@@ -194,10 +196,14 @@ Formal
    * - proof
      - property
      - depth
-   * - ``formal/ts/ts_queue.sby``
-     - one zk_ts packet queue of two packets of two words loses, duplicates
-       and reorders nothing under a free writer, reader and DP reset
+   * - ``formal/ts/ts_queue.sby`` ``lists``
+     - the zk_ts packet pool, at two layers and three places, keeps every
+       layer's packets in order and its head and full flags right under a
+       free writer, reader and DP reset
      - unbounded (abc pdr)
+   * - ``formal/ts/ts_queue.sby`` ``words``
+     - the same, and every data word read is the right next word
+     - 20 steps
    * - ``formal/tdi/tdi.sby`` ``steady``
      - every cell of a reduced zk_tdi comes out exactly its delay later, no
        two carriers share an address, with no stalls and delays up to 8
@@ -224,12 +230,6 @@ built yet.
 
    * - item
      - reason
-   * - ``zk_ts:stall_2ms_mixed`` fails
-     - With a 12-segment 64QAM 7/8 layer beside a 1-segment QPSK 1/2 layer,
-       the fast layer's 64-packet queue already holds about 44 packets for the
-       12-symbol output delay, so it absorbs a 1.30 ms stall and drops about
-       10 packets in a 2 ms one (doc/ts.rst). A shared packet pool would fix
-       it.
    * - delay-profile path selection not built
      - zk_chest has the fixed frequency filter only and reports no first or
        last path, so the 0/500 and 5:3:2 SDR cases, DR-02 and the window

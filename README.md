@@ -79,7 +79,7 @@ Each figure comes from the bench named, run by `make test` (or
 | FFT with the IFFT job | under 25% of the symbol | 18,586 / 37,018 / 86,196 against 25,344 / 50,688 / 101,376 | `zk_fft` `job` |
 | Viterbi occupancy, 13 segments 64QAM 7/8 GI 1/32 | at most 65% | 58.6% at the configuration's input rate | `zk_vit` `occupancy` |
 | channel-estimation SDR, 0/50 profile at C/N 20 dB | within 1 dB of the floating-point estimator | 24.68 against 24.69 dB static, 24.65 against 24.66 dB at 39.5 Hz | `zk_chest` `static_sdr`, `doppler_sdr` |
-| 2 ms sink stall without loss | no loss at the worst configuration | no loss at 13 segments 64QAM 7/8, 10 packets lost beside a slow layer | `zk_ts` `stall_2ms`, `stall_2ms_mixed` |
+| 2 ms sink stall without loss | no loss at the worst configuration | no loss, with a 12-segment 64QAM 7/8 layer beside a 1-segment QPSK 1/2 layer and at 13 segments 64QAM 7/8 | `zk_ts` `stall_2ms_mixed`, `stall_2ms` |
 
 Not measured yet: BER after Viterbi, SDR on the 0/500 and 5:3:2 profiles,
 the partial-reception power ratio, and timing. Register-transfer synthesis
