@@ -117,12 +117,12 @@ the macros.
      - 64 / 1
      - ``i_mode`` to ``half_meta_r``
    * - zk_tdi
-     - 35,172
-     - 1,304,765
+     - 35,977
+     - 1,304,902
      - 388
-     - -10,116
-     - 12,290 / 384
-     - ``delay_r`` to the ``addr_in`` pins of every cell macro
+     - 1,141
+     - 235 / 1
+     - ``word_new_r`` to ``word_new_r``
    * - zk_demap
      - 11,128
      - 1,546
@@ -166,18 +166,23 @@ the macros.
      - 12,278 / 384
      - ``u_regs.o_dp_rst_n`` to the ``addr_in`` pins of every zk_tdi cell macro
 
-zk_tdi is synthesized with its full store of 16 banks. Every one of its 4,224
-failing endpoints, and every failing endpoint of the top, is an address pin of
-a zk_tdi cell macro. The word address is
-selected between the read and the write address by ``cell_write``, which
-depends on ``delay_r[9] != 0``, and the one multiplexer output per address bit
-drives all 384 cell macros. The logic ahead of that net takes 338 ps, and the
-rest of the arrival is the unbuffered net. Buffering will remove most of it,
-but the 4,224 address pins are spread over about 1.3 mm2 of macros, so the
-address should be registered once per bank, one stage ahead of the access,
-with the write flag carried as a register rather than decoded from
-``delay_r``. In the small build (``BUILD=small make synth UNITS=zk_tdi``) the
-same net drives 48 macros, takes 1,565 ps and leaves 548 ps of slack.
+zk_tdi is synthesized with its full store of 16 banks. Its row was measured
+again with ``make synth UNITS=zk_tdi`` after the cell bank addressing was
+changed, and has no failing endpoint. Before the change every failing endpoint
+was an address pin of a cell macro, because one read or write address select,
+decoded from ``delay_r``, drove all 384 macros (a slack of -10,116 ps). Every
+bank now has its own word address and enable registers, loaded one cycle ahead
+of the access, so each address flop drives only the 24 macros of its bank. The
+worst path is now the merge of the write word. Its start, ``word_new_r``,
+drives the write data pins of 128 macros plus its own feedback (a fanout of
+129), and 1,131 ps of the 1,403 ps arrival is that flop's clock-to-output into
+the unbuffered net. The largest stage column misses it, because ``syn/sta.tcl``
+does not count the start flop's own stage. The small build (``BUILD=small
+make synth UNITS=zk_tdi``), also run again after the change, leaves 1,451 ps of
+slack, with ``i_mode`` to ``access_count_r`` as its worst path.
+
+The zk_demod row was not run again after the zk_tdi change, so its failing
+endpoints are still the old zk_tdi address net.
 
 zk_ts fails the memory check. Its queue list (``u_queue.list_r``, 7,680 bits
 over the three layers) is a writable array over 4,096 bits, read without a

@@ -135,7 +135,7 @@ stage  work
 2      D formed, pointer RAM read unless the segment is fresh or D = 0
 3      pointer registered, line start from the running sum
 4      pointer step and offset in the region
-5      cell address formed, pointer RAM write
+5      cell address formed, pointer RAM write, bank address registered
 6      cell bank read
 7      word registered
 8      lane merged, old cell registered
@@ -149,6 +149,13 @@ pointer write, a word read and a word write, so the rate is one cell per four
 clocks with every single-port access counted. A cell is issued only while the
 output buffer has room for it and every cell in flight, so backpressure never
 stops the pipeline.
+
+Every bank has its own word address, chip enable and write enable registers,
+which drive only that bank's RAM. They are loaded one cycle ahead of the
+access, in stage 8 with the write address of a cell and otherwise in stage 5
+with the read address of a cell. Whether a cell uses the store (running and D
+not 0) is registered together with D at the end of stage 2 and carried along
+the pipeline, so no decode of D sits in front of the RAM pins.
 
 Valid flag
 ----------

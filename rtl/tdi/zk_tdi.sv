@@ -143,7 +143,7 @@ module zk_tdi
   logic [WORD_W-1:0] word_new_r;
   zk_cell_t old_cell_r;
   logic [OFFSET_W-1:0] prefix_r;
-  logic [STAGES:4] use_ram;
+  logic [STAGES:3] use_ram_r;
 
   // input register, the carrier within the segment is formed in the second cycle and
   // again after a configuration load, because the mode may have changed
@@ -351,20 +351,18 @@ module zk_tdi
 
   always_ff @(posedge i_clk) begin
     if (stage_valid_r[2]) begin
-      delay_r[3] <= delay;
+      delay_r[3]   <= delay;
+      use_ram_r[3] <= run_r[2] && (delay != '0);
     end
   end
 
   for (genvar stage = 4; stage <= STAGES; stage++) begin : g_carry_delay
     always_ff @(posedge i_clk) begin
       if (stage_valid_r[stage-1]) begin
-        delay_r[stage] <= delay_r[stage-1];
+        delay_r[stage]   <= delay_r[stage-1];
+        use_ram_r[stage] <= use_ram_r[stage-1];
       end
     end
-  end
-
-  for (genvar stage = 4; stage <= STAGES; stage++) begin : g_use_ram
-    assign use_ram[stage] = run_r[stage] && (delay_r[stage] != '0);
   end
 
   logic pointer_read;
@@ -405,11 +403,14 @@ module zk_tdi
   end
 
   // stage 6: cell address, pointer write
-  assign pointer_write = dp_rst_n && stage_valid_r[5] && use_ram[5];
+  assign pointer_write = dp_rst_n && stage_valid_r[5] && use_ram_r[5];
+
+  logic [ADDR_W-1:0] address;
+  assign address = seg_start[segment_r[5]] + offset_r;
 
   always_ff @(posedge i_clk) begin
     if (stage_valid_r[5]) begin
-      address_r[6] <= seg_start[segment_r[5]] + offset_r;
+      address_r[6] <= address;
     end
   end
 
@@ -435,30 +436,47 @@ module zk_tdi
   );
 
   // stages 6 to 9: read the word, merge the new cell, write it back
-  // chip enables are gated by reset because the stage flags hold noise until the first reset edge
+  // every bank has its own word address and enables, registered a cycle ahead of the access,
+  // so that no select sits between a flop and the address pins of the bank's macros
+  logic read_next;
+  logic write_next;
+  logic [ADDR_W-1:0] access_address;
+  logic [BANK_W-1:0] access_bank;
+  logic [BANKS-1:0] bank_ce_r;
+  logic [BANKS-1:0] bank_we_r;
+  logic [WORD_ADDR_W-1:0] bank_word_r[BANKS];
   logic [BANKS-1:0] bank_ce;
-  logic [BANKS-1:0] bank_we;
   logic [WORD_W-1:0] bank_rdata[BANKS];
-  logic cell_read;
-  logic cell_write;
-  logic [BANK_W-1:0] read_bank;
-  logic [BANK_W-1:0] write_bank;
-  logic [WORD_ADDR_W-1:0] read_word;
-  logic [WORD_ADDR_W-1:0] write_word;
   logic [LANE_W-1:0] merge_lane;
 
-  assign cell_read  = dp_rst_n && stage_valid_r[6] && use_ram[6];
-  assign cell_write = dp_rst_n && stage_valid_r[9] && use_ram[9];
-  assign read_bank  = BANK_W'(address_r[6] >> $clog2(BANK_CELLS));
-  assign write_bank = BANK_W'(address_r[9] >> $clog2(BANK_CELLS));
-  assign read_word  = WORD_ADDR_W'(address_r[6] >> LANE_W);
-  assign write_word = WORD_ADDR_W'(address_r[9] >> LANE_W);
+  assign read_next = stage_valid_r[5] && use_ram_r[5];
+  assign write_next = stage_valid_r[8] && use_ram_r[8];
+  assign access_address = write_next ? address_r[8] : address;
+  assign access_bank = BANK_W'(access_address >> $clog2(BANK_CELLS));
   assign merge_lane = LANE_W'(address_r[8]);
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    assign bank_ce[bank] = (cell_read && int'(read_bank) == bank) ||
-        (cell_write && int'(write_bank) == bank);
-    assign bank_we[bank] = cell_write && int'(write_bank) == bank;
+    logic selected;
+    assign selected = (read_next || write_next) && int'(access_bank) == bank;
+
+    always_ff @(posedge i_clk) begin
+      if (!dp_rst_n) begin
+        bank_ce_r[bank] <= 1'b0;
+        bank_we_r[bank] <= 1'b0;
+      end else if (selected || bank_ce_r[bank]) begin
+        bank_ce_r[bank] <= selected;
+        bank_we_r[bank] <= selected && write_next;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (selected) begin
+        bank_word_r[bank] <= WORD_ADDR_W'(access_address >> LANE_W);
+      end
+    end
+
+    // the enable is gated by reset as well, because it holds noise until the first reset edge
+    assign bank_ce[bank] = dp_rst_n && bank_ce_r[bank];
 
     zk_spram #(
         .DEPTH(WORDS),
@@ -466,8 +484,8 @@ module zk_tdi
     ) u_cells (
         .i_clk  (i_clk),
         .i_ce   (bank_ce[bank]),
-        .i_we   (bank_we[bank]),
-        .i_addr (cell_write ? write_word : read_word),
+        .i_we   (bank_we_r[bank]),
+        .i_addr (bank_word_r[bank]),
         .i_wdata(word_new_r),
         .o_rdata(bank_rdata[bank]),
         .i_sleep(bank_sleep[bank])
@@ -475,13 +493,13 @@ module zk_tdi
   end
 
   always_ff @(posedge i_clk) begin
-    if (stage_valid_r[7] && use_ram[7]) begin
+    if (stage_valid_r[7] && use_ram_r[7]) begin
       word_r <= bank_rdata[BANK_W'(address_r[7]>>$clog2(BANK_CELLS))];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (stage_valid_r[8] && use_ram[8]) begin
+    if (stage_valid_r[8] && use_ram_r[8]) begin
       word_new_r <= word_r;
       word_new_r[int'(merge_lane)*CELL_W+:CELL_W] <= cell_r[8];
       old_cell_r <= word_r[int'(merge_lane)*CELL_W+:CELL_W];
@@ -492,7 +510,7 @@ module zk_tdi
   zk_cell_t out_cell;
   zk_btag_t out_btag;
   always_comb begin
-    out_cell = use_ram[9] ? old_cell_r : cell_r[9];
+    out_cell = use_ram_r[9] ? old_cell_r : cell_r[9];
     out_btag = btag_r[9];
     out_btag.valid = run_r[9] && (age_r[9] >= delay_r[9]) && ((delay_r[9] != '0) || cell_ok_r[9]);
   end
@@ -621,15 +639,17 @@ module zk_tdi
   // every pointer stays inside its delay line
   a_pointer_below_delay :
   assert property (@(posedge i_clk) disable iff (!dp_rst_n)
-      (stage_valid_r[4] && use_ram[4]) |-> (checked_pointer < delay_r[4]));
+      (stage_valid_r[4] && use_ram_r[4]) |-> (checked_pointer < delay_r[4]));
   a_inside_region :
   assert property (@(posedge i_clk) disable iff (!dp_rst_n)
-      (stage_valid_r[5] && use_ram[5]) |-> (int'(offset_r) < REGION));
+      (stage_valid_r[5] && use_ram_r[5]) |-> (int'(offset_r) < REGION));
   a_no_access_asleep :
   assert property (@(posedge i_clk) disable iff (!dp_rst_n) (bank_ce & bank_sleep) == '0);
   a_one_port_use :
   assert property (@(posedge i_clk) disable iff (!dp_rst_n)
-      !(cell_read && cell_write) && !(pointer_read && pointer_write));
+      !(read_next && write_next) && !(pointer_read && pointer_write));
+  a_one_bank_enabled :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n) $onehot0(bank_ce_r));
   a_config_only_empty :
   assert property (@(posedge i_clk) disable iff (!dp_rst_n) config_busy |-> pipe_empty);
 `endif
