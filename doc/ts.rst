@@ -1,3 +1,30 @@
+Which packet belongs to the current frame is decided per layer. At the start
+of every output frame each layer is armed. While a layer is armed, packets at
+the head of its queue that do not carry the frame-start flag belong to an
+earlier frame. They are discarded one per clock, each with an ``o_late``
+pulse, until the head carries the frame-start flag or the queue is empty. A
+frame-start packet is sent only in the layer's first slot of the frame, and
+the layer is then no longer armed. If the first slot finds no frame-start
+packet, it gives a late null and the layer stays armed for the rest of the
+frame, so its slots give late nulls, packets of a frame whose start was lost
+are discarded, and a frame-start packet that arrives is kept for the first
+slot of the next frame. Once the layer is no longer armed, a head packet
+without the frame-start flag is sent, and a head packet with it (the next
+frame's) is kept and its slot gives a late null.
+
+A packet other than the first that misses its slot is therefore sent in the
+layer's next slot, the layer's later packets of that frame each move one slot
+later, and whatever is left of the frame when the layer's first slot of the
+next frame comes is discarded and counted. Every frame starts aligned with the
+layer's first frame-start packet. This is what keeps the output aligned when
+decoding starts, because the first multiplex frame after a start or restart
+is not delivered (zk_rs counts a frame start only once its byte deinterleaver
+is full) and the next frame's packets arrive while the current output frame
+is still running. Note that a frame-start packet that misses the layer's
+first slot of its own frame is held for the next frame, so the layer then runs
+one frame late until it is restarted. The output delay must cover the slowest
+layer's latency to avoid this.
+
 TS output stage (zk_ts)
 =======================
 
@@ -22,43 +49,43 @@ and ``zk_ts_sender``.
 Ports
 -----
 
-=======================  ===  ===============  ==============================================
-port                     dir  type or width    meaning
-=======================  ===  ===============  ==============================================
-``i_clk``                in   1                clock
-``i_rst_n``              in   1                reset, synchronous, active low
-``i_dp_rst_n``           in   1                datapath reset, low while either reset is active
-``i_pkt_valid``          in   1                packet byte stream from zk_rs
+=======================  ===  =================  ==============================================
+port                     dir  type or width      meaning
+=======================  ===  =================  ==============================================
+``i_clk``                in   1                  clock
+``i_rst_n``              in   1                  reset, synchronous, active low
+``i_dp_rst_n``           in   1                  datapath reset, low while either reset is active
+``i_pkt_valid``          in   1                  packet byte stream from zk_rs
 ``o_pkt_ready``          out  1
 ``i_pkt_data``           in   8
 ``i_pkt_tag``            in   ``zk_pkt_tag_t``
-``i_sample_strobe``      in   1                one recovered sample (from zk_sync)
-``i_frame_start``        in   1                with a strobe, first sample of symbol 0 of a
-                                               received frame
-``i_symbol_samples``     in   14               samples per symbol including the guard
-``i_mode``               in   ``zk_mode_e``    transmission mode
-``i_gi``                 in   ``zk_gi_e``      guard interval
-``i_output_delay``       in   8                output delay in symbols, 0 to 203 (register)
-``i_switch_source``      in   2                source of the switch that opened the epoch
-                                               whose low bit is the index (0 countdown,
-                                               1 register commit)
-``i_bank_active``        in   1                active slot-map bank (zk_regs)
-``i_bank_ready``         in   2                per bank, marked ready by firmware
-``i_bank_source``        in   2                per bank, the source it is ready for
-``o_bank_switch``        out  1                pulse, the output changed banks
-``o_bank_new``           out  1                the new active bank, with the pulse
-``o_bank_error``         out  1                pulse, a switch found no bank ready for it
-``o_drop``               out  3                pulse per layer, a packet was dropped at the
-                                               queue input
-``o_late``               out  3                pulse per layer, a late packet was discarded
+``i_sample_strobe``      in   1                  one recovered sample (from zk_sync)
+``i_frame_start``        in   1                  with a strobe, first sample of symbol 0 of a
+                                                 received frame
+``i_symbol_samples``     in   14                 samples per symbol including the guard
+``i_mode``               in   ``zk_mode_e``      transmission mode
+``i_gi``                 in   ``zk_gi_e``        guard interval
+``i_output_delay``       in   8                  output delay in symbols, 0 to 203 (register)
+``i_switch_source``      in   2                  source of the switch that opened the epoch
+                                                 whose low bit is the index (0 countdown,
+                                                 1 register commit)
+``i_bank_active``        in   1                  active slot-map bank (zk_regs)
+``i_bank_ready``         in   2                  per bank, marked ready by firmware
+``i_bank_source``        in   2                  per bank, the source it is ready for
+``o_bank_switch``        out  1                  pulse, the output changed banks
+``o_bank_new``           out  1                  the new active bank, with the pulse
+``o_bank_error``         out  1                  pulse, a switch found no bank ready for it
+``o_drop``               out  3                  pulse per layer, a packet was dropped at the
+                                                 queue input
+``o_late``               out  3                  pulse per layer, a late packet was discarded
 ``i_tbus_req``           in   ``zk_tbus_req_t``
 ``o_tbus_rsp``           out  ``zk_tbus_rsp_t``
-``o_ts_tvalid``          out  1                AXI4-Stream output
+``o_ts_tvalid``          out  1                  AXI4-Stream output
 ``i_ts_tready``          in   1
-``o_ts_tdata``           out  8                sync byte first
-``o_ts_tlast``           out  1                byte 188 of a packet
-``o_ts_tuser``           out  3                [1:0] layer or 3 for a null, [2] error    
-=======================  ===  ===============  ==============================================
+``o_ts_tdata``           out  8                  sync byte first
+``o_ts_tlast``           out  1                  byte 188 of a packet
+``o_ts_tuser``           out  3                  [1:0] layer or 3 for a null, [2] error
+=======================  ===  =================  ==============================================
 
 zk_regs counts the ``o_drop``, ``o_late`` and ``o_bank_error`` pulses and
 turns them into status bits and the interrupt. It applies ``o_bank_switch`` to
@@ -196,14 +223,30 @@ stall of T is absorbed without loss while the sum of R x (L + T) over the
 layers, plus one, is at most the pool size. L is about the output delay less
 the layer's own decoding latency.
 
-=====================================================  ==========  ======  =========  ========
-configuration (GI 1/32, nominal spacing)                R (pkt/s)   delay   R x L      stall
-=====================================================  ==========  ======  =========  ========
-one layer, 13 segments 64QAM 7/8, large build           15,449      2 sym   8 pkt      11.8 ms
-A 1 segment QPSK 1/2 and B 12 segments 64QAM 7/8        226         12 sym  0.06 pkt   10.1 ms
-                                                        14,260              44.5 pkt
-one layer, 1 segment 64QAM 7/8, small build             1,188       3 sym   0.9 pkt    11.8 ms
-=====================================================  ==========  ======  =========  ========
+.. list-table::
+   :header-rows: 1
+   :widths: 44 14 10 14 12
+
+   * - configuration (GI 1/32, nominal spacing)
+     - R (pkt/s)
+     - delay
+     - R x L
+     - stall
+   * - one layer, 13 segments 64QAM 7/8, large build
+     - 15,449
+     - 2 sym
+     - 8 pkt
+     - 11.8 ms
+   * - A 1 segment QPSK 1/2 and B 12 segments 64QAM 7/8
+     - 226 and 14,260
+     - 12 sym
+     - 0.06 and 44.5 pkt
+     - 10.1 ms
+   * - one layer, 1 segment 64QAM 7/8, small build
+     - 1,188
+     - 3 sym
+     - 0.9 pkt
+     - 11.8 ms
 
 The second row is the worst configuration. The slowest layer A (about 11
 mode-1 symbols of Viterbi block fill for one QPSK 1/2 segment) forces a delay

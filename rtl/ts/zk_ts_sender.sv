@@ -109,6 +109,8 @@ module zk_ts_sender
   logic [SLOT_W-1:0] slot_nxt;
   logic [LAYERS-1:0] armed_r;
   logic [LAYERS-1:0] armed_nxt;
+  logic [LAYERS-1:0] first_done_r;
+  logic [LAYERS-1:0] first_done_nxt;
   zk_layer_e layer_r;
   logic map_valid_r;
   logic map_bank_r;
@@ -134,6 +136,7 @@ module zk_ts_sender
   logic head_frame_start;
   logic head_error;
   logic layer_armed;
+  logic layer_first_done;
 
   // head of the queue the slot names, empty for a null or an absent layer
   always_comb begin
@@ -141,12 +144,14 @@ module zk_ts_sender
     head_frame_start = 1'b0;
     head_error = 1'b0;
     layer_armed = 1'b0;
+    layer_first_done = 1'b0;
     for (int layer = 0; layer < LAYERS; layer++) begin
       if (layer_r == zk_layer_e'(layer)) begin
         head_valid = i_head_valid[layer];
         head_frame_start = i_head_frame_start[layer];
         head_error = i_head_error[layer];
         layer_armed = armed_r[layer];
+        layer_first_done = first_done_r[layer];
       end
     end
   end
@@ -162,6 +167,7 @@ module zk_ts_sender
     state_nxt = state_r;
     slot_nxt = slot_r;
     armed_nxt = armed_r;
+    first_done_nxt = first_done_r;
     map_bank_nxt = map_bank_r;
     start_send = 1'b0;
     start_null = 1'b0;
@@ -180,6 +186,7 @@ module zk_ts_sender
         switch_error = epoch_change && !inactive_ready;
         map_bank_nxt = switch_now ? inactive_bank : i_bank_active;
         armed_nxt = '1;
+        first_done_nxt = '0;
         state_nxt = E_MAP_READ;
       end
       E_MAP_READ: begin
@@ -195,13 +202,19 @@ module zk_ts_sender
         end else if (head_valid && layer_armed && !head_frame_start) begin
           // left over from an earlier frame
           purge = layer_mask(layer_r);
-        end else if (head_valid && (layer_armed == head_frame_start)) begin
+        end else if (head_valid && head_frame_start && layer_armed && !layer_first_done) begin
           start_send = 1'b1;
           armed_nxt  = armed_r & ~layer_mask(layer_r);
+        end else if (head_valid && !head_frame_start && !layer_armed) begin
+          start_send = 1'b1;
         end else begin
           start_send  = 1'b1;
           start_null  = 1'b1;
           start_error = 1'b1;
+        end
+        // a frame-start packet is taken only in the layer's first slot of the frame
+        if (start_send && layer_r != LAYER_NULL) begin
+          first_done_nxt = first_done_r | layer_mask(layer_r);
         end
         if (start_send) begin
           slot_nxt  = (slot_r == i_slots_per_frame - 1'b1) ? '0 : slot_r + 1'b1;
@@ -226,11 +239,13 @@ module zk_ts_sender
       state_r <= E_IDLE;
       slot_r <= '0;
       armed_r <= '0;
+      first_done_r <= '0;
       map_bank_r <= 1'b0;
     end else if (engine_en) begin
       state_r <= state_nxt;
       slot_r <= slot_nxt;
       armed_r <= armed_nxt;
+      first_done_r <= first_done_nxt;
       map_bank_r <= map_bank_nxt;
     end
   end

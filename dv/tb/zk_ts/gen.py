@@ -64,6 +64,9 @@ TESTS = {
     "dp_reset": dict(layers={0: (13 * 63, None)}, delay=2, frames=5, tready=80,
                      reset=("dp", 1, 300)),
     # frame 2 starts five slots early, so the last slots of frame 1 fall due at once
+    # layer A delivers nothing of frame 0, so its frame-1 packets arrive during output frame 0
+    "first_frame_missing": dict(layers={0: (12, 30), 1: (12 * 63, None)}, delay=40, frames=3,
+                                tready=80, missing=[(0, 0)]),
     "frame_early": dict(layers={0: (12, 1), 1: (12 * 63, None)}, delay=3, frames=3, tready=80,
                         early={2: 5}),
     # no enable while idle before the run, then two layers
@@ -207,6 +210,9 @@ def main():
         for packet in packets:
             if (packet["layer"], packet["frame"], packet["index"]) == (layer, n, index):
                 packet["time"] = due(n, positions[index]) + late_slots * SLOT_CLOCKS
+    # frames a layer never delivered, as after decoding starts
+    for layer, n in cfg.get("missing", []):
+        packets = [p for p in packets if (p["layer"], p["frame"]) != (layer, n)]
     if reset:
         packets = [p for p in packets
                    if p["frame"] <= reset[1] and p["time"] < reset_time or p["frame"] >= restart_frame]
@@ -232,6 +238,7 @@ def main():
         entries = maps[bank_of[n]]
         first_line[n] = sum(1 for line in lines if line != "restart")
         armed = {layer: True for layer in counts}
+        first_done = {layer: False for layer in counts}
         check = 0 if n in loose else 1
         for slot, layer in enumerate(entries):
             now = due(n, slot)
@@ -251,11 +258,13 @@ def main():
                 while arrived and not arrived[0]["frame_start"]:
                     queue.remove(arrived.pop(0))
                     late_count[layer] += 1
-                if arrived:
+                # a frame-start packet is taken only in the layer's first slot of the frame
+                if arrived and not first_done[layer]:
                     sent = arrived[0]
                     armed[layer] = False
             elif arrived and not arrived[0]["frame_start"]:
                 sent = arrived[0]
+            first_done[layer] = True
             # a packet arriving near an empty slot's decision cannot be modelled
             assert not (sent is None and close), f"packet too close to slot {n}:{slot}"
             if sent is None:
