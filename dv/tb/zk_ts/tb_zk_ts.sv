@@ -692,6 +692,8 @@ module tb_zk_ts;
   assign queue_active = u_dut.u_queue.pointer_en || u_dut.u_queue.base_en ||
       u_dut.u_queue.base_pending_r || u_dut.u_queue.u_ram.i_ce;
 
+  logic [8:0] unit_active;
+
   assign unit_active = {
     u_dut.drop_en,
     u_dut.u_timer.symbol_last_en,
