@@ -222,5 +222,9 @@ not exist yet says so, and the test is in the test plan
        late slot of the current output frame, so that frame leaves 59 slots
        early and misaligned.
      - high
-     - none yet (doc/verification.rst, known issues)
-     - ``zk_demod`` ``main_qpsk12`` and ``main_qpsk23_offsets`` fail
+     - zk_ts takes a frame-start packet only in its layer's first slot of the
+       frame and keeps a later one for the next frame (doc/ts.rst). zk_rs
+       still delivers nothing of the first multiplex frame, which
+       doc/verification.rst lists as open.
+     - ``zk_ts`` ``first_frame_missing``, ``zk_demod`` ``main_qpsk12`` and
+       ``main_qpsk23_offsets``; ``main_qpsk12_first`` fails

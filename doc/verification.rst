@@ -248,16 +248,19 @@ built yet.
        occupancy at nominal spacing in the whole chain are not measured. The
        zk_vit occupancy figure is from the unit bench at the configuration's
        input rate.
-   * - end-to-end chain (DR-23)
-     - ``zk_demod:main_qpsk12``, ``main_qpsk12_first`` and
-       ``main_qpsk23_offsets`` fail. The chain locks, MER and the parameter
-       set read back correctly, and decoded packets from multiplex frame 1 on
-       are correct, but zk_rs delivers nothing of the first multiplex frame
-       after decoding starts, and zk_ts, whose layer stays armed through an
-       empty output frame, sends the next frame's packets in that frame's
-       last slots, so the output frames are misaligned. ``main_qpsk12_first``
-       expects packets of that first frame, which doc/rs.rst does not
-       deliver.
+   * - first multiplex frame (DR-23)
+     - ``zk_demod:main_qpsk12_first`` fails. zk_rs counts a frame start only
+       once its byte deinterleaver is full, so nothing of the first multiplex
+       frame after decoding starts is delivered, and the test expects that
+       frame's packets after the fill. The main-path tests from the second
+       frame on pass. Whether zk_rs should deliver the rest of the first
+       frame is open.
+   * - late frame-start packet
+     - A frame-start packet that misses its layer's first slot of its own
+       frame is held for the next frame, so that layer then runs one frame
+       late until it is restarted. A frame number in the packet tag would
+       remove the ambiguity. The output delay register must cover the
+       slowest layer's latency.
    * - top-level run time
      - The three main-path tests run 26 million clocks each, about 6 minutes,
        above the 3-minute aim, because frame 1 ends near symbol 628 at the

@@ -20,9 +20,14 @@ small one-segment build (center segment at one eighth of the rate).
 
 All twelve units exist in RTL and are wired in the top module `zk_demod`,
 which passes lint and elaboration on both builds. Each unit has its own bench
-against the bit-true or reference model. The whole chain from samples to TS
-has not yet been shown to work end to end, so the block is not ready for
-use. doc/verification.rst lists every known issue.
+against the bit-true or reference model. The main path runs end to end: on
+the large build, mode 1, GI 1/8, 13 segments of QPSK 1/2 (and 2/3 with a
+carrier offset and +20 ppm), with parameters and frame timing forced by
+register, the TS at `o_ts` equals the model's from the second multiplex frame
+after decoding starts (`zk_demod` `main_qpsk12`, `main_qpsk23_offsets`). The
+first multiplex frame is not delivered. The block is not complete: the
+features below are missing, and doc/verification.rst lists every known
+issue.
 
 | unit | what works today, in its own bench |
 |---|---|
