@@ -159,12 +159,12 @@ the macros.
      - 92 / 7
      - ``i_apb_psel`` to ``u_counters.o_count``
    * - zk_demod
-     - 385,924
-     - 1,592,092
+     - 427,288
+     - 1,597,681
      - 460
-     - -10,232
-     - 12,278 / 384
-     - ``u_regs.o_dp_rst_n`` to the ``addr_in`` pins of every zk_tdi cell macro
+     - 777
+     - 73 / 2
+     - ``u_sync.u_cordic.step_r`` to ``u_sync.u_cordic.x_r``
 
 zk_tdi is synthesized with its full store of 16 banks. Its row was measured
 again with ``make synth UNITS=zk_tdi`` after the cell bank addressing was
@@ -181,15 +181,16 @@ does not count the start flop's own stage. The small build (``BUILD=small
 make synth UNITS=zk_tdi``), also run again after the change, leaves 1,451 ps of
 slack, with ``i_mode`` to ``access_count_r`` as its worst path.
 
-The zk_demod row was not run again after the zk_tdi change, so its failing
-endpoints are still the old zk_tdi address net.
+The zk_demod row was measured again with ``make synth UNITS=zk_demod`` on the
+final tree, after the zk_tdi and zk_ts changes, and meets the clock at WC
+before placement. It took about 42 minutes.
 
-zk_ts fails the memory check. Its queue list (``u_queue.list_r``, 7,680 bits
-over the three layers) is a writable array over 4,096 bits, read without a
-clock, so it is built from flops instead of going through ``zk_spram``.
-
-The top was synthesized from an earlier zk_pilot and zk_ts than the two rows
-above, in which the queue list was not yet over the limit.
+zk_ts, and so zk_demod, fails the memory check, and ``make synth`` exits with
+an error for it. The layer lists of the shared packet pool
+(``u_queue.list_r``) are merged by Yosys into one writable array of 7,680 bits,
+read without a clock, so they are built from flops instead of going through
+``zk_spram``. They must move to a RAM behind ``zk_spram`` or be split below
+the 4,096-bit limit.
 
 zk_sync reports one unconstrained endpoint (``u_search.tolerance_r[1]``),
 which is reached from the reset alone.

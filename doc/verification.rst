@@ -285,6 +285,11 @@ built yet.
    * - small-build coverage
      - zk_tdi runs its small-build sizes as a second instance under the large
        package rather than from the small file list.
+   * - zk_ts list flops
+     - The layer lists of the zk_ts packet pool are 7,680 bits of flops, over
+       the 4,096-bit limit above which an array must be a RAM behind
+       ``zk_spram``, so ``make synth`` fails its memory check
+       (doc/synthesis.rst).
    * - timing and layout
      - See doc/synthesis.rst. ``make pnr`` is not set up, and no gate-level
        simulation has been run.

@@ -86,6 +86,11 @@ Each figure comes from the bench named, run by `make test` (or
 | channel-estimation SDR, 0/50 profile at C/N 20 dB | within 1 dB of the floating-point estimator | 24.68 against 24.69 dB static, 24.65 against 24.66 dB at 39.5 Hz | `zk_chest` `static_sdr`, `doppler_sdr` |
 | 2 ms sink stall without loss | no loss at the worst configuration | no loss, with a 12-segment 64QAM 7/8 layer beside a 1-segment QPSK 1/2 layer and at 13 segments 64QAM 7/8 | `zk_ts` `stall_2ms_mixed`, `stall_2ms` |
 
-Not measured yet: BER after Viterbi, SDR on the 0/500 and 5:3:2 profiles,
-the partial-reception power ratio, and timing. Register-transfer synthesis
-figures, where they exist, are in doc/synthesis.rst.
+`make synth` synthesizes each unit and the top for ASAP7 and times them at
+the slow corner before placement. The top has 427,288 cells and 460 macros
+and meets 2,563 ps with 777 ps of slack, and every unit meets it
+(doc/synthesis.rst). The zk_ts pool's layer lists fail the memory check, and
+placement and routing have not been run.
+
+Not measured yet: BER after Viterbi, SDR on the 0/500 and 5:3:2 profiles, and
+the partial-reception power ratio.
