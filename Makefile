@@ -9,7 +9,7 @@ VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint.vlt
 # top is wired each unit is linted alone, so the other modules count as unused
 SLANG := slang --quiet -Weverything -Werror -Wno-unused-package-parameter -Wno-unused-package-typedef -Wno-unused-package-subroutine -Wno-unused-wildcard-import -Wno-unused-def
 
-.PHONY: all lint lint-unit test elab mutants formal synth clean
+.PHONY: all lint lint-unit test test-long elab mutants formal synth clean
 
 all: lint test elab
 
@@ -27,6 +27,11 @@ lint-unit:
 test:
 	@mkdir -p build
 	python3 dv/run_tests.py $(BENCH) | tee build/test-summary.txt; exit $${PIPESTATUS[0]}
+
+# the CI tests and the long runs beside them
+test-long:
+	@mkdir -p build
+	python3 dv/run_tests.py --long --timeout 7200 $(BENCH) | tee build/test-long-summary.txt; exit $${PIPESTATUS[0]}
 
 elab:
 	@test -n "$(FAKERAM_LIBS)" || { echo "elab: no ASAP7 fakeram Liberty files under FLOW_HOME"; exit 1; }

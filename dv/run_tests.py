@@ -23,9 +23,14 @@ VERILATOR_FLAGS = [
 ]
 
 
-def read_tests(bench):
+def read_tests(bench, long=False):
+    """The bench's CI tests, and with long its tests_long lines too."""
     tests = []
-    for line in (BENCHES / bench / "tests").read_text().splitlines():
+    lines = (BENCHES / bench / "tests").read_text().splitlines()
+    extra = BENCHES / bench / "tests_long"
+    if long and extra.exists():
+        lines += extra.read_text().splitlines()
+    for line in lines:
         line = line.strip()
         if not line or line.startswith("#"):
             continue
@@ -116,6 +121,8 @@ def main():
     parser.add_argument("select", nargs="*", help="bench or bench:test")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1500)
+    parser.add_argument("--long", action="store_true",
+                        help="also run each bench's tests_long lines")
     args = parser.parse_args()
 
     benches = sorted(p.name for p in BENCHES.iterdir() if (p / "tests").exists())
@@ -141,7 +148,7 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for bench, only in wanted.items():
             ok, log = built[bench]
-            for name, seed, plusargs in read_tests(bench):
+            for name, seed, plusargs in read_tests(bench, args.long or bool(only)):
                 if only and name not in only:
                     continue
                 full = f"{bench}:{name}"
