@@ -56,7 +56,8 @@ port                   dir   type / width     meaning
 ``o_fd_move``          out   13, signed       window move of the symbol, valid with ``o_fd_valid``
 ``i_job_valid``        in    1                IFFT job input from zk_chest
 ``o_job_ready``        out   1
-``i_job_data``         in    ``zk_cplx_t``    job point, N/4 points per job
+``i_job_data``         in    ``zk_cplx_t``    job point, N/4 or N/32 points per job
+``i_job_narrow``       in    1                N/32-point job (large build), with the first point
 ``o_prof_valid``       out   1                IFFT result to zk_chest
 ``i_prof_ready``       in    1
 ``o_prof_data``        out   ``zk_cplx_t``    result point, natural order
@@ -215,13 +216,19 @@ as the integer I + i Q and f the signed bin of the carrier.
 IFFT job
 --------
 
-A job transforms N/4 points (512, 1,024 or 2,048 in the large build, 64, 128
-or 256 in the small build) with N taken from ``i_mode`` when the job's first
-point is accepted. The IFFT is done by the forward engine with real and
+A job transforms M = N/4 points (512, 1,024 or 2,048 in the large build, 64,
+128 or 256 in the small build) with N taken from ``i_mode`` when the job's
+first point is presented. A narrow job, requested by ``i_job_narrow`` high
+with the first point, transforms M = N/32 points (64, 128 or 256) on the large
+build. This is the size of the small build's job and covers the pilots of the
+center segment in partial reception. The small build ignores
+``i_job_narrow``, because its N/4 job already has that size. ``i_mode`` and
+``i_job_narrow`` must be held with the first point until it is accepted, and
+are ignored for the other points of the job. The IFFT is done by the forward engine with real and
 imaginary parts swapped on the way in and on the way out, which is exact
 because swapping is multiplication by i after conjugation. Job point k is
 stored at address k with real part ``i_job_data.im`` and imaginary part
-``i_job_data.re``, the transform of M = N/4 points runs as above, and result
+``i_job_data.re``, the transform of M points runs as above, and result
 point n (n = 0 to M-1, in natural order) is read from the address of bin n with
 its two parts swapped back. ``o_prof_last`` marks point M-1. So a result value
 z satisfies z * 2**E = sum over k of x[k] exp(+2 pi i k n / M) with no 1/M

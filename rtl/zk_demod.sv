@@ -334,6 +334,7 @@ module zk_demod
       .i_job_valid   (job_valid),
       .o_job_ready   (job_ready),
       .i_job_data    (job_data),
+      .i_job_narrow  (1'b0),
       .o_prof_valid  (prof_valid),
       .i_prof_ready  (prof_ready),
       .o_prof_data   (prof_data),

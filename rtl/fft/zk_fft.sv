@@ -22,6 +22,7 @@ module zk_fft
     input  logic                           i_job_valid,
     output logic                           o_job_ready,
     input  zk_cplx_t                       i_job_data,
+    input  logic                           i_job_narrow,
     output logic                           o_prof_valid,
     input  logic                           i_prof_ready,
     output zk_cplx_t                       o_prof_data,
@@ -281,7 +282,10 @@ module zk_fft
   logic job_load_last;
   zk_fft_addr_t job_mask;
   zk_fft_exp_t job_exp_r;
+  logic job_narrow;
 
+  // N/32 points on the large build equal the small build's N/4, so a narrow job is one there
+  assign job_narrow = i_job_narrow && !SMALL_BUILD;
   assign job_alloc = (job_state_r == JOB_NONE) && i_enable && i_job_valid && engine_idle
       && !full_found && free_found && !collect_complete;
   assign o_job_ready = rst_n && (job_state_r == JOB_LOAD);
@@ -299,7 +303,7 @@ module zk_fft
 
   always_ff @(posedge i_clk) begin
     if (job_alloc) begin
-      job_log2_r  <= symbol_log2(i_mode) - zk_fft_log2_t'(2);
+      job_log2_r  <= symbol_log2(i_mode) - (job_narrow ? JOB_NARROW_LOG2 : JOB_LOG2);
       job_count_r <= '0;
       job_bits_r  <= '0;
     end else if (job_take) begin

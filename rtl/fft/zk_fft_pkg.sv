@@ -12,6 +12,10 @@ package zk_fft_pkg;
   localparam int FFT_MARGIN_W = 6;
   localparam int FFT_BUFFERS = 3;
 
+  // job sizes as log2 of N over the job size
+  localparam logic [FFT_LOG2_W-1:0] JOB_LOG2 = 4'd2;
+  localparam logic [FFT_LOG2_W-1:0] JOB_NARROW_LOG2 = 4'd5;
+
   typedef logic [FFT_ADDR_W-1:0] zk_fft_addr_t;
   typedef logic signed [FFT_EXP_W-1:0] zk_fft_exp_t;
   typedef logic [FFT_LOG2_W-1:0] zk_fft_log2_t;

@@ -25,6 +25,9 @@ TESTS = {
     "mode_switch": ("large", [3, 1, 2, 1, 3], [0] * 5, {"ready_pct": 90, "spacing": 8, "equal_windows": 1}),
     "job": ("large", [1, 1, 1, 2, 2, 2, 3, 3], [0] * 8,
             {"ready_pct": 100, "jobs": 8, "job_valid_pct": 100, "check_busy": 1}),
+    "job_narrow": ("large", [1, 1, 1, 2, 2, 2, 3, 3], [0] * 8,
+                   {"ready_pct": 100, "prune": 1, "margin": 32, "jobs": 8, "job_narrow": 1,
+                    "job_valid_pct": 100, "check_busy": 1}),
     "job_backpressure": ("large", [1, 1, 1, 2], [0] * 4,
                          {"ready_pct": 60, "jobs": 4, "job_valid_pct": 70, "prof_ready_pct": 60}),
     "overrun": ("large", [1] * 6, [0] * 6,
@@ -53,7 +56,8 @@ TESTS = {
 DEFAULTS = {
     "spacing": 10, "gap": 64, "ready_pct": 100, "prune": 0, "margin": 0, "check_busy": 0,
     "stall_symbol": -1, "stall_clocks": 0, "expect_overruns": 0, "reset_at": 0, "reset_len": 0,
-    "reset_kind": 0, "equal_windows": 0, "disable_at": 0, "disable_len": 0, "jobs": 0, "job_valid_pct": 100, "prof_ready_pct": 100,
+    "reset_kind": 0, "equal_windows": 0, "disable_at": 0, "disable_len": 0, "jobs": 0, "job_narrow": 0, "job_valid_pct": 100,
+    "prof_ready_pct": 100,
 }
 
 
@@ -126,14 +130,15 @@ def main():
         for index in range(scenario["jobs"]):
             # the job of symbol j is loaded while window j + 1 is collected
             mode = modes[min(index + 1, len(modes) - 1)]
-            size = (1 << LOG2[build][mode]) // 4
+            narrow = build == "large" and bool(scenario["job_narrow"])
+            size = bittrue.job_size(mode, small, narrow)
             scale = [12000, 3000, 300][index % 3]
             values = rng.standard_normal(size) + 1j * rng.standard_normal(size)
             values[rng.random(size) < 0.5] *= 0.05
             values *= scale
             re = np.clip(np.round(values.real), -32768, 32767).astype(int)
             im = np.clip(np.round(values.imag), -32768, 32767).astype(int)
-            job.write(f"{mode} {size}\n")
+            job.write(f"{mode} {size} {int(narrow)}\n")
             job.write("".join(f"{a} {b}\n" for a, b in zip(re, im)))
             profile = np.fft.ifft(re + 1j * im) * size
             exp.write(f"{size}\n")

@@ -42,6 +42,7 @@ module tb_zk_fft;
   logic job_valid;
   logic job_ready;
   zk_cplx_t job_data;
+  logic job_narrow;
   logic prof_valid;
   logic prof_ready;
   zk_cplx_t prof_data;
@@ -70,6 +71,7 @@ module tb_zk_fft;
       .i_job_valid   (job_valid),
       .o_job_ready   (job_ready),
       .i_job_data    (job_data),
+      .i_job_narrow  (job_narrow),
       .o_prof_valid  (prof_valid),
       .i_prof_ready  (prof_ready),
       .o_prof_data   (prof_data),
@@ -94,6 +96,7 @@ module tb_zk_fft;
   int reset_len;
   int reset_kind;
   int jobs;
+  int narrow_jobs;
   int job_valid_pct;
   int prof_ready_pct;
   int equal_windows;
@@ -118,6 +121,7 @@ module tb_zk_fft;
   int jbit_im[MAX_JOBS][MAX_JOB_N];
   int job_mode[MAX_JOBS];
   int job_size[MAX_JOBS];
+  int job_is_narrow[MAX_JOBS];
   int job_re[MAX_JOBS][MAX_JOB_N];
   int job_im[MAX_JOBS][MAX_JOB_N];
   real jexp_re[MAX_JOBS][MAX_JOB_N];
@@ -152,6 +156,7 @@ module tb_zk_fft;
         "reset_len": reset_len = value;
         "reset_kind": reset_kind = value;
         "jobs": jobs = value;
+        "job_narrow": narrow_jobs = value;
         "job_valid_pct": job_valid_pct = value;
         "prof_ready_pct": prof_ready_pct = value;
         "equal_windows": equal_windows = value;
@@ -197,7 +202,8 @@ module tb_zk_fft;
 
     open_file(fd, "jobs.txt");
     for (int j = 0; j < jobs; j++) begin
-      if ($fscanf(fd, "%d %d\n", job_mode[j], job_size[j]) != 2) $fatal(1, "jobs.txt: header");
+      if ($fscanf(fd, "%d %d %d\n", job_mode[j], job_size[j], job_is_narrow[j]) != 3)
+        $fatal(1, "jobs.txt: header");
       for (int n = 0; n < job_size[j]; n++) begin
         if ($fscanf(fd, "%d %d\n", job_re[j][n], job_im[j][n]) != 2) $fatal(1, "jobs.txt: value");
       end
@@ -496,6 +502,8 @@ module tb_zk_fft;
     job_expected.push_back(j);
     while (n < job_size[j]) begin
       job_valid   <= $urandom_range(0, 99) < job_valid_pct;
+      // only the first point's narrow flag counts
+      job_narrow  <= (n == 0) ? (job_is_narrow[j] != 0) : 1'($urandom);
       job_data.re <= 16'(job_re[j][n]);
       job_data.im <= 16'(job_im[j][n]);
       @(negedge clk);
@@ -582,8 +590,9 @@ module tb_zk_fft;
               1, "mode %0d: %0d busy clocks exceed 20%% of the symbol", last_symbol_mode, busy_run
           );
       end else if (symbol_in_run && job_in_run && last_job_mode == last_symbol_mode) begin
-        $display("busy run of %0d clocks for a mode-%0d symbol and its job (limit %0d)", busy_run,
-                 last_symbol_mode, limit_clocks(last_symbol_mode, 25));
+        $display("busy run of %0d clocks for a mode-%0d symbol and its %s job (limit %0d)",
+                 busy_run, last_symbol_mode, (narrow_jobs != 0) ? "narrow" : "N/4", limit_clocks(
+                 last_symbol_mode, 25));
         if (busy_run > max_busy_job[last_symbol_mode]) max_busy_job[last_symbol_mode] = busy_run;
         if (check_busy != 0 && busy_run > limit_clocks(last_symbol_mode, 25))
           $fatal(
@@ -604,8 +613,9 @@ module tb_zk_fft;
 
   // end of test
   initial begin
-    job_valid = 1'b0;
-    job_data  = '0;
+    job_valid  = 1'b0;
+    job_data   = '0;
+    job_narrow = 1'b0;
     wait (driver_done);
     wait (symbols_done == symbols_expected && jobs_done == jobs_started && !busy);
     repeat (20) @(negedge clk);

@@ -187,8 +187,10 @@ def zk_fft(re, im, size, job="fft"):
     raise ValueError("job must be fft or ifft")
 
 
-def job_size(mode, small=False):
-    return (1 << (SMALL_LOG2 if small else LARGE_LOG2)[mode]) // 4
+def job_size(mode, small=False, narrow=False):
+    """N/4 points, or N/32 for a narrow job on the large build."""
+    divide = 32 if narrow and not small else 4
+    return (1 << (SMALL_LOG2 if small else LARGE_LOG2)[mode]) // divide
 
 
 def carrier_range(mode, small=False, prune=False, margin=0):
