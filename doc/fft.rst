@@ -43,7 +43,7 @@ port                   dir   type / width     meaning
 ``i_dp_rst_n``         in    1                datapath reset, active low
 ``i_enable``           in    1                accept FFT windows and IFFT jobs
 ``i_mode``             in    ``zk_mode_e``    FFT size, sampled at each window start and job start
-``i_prune``            in    1                read out the center segment only (large build)
+``i_prune``            in    1                prune to the center segment (large build), per window
 ``i_prune_margin``     in    6                carriers kept on each side of the center segment
 ``i_td_valid``         in    1                time-domain sample strobe, no backpressure
 ``i_td_data``          in    ``zk_sample_t``  12-bit I and Q
@@ -77,14 +77,16 @@ address n of the collect buffer as real part ``i_td_data.i`` and imaginary part
 while no window is open are ignored. A ``symbol_start`` inside an open window
 discards the partial window and starts a new one at address 0. The impulse flag
 of the symbol is the OR of ``i_td_tag.impulse`` over the N samples, and the
-window move is ``i_td_tag.window_move`` of the first sample. While ``i_enable``
+window move is ``i_td_tag.window_move`` of the first sample. ``i_mode``,
+``i_prune`` and ``i_prune_margin`` are sampled with the first sample and hold
+for the whole symbol, its passes and its readout, whatever they do later. While ``i_enable``
 is low no window is opened and an open window is discarded, and work already
 in flight finishes.
 
 Decomposition
 -------------
 
-Let M = 2**m be the transform size (N for a symbol, N/4 for a job) and A the
+Let M = 2**m be the transform size (N for a symbol, N/4 or N/32 for a job) and A the
 array of M complex integers being transformed, with A[n] the n-th input point.
 The transform is a decimation-in-frequency FFT of floor(m/2) radix-4 passes
 followed, when m is odd, by one radix-2 pass. Each pass reads the whole array
@@ -197,11 +199,11 @@ symbol therefore starts with t = 13 (a gain of two) in pass 0.
 Symbol output
 -------------
 
-The carrier range is chosen when the readout of a symbol starts. Without
-pruning (``i_prune`` low, large build only) carriers 0 to K-1 are sent. With
-pruning, and always in the small build, carriers 6 S - g to 7 S - 1 + g are
-sent, where g is ``i_prune_margin`` (0 to 63), which covers the center
-segment (carriers 6 S to 7 S - 1) and g carriers on each side.
+Without pruning (``i_prune`` low, large build only) carriers 0 to K-1 are
+sent. With pruning, and always in the small build, carriers 6 S - g to
+7 S - 1 + g are sent, where g is ``i_prune_margin`` (0 to 63), which covers the
+center segment (carriers 6 S to 7 S - 1) and g carriers on each side. Both
+settings are those of the window's first sample.
 
 Carriers leave in increasing order. Carrier c carries the value stored for bin
 (c - 13 S / 2) mod N. Its tag has ``carrier`` = c, ``symbol_start`` set on the
@@ -212,6 +214,57 @@ and ``o_fd_move`` the window move while ``o_fd_valid`` is high.
 So a carrier value z satisfies, up to the rounding of the engine,
 z * 2**E = sum over n of x[n] exp(-2 pi i n f / N), with x[n] the input sample
 as the integer I + i Q and f the signed bin of the carrier.
+
+Pruning
+-------
+
+A pruned symbol computes only the butterflies whose outputs reach its carrier
+range, and writes only those outputs. The range is a run of W = S + 2 g bins
+starting at bin F = (-S/2 - g) mod N, so that carrier 6 S - g sits on bin F.
+W is even in every mode.
+
+After radix-4 pass p, the output at an address is fixed in the low p + 1
+digits d0 to dp of the bins it can still become (see Decomposition). Call
+r = d0 + 4 d1 + ... + 4**p dp its residue, which is a residue modulo 4**(p+1).
+After the radix-2 pass, the residue is the bin itself, modulo M = N. An output
+is kept when its residue equals some bin of the range modulo the same
+modulus, that is when (r - F) mod 4**(p+1) < W (mod N after the radix-2
+pass). A butterfly (or radix-2 pair) is computed when any of its outputs is
+kept. All its outputs are then computed, but only the kept ones are written.
+
+Within pass p all the butterflies of one block of 4Q points share the residue
+modulo 4**p of their inputs, which is the block's address digits read in
+reverse. A pass therefore computes the blocks of the residues F, F + 1, ...,
+F + W - 1 modulo 4**p, which is every block while 4**p <= W. The radix-2
+pass computes the pairs of the residues F to F + W - 1 modulo 4**P, where P is
+the number of radix-4 passes. Every point that a computed butterfly reads was
+kept by the pass before.
+
+B stays the bit length of the OR over the values written by the pass before,
+which in a pruned symbol are the kept outputs only. The bit-true model follows
+this rule when it is given the range (``first`` and ``width``), and the
+carriers sent equal its values. They equal those of the unpruned transform
+whenever every pass finds the same B with and without pruning. A pass that
+finds a smaller B leaves the pruned values with more bits and E smaller by as
+much, so pruning does not cost precision. The bench checks this against the
+unpruned transform of each window.
+
+Pruned work per symbol, in points read (each pass of the unpruned symbol reads
+N), with W = S + 2 g:
+
+==========  ======================================  ============================
+size        passes with fewer than N reads          with g = 32
+==========  ======================================  ============================
+2,048       radix-4 pass 4 (8 W), radix-2 (2 W)     1,376 and 344 of 2,048
+4,096       radix-4 pass 5 (4 W)                    1,120 of 4,096
+8,192       radix-4 pass 5 (8 W), radix-2 (2 W)     3,968 and 992 of 8,192
+==========  ======================================  ============================
+
+The small build prunes too, but W is close to N there. The last pass writes
+fewer points, and only the radix-2 pass of the 512-point mode reads fewer
+(2 W of 512 when W < 256).
+
+A job is never pruned.
 
 IFFT job
 --------
@@ -266,14 +319,16 @@ to finish and drain, so the symbol always keeps priority over a later job.
 Timing
 ------
 
-A pass reads its M points in butterfly order, four consecutive clocks per
-butterfly, and the writes follow a fixed pipeline latency later. A pass starts
+A pass reads its points in butterfly order, four consecutive clocks per
+butterfly, block by block in the residue order given under Pruning (starting
+at residue 0 when the symbol is not pruned), and the writes follow a fixed
+pipeline latency later. A pass starts
 only when every write of the pass before has completed and B is known. The
 complex multiply takes three stages, and RAM outputs are registered before any
 arithmetic. A symbol keeps the engine for one pass per digit (six passes in
 modes 1 and 2 and seven in mode 3 of the large build, four, five and five in
-the small build), each of N clocks plus the pipeline drain, and the
-readout of an unpruned large-build symbol then takes K clocks with no
+the small build), each of N clocks plus the pipeline drain (fewer in the
+pruned passes), and the readout then takes one clock per carrier sent with no
 backpressure. A job takes 2 M clocks per pass plus its input and output
 transfers. The measured figures are in the verification section.
 
@@ -302,29 +357,70 @@ and IFFT jobs of complex Gaussian points at three levels. Every output value
 and exponent is compared for equality with the bit-true model
 (``dv/model/zkmodel/bittrue/fft.py``), and the SQNR of every symbol and job is
 measured against a double-precision NumPy FFT of the same integer inputs. The
-benches also check the carrier order and range, the tags, the window move, the
-job's last flag, random backpressure on both outputs, an overrun provoked by
-stalling the output (the dropped window is the newly completed one), both
-resets in the middle of a window, of a transform and of a readout with a
-window starting in the first cycle after the reset, ``i_enable`` dropped in
-the middle of a window, mode switches between windows and pruning.
+SQNR of a pruned symbol must also be within 0.5 dB of that of the unpruned
+bit-true transform on the same carriers. The benches also check the carrier
+order and range, the tags, the window move, the job's last flag, random
+backpressure on both outputs, an overrun provoked by stalling the output (the
+dropped window is the newly completed one), both resets in the middle of a
+window, of a transform and of a readout with a window starting in the first
+cycle after the reset, ``i_enable`` dropped in the middle of a window, mode
+switches between windows, narrow jobs, and pruning switched on and off from
+window to window with ``i_prune`` and ``i_prune_margin`` changed at random
+after each window's first sample.
 
-Busy clocks are counted while ``o_busy`` is high, with the output always
-ready. The limits are 20% of a GI 1/32 symbol for a symbol and 25% for a
-symbol and the IFFT job that follows it.
+=================  =============================================================
+test               what it adds
+=================  =============================================================
+busy               unpruned symbols of every mode, busy clocks against 20%
+busy_pruned        pruned symbols (g = 32) of every mode, busy clocks against 20%
+job                unpruned symbols, each followed by an N/4 job, against 25%
+job_narrow         pruned symbols (g = 32), each followed by a narrow job, against 25%
+prune              pruned symbols (g = 37) under backpressure
+prune_switch       pruning on every other window, settings scrambled within windows
+prune_dp_reset     ``i_dp_rst_n`` during a pruned pass of a mode-1 symbol
+prune_rst_reset    ``i_rst_n`` during the pruned pass of a mode-2 symbol
+=================  =============================================================
 
-=========  =====================  ================  ==========================  ================
-size       lowest SQNR (dB)       busy per symbol   busy with job               limit (20%/25%)
-=========  =====================  ================  ==========================  ================
-2,048      63.8 (24 symbols)      13,786            18,586 (job 512: 65.4 dB)   20,275 / 25,344
-4,096      63.1 (13 symbols)      27,478            37,018 (job 1,024: 64.8)    40,550 / 50,688
-8,192      61.3 (10 symbols)      63,069            86,196 (job 2,048: 62.8)    81,101 / 101,376
-256        66.7 (6 symbols)       1,195             1,660 (job 64: 73.0)        20,275 / 25,344
-512        67.1 (11 symbols)      2,854             4,029 (job 128: 71.2)       40,550 / 50,688
-1,024      65.3 (9 symbols)       5,630             7,922 (job 256: 66.5)       81,101 / 101,376
-=========  =====================  ================  ==========================  ================
+Busy clocks are counted while ``o_busy`` is high, from the engine start of a
+symbol to the end of its readout (and of the job that follows it), with the
+outputs always ready. The limits are 20% of a GI 1/32 symbol for a symbol and
+25% for a symbol and the IFFT job that follows it. In partial reception the
+job is the narrow one.
 
-The figures come from ``make test BENCH="zk_fft zk_fft_small"`` (the busy,
-job, small_busy and small_job tests for the clocks, every test for the SQNR).
-Butterflies that do not reach the pruned carrier range are still computed, so
-pruning saves readout only.
+=========  ===============  ===============  ===============  ===============  ================
+size       busy per         busy per         busy with        busy with        limit
+           symbol           pruned symbol    N/4 job          narrow job       (20% / 25%)
+=========  ===============  ===============  ===============  ===============  ================
+2,048      13,786           10,177           18,586           10,556           20,275 / 25,344
+4,096      27,478           21,973           37,018           23,023           40,550 / 50,688
+8,192      63,069           46,524           86,196           48,638           81,101 / 101,376
+256        --               1,195            1,660            --               20,275 / 25,344
+512        --               2,774            3,995            --               40,550 / 50,688
+1,024      --               5,630            7,933            --               81,101 / 101,376
+=========  ===============  ===============  ===============  ===============  ================
+
+The large-build figures come from the busy, busy_pruned, job and job_narrow
+tests of ``zk_fft``, and the small-build figures from small_busy and small_job
+of ``zk_fft_small`` (every small-build symbol is pruned, and its job already
+has the narrow size). Run them with
+``python3 dv/run_tests.py zk_fft zk_fft_small``. In small_job the job input is
+offered on 80% of the clocks, which lengthens its figure.
+
+=========  ====================  ====================  ====================
+size       lowest SQNR (dB),     lowest SQNR (dB),     lowest job SQNR
+           whole band            pruned range          (dB)
+=========  ====================  ====================  ====================
+2,048      66.2 (29 symbols)     62.2 (12 symbols)     65.4 (N/4, 512)
+4,096      66.4 (13 symbols)     62.5 (9 symbols)      64.8 (N/4, 1,024)
+8,192      67.0 (11 symbols)     61.3 (6 symbols)      62.8 (N/4, 2,048)
+256        --                    66.7 (6 symbols)      67.9 (narrow, 64), 73.0
+512        --                    67.1 (11 symbols)     66.2 (narrow, 128), 71.2
+1,024      --                    65.3 (9 symbols)      67.2 (narrow, 256), 66.5
+=========  ====================  ====================  ====================
+
+The SQNR figures are the lowest over every test of both benches. A job row
+lists the large build's job of that size first and then the small build's.
+The rounding error of the engine is largest around DC, where the pruned range
+lies, so the range has a lower SQNR than the whole band with or without
+pruning. Pruning itself cost no SQNR in any symbol of the benches: the pruned
+SQNR was never below that of the unpruned transform on the same carriers.

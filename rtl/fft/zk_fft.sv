@@ -89,6 +89,8 @@ module zk_fft
   zk_fft_word_t collect_wr_data;
   logic collect_complete;
   zk_mode_e collect_mode;
+  logic collect_prune;
+  logic [FFT_MARGIN_W-1:0] collect_margin;
   logic [FFT_BITS_W-1:0] collect_bits;
   logic collect_impulse;
   logic signed [SAMPLE_W:0] collect_move;
@@ -98,6 +100,8 @@ module zk_fft
       .i_rst_n   (rst_n),
       .i_enable  (i_enable),
       .i_mode    (i_mode),
+      .i_prune   (i_prune || SMALL_BUILD),
+      .i_margin  (i_prune_margin),
       .i_td_valid(i_td_valid),
       .i_td_data (i_td_data),
       .i_td_tag  (i_td_tag),
@@ -106,12 +110,16 @@ module zk_fft
       .o_wr_data (collect_wr_data),
       .o_complete(collect_complete),
       .o_mode    (collect_mode),
+      .o_prune   (collect_prune),
+      .o_margin  (collect_margin),
       .o_bits    (collect_bits),
       .o_impulse (collect_impulse),
       .o_move    (collect_move)
   );
 
   zk_mode_e full_mode_r;
+  logic full_prune_r;
+  logic [FFT_MARGIN_W-1:0] full_margin_r;
   logic [FFT_BITS_W-1:0] full_bits_r;
   logic full_impulse_r;
   logic signed [SAMPLE_W:0] full_move_r;
@@ -119,11 +127,40 @@ module zk_fft
   always_ff @(posedge i_clk) begin
     if (collect_complete && free_found) begin
       full_mode_r <= collect_mode;
+      full_prune_r <= collect_prune;
+      full_margin_r <= collect_margin;
       full_bits_r <= collect_bits;
       full_impulse_r <= collect_impulse;
       full_move_r <= collect_move;
     end
   end
+
+  // carrier range of the waiting window
+  logic [CARRIER_W-1:0] segment_carriers;
+  zk_carrier_t band_last;
+  zk_carrier_t band_center;
+  zk_carrier_t range_first;
+  zk_carrier_t range_last;
+  zk_fft_addr_t range_bin;
+  zk_fft_addr_t range_last_offset;
+
+  always_comb begin
+    case (full_mode_r)
+      MODE_1:  segment_carriers = 13'd108;
+      MODE_2:  segment_carriers = 13'd216;
+      MODE_3:  segment_carriers = 13'd432;
+      default: segment_carriers = 13'd432;
+    endcase
+  end
+
+  assign band_last = (segment_carriers << 3) + (segment_carriers << 2) + segment_carriers;
+  assign band_center = band_last >> 1;
+  assign range_first = full_prune_r ? (segment_carriers << 2) + (segment_carriers << 1)
+      - CARRIER_W'(full_margin_r) : '0;
+  assign range_last = full_prune_r ? (segment_carriers << 3) - segment_carriers - 13'd1
+      + CARRIER_W'(full_margin_r) : band_last;
+  assign range_bin = zk_fft_addr_t'(range_first - band_center);
+  assign range_last_offset = zk_fft_addr_t'(range_last - range_first);
 
   // engine
   logic engine_idle;
@@ -155,64 +192,46 @@ module zk_fft
   assign engine_bits   = symbol_start ? full_bits_r : job_bits_r;
 
   zk_fft_engine u_engine (
-      .i_clk       (i_clk),
-      .i_rst_n     (rst_n),
-      .i_start     (engine_start),
-      .i_in_place  (job_run_start),
-      .i_log2      (engine_log2),
-      .i_bits      (engine_bits),
-      .o_rd_en     (engine_rd_en),
-      .o_rd_addr   (engine_rd_addr),
-      .o_rd_buf    (engine_rd_buf),
-      .i_rd_data   (engine_rd_data),
-      .o_wr_en     (engine_wr_en),
-      .o_wr_addr   (engine_wr_addr),
-      .o_wr_buf    (engine_wr_buf),
-      .o_wr_data   (engine_wr_data),
-      .o_done      (engine_done),
-      .o_exp       (engine_exp),
-      .o_result_buf(engine_result_buf),
-      .o_busy      (engine_busy)
+      .i_clk        (i_clk),
+      .i_rst_n      (rst_n),
+      .i_start      (engine_start),
+      .i_in_place   (job_run_start),
+      .i_log2       (engine_log2),
+      .i_bits       (engine_bits),
+      .i_prune      (symbol_start && full_prune_r),
+      .i_first      (range_bin),
+      .i_last_offset(range_last_offset),
+      .o_rd_en      (engine_rd_en),
+      .o_rd_addr    (engine_rd_addr),
+      .o_rd_buf     (engine_rd_buf),
+      .i_rd_data    (engine_rd_data),
+      .o_wr_en      (engine_wr_en),
+      .o_wr_addr    (engine_wr_addr),
+      .o_wr_buf     (engine_wr_buf),
+      .o_wr_data    (engine_wr_data),
+      .o_done       (engine_done),
+      .o_exp        (engine_exp),
+      .o_result_buf (engine_result_buf),
+      .o_busy       (engine_busy)
   );
 
   zk_mode_e symbol_mode_r;
   logic symbol_impulse_r;
   logic signed [SAMPLE_W:0] symbol_move_r;
+  zk_carrier_t symbol_first_r;
+  zk_carrier_t symbol_last_r;
+  zk_fft_addr_t symbol_bin_r;
 
   always_ff @(posedge i_clk) begin
     if (symbol_start) begin
       symbol_mode_r <= full_mode_r;
+      symbol_first_r <= range_first;
+      symbol_last_r <= range_last;
+      symbol_bin_r <= range_bin;
       symbol_impulse_r <= full_impulse_r;
       symbol_move_r <= full_move_r;
     end
   end
-
-  // symbol readout range
-  logic [CARRIER_W-1:0] segment_carriers;
-  zk_carrier_t band_last;
-  zk_carrier_t band_center;
-  zk_carrier_t range_first;
-  zk_carrier_t range_last;
-  zk_fft_addr_t range_bin;
-  logic pruned;
-
-  always_comb begin
-    case (symbol_mode_r)
-      MODE_1:  segment_carriers = 13'd108;
-      MODE_2:  segment_carriers = 13'd216;
-      MODE_3:  segment_carriers = 13'd432;
-      default: segment_carriers = 13'd432;
-    endcase
-  end
-
-  assign band_last = (segment_carriers << 3) + (segment_carriers << 2) + segment_carriers;
-  assign band_center = band_last >> 1;
-  assign pruned = i_prune || SMALL_BUILD;
-  assign range_first = pruned ? (segment_carriers << 2) + (segment_carriers << 1)
-      - CARRIER_W'(i_prune_margin) : '0;
-  assign range_last = pruned ? (segment_carriers << 3) - segment_carriers - 13'd1
-      + CARRIER_W'(i_prune_margin) : band_last;
-  assign range_bin = zk_fft_addr_t'(range_first - band_center);
 
   logic symbol_out_rd_en;
   zk_fft_addr_t symbol_out_rd_addr;
@@ -236,7 +255,7 @@ module zk_fft
       out_exp_r <= engine_exp;
       out_impulse_r <= symbol_impulse_r;
       out_move_r <= symbol_move_r;
-      symbol_out_last_index_r <= range_last;
+      symbol_out_last_index_r <= symbol_last_r;
     end
   end
 
@@ -247,9 +266,9 @@ module zk_fft
       .i_rst_n     (rst_n),
       .i_start     (symbol_out_start),
       .i_log2      (symbol_log2(symbol_mode_r)),
-      .i_bin       (range_bin),
-      .i_index     (range_first),
-      .i_last_index(range_last),
+      .i_bin       (symbol_bin_r),
+      .i_index     (symbol_first_r),
+      .i_last_index(symbol_last_r),
       .o_rd_en     (symbol_out_rd_en),
       .o_rd_addr   (symbol_out_rd_addr),
       .i_rd_data   (symbol_out_rd_data),

@@ -2,27 +2,33 @@ module zk_fft_collect
   import zk_pkg::*;
   import zk_fft_pkg::*;
 (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_enable,
-    input  zk_mode_e                      i_mode,
-    input  logic                          i_td_valid,
-    input  zk_sample_t                    i_td_data,
-    input  zk_td_tag_t                    i_td_tag,
-    output logic                          o_wr_en,
-    output zk_fft_addr_t                  o_wr_addr,
-    output zk_fft_word_t                  o_wr_data,
-    output logic                          o_complete,
-    output zk_mode_e                      o_mode,
-    output logic         [FFT_BITS_W-1:0] o_bits,
-    output logic                          o_impulse,
-    output logic signed  [    SAMPLE_W:0] o_move
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_enable,
+    input  zk_mode_e                        i_mode,
+    input  logic                            i_prune,
+    input  logic         [FFT_MARGIN_W-1:0] i_margin,
+    input  logic                            i_td_valid,
+    input  zk_sample_t                      i_td_data,
+    input  zk_td_tag_t                      i_td_tag,
+    output logic                            o_wr_en,
+    output zk_fft_addr_t                    o_wr_addr,
+    output zk_fft_word_t                    o_wr_data,
+    output logic                            o_complete,
+    output zk_mode_e                        o_mode,
+    output logic                            o_prune,
+    output logic         [FFT_MARGIN_W-1:0] o_margin,
+    output logic         [  FFT_BITS_W-1:0] o_bits,
+    output logic                            o_impulse,
+    output logic signed  [      SAMPLE_W:0] o_move
 );
 
   logic open_r;
   zk_fft_addr_t count_r;
   zk_fft_addr_t last_count;
   zk_mode_e mode_r;
+  logic prune_r;
+  logic [FFT_MARGIN_W-1:0] margin_r;
   logic [FFT_BITS_W-1:0] bits_r;
   logic impulse_r;
   logic signed [SAMPLE_W:0] move_r;
@@ -67,6 +73,8 @@ module zk_fft_collect
     if (start) begin
       count_r <= zk_fft_addr_t'(1'b1);
       mode_r <= i_mode;
+      prune_r <= i_prune;
+      margin_r <= i_margin;
       bits_r <= sample_bits;
       impulse_r <= i_td_tag.impulse;
       move_r <= i_td_tag.window_move;
@@ -91,6 +99,8 @@ module zk_fft_collect
   assign o_wr_data = wr_data_r;
   assign o_complete = complete_r;
   assign o_mode = mode_r;
+  assign o_prune = prune_r;
+  assign o_margin = margin_r;
   assign o_bits = bits_r;
   assign o_impulse = impulse_r;
   assign o_move = move_r;

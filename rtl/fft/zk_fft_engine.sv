@@ -7,6 +7,9 @@ module zk_fft_engine
     input  logic                          i_in_place,
     input  zk_fft_log2_t                  i_log2,
     input  logic         [FFT_BITS_W-1:0] i_bits,
+    input  logic                          i_prune,
+    input  zk_fft_addr_t                  i_first,
+    input  zk_fft_addr_t                  i_last_offset,
     output logic                          o_rd_en,
     output zk_fft_addr_t                  o_rd_addr,
     output logic                          o_rd_buf,
@@ -21,9 +24,8 @@ module zk_fft_engine
     output logic                          o_busy
 );
 
-  localparam int COUNT_W = FFT_ADDR_W;
   localparam int ANGLE_W = FFT_CIRCLE_W;
-  localparam int JOINT_W = ANGLE_W - 2;
+  localparam int JOINT_W = FFT_JOINT_W;
   localparam zk_fft_exp_t UNIT_SHIFT_EXP = 8'sd14;
 
   typedef enum logic [1:0] {
@@ -43,12 +45,10 @@ module zk_fft_engine
   logic [FFT_SHIFT_W-1:0] shift_r;
   zk_fft_exp_t exp_r;
   logic [FFT_BITS_W-1:0] bits_r;
-  zk_fft_addr_t mask_r;
-  zk_fft_addr_t span_bit_r;
+  logic prune_r;
+  zk_fft_addr_t first_r;
+  zk_fft_addr_t last_offset_r;
   logic [FFT_LOG2_W-1:0] joint_shift_r;
-  logic [COUNT_W-1:0] read_count_r;
-  logic [COUNT_W-1:0] write_count_r;
-  logic [COUNT_W-1:0] last_count;
   logic [2:0] phase_r;
   logic issue;
   logic last_issue;
@@ -56,17 +56,6 @@ module zk_fft_engine
   logic active;
 
   assign active = (state_r != ENGINE_IDLE);
-  assign last_count = ~({COUNT_W{1'b1}} << log2_r);
-
-  // butterfly order addresses
-  function automatic zk_fft_addr_t pass_addr(
-      input logic [COUNT_W-1:0] count, input zk_fft_addr_t mask, input zk_fft_addr_t span_bit);
-    zk_fft_addr_t group;
-    zk_fft_addr_t position;
-    group = zk_fft_addr_t'(count >> 2);
-    position = (count[0] ? span_bit : '0) | (count[1] ? (span_bit << 1) : '0);
-    return ((group & ~mask) << 2) | position | (group & mask);
-  endfunction
 
   // pass setup
   logic [FFT_SHIFT_W-1:0] block_bits;
@@ -146,31 +135,57 @@ module zk_fft_engine
     if ((state_r == ENGINE_IDLE) && i_start) begin
       in_place_r <= i_in_place;
       log2_r <= i_log2;
+      prune_r <= i_prune;
+      first_r <= i_first;
+      last_offset_r <= i_last_offset;
       exp_r <= '0;
     end else if (state_r == ENGINE_SETUP) begin
       radix2_r <= radix2_nxt;
       span_r <= span_nxt;
       shift_r <= shift_nxt;
       exp_r <= exp_r + $signed({3'b000, shift_nxt}) - UNIT_SHIFT_EXP;
-      mask_r <= zk_fft_addr_t'((1 << span_nxt) - 1);
-      span_bit_r <= zk_fft_addr_t'(1 << span_nxt);
       joint_shift_r <= 4'd11 - span_nxt;
     end
   end
 
   // read issue
+  zk_fft_addr_t read_addr;
+  logic [1:0] read_k;
+  logic [JOINT_W-1:0] read_j;
+  logic read_last;
+  zk_fft_addr_t read_count;
+  // every point a butterfly needs is read, whether or not its own output is kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *) logic read_keep;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  zk_fft_order u_read_order (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_load       (state_r == ENGINE_SETUP),
+      .i_step       (issue),
+      .i_log2       (log2_r),
+      .i_radix2     (radix2_nxt),
+      .i_span       (span_nxt),
+      .i_prune      (prune_r),
+      .i_first      (first_r),
+      .i_last_offset(last_offset_r),
+      .o_addr       (read_addr),
+      .o_k          (read_k),
+      .o_j          (read_j),
+      .o_keep       (read_keep),
+      .o_last       (read_last),
+      .o_count      (read_count)
+  );
+
   assign issue = (state_r == ENGINE_READ) && (!in_place_r || !phase_r[2]);
-  assign last_issue = issue && (read_count_r == last_count);
+  assign last_issue = issue && read_last;
 
   always_ff @(posedge i_clk) begin
     if (state_r == ENGINE_SETUP) begin
-      read_count_r <= '0;
       phase_r <= '0;
     end else if (state_r == ENGINE_READ) begin
       phase_r <= phase_r + 3'd1;
-      if (issue) begin
-        read_count_r <= read_count_r + 1'b1;
-      end
     end
   end
 
@@ -187,7 +202,7 @@ module zk_fft_engine
   zk_fft_word_t rd_data_r;
   logic [JOINT_W-1:0] joint_group;
 
-  assign joint_group = JOINT_W'(zk_fft_addr_t'(read_count_r >> 2) & mask_r) << joint_shift_r;
+  assign joint_group = read_j << joint_shift_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -203,8 +218,8 @@ module zk_fft_engine
 
   always_ff @(posedge i_clk) begin
     if (issue) begin
-      rd_addr_r <= pass_addr(read_count_r, mask_r, span_bit_r);
-      rd_k_r <= read_count_r[1:0];
+      rd_addr_r <= read_addr;
+      rd_k_r <= read_k;
       joint_r <= joint_group;
     end
   end
@@ -269,26 +284,44 @@ module zk_fft_engine
   assign pipe_busy = rd_en_r || rd_valid_r || data_valid_r || butterfly_busy;
 
   // write port and block scaling
+  zk_fft_addr_t write_addr;
+  logic write_keep;
+  zk_fft_addr_t write_count;
+  logic write_en;
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *) logic [1:0] write_k;
+  (* unused *) logic [JOINT_W-1:0] write_j;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic write_last;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      write_count_r <= '0;
-    end else if (state_r == ENGINE_SETUP) begin
-      write_count_r <= '0;
-    end else if (butterfly_valid) begin
-      write_count_r <= write_count_r + 1'b1;
-    end
-  end
+  // a pruned pass writes only the outputs that reach the kept bins, and B is measured on those
+  zk_fft_order u_write_order (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_load       (state_r == ENGINE_SETUP),
+      .i_step       (butterfly_valid),
+      .i_log2       (log2_r),
+      .i_radix2     (radix2_nxt),
+      .i_span       (span_nxt),
+      .i_prune      (prune_r),
+      .i_first      (first_r),
+      .i_last_offset(last_offset_r),
+      .o_addr       (write_addr),
+      .o_k          (write_k),
+      .o_j          (write_j),
+      .o_keep       (write_keep),
+      .o_last       (write_last),
+      .o_count      (write_count)
+  );
 
-  assign o_wr_addr = pass_addr(write_count_r, mask_r, span_bit_r);
-
+  assign write_en = butterfly_valid && write_keep;
 
   always_ff @(posedge i_clk) begin
     if ((state_r == ENGINE_IDLE) && i_start) begin
       bits_r <= i_bits;
     end else if (state_r == ENGINE_SETUP) begin
       bits_r <= '0;
-    end else if (butterfly_valid) begin
+    end else if (write_en) begin
       bits_r <= bits_r | word_bits(butterfly_data.re) | word_bits(butterfly_data.im);
     end
   end
@@ -296,7 +329,8 @@ module zk_fft_engine
   assign o_rd_en = rd_en_r;
   assign o_rd_addr = rd_addr_r;
   assign o_rd_buf = in_place_r ? 1'b0 : pass_odd_r;
-  assign o_wr_en = butterfly_valid;
+  assign o_wr_en = write_en;
+  assign o_wr_addr = write_addr;
   assign o_wr_buf = in_place_r ? 1'b0 : !pass_odd_r;
   assign o_wr_data = butterfly_data;
   assign o_done = (state_r == ENGINE_DRAIN) && !pipe_busy && last_pass_r;
@@ -309,7 +343,10 @@ module zk_fft_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (state_r == ENGINE_IDLE));
   a_writes_match_reads :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((state_r == ENGINE_DRAIN) && !pipe_busy) |-> (write_count_r == read_count_r));
+      ((state_r == ENGINE_DRAIN) && !pipe_busy) |-> (write_count == read_count));
+  a_last_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (butterfly_valid && write_last) |=> !butterfly_valid && (state_r == ENGINE_DRAIN));
   a_in_place_no_collision :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_place_r |-> !(o_rd_en && o_wr_en));
 `endif

@@ -9,6 +9,7 @@ package zk_fft_pkg;
   localparam int FFT_LOG2_W = 4;
   localparam int FFT_TWIDDLE_W = 16;
   localparam int FFT_CIRCLE_W = 13;
+  localparam int FFT_JOINT_W = FFT_CIRCLE_W - 2;
   localparam int FFT_MARGIN_W = 6;
   localparam int FFT_BUFFERS = 3;
 

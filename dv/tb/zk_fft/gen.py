@@ -22,6 +22,16 @@ TESTS = {
     "mode3": ("large", [3] * 3, [0, 6, 0], {"ready_pct": 70}),
     "busy": ("large", [1, 1, 2, 2, 3, 3], [0] * 6, {"ready_pct": 100, "check_busy": 1}),
     "prune": ("large", [1, 2, 3], [0, 0, 0], {"ready_pct": 80, "prune": 1, "margin": 37}),
+    "busy_pruned": ("large", [1, 1, 2, 2, 3, 3], [0] * 6,
+                    {"ready_pct": 100, "prune": 1, "margin": 32, "check_busy": 1}),
+    "prune_switch": ("large", [1, 1, 1, 1, 2, 2, 3, 3, 3], [0, 20, 0, 6, 0, 0, 0, 6, 0],
+                     {"ready_pct": 85, "prune": 2, "margin": 45, "scramble_prune": 1}),
+    "prune_dp_reset": ("large", [1] * 6, [0] * 6,
+                       {"ready_pct": 80, "prune": 1, "margin": 32, "reset_at": 3 * 21120 + 9000,
+                        "reset_len": 7, "reset_kind": 0}),
+    "prune_rst_reset": ("large", [2] * 4, [0] * 4,
+                        {"ready_pct": 80, "prune": 1, "margin": 32, "reset_at": 103600, "reset_len": 3,
+                         "reset_kind": 1}),
     "mode_switch": ("large", [3, 1, 2, 1, 3], [0] * 5, {"ready_pct": 90, "spacing": 8, "equal_windows": 1}),
     "job": ("large", [1, 1, 1, 2, 2, 2, 3, 3], [0] * 8,
             {"ready_pct": 100, "jobs": 8, "job_valid_pct": 100, "check_busy": 1}),
@@ -54,7 +64,7 @@ TESTS = {
 }
 
 DEFAULTS = {
-    "spacing": 10, "gap": 64, "ready_pct": 100, "prune": 0, "margin": 0, "check_busy": 0,
+    "spacing": 10, "gap": 64, "ready_pct": 100, "prune": 0, "margin": 0, "scramble_prune": 0, "check_busy": 0,
     "stall_symbol": -1, "stall_clocks": 0, "expect_overruns": 0, "reset_at": 0, "reset_len": 0,
     "reset_kind": 0, "equal_windows": 0, "disable_at": 0, "disable_len": 0, "jobs": 0, "job_narrow": 0, "job_valid_pct": 100,
     "prof_ready_pct": 100,
@@ -111,16 +121,22 @@ def main():
             i, q = ofdm_window(rng, build, mode, level)
             impulse = int(index % 3 == 2)
             move = int(rng.integers(-4096, 4096))
-            win.write(f"{mode} {impulse} {move}\n")
+            # prune 2 prunes every other window
+            prune = bool(index % 2) if scenario["prune"] == 2 else bool(scenario["prune"])
+            win.write(f"{mode} {impulse} {move} {int(prune)}\n")
             win.write("".join(f"{a} {b}\n" for a, b in zip(i, q)))
             spectrum = np.fft.fft(i + 1j * q)
-            first, last = carrier_range(build, mode, scenario["prune"], scenario["margin"])
+            first, last = carrier_range(build, mode, prune, scenario["margin"])
             seg = SEGMENT_CARRIERS[mode]
             bins = (np.arange(first, last + 1) - 13 * seg // 2) % i.size
-            exp.write(f"{first} {last - first + 1}\n")
+            # SQNR on the same carriers of the whole, unpruned transform
+            whole_re, whole_im, whole_exp = bittrue.zk_fft(i, q, i.size, "fft")
+            whole = (whole_re[bins] + 1j * whole_im[bins]) * 2.0 ** whole_exp
+            whole_sqnr = 10 * np.log10(np.sum(np.abs(spectrum[bins]) ** 2)
+                                       / np.sum(np.abs(whole - spectrum[bins]) ** 2))
+            exp.write(f"{first} {last - first + 1} {whole_sqnr:.4f}\n")
             exp.write("".join(f"{v.real:.6f} {v.imag:.6f}\n" for v in spectrum[bins]))
-            carrier, re, im, exponent = bittrue.symbol(i, q, mode, small, bool(scenario["prune"]),
-                                                       scenario["margin"])
+            carrier, re, im, exponent = bittrue.symbol(i, q, mode, small, prune, scenario["margin"])
             assert carrier[0] == first and carrier[-1] == last
             bit.write(f"{exponent}\n")
             bit.write("".join(f"{a} {b}\n" for a, b in zip(re, im)))

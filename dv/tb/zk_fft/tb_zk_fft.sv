@@ -10,6 +10,8 @@ module tb_zk_fft;
   localparam int MAX_JOBS = 10;
   localparam int MAX_JOB_N = MAX_N / 4;
   localparam real SQNR_MIN_DB = 55.0;
+  // a pruned symbol may not lose precision against the whole transform on the same carriers
+  localparam real PRUNE_LOSS_MAX_DB = 0.5;
 
   // 20% of a GI 1/32 symbol for the symbol, 25% for the symbol and one job
   function automatic int symbol_clocks(int mode);
@@ -88,6 +90,7 @@ module tb_zk_fft;
   int ready_pct;
   int prune;
   int margin;
+  int scramble_prune;
   int check_busy;
   int stall_symbol;
   int stall_clocks;
@@ -106,11 +109,13 @@ module tb_zk_fft;
   int win_mode[MAX_WINDOWS];
   int win_impulse[MAX_WINDOWS];
   int win_move[MAX_WINDOWS];
+  int win_prune[MAX_WINDOWS];
   int win_size[MAX_WINDOWS];
   int win_i[MAX_WINDOWS][MAX_N];
   int win_q[MAX_WINDOWS][MAX_N];
   int exp_first[MAX_WINDOWS];
   int exp_count[MAX_WINDOWS];
+  real exp_whole_sqnr[MAX_WINDOWS];
   real exp_re[MAX_WINDOWS][CARRIERS_MAX];
   real exp_im[MAX_WINDOWS][CARRIERS_MAX];
   int bit_exp[MAX_WINDOWS];
@@ -148,6 +153,7 @@ module tb_zk_fft;
         "ready_pct": ready_pct = value;
         "prune": prune = value;
         "margin": margin = value;
+        "scramble_prune": scramble_prune = value;
         "check_busy": check_busy = value;
         "stall_symbol": stall_symbol = value;
         "stall_clocks": stall_clocks = value;
@@ -171,7 +177,7 @@ module tb_zk_fft;
 
     open_file(fd, "windows.txt");
     for (int w = 0; w < windows; w++) begin
-      if ($fscanf(fd, "%d %d %d\n", win_mode[w], win_impulse[w], win_move[w]) != 3)
+      if ($fscanf(fd, "%d %d %d %d\n", win_mode[w], win_impulse[w], win_move[w], win_prune[w]) != 4)
         $fatal(1, "windows.txt: header %0d", w);
       win_size[w] = 1 << (FFT_LOG2_MIN - 1 + win_mode[w]);
       for (int n = 0; n < win_size[w]; n++) begin
@@ -183,7 +189,8 @@ module tb_zk_fft;
 
     open_file(fd, "expect.txt");
     for (int w = 0; w < windows; w++) begin
-      if ($fscanf(fd, "%d %d\n", exp_first[w], exp_count[w]) != 2) $fatal(1, "expect.txt: header");
+      if ($fscanf(fd, "%d %d %f\n", exp_first[w], exp_count[w], exp_whole_sqnr[w]) != 3)
+        $fatal(1, "expect.txt: header");
       for (int c = 0; c < exp_count[w]; c++) begin
         if ($fscanf(fd, "%f %f\n", exp_re[w][c], exp_im[w][c]) != 2) $fatal(1, "expect.txt: value");
       end
@@ -272,6 +279,11 @@ module tb_zk_fft;
       td_tag.window_move <= (n == 0) ? (SAMPLE_W + 1)'(win_move[w]) : (SAMPLE_W + 1)'($urandom);
       @(posedge clk);
       drive_idle();
+      // the prune setting counts only at the first sample
+      if (n == 0 && scramble_prune != 0) begin
+        prune_cfg  <= 1'($urandom);
+        margin_cfg <= FFT_MARGIN_W'($urandom);
+      end
       if (n == win_size[w] - 1) begin
         completed = 1;
         completed_last = w;
@@ -306,7 +318,7 @@ module tb_zk_fft;
     rst_n = 1'b0;
     dp_rst_n = 1'b0;
     enable = 1'b1;
-    prune_cfg = prune != 0;
+    prune_cfg = 1'b0;
     margin_cfg = FFT_MARGIN_W'(margin);
     mode = zk_mode_e'(win_mode[0] - 1);
     td_valid = 1'b0;
@@ -319,6 +331,8 @@ module tb_zk_fft;
     for (int w = 0; w < windows; w++) begin
       pace = (equal_windows != 0) ? spacing * MAX_N / win_size[w] : spacing;
       mode <= zk_mode_e'(win_mode[w] - 1);
+      prune_cfg <= win_prune[w] != 0;
+      margin_cfg <= FFT_MARGIN_W'(margin);
       if (in_reset) begin
         wait (!in_reset);
         // the next window starts in the first cycle after the reset
@@ -477,6 +491,13 @@ module tb_zk_fft;
                  symbol_exp, carrier_count, sqnr);
         if (sqnr < SQNR_MIN_DB)
           $fatal(1, "window %0d: SQNR %0.2f dB below %0.1f dB", w, sqnr, SQNR_MIN_DB);
+        if (win_prune[w] != 0 || SMALL_BUILD) begin
+          $display(
+              "symbol %0d pruned: SQNR %0.2f dB, whole transform on the same carriers %0.2f dB", w,
+              sqnr, exp_whole_sqnr[w]);
+          if (sqnr < exp_whole_sqnr[w] - PRUNE_LOSS_MAX_DB)
+            $fatal(1, "window %0d: pruning lost %0.2f dB", w, exp_whole_sqnr[w] - sqnr);
+        end
         if (sqnr < min_sqnr[win_mode[w]]) min_sqnr[win_mode[w]] = sqnr;
         void'(pending.pop_front());
         symbols_done++;

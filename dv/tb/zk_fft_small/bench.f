@@ -5,6 +5,7 @@ rtl/fft/zk_fft_pkg.sv
 rtl/fft/zk_fft_twiddle_rom.sv
 rtl/fft/zk_fft_twiddle.sv
 rtl/fft/zk_fft_butterfly.sv
+rtl/fft/zk_fft_order.sv
 rtl/fft/zk_fft_engine.sv
 rtl/fft/zk_fft_collect.sv
 rtl/fft/zk_fft_readout.sv

@@ -68,8 +68,34 @@ def _check_words(re, im):
         raise ValueError("buffer word outside 16 bits")
 
 
-def engine(re, im):
+def address_residue(size, digits, last_bit=False):
+    """Bin residue fixed at each address once `digits` radix-4 digits (and the
+    radix-2 digit when last_bit) are done: the low digits of the bins the
+    address can still become."""
+    log2 = size.bit_length() - 1
+    address = np.arange(size, dtype=np.int64)
+    residue = np.zeros(size, dtype=np.int64)
+    for digit in range(digits):
+        residue |= ((address >> (log2 - 2 - 2 * digit)) & 3) << (2 * digit)
+    if last_bit:
+        residue |= (address & 1) << (2 * digits)
+    return residue
+
+
+def kept_outputs(size, digits, last_bit, first, width):
+    """Outputs a pruned pass writes: those whose residue some bin of the kept
+    range first, first + 1, ..., first + width - 1 (mod M) shares."""
+    modulus = 1 << (2 * digits + int(last_bit))
+    offset = (address_residue(size, digits, last_bit) - first) % modulus
+    return offset < width
+
+
+def engine(re, im, first=0, width=None):
     """Run the passes in place on a buffer of M = 2**m points.
+
+    With width set (a pruned symbol), only the outputs that can reach the bins
+    first to first + width - 1 (mod M) are written, and B is measured over
+    them. Unwritten values are returned as zero.
 
     Returns the buffer in digit-reversed order, the block exponent and the
     per-pass (B, t) pairs.
@@ -113,6 +139,10 @@ def engine(re, im):
             out_re[:, k], out_im[:, k] = _twiddle_round(y_re[k], y_im[k], w_re, w_im, shift)
         a_re = out_re.reshape(size)
         a_im = out_im.reshape(size)
+        if width is not None:
+            kept = kept_outputs(size, p + 1, False, first, width)
+            a_re = np.where(kept, a_re, 0)
+            a_im = np.where(kept, a_im, 0)
         passes.append((bits, shift))
         exponent += shift - 14
 
@@ -129,6 +159,10 @@ def engine(re, im):
             out_re[:, k], out_im[:, k] = _twiddle_round(y_re, y_im, TWIDDLE_ONE, 0, shift)
         a_re = out_re.reshape(size)
         a_im = out_im.reshape(size)
+        if width is not None:
+            kept = kept_outputs(size, log2 // 2, True, first, width)
+            a_re = np.where(kept, a_re, 0)
+            a_im = np.where(kept, a_im, 0)
         passes.append((bits, shift))
         exponent += shift - 14
 
@@ -153,13 +187,14 @@ def bin_address(size):
     return address
 
 
-def fft(re, im):
+def fft(re, im, first=0, width=None):
     """Forward transform of a collected window or any 16-bit buffer.
 
     Returns (re, im, exponent) in natural bin order, with
-    z * 2**exponent ~ sum x[n] exp(-2 pi i n f / M).
+    z * 2**exponent ~ sum x[n] exp(-2 pi i n f / M). With width set, only
+    bins first to first + width - 1 (mod M) hold transform values.
     """
-    a_re, a_im, exponent, _ = engine(re, im)
+    a_re, a_im, exponent, _ = engine(re, im, first, width)
     address = bin_address(a_re.size)
     return a_re[address], a_im[address], exponent
 
@@ -171,8 +206,10 @@ def ifft_job(re, im):
     return a_im[address], a_re[address], exponent
 
 
-def zk_fft(re, im, size, job="fft"):
-    """Integer I/Q of one window ("fft", 12-bit) or one job ("ifft", 16-bit)."""
+def zk_fft(re, im, size, job="fft", first=0, width=None):
+    """Integer I/Q of one window ("fft", 12-bit) or one job ("ifft", 16-bit).
+
+    first and width give the kept bins of a pruned window."""
     re = np.asarray(re, dtype=np.int64)
     im = np.asarray(im, dtype=np.int64)
     if re.shape != (size,) or im.shape != (size,):
@@ -181,7 +218,7 @@ def zk_fft(re, im, size, job="fft"):
         limit = 1 << (SAMPLE_BITS - 1)
         if np.any((re < -limit) | (re >= limit) | (im < -limit) | (im >= limit)):
             raise ValueError("window sample outside 12 bits")
-        return fft(re, im)
+        return fft(re, im, first, width)
     if job == "ifft":
         return ifft_job(re, im)
     raise ValueError("job must be fft or ifft")
@@ -194,7 +231,6 @@ def job_size(mode, small=False, narrow=False):
 
 
 def carrier_range(mode, small=False, prune=False, margin=0):
-    # pruning narrows the readout only, every butterfly still runs
     segment = SEGMENT_CARRIERS[mode]
     if small or prune:
         if not 0 <= margin <= 63:
@@ -210,10 +246,12 @@ def symbol(i_samples, q_samples, mode, small=False, prune=False, margin=0):
     the value stored for bin (c - 13 S / 2) mod N.
     """
     size = 1 << (SMALL_LOG2 if small else LARGE_LOG2)[mode]
-    bins_re, bins_im, exponent = zk_fft(i_samples, q_samples, size, "fft")
     carrier = carrier_range(mode, small, prune, margin)
     signed_bin = carrier - 13 * SEGMENT_CARRIERS[mode] // 2
     index = np.mod(signed_bin, size)
+    # a pruned window computes only the butterflies that reach its range
+    width = carrier.size if (small or prune) else None
+    bins_re, bins_im, exponent = zk_fft(i_samples, q_samples, size, "fft", int(index[0]), width)
     return carrier, bins_re[index], bins_im[index], exponent
 
 
