@@ -29,7 +29,7 @@ module zk_fft_order
   zk_fft_addr_t block_mask_r;
   logic [FFT_LOG2_W-1:0] residue_log2_r;
   zk_fft_addr_t residue_mask_r;
-  zk_fft_addr_t output_mask_r;
+  logic [1:0] first_digit_r;
   zk_fft_addr_t last_count_r;
 
   logic [FFT_LOG2_W-1:0] block_log2;
@@ -37,7 +37,7 @@ module zk_fft_order
   zk_fft_addr_t span_mask;
   zk_fft_addr_t block_mask;
   zk_fft_addr_t residue_mask;
-  zk_fft_addr_t output_mask;
+  logic [1:0] first_digit;
   zk_fft_addr_t last_block;
   zk_fft_addr_t last_count;
 
@@ -46,7 +46,7 @@ module zk_fft_order
   assign span_mask = ~(ONES << i_span);
   assign block_mask = ~(ONES << block_log2);
   assign residue_mask = ~(ONES << residue_log2);
-  assign output_mask = ~(ONES << (i_log2 - i_span));
+  assign first_digit = 2'(i_first >> residue_log2);
   assign last_block = (i_prune && (i_last_offset < residue_mask)) ? i_last_offset : residue_mask;
   assign last_count = (last_block << block_log2) | block_mask;
 
@@ -59,26 +59,39 @@ module zk_fft_order
       block_mask_r <= block_mask;
       residue_log2_r <= residue_log2;
       residue_mask_r <= residue_mask;
-      output_mask_r <= output_mask;
+      first_digit_r <= first_digit;
       last_count_r <= last_count;
     end
   end
 
-  // point counter and block residue
+  // point counter, block and block residue
   logic [FFT_ADDR_W-1:0] count_r;
+  zk_fft_addr_t block_r;
   zk_fft_addr_t residue_r;
+  logic wrapped_r;
   zk_fft_addr_t count_nxt;
+  zk_fft_addr_t block_nxt;
   zk_fft_addr_t residue_nxt;
+  logic wrapped_nxt;
+  logic block_end;
+
+  assign block_end = (count_r & block_mask_r) == block_mask_r;
 
   always_comb begin
     if (i_load) begin
       count_nxt   = '0;
+      block_nxt   = '0;
       residue_nxt = i_prune ? (i_first & residue_mask) : '0;
+      wrapped_nxt = 1'b0;
     end else begin
       count_nxt   = count_r + zk_fft_addr_t'(1);
+      block_nxt   = block_r;
       residue_nxt = residue_r;
-      if ((count_r & block_mask_r) == block_mask_r) begin
+      wrapped_nxt = wrapped_r;
+      if (block_end) begin
+        block_nxt   = block_r + zk_fft_addr_t'(1);
         residue_nxt = (residue_r + zk_fft_addr_t'(1)) & residue_mask_r;
+        wrapped_nxt = wrapped_r || (residue_r == residue_mask_r);
       end
     end
   end
@@ -86,7 +99,9 @@ module zk_fft_order
   always_ff @(posedge i_clk) begin
     if (i_load || i_step) begin
       count_r   <= count_nxt;
+      block_r   <= block_nxt;
       residue_r <= residue_nxt;
+      wrapped_r <= wrapped_nxt;
     end
   end
 
@@ -96,11 +111,11 @@ module zk_fft_order
   logic prune_nxt;
   logic [FFT_LOG2_W-1:0] residue_log2_nxt;
   zk_fft_addr_t span_mask_nxt;
-  zk_fft_addr_t output_mask_nxt;
+  logic [1:0] first_digit_nxt;
   zk_fft_addr_t last_count_nxt;
   zk_fft_addr_t group_nxt;
   logic [1:0] digit;
-  zk_fft_addr_t output_residue;
+  logic [1:0] offset_digit;
   zk_fft_addr_t offset;
 
   assign log2_nxt = i_load ? i_log2 : log2_r;
@@ -108,13 +123,22 @@ module zk_fft_order
   assign prune_nxt = i_load ? i_prune : prune_r;
   assign residue_log2_nxt = i_load ? residue_log2 : residue_log2_r;
   assign span_mask_nxt = i_load ? span_mask : span_mask_r;
-  assign output_mask_nxt = i_load ? output_mask : output_mask_r;
+  assign first_digit_nxt = i_load ? first_digit : first_digit_r;
   assign last_count_nxt = i_load ? last_count : last_count_r;
 
   assign group_nxt = (count_nxt >> 2) & span_mask_nxt;
   assign digit = radix2_nxt ? {1'b0, count_nxt[0]} : count_nxt[1:0];
-  assign output_residue = residue_nxt | (zk_fft_addr_t'(digit) << residue_log2_nxt);
-  assign offset = (output_residue - i_first) & output_mask_nxt;
+
+  // Distance of the output's residue above the first kept bin. Block b holds residue
+  // (F + b) mod 2**rb, so the distance is b plus a whole number of 2**rb, and no adder on
+  // the address is needed.
+  always_comb begin
+    offset_digit = digit - first_digit_nxt - 2'(wrapped_nxt);
+    if (radix2_nxt) begin
+      offset_digit[1] = 1'b0;
+    end
+  end
+  assign offset = block_nxt | (zk_fft_addr_t'(offset_digit) << residue_log2_nxt);
 
   zk_fft_addr_t addr_r;
   logic keep_r;
@@ -122,7 +146,9 @@ module zk_fft_order
 
   always_ff @(posedge i_clk) begin
     if (i_load || i_step) begin
-      addr_r <= digit_reverse(output_residue, log2_nxt) | group_nxt;
+      addr_r <= digit_reverse(
+          residue_nxt | (zk_fft_addr_t'(digit) << residue_log2_nxt), log2_nxt
+      ) | group_nxt;
       keep_r <= !prune_nxt || (offset <= i_last_offset);
       last_r <= count_nxt == last_count_nxt;
     end
