@@ -40,6 +40,7 @@ port                    dir   type                        meaning
 ``o_llr_data``          out   ``zk_llr_pair_t``           ``g1`` for G1 (171), ``g2`` for G2 (133)
 ``o_llr_tag``           out   ``zk_btag_t``
 ``i_param_sets``        in    ``zk_param_set_t [2]``      published parameter sets, indexed by the epoch's low bit
+``i_mode``              in    ``zk_mode_e``               transmission mode, for the DQPSK positions
 ``i_layer_restart``     in    ``LAYERS``                  one-cycle pulse per layer, restarts its context
 ``i_tbus_req``          in    ``zk_tbus_req_t``           table bus
 ``o_tbus_rsp``          out   ``zk_tbus_rsp_t``
@@ -94,11 +95,51 @@ a 0, and b - a a multiple of 2 G.
 DQPSK
 -----
 
-DQPSK cells are detected against the cell at the same deinterleaved position
-of the layer one symbol earlier, kept in a previous-symbol RAM of 4,992 x 16
-bits. The product z = y conj(y_prev) is rotated by the phase map of
-``TABLE_DQPSK_MAP`` and demapped as a QPSK cell. This mode is not built, and
-the previous-symbol RAM is not instantiated.
+A DQPSK cell is detected against the cell that held the same position of the
+layer one symbol earlier. Position p of a layer is its cell count since the
+start modulo N, and it is set to 0 at every cell with ``frame_start``. The
+layer's N = nc x S cells of a symbol occupy the entries base to base + N - 1
+of the previous-symbol RAM, with nc = 96, 192 or 384 data carriers per
+segment from ``i_mode``, S the layer's own segment count and base = nc times
+the segment counts of the lower layers (A before B before C), all from the
+published set of the start cell's epoch. The RAM holds SEGMENTS x 384 entries
+of 20 bits (4,992 in the large build, 384 in the small build), each a whole
+cell (I, Q and CSI). A DQPSK cell reads the entry at base + p, which holds the
+previous cell (Ip, Qp, cp), and writes itself there, with CSI 0 when its tag
+has ``valid`` low.
+
+The product with the previous cell and its two diagonal sums are exact
+integers:
+
+.. code-block:: text
+
+    zI = I Ip + Q Qp        zQ = Q Ip - I Qp
+    a  = zI + zQ            b  = zI - zQ
+
+Index k = 2 b0 + b1 of ``TABLE_DQPSK_MAP`` holds the transmitted phase step
+e_k in units of pi/4, an odd number. The candidate point of index k lies in
+quadrant e_k[2:1] (0 for pi/4, 1 for 3 pi/4, 2 for 5 pi/4, 3 for 7 pi/4), and
+its correlation with z is u_k = a, -b, -a or b for quadrant 0, 1, 2 or 3. The
+max-log differences of the two bits are
+
+.. code-block:: text
+
+    D0 = max(u_0, u_1) - max(u_2, u_3)
+    D1 = max(u_0, u_2) - max(u_1, u_3)
+
+and each LLR follows the rule of `Soft demapping`_ with Δk replaced by Dk and
+the weight c = min(c, cp), the smaller CSI of the two cells. With the map
+(1, 7, 3, 5) for (00, 01, 10, 11), D0 = 2 zI and D1 = 2 zQ. A cell on the
+differential grid of doc/chest.rst (RMS amplitude about 90.5, CSI 8) and its
+reference give \|Dk\| of about 11,585 and an LLR of 3.
+
+The weight is 0, so every LLR of the cell is 0, when the cell's tag has
+``valid`` low, when either CSI is 0, and for every cell of a start up to
+and including its first cell at position N - 1, whose RAM entries belong to
+no earlier symbol of this start. In a correct stream those are the first N
+cells.
+A restart therefore restarts the differential reference with the delay
+lines. The RAM is never cleared.
 
 Bit deinterleaving
 ------------------
@@ -169,11 +210,20 @@ five for 64QAM), the puncture phase and the held X1. A context is waiting after 
 layer drops its cells without output.
 
 A cell with ``frame_start`` and ``valid`` high starts a waiting layer when
-the layer's modulation in ``i_param_sets[epoch[0]]`` (the tag's epoch) is a
-built one (QPSK) and its rate is one of the five code rates. The start loads
-the modulation and rate and clears the count and pointers, and the cell is
-processed as cell 0. Its frame start sets the puncture phase to 0. At every later ``frame_start`` cell of a
-running layer the published modulation and rate are compared with the loaded
+the layer's entry in ``i_param_sets[epoch[0]]`` (the tag's epoch) has one of
+the five code rates and a modulation that can start:
+
+* QPSK and 16QAM always;
+* 64QAM when the line total of ``TABLE_QAM64_DELAY`` is at most 360;
+* DQPSK when the layer has at least one segment and the segment counts of
+  layers A up to this layer sum to at most SEGMENTS (13 in the large build,
+  1 in the small build).
+
+The start loads the modulation and rate, and for DQPSK the base and N of
+`DQPSK`_. It clears the count, pointers and position, and the cell is
+processed as cell 0. Its frame start sets the puncture phase to 0. At every
+later ``frame_start`` cell of a running layer the published modulation and
+rate, and for a DQPSK layer also base and N, are compared with the loaded
 ones. When they are equal the layer streams on. When they differ the layer
 starts again with the new parameters at this cell if it could start a
 waiting layer, and goes waiting otherwise, dropping the cell.
@@ -203,15 +253,19 @@ start step, as zk_vit expects.
 Tables
 ------
 
-Both tables are held in flops, so the bus never waits for the datapath. A
-request is answered in the cycle after it is seen.
+Both tables are held in flops. A request is answered in the cycle after it
+is seen, except that a write to a table waits while a cell that may start a
+layer with that table's modulation, or a cell of such a layer, is inside the
+unit ahead of the stage that reads the table. A write therefore acts between
+two cells: the cells taken before it have made their start decisions and used
+the old table, and the later ones see the new table.
 
 =====================  =====  ============================================================
 table                  index  entry
 =====================  =====  ============================================================
 ``TABLE_QAM64_DELAY``  0-5    [6:0] transmit delay d_b of 64QAM bit b in cells, 0 to 120
 ``TABLE_DQPSK_MAP``    0-3    [2:0] phase step in units of pi/4 for (b0, b1) = index
-                              (b0 in index bit 1), as transmitted
+                              (b0 in index bit 1), as transmitted, an odd number
 =====================  =====  ============================================================
 
 ==========================================================  ========================
@@ -220,14 +274,18 @@ request                                                     response
 read of an index in range                                   ack, rdata = entry
 write of an index in range, table not in use                ack, entry replaced
 write of a delay above 120                                  ack with err, no change
+write of an even phase step ([0] clear)                     ack with err, no change
 write while a running layer uses the table                  ack with err, no change
 index 6-15 (QAM64) or 4-15 (DQPSK), or above 15             ack with err, no change
 ==========================================================  ========================
 
 ``TABLE_QAM64_DELAY`` is in use while a running layer has 64QAM, and
-``TABLE_DQPSK_MAP`` while a running layer has DQPSK. Neither is ever in use
-in this build. ``i_rst_n`` clears both tables to 0, and ``i_dp_rst_n``
-leaves them.
+``TABLE_DQPSK_MAP`` while a running layer has DQPSK. The limits apply to the
+entry field, so a delay write is refused when wdata[6:0] exceeds 120 and a
+phase write when wdata[0] is 0, whatever the upper bits hold. ``i_rst_n``
+clears both tables to 0, and ``i_dp_rst_n`` leaves them. A cleared phase map
+puts all four points in quadrant 0, so every DQPSK LLR is 0 until the map is
+loaded.
 
 Microarchitecture
 -----------------
