@@ -512,6 +512,7 @@ module zk_demod
       .o_llr_data     (llr_data),
       .o_llr_tag      (llr_tag),
       .i_param_sets   (param_sets_packed),
+      .i_mode         (mode),
       .i_layer_restart(layer_restart[LAYERS-1:0]),
       .i_tbus_req     (tbus_req),
       .o_tbus_rsp     (demap_tbus_rsp),

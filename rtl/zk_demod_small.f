@@ -55,7 +55,8 @@ rtl/chest/zk_chest_step.sv
 rtl/chest/zk_chest_column.sv
 rtl/chest/zk_chest.sv
 rtl/demap/zk_demap_pkg.sv
-rtl/demap/zk_demap_llr.sv
+rtl/demap/zk_demap_soft.sv
+rtl/demap/zk_demap_line.sv
 rtl/demap/zk_demap_punct.sv
 rtl/demap/zk_demap_table.sv
 rtl/demap/zk_demap.sv

@@ -19,6 +19,7 @@ module zk_demap
     output zk_btag_t     o_llr_tag,
 
     input zk_param_set_t [1:0] i_param_sets,
+    input zk_mode_e i_mode,
     input logic [DEMAP_LAYERS-1:0] i_layer_restart,
 
     input  zk_tbus_req_t i_tbus_req,
@@ -34,389 +35,420 @@ module zk_demap
     ACT_NEXT
   } action_e;
 
+  typedef logic [PREV_ADDR_W-1:0] prev_addr_t;
+
   logic run;
   logic dp_rst_n;
 
   assign run = i_rst_n && i_dp_rst_n;
   assign dp_rst_n = run;
 
-  function automatic logic restart_of(input zk_layer_e layer);
+
+  // published entry of the cell's layer and its dqpsk span
+  zk_mod_e published_mod;
+  zk_rate_e published_rate;
+  logic [SEG_SUM_W-1:0] segments_below;
+  logic [SEG_SUM_W-1:0] segments_own;
+  logic [SPAN_W-1:0] span_first;
+  logic [SPAN_W-1:0] span_cells;
+  logic span_ok;
+
+  always_comb begin
+    published_mod  = MOD_NONE;
+    published_rate = RATE_NONE;
+    segments_below = '0;
+    segments_own   = '0;
     for (int index = 0; index < DEMAP_LAYERS; index++) begin
-      if (int'(layer) == index && i_layer_restart[index]) begin
-        return 1'b1;
+      if (int'(i_cell_tag.layer) == index) begin
+        published_mod  = i_param_sets[i_cell_tag.epoch[0]].layer[index].modulation;
+        published_rate = i_param_sets[i_cell_tag.epoch[0]].layer[index].rate;
+        segments_own   = SEG_SUM_W'(i_param_sets[i_cell_tag.epoch[0]].layer[index].segments);
+      end else if (int'(i_cell_tag.layer) > index) begin
+        segments_below = segments_below +
+            SEG_SUM_W'(i_param_sets[i_cell_tag.epoch[0]].layer[index].segments);
       end
     end
-    return 1'b0;
-  endfunction
+  end
+
+  // nc = 96 << mode data carriers per segment
+  assign span_first = ((SPAN_W'(segments_below) << 6) + (SPAN_W'(segments_below) << 5)) << i_mode;
+  assign span_cells = ((SPAN_W'(segments_own) << 6) + (SPAN_W'(segments_own) << 5)) << i_mode;
+  assign span_ok = (segments_own != '0) &&
+      (int'(segments_below) + int'(segments_own) <= zk_build_pkg::SEGMENTS);
 
   // input register
   logic in_valid_r;
   zk_cell_t in_data_r;
   zk_btag_t in_tag_r;
   logic in_live_r;
+  zk_mod_e in_mod_r;
+  zk_rate_e in_rate_r;
+  prev_addr_t in_first_r;
+  prev_addr_t in_last_r;
+  logic in_span_ok_r;
   logic in_take;
-  logic in_move;
+  logic in_done;
 
-  // llr register
-  logic llr_valid_r;
-  zk_btag_t llr_tag_r;
-  logic llr_live_r;
-  zk_llr_t llr_i;
-  zk_llr_t llr_q;
-  logic issue;
-
-  assign in_move = in_valid_r && (!llr_valid_r || issue);
-  assign in_take = run && (!in_valid_r || in_move);
+  assign in_take = run && (!in_valid_r || in_done);
   assign o_cell_ready = in_take;
 
   always_ff @(posedge i_clk) begin
     if (!dp_rst_n) begin
       in_valid_r <= 1'b0;
-    end else if (in_take || in_move) begin
+    end else if (in_take || in_done) begin
       in_valid_r <= in_take && i_cell_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (in_take && i_cell_valid) begin
-      in_data_r <= i_cell_data;
-      in_tag_r  <= i_cell_tag;
+      in_data_r    <= i_cell_data;
+      in_tag_r     <= i_cell_tag;
+      in_mod_r     <= published_mod;
+      in_rate_r    <= published_rate;
+      in_first_r   <= PREV_ADDR_W'(span_first);
+      in_last_r    <= PREV_ADDR_W'(span_first + span_cells - 1'b1);
+      in_span_ok_r <= span_ok;
     end
   end
 
   // a restart drops every accepted cell of the layer
   always_ff @(posedge i_clk) begin
     if (in_take && i_cell_valid) begin
-      in_live_r <= !restart_of(i_cell_tag.layer);
-    end else if (in_valid_r && restart_of(in_tag_r.layer)) begin
+      in_live_r <= !restart_of(i_cell_tag.layer, i_layer_restart);
+    end else if (in_valid_r && restart_of(in_tag_r.layer, i_layer_restart)) begin
       in_live_r <= 1'b0;
     end
   end
 
-  // soft bits
-  zk_demap_llr u_llr (
-      .i_clk  (i_clk),
-      .i_en   (in_move),
-      .i_cell (in_data_r),
-      .i_erase(!in_tag_r.valid),
-      .o_llr_i(llr_i),
-      .o_llr_q(llr_q)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!dp_rst_n) begin
-      llr_valid_r <= 1'b0;
-    end else if (in_move || issue) begin
-      llr_valid_r <= in_move;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (in_move) begin
-      llr_tag_r  <= in_tag_r;
-      llr_live_r <= in_live_r && !restart_of(in_tag_r.layer);
-    end else if (llr_valid_r && restart_of(llr_tag_r.layer)) begin
-      llr_live_r <= 1'b0;
-    end
-  end
-
-  // layer contexts
-  zk_demap_ctx_t ctx_r[DEMAP_LAYERS];
-  zk_demap_ctx_t ctx;
-  zk_mod_e published_mod;
-  zk_rate_e published_rate;
+  // start decision against the layer's context
+  zk_demap_front_t front_r[DEMAP_LAYERS];
+  zk_demap_front_t front;
+  zk_demap_front_t front_nxt;
   logic [DEMAP_LAYER_W-1:0] layer_index;
   logic layer_ok;
+  logic qam64_fits;
   logic startable;
   logic changed;
   action_e action;
-  logic uses_line;
-  logic credit_ok;
-  logic [INTERVAL_W-1:0] wait_r;
-  logic [RESERVE_W-1:0] reserve_r;
-  logic [OUT_COUNT_W-1:0] out_count;
-  logic bit_done;
+  logic keep;
+  logic is_dqpsk;
+  prev_addr_t position;
+  zk_demap_item_t item;
+  logic hold_r;
 
-  assign layer_index = DEMAP_LAYER_W'(llr_tag_r.layer);
-  assign layer_ok = (int'(llr_tag_r.layer) < DEMAP_LAYERS);
+  assign layer_index = DEMAP_LAYER_W'(in_tag_r.layer);
+  assign layer_ok = (int'(in_tag_r.layer) < DEMAP_LAYERS);
 
   always_comb begin
-    ctx = '0;
-    published_mod = MOD_NONE;
-    published_rate = RATE_NONE;
+    front = '0;
     for (int index = 0; index < DEMAP_LAYERS; index++) begin
-      if (int'(llr_tag_r.layer) == index) begin
-        ctx = ctx_r[index];
-        published_mod = i_param_sets[llr_tag_r.epoch[0]].layer[index].modulation;
-        published_rate = i_param_sets[llr_tag_r.epoch[0]].layer[index].rate;
+      if (int'(in_tag_r.layer) == index) begin
+        front = front_r[index];
       end
     end
   end
 
-  assign startable = llr_tag_r.frame_start && llr_tag_r.valid &&
-      (published_mod == MOD_QPSK) && rate_known(
-      published_rate
-  );
-  assign changed = (published_mod != ctx.modulation) || (published_rate != ctx.rate);
+  always_comb begin
+    case (in_mod_r)
+      MOD_QPSK, MOD_16QAM: startable = 1'b1;
+      MOD_64QAM: startable = qam64_fits;
+      MOD_DQPSK: startable = in_span_ok_r;
+      MOD_NONE: startable = 1'b0;
+      default: startable = 1'b0;
+    endcase
+    startable = startable && in_tag_r.frame_start && in_tag_r.valid && rate_known(in_rate_r);
+  end
+
+  assign changed = (in_mod_r != front.modulation) || (in_rate_r != front.rate) ||
+      (in_mod_r == MOD_DQPSK && (in_first_r != front.first || in_last_r != front.last));
 
   always_comb begin
-    if (!layer_ok || !llr_live_r) begin
+    if (!layer_ok || !in_live_r) begin
       action = ACT_DROP;
-    end else if (!ctx.running) begin
+    end else if (!front.running) begin
       action = startable ? ACT_START : ACT_DROP;
-    end else if (llr_tag_r.frame_start && changed) begin
+    end else if (in_tag_r.frame_start && changed) begin
       action = startable ? ACT_START : ACT_STOP;
     end else begin
       action = ACT_NEXT;
     end
   end
 
-  assign uses_line = (action == ACT_START) || (action == ACT_NEXT);
-  assign credit_ok = (int'(out_count) + int'(reserve_r) + QPSK_BITS) <= OUT_DEPTH;
-  assign issue = llr_valid_r && (!uses_line || (wait_r == '0 && credit_ok));
+  assign keep = (action == ACT_START) || (action == ACT_NEXT);
 
-  logic issue_line;
-  logic line_filled;
-  logic [LINE_PTR_W-1:0] line_pointer;
-
-  assign issue_line   = issue && uses_line;
-  assign line_filled  = (action == ACT_NEXT) && (int'(ctx.fill) == LINE_FULL);
-  assign line_pointer = (action == ACT_NEXT) ? ctx.pointer : '0;
-
-  for (genvar layer = 0; layer < DEMAP_LAYERS; layer++) begin : g_ctx
-    logic mine;
-    assign mine = issue && layer_ok && (int'(llr_tag_r.layer) == layer);
-
-    always_ff @(posedge i_clk) begin
-      if (!dp_rst_n) begin
-        ctx_r[layer].running <= 1'b0;
-      end else if (i_layer_restart[layer]) begin
-        ctx_r[layer].running <= 1'b0;
-      end else if (mine && action == ACT_START) begin
-        ctx_r[layer].running <= 1'b1;
-      end else if (mine && action == ACT_STOP) begin
-        ctx_r[layer].running <= 1'b0;
+  // dqpsk position, back to the layer's first entry at every frame start
+  always_comb begin
+    front_nxt = front;
+    if (action == ACT_START) begin
+      front_nxt.running = 1'b1;
+      front_nxt.modulation = in_mod_r;
+      front_nxt.rate = in_rate_r;
+      front_nxt.first = in_first_r;
+      front_nxt.last = in_last_r;
+      front_nxt.has_reference = 1'b0;
+    end else if (action == ACT_STOP) begin
+      front_nxt.running = 1'b0;
+    end
+    position = in_tag_r.frame_start ? front_nxt.first : front.position;
+    if (keep && front_nxt.modulation == MOD_DQPSK) begin
+      if (position == front_nxt.last) begin
+        front_nxt.position = front_nxt.first;
+        front_nxt.has_reference = 1'b1;
+      end else begin
+        front_nxt.position = position + 1'b1;
       end
     end
-
-    always_ff @(posedge i_clk) begin
-      if (mine && action == ACT_START) begin
-        ctx_r[layer].modulation <= published_mod;
-        ctx_r[layer].rate <= published_rate;
-        ctx_r[layer].fill <= FILL_W'(1);
-        ctx_r[layer].pointer <= LINE_PTR_W'(1);
-      end else if (mine && action == ACT_NEXT) begin
-        if (int'(ctx.fill) != LINE_FULL) begin
-          ctx_r[layer].fill <= ctx.fill + 1'b1;
-        end
-        ctx_r[layer].pointer <= (int'(ctx.pointer) == LINE_FULL - 1) ? '0 : ctx.pointer + 1'b1;
-      end
-    end
-
-    assign o_running[layer] = ctx_r[layer].running;
   end
 
-  // issue spacing and output credit
-  always_ff @(posedge i_clk) begin
-    if (!dp_rst_n) begin
-      wait_r <= '0;
-    end else if (issue_line) begin
-      wait_r <= INTERVAL_W'(QPSK_INTERVAL - 1);
-    end else if (wait_r != '0) begin
-      wait_r <= wait_r - 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!dp_rst_n) begin
-      reserve_r <= '0;
-    end else if (issue_line || bit_done) begin
-      reserve_r <= reserve_r + (issue_line ? RESERVE_W'(QPSK_BITS) : '0) - RESERVE_W'(bit_done);
-    end
-  end
-
-  // line stage
-  logic line_valid_r;
-  logic [DEMAP_LAYER_W-1:0] line_layer_r;
-  logic [LINE_PTR_W-1:0] line_addr_r;
-  logic line_filled_r;
-  logic line_live_r;
-  logic line_frame_r;
-  zk_epoch_t line_epoch_r;
-  zk_rate_e line_rate_r;
-  zk_llr_t [QPSK_BITS-1:0] line_bits_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!dp_rst_n) begin
-      line_valid_r <= 1'b0;
-    end else if (issue_line || line_valid_r) begin
-      line_valid_r <= issue_line;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (issue_line) begin
-      line_layer_r   <= layer_index;
-      line_addr_r    <= line_pointer;
-      line_filled_r  <= line_filled;
-      line_frame_r   <= llr_tag_r.frame_start;
-      line_epoch_r   <= llr_tag_r.epoch;
-      line_rate_r    <= (action == ACT_START) ? published_rate : ctx.rate;
-      line_bits_r[0] <= llr_i;
-      line_bits_r[1] <= llr_q;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (issue_line) begin
-      line_live_r <= !i_layer_restart[layer_index];
-    end else if (line_valid_r && i_layer_restart[line_layer_r]) begin
-      line_live_r <= 1'b0;
-    end
-  end
-
-  // line rams, read at issue and written one clock later
-  logic [LLR_W-1:0] line_rdata[DEMAP_LAYERS];
-
-  for (genvar layer = 0; layer < DEMAP_LAYERS; layer++) begin : g_line
-    logic read;
-    logic write;
-    logic [LINE_ADDR_W-1:0] addr;
-
-    assign read  = issue_line && line_filled && (int'(layer_index) == layer);
-    assign write = line_valid_r && line_live_r && (int'(line_layer_r) == layer);
-    assign addr  = write ? LINE_ADDR_W'(line_addr_r) : LINE_ADDR_W'(line_pointer);
-
-    zk_spram #(
-        .DEPTH(LINE_DEPTH),
-        .WIDTH(LLR_W)
-    ) u_line (
-        .i_clk  (i_clk),
-        .i_ce   (run && (read || write)),
-        .i_we   (write),
-        .i_addr (addr),
-        .i_wdata(unsigned'(line_bits_r[0])),
-        .o_rdata(line_rdata[layer]),
-        .i_sleep(1'b0)
-    );
-
-`ifndef SYNTHESIS
-    a_port_once :
-    assert property (@(posedge i_clk) disable iff (!dp_rst_n) !(read && write));
-`endif
-  end
-
-  // deinterleaved bits
-  logic out_valid_r;
-  logic [DEMAP_LAYER_W-1:0] out_layer_r;
-  logic out_frame_r;
-  zk_epoch_t out_epoch_r;
-  zk_rate_e out_rate_r;
-  logic out_live_r;
-  zk_llr_t [QPSK_BITS-1:0] out_bits_r;
-  zk_llr_t line_old;
+  assign is_dqpsk = keep && front_nxt.modulation == MOD_DQPSK;
 
   always_comb begin
-    line_old = '0;
-    for (int index = 0; index < DEMAP_LAYERS; index++) begin
-      if (int'(line_layer_r) == index) begin
-        line_old = signed'(line_rdata[index]);
+    item.tag = in_tag_r;
+    item.modulation = front_nxt.modulation;
+    item.rate = front_nxt.rate;
+    item.start = (action == ACT_START);
+    item.has_reference = (action != ACT_START) && front.has_reference;
+  end
+
+  // stage 1: the previous cell arrives from the ram
+  logic s1_valid_r;
+  zk_demap_item_t s1_item_r;
+  logic s1_live_r;
+  zk_cell_t s1_cell_r;
+  zk_cell_t s1_prev_r;
+  logic s1_move;
+  logic soft_ready;
+
+  assign s1_move = s1_valid_r && !hold_r && soft_ready;
+  assign in_done = in_valid_r && (!keep || !s1_valid_r || s1_move);
+
+  for (genvar layer = 0; layer < DEMAP_LAYERS; layer++) begin : g_front
+    always_ff @(posedge i_clk) begin
+      if (!dp_rst_n) begin
+        front_r[layer] <= '0;
+      end else if (i_layer_restart[layer]) begin
+        front_r[layer].running <= 1'b0;
+      end else if (in_done && layer_ok && int'(layer_index) == layer && action != ACT_DROP) begin
+        front_r[layer] <= front_nxt;
       end
     end
+
+    assign o_running[layer] = front_r[layer].running;
   end
 
   always_ff @(posedge i_clk) begin
     if (!dp_rst_n) begin
-      out_valid_r <= 1'b0;
-    end else if (line_valid_r || out_valid_r) begin
-      out_valid_r <= line_valid_r;
+      s1_valid_r <= 1'b0;
+    end else if ((in_done && keep) || s1_move) begin
+      s1_valid_r <= in_done && keep;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (line_valid_r) begin
-      out_layer_r <= line_layer_r;
-      out_frame_r <= line_frame_r;
-      out_epoch_r <= line_epoch_r;
-      out_rate_r  <= line_rate_r;
-      if (line_filled_r) begin
-        out_bits_r[0] <= line_old;
-      end else begin
-        out_bits_r[0] <= '0;
-      end
-      out_bits_r[1] <= line_bits_r[1];
+    if (in_done && keep) begin
+      s1_item_r <= item;
+      s1_cell_r <= in_data_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (line_valid_r) begin
-      out_live_r <= line_live_r && !i_layer_restart[line_layer_r];
-    end else if (out_valid_r && i_layer_restart[out_layer_r]) begin
-      out_live_r <= 1'b0;
+    if (in_done && keep) begin
+      s1_live_r <= !restart_of(in_tag_r.layer, i_layer_restart);
+    end else if (s1_valid_r && restart_of(s1_item_r.tag.layer, i_layer_restart)) begin
+      s1_live_r <= 1'b0;
     end
   end
+
+  // previous-symbol ram: read as the cell enters stage 1, rewritten in the next clock
+  prev_addr_t prev_addr_r;
+  zk_cell_t prev_rdata;
+  zk_cell_t prev_wdata;
+  logic prev_read;
+
+  assign prev_read = in_done && is_dqpsk && in_live_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!dp_rst_n) begin
+      hold_r <= 1'b0;
+    end else begin
+      hold_r <= prev_read;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (prev_read) begin
+      prev_addr_r <= position;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hold_r) begin
+      s1_prev_r <= prev_rdata;
+    end
+  end
+
+  // an invalid cell is stored with csi 0, so it erases the cell after it
+  always_comb begin
+    prev_wdata = s1_cell_r;
+    if (!s1_item_r.tag.valid) begin
+      prev_wdata.csi = '0;
+    end
+  end
+
+  zk_spram #(
+      .DEPTH(PREV_DEPTH),
+      .WIDTH($bits(zk_cell_t))
+  ) u_prev (
+      .i_clk  (i_clk),
+      .i_ce   (run && (prev_read || hold_r)),
+      .i_we   (hold_r),
+      .i_addr (hold_r ? prev_addr_r : position),
+      .i_wdata(prev_wdata),
+      .o_rdata(prev_rdata),
+      .i_sleep(1'b0)
+  );
+
+  // soft bits
+  logic soft_valid;
+  zk_demap_item_t soft_item;
+  logic soft_live;
+  zk_llr_t [CELL_BITS_MAX-1:0] soft_llr;
+  logic line_ready;
+  zk_quadrant_t [DQPSK_ENTRIES-1:0] dqpsk_quadrant;
+  logic soft_dqpsk;
+  logic soft_qam64;
+
+  zk_demap_soft u_soft (
+      .i_clk          (i_clk),
+      .i_rst_n        (dp_rst_n),
+      .i_valid        (s1_valid_r && !hold_r),
+      .o_ready        (soft_ready),
+      .i_item         (s1_item_r),
+      .i_live         (s1_live_r),
+      .i_cell         (s1_cell_r),
+      .i_prev         (s1_prev_r),
+      .i_restart      (i_layer_restart),
+      .i_quadrant     (dqpsk_quadrant),
+      .o_valid        (soft_valid),
+      .i_ready        (line_ready),
+      .o_item         (soft_item),
+      .o_live         (soft_live),
+      .o_llr          (soft_llr),
+      .o_dqpsk_pending(soft_dqpsk),
+      .o_qam64_pending(soft_qam64)
+  );
+
+  // bit deinterleaving
+  zk_line_layout_t qam64_layout;
+  logic [OUT_COUNT_W-1:0] out_count;
+  logic bit_done;
+  logic punct_load;
+  logic punct_free;
+  zk_btag_t punct_tag;
+  zk_rate_e punct_rate;
+  logic [CELL_BITS_W-1:0] punct_count;
+  logic punct_live;
+  zk_llr_t [CELL_BITS_MAX-1:0] punct_bits;
+
+  zk_demap_line u_line (
+      .i_clk         (i_clk),
+      .i_rst_n       (dp_rst_n),
+      .i_valid       (soft_valid),
+      .o_ready       (line_ready),
+      .i_item        (soft_item),
+      .i_live        (soft_live),
+      .i_llr         (soft_llr),
+      .i_restart     (i_layer_restart),
+      .i_qam64_layout(qam64_layout),
+      .i_out_count   (out_count),
+      .i_bit_done    (bit_done),
+      .o_load        (punct_load),
+      .i_free        (punct_free),
+      .o_tag         (punct_tag),
+      .o_rate        (punct_rate),
+      .o_count       (punct_count),
+      .o_live        (punct_live),
+      .o_bits        (punct_bits)
+  );
 
   // depuncturing and output buffer
   zk_demap_punct u_punct (
-      .i_clk        (i_clk),
-      .i_rst_n      (dp_rst_n),
-      .i_load       (out_valid_r),
-      .i_layer      (out_layer_r),
-      .i_rate       (out_rate_r),
-      .i_frame_start(out_frame_r),
-      .i_epoch      (out_epoch_r),
-      .i_live       (out_live_r),
-      .i_bits       (out_bits_r),
-      .i_restart    (i_layer_restart),
-      .o_bit_done   (bit_done),
-      .o_count      (out_count),
-      .o_llr_valid  (o_llr_valid),
-      .i_llr_ready  (i_llr_ready),
-      .o_llr_data   (o_llr_data),
-      .o_llr_tag    (o_llr_tag)
+      .i_clk      (i_clk),
+      .i_rst_n    (dp_rst_n),
+      .i_load     (punct_load),
+      .i_tag      (punct_tag),
+      .i_rate     (punct_rate),
+      .i_count    (punct_count),
+      .i_live     (punct_live),
+      .i_bits     (punct_bits),
+      .i_restart  (i_layer_restart),
+      .o_bit_done (bit_done),
+      .o_free     (punct_free),
+      .o_count    (out_count),
+      .o_llr_valid(o_llr_valid),
+      .i_llr_ready(i_llr_ready),
+      .o_llr_data (o_llr_data),
+      .o_llr_tag  (o_llr_tag)
   );
 
-  // tables
+  // tables, with writes held while a cell ahead of the table's use could start a layer
   logic qam64_in_use;
   logic dqpsk_in_use;
+  logic qam64_pending;
+  logic dqpsk_pending;
 
   always_comb begin
     qam64_in_use = 1'b0;
     dqpsk_in_use = 1'b0;
     for (int index = 0; index < DEMAP_LAYERS; index++) begin
-      if (ctx_r[index].running && ctx_r[index].modulation == MOD_64QAM) begin
+      if (front_r[index].running && front_r[index].modulation == MOD_64QAM) begin
         qam64_in_use = 1'b1;
       end
-      if (ctx_r[index].running && ctx_r[index].modulation == MOD_DQPSK) begin
+      if (front_r[index].running && front_r[index].modulation == MOD_DQPSK) begin
         dqpsk_in_use = 1'b1;
       end
     end
   end
 
+  assign qam64_pending = soft_qam64 ||
+      (s1_valid_r && s1_item_r.modulation == MOD_64QAM) ||
+      (in_valid_r && (in_mod_r == MOD_64QAM || front.modulation == MOD_64QAM));
+  assign dqpsk_pending = soft_dqpsk ||
+      (s1_valid_r && s1_item_r.modulation == MOD_DQPSK) ||
+      (in_valid_r && (in_mod_r == MOD_DQPSK || front.modulation == MOD_DQPSK));
+
   zk_demap_table u_table (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_tbus_req    (i_tbus_req),
-      .o_tbus_rsp    (o_tbus_rsp),
-      .i_qam64_in_use(qam64_in_use),
-      .i_dqpsk_in_use(dqpsk_in_use)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_tbus_req      (i_tbus_req),
+      .o_tbus_rsp      (o_tbus_rsp),
+      .i_qam64_in_use  (qam64_in_use),
+      .i_dqpsk_in_use  (dqpsk_in_use),
+      .i_qam64_pending (qam64_pending),
+      .i_dqpsk_pending (dqpsk_pending),
+      .o_qam64_layout  (qam64_layout),
+      .o_qam64_fits    (qam64_fits),
+      .o_dqpsk_quadrant(dqpsk_quadrant)
   );
 
 `ifndef SYNTHESIS
   a_in_stable :
   assert property (@(posedge i_clk) disable iff (!dp_rst_n)
-      (i_cell_valid && !o_cell_ready) |=>
-      (i_cell_valid && $stable(
+      (i_cell_valid && !o_cell_ready) |=> (i_cell_valid && $stable(
       i_cell_data
   ) && $stable(
       i_cell_tag
   )));
   a_layer_known :
   assert property (@(posedge i_clk) disable iff (!dp_rst_n)
-      (llr_valid_r && llr_tag_r.layer != LAYER_NULL) |-> layer_ok);
-  a_reserve_bound :
+      (in_valid_r && in_tag_r.layer != LAYER_NULL) |-> layer_ok);
+  a_prev_port_once :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n) !(prev_read && hold_r));
+  a_position_in_span :
   assert property (@(posedge i_clk) disable iff (!dp_rst_n)
-      int'(out_count) + int'(reserve_r) <= OUT_DEPTH);
+      prev_read |-> (position >= front_nxt.first && position <= front_nxt.last &&
+                     int'(front_nxt.last) < PREV_DEPTH));
   a_no_ports_in_reset :
   assert property (@(posedge i_clk) !run |-> (!o_cell_ready && !o_llr_valid));
 `endif

@@ -5,6 +5,11 @@ package zk_demap_pkg;
   localparam int DEMAP_LAYERS = zk_build_pkg::LAYERS;
   localparam int DEMAP_LAYER_W = (DEMAP_LAYERS > 1) ? $clog2(DEMAP_LAYERS) : 1;
 
+  // bits per cell and per axis
+  localparam int CELL_BITS_MAX = 6;
+  localparam int AXIS_BITS_MAX = 3;
+  localparam int CELL_BITS_W = 3;
+
   // bit deinterleave lines
   localparam int LINE_FULL = 120;
   localparam int LINE_DEPTH = 360;
@@ -12,11 +17,14 @@ package zk_demap_pkg;
   localparam int LINE_PTR_W = 7;
   localparam int FILL_W = 7;
 
-  // pipeline and output buffer
-  localparam int CELL_BITS_MAX = 6;
-  localparam int QPSK_BITS = 2;
-  localparam int QPSK_INTERVAL = 2;
-  localparam int INTERVAL_W = 4;
+  // previous-symbol store, one cell per data carrier of the build
+  localparam int SEG_DATA_CARRIERS_MAX = 384;
+  localparam int PREV_DEPTH = zk_build_pkg::SEGMENTS * SEG_DATA_CARRIERS_MAX;
+  localparam int PREV_ADDR_W = $clog2(PREV_DEPTH);
+  localparam int SEG_SUM_W = 6;
+  localparam int SPAN_W = 15;
+
+  // output buffer and credit
   localparam int OUT_DEPTH = 8;
   localparam int OUT_PTR_W = 3;
   localparam int OUT_COUNT_W = 4;
@@ -28,18 +36,74 @@ package zk_demap_pkg;
   localparam int QAM64_DELAY_W = 7;
   localparam int DQPSK_ENTRIES = 4;
   localparam int DQPSK_STEP_W = 3;
+  localparam int QUADRANT_W = 2;
 
-  // soft bit weighting: divisor 2^12 puts a noiseless QPSK point at 4 for CSI 8
-  localparam int QPSK_LLR_SHIFT = 12;
-  localparam int WEIGHTED_W = CELL_IQ_W + 16;
+  // soft bits: m = min(7, (|delta| * 2^csi + 2^19) >> 20)
+  localparam int DELTA_W = 18;
+  localparam int DELTA_SHIFT = 19;
+  localparam int LLR_MAX = 7;
+  localparam int PRODUCT_W = 2 * CELL_IQ_W;
+  localparam int CORR_W = PRODUCT_W + 2;
 
+  typedef logic [QUADRANT_W-1:0] zk_quadrant_t;
+
+  // one branch of a layer's line ram
   typedef struct packed {
-    logic                  running;
-    zk_mod_e               modulation;
-    zk_rate_e              rate;
-    logic [FILL_W-1:0]     fill;
-    logic [LINE_PTR_W-1:0] pointer;
-  } zk_demap_ctx_t;
+    logic [LINE_PTR_W-1:0]  length;
+    logic [LINE_ADDR_W-1:0] base;
+  } zk_line_branch_t;
+
+  typedef zk_line_branch_t [CELL_BITS_MAX-1:0] zk_line_layout_t;
+
+  // cell on its way from the start decision to the line stage
+  typedef struct packed {
+    zk_btag_t tag;
+    zk_mod_e  modulation;
+    zk_rate_e rate;
+    logic     start;
+    logic     has_reference;
+  } zk_demap_item_t;
+
+  // per-layer state of the start decision and the dqpsk position
+  typedef struct packed {
+    logic                   running;
+    zk_mod_e                modulation;
+    zk_rate_e               rate;
+    logic [PREV_ADDR_W-1:0] first;
+    logic [PREV_ADDR_W-1:0] last;
+    logic [PREV_ADDR_W-1:0] position;
+    logic                   has_reference;
+  } zk_demap_front_t;
+
+  // per-layer state of the line stage
+  typedef struct packed {
+    logic [FILL_W-1:0]                        fill;
+    logic [CELL_BITS_MAX-1:0][LINE_PTR_W-1:0] pointer;
+  } zk_demap_line_ctx_t;
+
+  function automatic logic [CELL_BITS_W-1:0] cell_bits(input zk_mod_e modulation);
+    case (modulation)
+      MOD_DQPSK: return 3'd2;
+      MOD_QPSK:  return 3'd2;
+      MOD_16QAM: return 3'd4;
+      MOD_64QAM: return 3'd6;
+      MOD_NONE:  return 3'd2;
+      default:   return 3'd2;
+    endcase
+  endfunction
+
+  // fixed line layouts: qpsk and dqpsk (120, 0), 16qam (120, 80, 40, 0)
+  function automatic zk_line_layout_t fixed_layout(input zk_mod_e modulation);
+    zk_line_layout_t layout;
+    layout = '0;
+    layout[0].length = LINE_PTR_W'(LINE_FULL);
+    if (modulation == MOD_16QAM) begin
+      layout[1] = '{length: LINE_PTR_W'(80), base: LINE_ADDR_W'(120)};
+      layout[2] = '{length: LINE_PTR_W'(40), base: LINE_ADDR_W'(200)};
+      layout[3] = '{length: LINE_PTR_W'(0), base: LINE_ADDR_W'(240)};
+    end
+    return layout;
+  endfunction
 
   // transmitted bits per puncture period
   function automatic logic [PHASE_W:0] period_bits(input zk_rate_e rate);
@@ -65,6 +129,17 @@ package zk_demap_pkg;
       RATE_NONE: return 8'b0000_0001;
       default:   return 8'b0000_0001;
     endcase
+  endfunction
+
+  // restart pulse of a tag's layer, none for a layer the build lacks
+  function automatic logic restart_of(input zk_layer_e layer,
+                                      input logic [DEMAP_LAYERS-1:0] restart);
+    for (int index = 0; index < DEMAP_LAYERS; index++) begin
+      if (int'(layer) == index && restart[index]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   function automatic logic rate_known(input zk_rate_e rate);

@@ -6,17 +6,17 @@ module zk_demap_punct
     input logic i_rst_n,
 
     // deinterleaved cell, bit 0 first
-    input logic                          i_load,
-    input logic      [DEMAP_LAYER_W-1:0] i_layer,
-    input zk_rate_e                      i_rate,
-    input logic                          i_frame_start,
-    input zk_epoch_t                     i_epoch,
-    input logic                          i_live,
-    input zk_llr_t   [    QPSK_BITS-1:0] i_bits,
+    input logic                         i_load,
+    input zk_btag_t                     i_tag,
+    input zk_rate_e                     i_rate,
+    input logic     [  CELL_BITS_W-1:0] i_count,
+    input logic                         i_live,
+    input zk_llr_t  [CELL_BITS_MAX-1:0] i_bits,
 
     input logic [DEMAP_LAYERS-1:0] i_restart,
 
     output logic                   o_bit_done,
+    output logic                   o_free,
     output logic [OUT_COUNT_W-1:0] o_count,
 
     output logic         o_llr_valid,
@@ -25,14 +25,12 @@ module zk_demap_punct
     output zk_btag_t     o_llr_tag
 );
 
-  localparam int LEFT_W = $clog2(CELL_BITS_MAX + 1);
-
   // serializer
-  logic [LEFT_W-1:0] left_r;
-  zk_llr_t [QPSK_BITS-1:0] bits_r;
+  logic [CELL_BITS_W-1:0] left_r;
+  zk_llr_t [CELL_BITS_MAX-1:0] bits_r;
+  zk_btag_t tag_r;
   logic [DEMAP_LAYER_W-1:0] layer_r;
   zk_rate_e rate_r;
-  zk_epoch_t epoch_r;
   logic first_r;
   logic frame_r;
   logic live_r;
@@ -61,19 +59,12 @@ module zk_demap_punct
   logic push;
   logic pop;
 
-  function automatic logic restart_of(input zk_layer_e layer);
-    for (int index = 0; index < DEMAP_LAYERS; index++) begin
-      if (int'(layer) == index && i_restart[index]) begin
-        return 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
 
   assign active = (left_r != '0);
   assign last_bit = (int'(left_r) == 1);
   assign bit_live = active && live_r && !i_restart[layer_r];
   assign o_bit_done = active;
+  assign o_free = !active || last_bit;
 
   // bit position in the period
   assign phase = (first_r && frame_r) ? '0 : phase_r[layer_r];
@@ -94,9 +85,8 @@ module zk_demap_punct
         step.g1 = hold_r[layer_r];
       end
     end
-    step_tag.layer = zk_layer_e'(layer_r);
+    step_tag = tag_r;
     step_tag.frame_start = frame_r;
-    step_tag.epoch = epoch_r;
     step_tag.valid = 1'b1;
   end
 
@@ -108,7 +98,7 @@ module zk_demap_punct
     if (!i_rst_n) begin
       left_r <= '0;
     end else if (i_load) begin
-      left_r <= LEFT_W'(QPSK_BITS);
+      left_r <= i_count;
     end else if (active) begin
       left_r <= left_r - 1'b1;
     end
@@ -117,17 +107,17 @@ module zk_demap_punct
   always_ff @(posedge i_clk) begin
     if (i_load) begin
       bits_r  <= i_bits;
-      layer_r <= i_layer;
+      tag_r   <= i_tag;
+      layer_r <= DEMAP_LAYER_W'(i_tag.layer);
       rate_r  <= i_rate;
-      epoch_r <= i_epoch;
       first_r <= 1'b1;
-      frame_r <= i_frame_start;
-      live_r  <= i_live && !i_restart[i_layer];
+      frame_r <= i_tag.frame_start;
+      live_r  <= i_live && !restart_of(i_tag.layer, i_restart);
     end else if (active) begin
-      for (int index = 0; index < QPSK_BITS - 1; index++) begin
+      for (int index = 0; index < CELL_BITS_MAX - 1; index++) begin
         bits_r[index] <= bits_r[index+1];
       end
-      bits_r[QPSK_BITS-1] <= '0;
+      bits_r[CELL_BITS_MAX-1] <= '0;
       first_r <= 1'b0;
       if (push) begin
         frame_r <= 1'b0;
@@ -195,7 +185,9 @@ module zk_demap_punct
     assign write_here = push && (int'(wr_ptr_r) == entry);
     assign waiting = (int'(OUT_PTR_W'(entry - int'(rd_ptr_r))) < int'(count_r)) &&
         (int'(rd_ptr_r) != entry);
-    assign kill = waiting && buf_tag_r[entry].valid && restart_of(buf_tag_r[entry].layer);
+    assign kill = waiting && buf_tag_r[entry].valid && restart_of(
+        buf_tag_r[entry].layer, i_restart
+    );
 
     always_ff @(posedge i_clk) begin
       if (write_here) begin

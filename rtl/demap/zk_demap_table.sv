@@ -9,11 +9,22 @@ module zk_demap_table
     output zk_tbus_rsp_t o_tbus_rsp,
 
     input logic i_qam64_in_use,
-    input logic i_dqpsk_in_use
+    input logic i_dqpsk_in_use,
+    input logic i_qam64_pending,
+    input logic i_dqpsk_pending,
+
+    output zk_line_layout_t                     o_qam64_layout,
+    output logic                                o_qam64_fits,
+    output zk_quadrant_t    [DQPSK_ENTRIES-1:0] o_dqpsk_quadrant
 );
+
+  localparam int TOTAL_W = LINE_ADDR_W + 1;
+  localparam logic [LINE_PTR_W-1:0] LINE_LENGTH = LINE_PTR_W'(LINE_FULL);
 
   logic [QAM64_DELAY_W-1:0] qam64_r[QAM64_BRANCHES];
   logic [DQPSK_STEP_W-1:0] dqpsk_r[DQPSK_ENTRIES];
+  zk_line_layout_t layout_r;
+  logic fits_r;
 
   logic ack_r;
   logic err_r;
@@ -21,16 +32,22 @@ module zk_demap_table
 
   logic is_qam64;
   logic is_dqpsk;
+  logic pending;
   logic serve;
   logic index_ok;
   logic value_ok;
   logic in_use;
   logic refused;
   logic [31:0] entry;
+  logic qam64_write;
+  logic dqpsk_write;
 
   assign is_qam64 = (i_tbus_req.table_id == TABLE_QAM64_DELAY);
   assign is_dqpsk = (i_tbus_req.table_id == TABLE_DQPSK_MAP);
-  assign serve = i_tbus_req.valid && (is_qam64 || is_dqpsk) && !ack_r;
+
+  // a write waits until no cell ahead of its table use can still decide a start
+  assign pending = i_tbus_req.write && (is_qam64 ? i_qam64_pending : i_dqpsk_pending);
+  assign serve = i_tbus_req.valid && (is_qam64 || is_dqpsk) && !ack_r && !pending;
 
   // request checks
   always_comb begin
@@ -44,7 +61,7 @@ module zk_demap_table
       end
     end else begin
       index_ok = (int'(i_tbus_req.index) < DQPSK_ENTRIES);
-      value_ok = 1'b1;
+      value_ok = i_tbus_req.wdata[0];
       in_use   = i_dqpsk_in_use;
       if (index_ok) begin
         entry[DQPSK_STEP_W-1:0] = dqpsk_r[i_tbus_req.index[1:0]];
@@ -53,14 +70,15 @@ module zk_demap_table
   end
 
   assign refused = !index_ok || (i_tbus_req.write && (!value_ok || in_use));
+  assign qam64_write = serve && is_qam64 && i_tbus_req.write && !refused;
+  assign dqpsk_write = serve && is_dqpsk && i_tbus_req.write && !refused;
 
   // tables
   for (genvar branch = 0; branch < QAM64_BRANCHES; branch++) begin : g_qam64
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         qam64_r[branch] <= '0;
-      end else if (serve && is_qam64 && i_tbus_req.write && !refused &&
-                   int'(i_tbus_req.index) == branch) begin
+      end else if (qam64_write && int'(i_tbus_req.index) == branch) begin
         qam64_r[branch] <= i_tbus_req.wdata[QAM64_DELAY_W-1:0];
       end
     end
@@ -70,12 +88,44 @@ module zk_demap_table
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         dqpsk_r[index] <= '0;
-      end else if (serve && is_dqpsk && i_tbus_req.write && !refused &&
-                   int'(i_tbus_req.index) == index) begin
+      end else if (dqpsk_write && int'(i_tbus_req.index) == index) begin
         dqpsk_r[index] <= i_tbus_req.wdata[DQPSK_STEP_W-1:0];
       end
     end
+    assign o_dqpsk_quadrant[index] = dqpsk_r[index][DQPSK_STEP_W-1:1];
   end
+
+  // 64qam line layout, loaded with the write that changes it
+  zk_line_layout_t layout_nxt;
+  logic [TOTAL_W-1:0] total;
+
+  always_comb begin
+    logic [QAM64_DELAY_W-1:0] delay;
+    total = '0;
+    for (int branch = 0; branch < QAM64_BRANCHES; branch++) begin
+      delay = qam64_r[branch];
+      if (int'(i_tbus_req.index) == branch) begin
+        delay = i_tbus_req.wdata[QAM64_DELAY_W-1:0];
+      end
+      layout_nxt[branch].length = LINE_LENGTH - delay;
+      layout_nxt[branch].base   = total[LINE_ADDR_W-1:0];
+      total                     = total + TOTAL_W'(layout_nxt[branch].length);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      layout_r <= '0;
+      fits_r   <= 1'b0;
+    end else if (qam64_write) begin
+      layout_r <= layout_nxt;
+      fits_r   <= (int'(total) <= LINE_DEPTH);
+    end
+  end
+
+  // a cleared table has every delay 0, so its lines total 720
+  assign o_qam64_layout = layout_r;
+  assign o_qam64_fits   = fits_r;
 
   // response one cycle after the request
   always_ff @(posedge i_clk) begin
@@ -100,6 +150,9 @@ module zk_demap_table
 `ifndef SYNTHESIS
   a_ack_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_r |=> !ack_r);
+  a_no_write_in_use :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(qam64_write && i_qam64_in_use) && !(dqpsk_write && i_dqpsk_in_use));
 `endif
 
 endmodule

@@ -2,19 +2,23 @@
 """Stimulus and expected steps for the zk_demap bench.
 
 Every layer carries random bits through the K=7 (171, 133) encoder, the
-puncturing of its rate, the QPSK bit interleaver (b1 delayed 120 cells) and
-QPSK mapping on the cell grid of doc/chest.rst, with Gaussian noise and random
-CSI. The layers' cells are interleaved in random runs. The expected steps come
-from this file's own implementation of doc/demap.rst.
+puncturing of its rate, the bit interleaver of its modulation and the mapping
+on the cell grid of doc/chest.rst (QPSK, 16QAM and 64QAM), or pi/4-shift
+differential modulation at the differential grid's amplitude (DQPSK), with
+Gaussian noise and random CSI. The layers' cells are interleaved in random
+runs. The expected steps come from this file's own implementation of
+doc/demap.rst, and are compared with the bit-true model where it covers the
+test.
 
 input.txt holds one command per line, nine integers each:
   0 layer frame_start epoch valid i q csi 0     cell
   1 layer 0 ...                                 restart pulse
   2 cycles 0 ...                                datapath reset
-  3 slot layer modulation rate 0 ...            published parameter set entry
+  3 slot layer modulation rate segments 0 ...   published parameter set entry
   4 write table index data err rdata 0 0        table request and its response
   5 cycles 0 ...                                idle input
   6 cycles 0 ...                                full reset
+  7 mode 0 ...                                  i_mode
 expect.txt holds one step per line:
   layer frame_start epoch g1 g2 optional hard x y
 """
@@ -28,17 +32,24 @@ import numpy as np
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
-from zkmodel import coding  # noqa: E402
+from zkmodel import coding, mapping, tables  # noqa: E402
 from zkmodel.bittrue import demap as bittrue_demap  # noqa: E402
 
 MOD_DQPSK, MOD_QPSK, MOD_16QAM, MOD_64QAM, MOD_NONE = 0, 1, 2, 3, 7
+MODS = {"dqpsk": MOD_DQPSK, "qpsk": MOD_QPSK, "16qam": MOD_16QAM, "64qam": MOD_64QAM}
 RATES = {"1/2": 0, "2/3": 1, "3/4": 2, "5/6": 3, "7/8": 4}
 RATE_NAME = {v: k for k, v in RATES.items()}
 TABLE_QAM64_DELAY = 4
 TABLE_DQPSK_MAP = 5
 
 LINE = 120
-GRID = 64
+LINE_DEPTH = 360
+BITS = {MOD_DQPSK: 2, MOD_QPSK: 2, MOD_16QAM: 4, MOD_64QAM: 6}
+GRID = {MOD_QPSK: 64, MOD_16QAM: 32, MOD_64QAM: 16}
+LEVELS = {MOD_QPSK: (1,), MOD_16QAM: (1, 3), MOD_64QAM: (1, 3, 5, 7)}
+DQPSK_AMPLITUDE = 90.5
+QAM64_DELAYS = list(tables.QAM64_DELAYS)
+DQPSK_MAP = [step % 8 for step in tables.DQPSK_STEPS]
 FRAME_CELLS = 240
 KILL_WINDOW = 16
 
@@ -53,80 +64,140 @@ ORDER = {
 STEPS_PER_PERIOD = {"1/2": 1, "2/3": 2, "3/4": 3, "5/6": 5, "7/8": 7}
 
 
-def qpsk_llr(value, csi, valid):
-    if not valid or csi == 0:
-        return 0
-    mag = min(7, (abs(value) * (1 << csi) + (1 << 11)) >> 12)
-    return -mag if value < 0 else mag
+def transmit_delays(modulation, qam64):
+    if modulation == MOD_16QAM:
+        return [0, 40, 80, 120]
+    if modulation == MOD_64QAM:
+        return list(qam64)
+    return [0, LINE]
+
+
+def data_carriers(mode):
+    return 96 << mode
 
 
 class LayerTx:
-    """Transmitted QPSK cells of one layer, frame start every FRAME_CELLS."""
+    """Transmitted cells of one layer with its frame starts."""
 
-    def __init__(self, rng, rate, cells, sigma, csi_pick, invalid_prob):
-        self.rate = rate
+    def __init__(self, rng, modulation, rate, cells, sigma, csi_pick, invalid_prob, symbol_cells):
+        self.modulation, self.rate = modulation, rate
+        m = BITS[modulation]
         pbits = len(ORDER[rate])
-        rows = cells
-        info_steps = (2 * rows // pbits + 1) * STEPS_PER_PERIOD[rate]
+        info_steps = (m * cells // pbits + 1) * STEPS_PER_PERIOD[rate]
         info = rng.integers(0, 2, info_steps).astype(np.uint8)
-        x, y = coding.conv_encode(info)
-        self.x, self.y = x, y
-        coded = coding.puncture(x, y, rate)[:2 * rows]
-        row_bits = coded.reshape(-1, 2)
-        b0 = row_bits[:, 0]
-        b1 = np.concatenate([rng.integers(0, 2, LINE), row_bits[:-LINE, 1]])
-        noise_i = rng.normal(0.0, sigma, rows)
-        noise_q = rng.normal(0.0, sigma, rows)
-        self.i = np.clip(np.rint(GRID * (1 - 2.0 * b0) + noise_i), -127, 127).astype(int)
-        self.q = np.clip(np.rint(GRID * (1 - 2.0 * b1) + noise_q), -127, 127).astype(int)
-        self.csi = csi_pick(rows)
-        self.valid = (rng.random(rows) >= invalid_prob).astype(int)
-        self.frame = np.array([(n >= LINE and (n - LINE) % FRAME_CELLS == 0) for n in range(rows)],
-                              int)
+        self.x, self.y = coding.conv_encode(info)
+        coded = coding.puncture(self.x, self.y, rate)[:m * cells].reshape(-1, m)
+        bits = mapping.delay_columns(coded, transmit_delays(modulation, QAM64_DELAYS), fill=0)
+        for b, d in enumerate(transmit_delays(modulation, QAM64_DELAYS)):
+            bits[:min(d, cells), b] = rng.integers(0, 2, min(d, cells))
+        noise_i = rng.normal(0.0, sigma, cells)
+        noise_q = rng.normal(0.0, sigma, cells)
+        if modulation == MOD_DQPSK:
+            steps = np.array(DQPSK_MAP)[2 * bits[:, 0] + bits[:, 1]]
+            phase = np.zeros(cells, int)
+            for n in range(cells):
+                phase[n] = ((phase[n - symbol_cells] if n >= symbol_cells else 0) + steps[n]) % 8
+            ideal_i = DQPSK_AMPLITUDE * np.cos(np.pi / 4 * phase)
+            ideal_q = DQPSK_AMPLITUDE * np.sin(np.pi / 4 * phase)
+        else:
+            ideal_i = GRID[modulation] * mapping.axis_levels(bits[:, 0::2])
+            ideal_q = GRID[modulation] * mapping.axis_levels(bits[:, 1::2])
+        self.i = np.clip(np.rint(ideal_i + noise_i), -128, 127).astype(int)
+        self.q = np.clip(np.rint(ideal_q + noise_q), -128, 127).astype(int)
+        self.csi = csi_pick(cells)
+        self.valid = (rng.random(cells) >= invalid_prob).astype(int)
+        # a frame is whole symbols and whole puncture periods, and starts after the line fill
+        if modulation == MOD_DQPSK:
+            frame = symbol_cells * -(-LINE // symbol_cells)
+            first = frame
+        else:
+            frame, first = FRAME_CELLS, LINE
+        self.frame = np.array([(n >= first and (n - first) % frame == 0) for n in range(cells)], int)
 
     def step_bits(self, start_cell, step):
         """Coded bits of a step, counted from the start at start_cell."""
         pbits = len(ORDER[self.rate])
-        first_bit = 2 * (start_cell - LINE)
-        offset = first_bit // pbits * STEPS_PER_PERIOD[self.rate]
-        t = offset + step
+        first_bit = BITS[self.modulation] * (start_cell - LINE)
+        t = first_bit // pbits * STEPS_PER_PERIOD[self.rate] + step
         return int(self.x[t]), int(self.y[t])
+
+
+def weigh(delta, csi):
+    if csi == 0:
+        return 0
+    m = min(7, (abs(delta) * (1 << csi) + (1 << 19)) >> 20)
+    return m if delta > 0 else -m if delta < 0 else 0
+
+
+def axis_label(level, modulation):
+    """Bits of an odd PAM level, sign bit first, outside in."""
+    bits = [int(level < 0)]
+    if modulation == MOD_16QAM:
+        bits.append(int(abs(level) == 1))
+    elif modulation == MOD_64QAM:
+        bits.append(int(abs(level) in (1, 3)))
+        bits.append(int(abs(level) in (3, 5)))
+    return bits
+
+
+def qam_llrs(i, q, csi, modulation):
+    out = []
+    grid = GRID[modulation]
+    levels = [s * mag for mag in LEVELS[modulation] for s in (1, -1)]
+    for b in range(BITS[modulation]):
+        v = i if b % 2 == 0 else q
+        dist = {0: [], 1: []}
+        for level in levels:
+            dist[axis_label(level, modulation)[b // 2]].append((v - level * grid) ** 2)
+        out.append(weigh(min(dist[1]) - min(dist[0]), csi))
+    return out
+
+
+def dqpsk_llrs(cell, prev, csi, phase_map):
+    i, q = cell
+    ip, qp = prev
+    zi = i * ip + q * qp
+    zq = q * ip - i * qp
+    a, b = zi + zq, zi - zq
+    u = [(a, -b, -a, b)[(entry >> 1) & 3] for entry in phase_map]
+    d0 = max(u[0], u[1]) - max(u[2], u[3])
+    d1 = max(u[0], u[2]) - max(u[1], u[3])
+    return [weigh(d0, csi), weigh(d1, csi)]
 
 
 class Context:
     def __init__(self):
         self.running = False
-        self.mod = None
-        self.rate = None
-        self.fill = 0
-        self.ptr = 0
-        self.line = [0] * LINE
+        self.mod = self.rate = None
+        self.first = self.last = self.position = 0
+        self.reference = False
+        self.count = 0
+        self.lines = []
+        self.pointers = []
         self.phase = 0
         self.hold = 0
         self.start_cell = 0
         self.steps = 0
+        self.line_ram = {}
 
 
 class Model:
     """doc/demap.rst, written without the RTL."""
 
-    def __init__(self, layers):
+    def __init__(self, layers, segments_max):
         self.layers = layers
+        self.segments_max = segments_max
         self.ctx = [Context() for _ in range(layers)]
-        self.params = [[(MOD_QPSK, 0)] * 3 for _ in range(2)]
+        self.params = [[(MOD_NONE, 7, 0)] * 3 for _ in range(2)]
+        self.mode = 0
+        self.prev = {}
         self.expect = []
         self.recent = [[] for _ in range(layers)]
         self.qam64 = [0] * 6
         self.dqpsk = [0] * 4
 
     def restart(self, layer):
-        c = self.ctx[layer]
-        c.running = False
-        c.phase = 0
-        c.hold = 0
-        self.kill(layer)
-
-    def kill(self, layer):
+        self.ctx[layer] = Context()
         for cell_steps in self.recent[layer][-KILL_WINDOW:]:
             for index in cell_steps:
                 self.expect[index][5] = 1
@@ -136,43 +207,87 @@ class Model:
         for layer in range(self.layers):
             self.restart(layer)
 
+    def span(self, slot, layer):
+        nc = data_carriers(self.mode)
+        below = sum(self.params[slot][k][2] for k in range(min(layer, self.layers)))
+        own = self.params[slot][layer][2]
+        ok = own > 0 and below + own <= self.segments_max
+        return below * nc, below * nc + own * nc - 1, ok
+
+    def startable(self, mod, rate, span_ok, fs, valid):
+        if not (fs and valid and rate in RATE_NAME):
+            return False
+        if mod == MOD_64QAM:
+            return sum(LINE - d for d in self.qam64) <= LINE_DEPTH
+        if mod == MOD_DQPSK:
+            return span_ok
+        return mod in (MOD_QPSK, MOD_16QAM)
+
     def cell(self, layer, fs, epoch, valid, i, q, csi, tx, cell_index, hard):
         if layer >= self.layers:
             return
         c = self.ctx[layer]
-        mod, rate = self.params[epoch & 1][layer]
-        startable = fs and valid and mod == MOD_QPSK and rate in RATE_NAME
+        slot = epoch & 1
+        mod, rate, _ = self.params[slot][layer]
+        first, last, span_ok = self.span(slot, layer)
+        startable = self.startable(mod, rate, span_ok, fs, valid)
+        changed = (mod, rate) != (c.mod, c.rate) or (
+            mod == MOD_DQPSK and (first, last) != (c.first, c.last))
         if not c.running:
             action = "start" if startable else "drop"
-        elif fs and (mod, rate) != (c.mod, c.rate):
+        elif fs and changed:
             action = "start" if startable else "stop"
         else:
             action = "next"
-        if action == "drop":
-            self.recent[layer].append([])
-            return
-        if action == "stop":
-            c.running = False
+        if action in ("drop", "stop"):
+            c.running = c.running and action != "stop"
             self.recent[layer].append([])
             return
         if action == "start":
             c.running = True
             c.mod, c.rate = mod, rate
-            c.fill = 0
-            c.ptr = 0
+            c.first, c.last, c.reference = first, last, False
+            lengths = [LINE - d for d in transmit_delays(mod, self.qam64)]
+            bases = [sum(lengths[:b]) for b in range(len(lengths))]
+            c.lines = [(bases[b], n) for b, n in enumerate(lengths)]
+            c.pointers = [0] * len(lengths)
+            c.count = 0
             c.start_cell = cell_index
             c.steps = 0
-        l0 = qpsk_llr(i, csi, valid)
-        l1 = qpsk_llr(q, csi, valid)
-        b0 = c.line[c.ptr] if c.fill >= LINE else 0
-        c.line[c.ptr] = l0
-        c.ptr = (c.ptr + 1) % LINE
-        c.fill = min(LINE, c.fill + 1)
 
+        # soft bits
+        if c.mod == MOD_DQPSK:
+            position = c.first if fs else c.position
+            prev_i, prev_q, prev_csi = self.prev.get(position, (0, 0, 0))
+            weight = min(csi, prev_csi) if (valid and c.reference) else 0
+            soft = dqpsk_llrs((i, q), (prev_i, prev_q), weight, self.dqpsk)
+            self.prev[position] = (i, q, csi if valid else 0)
+            if position == c.last:
+                c.position, c.reference = c.first, True
+            else:
+                c.position = position + 1
+        else:
+            soft = qam_llrs(i, q, csi if valid else 0, c.mod)
+
+        # bit deinterleaving
+        bits = []
+        line_ram = c.line_ram
+        for b, value in enumerate(soft):
+            base, length = c.lines[b]
+            if length == 0:
+                bits.append(value)
+                continue
+            address = base + c.pointers[b]
+            bits.append(line_ram.get(address, 0) if c.count >= length else 0)
+            line_ram[address] = value
+            c.pointers[b] = 0 if c.pointers[b] + 1 == length else c.pointers[b] + 1
+        c.count = min(LINE, c.count + 1)
+
+        # depuncturing
         order = ORDER[RATE_NAME[c.rate]]
         frame_pending = fs
         made = []
-        for k, bit in enumerate((b0, l1)):
+        for k, bit in enumerate(bits):
             phase = 0 if (k == 0 and fs) else c.phase
             if phase == 0:
                 c.hold = bit
@@ -182,7 +297,8 @@ class Model:
                 else:
                     g1, g2 = (c.hold if phase == 1 else 0), bit
                 x = y = 0
-                step_hard = hard and tx is not None and tx.rate == RATE_NAME[c.rate]
+                step_hard = (hard and tx is not None and tx.rate == RATE_NAME[c.rate]
+                             and tx.modulation == c.mod)
                 if step_hard:
                     x, y = tx.step_bits(c.start_cell, c.steps)
                 made.append(len(self.expect))
@@ -194,6 +310,9 @@ class Model:
         self.recent[layer].append(made)
         self.recent[layer] = self.recent[layer][-KILL_WINDOW:]
 
+    def in_use(self, modulation):
+        return any(c.running and c.mod == modulation for c in self.ctx)
+
     def table(self, write, table, index, data):
         if table == TABLE_QAM64_DELAY:
             store, limit, width = self.qam64, 6, 7
@@ -203,7 +322,9 @@ class Model:
             return 1, 0
         if write:
             value = data & ((1 << width) - 1)
-            if table == TABLE_QAM64_DELAY and value > LINE:
+            if table == TABLE_QAM64_DELAY and (value > LINE or self.in_use(MOD_64QAM)):
+                return 1, 0
+            if table == TABLE_DQPSK_MAP and (value % 2 == 0 or self.in_use(MOD_DQPSK)):
                 return 1, 0
             store[index] = value
             return 0, 0
@@ -236,26 +357,62 @@ def interleave_runs(rng, lengths):
     return order
 
 
-TESTS = {
-    # name: rates per layer, cells per layer, sigma, csi range, csi 0 and invalid share, extras
-    "rate12_high": (["1/2"], 3000, 6.0, (7, 9), 0.0, 0.0, {}),
-    "rate23_high": (["2/3"], 3000, 6.0, (7, 9), 0.0, 0.0, {}),
-    "rate34_high": (["3/4"], 3000, 6.0, (7, 9), 0.0, 0.0, {}),
-    "rate56_high": (["5/6"], 3000, 6.0, (7, 9), 0.0, 0.0, {}),
-    "rate78_high": (["7/8"], 3000, 6.0, (7, 9), 0.0, 0.0, {}),
-    "layers3_high": (["2/3", "5/6", "1/2"], 2400, 6.0, (6, 10), 0.0, 0.0, {}),
-    "layers3_random": (["1/2", "3/4", "7/8"], 2400, 30.0, (0, 15), 0.05, 0.03, {}),
-    "restart": (["1/2", "3/4", "7/8"], 3000, 20.0, (3, 11), 0.02, 0.02, {"restarts": 6}),
-    "dp_reset": (["5/6", "2/3", "1/2"], 3000, 20.0, (3, 11), 0.02, 0.02, {"resets": 3}),
-    "param_change": (["1/2", "3/4", "7/8"], 3000, 20.0, (3, 11), 0.02, 0.02, {"params": True}),
-    "out_stall": (["7/8", "1/2", "3/4"], 1200, 20.0, (3, 11), 0.02, 0.02, {}),
-    "throughput_1": (["1/2"], 4000, 6.0, (7, 9), 0.0, 0.0, {}),
-    "throughput_3": (["1/2", "3/4", "7/8"], 2000, 6.0, (7, 9), 0.0, 0.0, {}),
-    "table": (["1/2"], 600, 6.0, (7, 9), 0.0, 0.0, {"table": True}),
+def test(layers, cells=3000, sigma=6.0, csi=(7, 9), zero=0.0, invalid=0.0, mode=0,
+         segments=None, segments_max=13, **extra):
+    return dict(layers=layers, cells=cells, sigma=sigma, csi=csi, zero=zero, invalid=invalid,
+                mode=mode, segments=segments or [1] * len(layers), segments_max=segments_max,
+                extra=extra)
+
+
+# high-C/N noise per modulation, small enough for error-free hard decisions
+HIGH_SIGMA = {"qpsk": 6.0, "16qam": 4.0, "64qam": 2.5, "dqpsk": 5.0}
+
+TESTS = {}
+for _mod in ("qpsk", "16qam", "64qam", "dqpsk"):
+    for _rate in RATES:
+        _name = ("rate" if _mod == "qpsk" else _mod + "_r") + _rate.replace("/", "")
+        if _mod == "qpsk":
+            _name += "_high"
+        TESTS[_name] = test([(_mod, _rate)], cells=3000 if _mod == "qpsk" else 1600,
+                            sigma=HIGH_SIGMA[_mod])
+TESTS.update({
+    "layers3_high": test([("qpsk", "2/3"), ("qpsk", "5/6"), ("qpsk", "1/2")], 2400, csi=(6, 10)),
+    "layers3_random": test([("qpsk", "1/2"), ("qpsk", "3/4"), ("qpsk", "7/8")], 2400, 30.0,
+                           (0, 15), 0.05, 0.03),
+    "mixed3_high": test([("16qam", "2/3"), ("64qam", "7/8"), ("qpsk", "5/6")], 2000, 2.5,
+                        (7, 10)),
+    "mixed3_dqpsk": test([("qpsk", "3/4"), ("dqpsk", "1/2"), ("64qam", "3/4")], 2400, 2.5,
+                         (7, 9), segments=[1, 2, 3]),
+    "mixed3_random": test([("64qam", "1/2"), ("16qam", "3/4"), ("dqpsk", "7/8")], 2400, 12.0,
+                          (0, 15), 0.05, 0.03, segments=[2, 3, 1]),
+    "dqpsk_mode3": test([("dqpsk", "2/3")], 2400, 5.0, mode=2, segments=[1]),
+    "dqpsk_oversize": test([("qpsk", "1/2"), ("dqpsk", "1/2")], 1200, 5.0, segments=[12, 2]),
+    "dqpsk_mode2_b": test([("qpsk", "1/2"), ("dqpsk", "3/4")], 2400, 5.0, mode=1,
+                          segments=[2, 1]),
+    "restart": test([("qpsk", "1/2"), ("16qam", "3/4"), ("64qam", "7/8")], 3000, 12.0, (3, 11),
+                    0.02, 0.02, restarts=6),
+    "restart_dqpsk": test([("dqpsk", "1/2"), ("dqpsk", "5/6"), ("qpsk", "3/4")], 3000, 12.0,
+                          (3, 11), 0.02, 0.02, segments=[1, 1, 2], restarts=6),
+    "dp_reset": test([("64qam", "5/6"), ("dqpsk", "2/3"), ("qpsk", "1/2")], 3000, 12.0, (3, 11),
+                     0.02, 0.02, resets=3),
+    "param_change": test([("qpsk", "1/2"), ("16qam", "3/4"), ("qpsk", "7/8")], 3000, 12.0,
+                         (3, 11), 0.02, 0.02, params=True),
+    "out_stall": test([("64qam", "7/8"), ("qpsk", "1/2"), ("dqpsk", "3/4")], 1200, 12.0,
+                      (3, 11), 0.02, 0.02),
+    "throughput_1": test([("qpsk", "1/2")], 4000),
+    "throughput_3": test([("qpsk", "1/2"), ("qpsk", "3/4"), ("qpsk", "7/8")], 2000),
+    "throughput_16qam": test([("16qam", "3/4")], 2000, 4.0),
+    "throughput_64qam": test([("64qam", "7/8")], 2000, 2.5),
+    "throughput_dqpsk": test([("dqpsk", "1/2")], 2000, 5.0),
+    "table": test([("64qam", "1/2"), ("dqpsk", "1/2")], 1200, 2.5, table=True),
     # one layer, for the small build
-    "single_restart": (["3/4"], 3000, 20.0, (3, 11), 0.02, 0.02, {"restarts": 4}),
-    "single_dp_reset": (["5/6"], 3000, 20.0, (3, 11), 0.02, 0.02, {"resets": 3}),
-}
+    "single_restart": test([("qpsk", "3/4")], 3000, 20.0, (3, 11), 0.02, 0.02, restarts=4),
+    "single_dp_reset": test([("qpsk", "5/6")], 3000, 20.0, (3, 11), 0.02, 0.02, resets=3),
+    "single_64qam_restart": test([("64qam", "2/3")], 3000, 2.5, (3, 11), 0.02, 0.02,
+                                 restarts=4),
+    "single_table": test([("64qam", "1/2")], 1200, 2.5, table=True),
+    "single_dqpsk": test([("dqpsk", "7/8")], 2400, 5.0, mode=2, segments_max=1),
+})
 
 
 def table_ops(rng, model, ops, count):
@@ -271,30 +428,56 @@ def table_ops(rng, model, ops, count):
         ops.append([4, write, table, index, data, err, rdata, 0, 0])
 
 
+def load_tables(model, ops):
+    for index, delay in enumerate(QAM64_DELAYS):
+        err, _ = model.table(1, TABLE_QAM64_DELAY, index, delay)
+        ops.append([4, 1, TABLE_QAM64_DELAY, index, delay, err, 0, 0, 0])
+    for index, step in enumerate(DQPSK_MAP):
+        err, _ = model.table(1, TABLE_DQPSK_MAP, index, step)
+        ops.append([4, 1, TABLE_DQPSK_MAP, index, step, err, 0, 0, 0])
+
+
+def publish(model, ops, slot, layer, entry):
+    model.params[slot][layer] = entry
+    ops.append([3, slot, layer, entry[0], entry[1], entry[2], 0, 0, 0])
+
+
 def build(name, seed):
-    rates, cells, sigma, csi_range, zero_prob, invalid_prob, extra = TESTS[name]
+    spec = TESTS[name]
+    extra = spec["extra"]
     rng = np.random.default_rng(seed)
-    layers = len(rates)
-    hard = sigma <= 10.0
-    pick = csi_picker(rng, zero_prob, *csi_range)
-    tx = [LayerTx(rng, r, cells, sigma, pick, invalid_prob) for r in rates]
-    model = Model(3)
+    layers = len(spec["layers"])
+    hard = spec["sigma"] <= 10.0
+    pick = csi_picker(rng, spec["zero"], *spec["csi"])
+    nc = data_carriers(spec["mode"])
+    tx = []
+    for k, (mod, rate) in enumerate(spec["layers"]):
+        tx.append(LayerTx(rng, MODS[mod], rate, spec["cells"], spec["sigma"], pick,
+                          spec["invalid"], nc * spec["segments"][k]))
+    model = Model(3, spec["segments_max"])
     ops = []
+    uses_dqpsk = (any(mod == "dqpsk" for mod, _ in spec["layers"]) or extra.get("table")
+                  or extra.get("params"))
+    if uses_dqpsk:
+        model.mode = spec["mode"]
+        ops.append([7, spec["mode"], 0, 0, 0, 0, 0, 0, 0])
+    load_tables(model, ops)
 
     # published sets: both slots equal, unused layers without modulation
     for slot in range(2):
         for layer in range(3):
             if layer < layers:
-                entry = (MOD_QPSK, RATES[rates[layer]])
+                mod, rate = spec["layers"][layer]
+                entry = (MODS[mod], RATES[rate], spec["segments"][layer])
             else:
-                entry = (MOD_NONE, 7)
-            model.params[slot][layer] = entry
-            ops.append([3, slot, layer, entry[0], entry[1], 0, 0, 0, 0])
+                entry = (MOD_NONE, 7, 0)
+            publish(model, ops, slot, layer, entry)
 
     if extra.get("table"):
         table_ops(rng, model, ops, 40)
+        load_tables(model, ops)
 
-    order = interleave_runs(rng, [cells] * layers)
+    order = interleave_runs(rng, [spec["cells"]] * layers)
     events = {}
     if extra.get("restarts"):
         for _ in range(extra["restarts"]):
@@ -308,6 +491,7 @@ def build(name, seed):
         for at in (len(order) // 3, 2 * len(order) // 3):
             events.setdefault(at, []).append(("tables", 0))
         events.setdefault(len(order) // 2, []).append(("full", 0))
+        events.setdefault(len(order) // 2 + 1, []).append(("load", 0))
     param_at = len(order) // 3 if extra.get("params") else -1
     param_back = 2 * len(order) // 3 if extra.get("params") else -1
 
@@ -329,23 +513,26 @@ def build(name, seed):
                 model.reset()
                 if kind == "full":
                     model.clear_tables()
+                    if not extra.get("table"):
+                        load_tables(model, ops)
             elif kind == "tables":
                 table_ops(rng, model, ops, 12)
+            elif kind == "load":
+                load_tables(model, ops)
         if at == param_at or at == param_back:
-            # next epoch: layer B changes rate, layer C leaves for 16QAM and comes back
+            # next epoch: B changes rate, C leaves QPSK for 64QAM and then for DQPSK
             epoch = (epoch + 1) & 15
             slot = epoch & 1
             for k in range(3):
                 model.params[slot][k] = model.params[slot ^ 1][k]
             if at == param_at:
-                model.params[slot][1] = (MOD_QPSK, RATES["1/2"])
-                model.params[slot][2] = (MOD_16QAM, RATES["7/8"])
-                hard_layers[1] = hard_layers[2] = False
+                model.params[slot][1] = (MOD_16QAM, RATES["1/2"], 1)
+                model.params[slot][2] = (MOD_64QAM, RATES["7/8"], 1)
             else:
-                model.params[slot][2] = (MOD_QPSK, RATES["7/8"])
+                model.params[slot][2] = (MOD_DQPSK, RATES["2/3"], 1)
+            hard_layers[1] = hard_layers[2] = False
             for k in range(3):
-                ops.append([3, slot, k, model.params[slot][k][0], model.params[slot][k][1], 0, 0,
-                            0, 0])
+                publish(model, ops, slot, k, model.params[slot][k])
         t = tx[layer]
         fs = int(t.frame[n])
         since_frame[layer] = 0 if fs else since_frame[layer] + 1
@@ -353,7 +540,7 @@ def build(name, seed):
         ops.append(cell)
         model.cell(layer, fs, epoch, int(t.valid[n]), int(t.i[n]), int(t.q[n]), int(t.csi[n]), t,
                    n, hard_layers[layer])
-    return ops, model.expect
+    return ops, model.expect, uses_dqpsk
 
 
 def main():
@@ -366,14 +553,18 @@ def main():
     if name not in TESTS:
         raise SystemExit(f"unknown test {name}")
     seed = args.seed if args.seed is not None else sum(map(ord, name))
-    ops, expect = build(name, seed)
+    ops, expect, uses_dqpsk = build(name, seed)
 
-    # expected steps recomputed by the independent bit-true model
-    problems = bittrue_demap.compare_bench(ops, expect)
-    for line in problems[:10]:
-        print(f"bit-true model: {line}")
-    if problems:
-        raise SystemExit(f"{name}: {len(problems)} differences from the bit-true model of doc/demap.rst")
+    # expected steps recomputed by the bit-true model, where it has every feature the test uses
+    if uses_dqpsk and MOD_DQPSK not in bittrue_demap.Demap(3).built:
+        print("bit-true model: no DQPSK detection yet, steps compared with this file's model only")
+    else:
+        problems = bittrue_demap.compare_bench(ops, expect)
+        for line in problems[:10]:
+            print(f"bit-true model: {line}")
+        if problems:
+            raise SystemExit(f"{name}: {len(problems)} differences from the bit-true model of "
+                             "doc/demap.rst")
 
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
@@ -385,7 +576,8 @@ def main():
             f.write(" ".join(str(int(v)) for v in step) + "\n")
     steps = len(expect)
     hard = sum(1 for s in expect if s[6])
-    print(f"{name}: {len(ops)} commands, {steps} steps, {hard} with coded bits")
+    nonzero = sum(1 for s in expect if s[3] or s[4])
+    print(f"{name}: {len(ops)} commands, {steps} steps, {nonzero} not erased, {hard} with coded bits")
 
 
 if __name__ == "__main__":

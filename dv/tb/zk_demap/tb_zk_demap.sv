@@ -14,6 +14,7 @@ module tb_zk_demap;
   localparam int OP_TABLE = 4;
   localparam int OP_IDLE = 5;
   localparam int OP_FULL_RESET = 6;
+  localparam int OP_MODE = 7;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -28,6 +29,7 @@ module tb_zk_demap;
   zk_llr_pair_t llr_data;
   zk_btag_t llr_tag;
   zk_param_set_t [1:0] param_sets;
+  zk_mode_e mode;
   logic [LAYERS-1:0] layer_restart;
   zk_tbus_req_t tbus_req;
   zk_tbus_rsp_t tbus_rsp;
@@ -46,6 +48,7 @@ module tb_zk_demap;
       .o_llr_data     (llr_data),
       .o_llr_tag      (llr_tag),
       .i_param_sets   (param_sets),
+      .i_mode         (mode),
       .i_layer_restart(layer_restart),
       .i_tbus_req     (tbus_req),
       .o_tbus_rsp     (tbus_rsp),
@@ -249,7 +252,7 @@ module tb_zk_demap;
     @(negedge clk);
     while (!tbus_rsp.ack) begin
       waited++;
-      if (waited > 16) $fatal(1, "table request without ack");
+      if (waited > 2000) $fatal(1, "table request without ack");
       @(negedge clk);
     end
     if (int'(tbus_rsp.err) != int'(exp_err) || longint'(tbus_rsp.rdata) != exp_rdata)
@@ -290,6 +293,7 @@ module tb_zk_demap;
     cell_data = '0;
     cell_tag = '0;
     param_sets = '0;
+    mode = MODE_1;
     layer_restart = '0;
     tbus_req = '0;
     repeat (4) @(negedge clk);
@@ -338,9 +342,11 @@ module tb_zk_demap;
         OP_PARAM: begin
           param_sets[int'(ops[n][1])].layer[int'(ops[n][2])].modulation = zk_mod_e'(ops[n][3][2:0]);
           param_sets[int'(ops[n][1])].layer[int'(ops[n][2])].rate = zk_rate_e'(ops[n][4][2:0]);
+          param_sets[int'(ops[n][1])].layer[int'(ops[n][2])].segments = ops[n][5][3:0];
         end
         OP_TABLE: table_access(ops[n][1], ops[n][2], ops[n][3], ops[n][4], ops[n][5], ops[n][6]);
         OP_IDLE:  repeat (int'(ops[n][1])) @(negedge clk);
+        OP_MODE:  mode = zk_mode_e'(ops[n][1][1:0]);
         default:  $fatal(1, "unknown command %0d", ops[n][0]);
       endcase
     end

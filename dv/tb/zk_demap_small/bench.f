@@ -2,7 +2,8 @@ rtl/pkg/zk_build_small_pkg.sv
 rtl/pkg/zk_pkg.sv
 rtl/common/zk_spram.sv
 rtl/demap/zk_demap_pkg.sv
-rtl/demap/zk_demap_llr.sv
+rtl/demap/zk_demap_soft.sv
+rtl/demap/zk_demap_line.sv
 rtl/demap/zk_demap_punct.sv
 rtl/demap/zk_demap_table.sv
 rtl/demap/zk_demap.sv

@@ -85,7 +85,7 @@ class Context:
 
 
 class Demap:
-    def __init__(self, layers=3, built=(MOD_QPSK,)):
+    def __init__(self, layers=3, built=(MOD_QPSK, MOD_16QAM, MOD_64QAM)):
         self.layers = layers
         self.built = built
         self.param_sets = [[(MOD_NONE, 7)] * 3 for _ in range(2)]
