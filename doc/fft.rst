@@ -343,9 +343,10 @@ flight, and holds ``o_fd_valid``, ``o_prof_valid`` and
 after a reset is the first one whose ``symbol_start`` arrives after both resets
 are high.
 
-``o_busy`` is high while a pass, a job transfer or a readout is active, and
-the flop enables of the engine, the readout and the collection are low while
-each has nothing to do.
+``o_busy`` is high while a pass, a job transfer or a readout is active. Every
+register group has its own enable, which is low while the group has nothing
+to do. With no window open, no job and no readout, no flop group and no buffer
+is enabled, whether samples arrive outside a window or ``i_enable`` is low.
 
 Verification
 ------------
@@ -379,6 +380,9 @@ prune              pruned symbols (g = 37) under backpressure
 prune_switch       pruning on every other window, settings scrambled within windows
 prune_dp_reset     ``i_dp_rst_n`` during a pruned pass of a mode-1 symbol
 prune_rst_reset    ``i_rst_n`` during the pruned pass of a mode-2 symbol
+idle, small_idle   after traffic, 6,000 clocks of no input, of samples outside a
+                   window, and of window starts and job requests with
+                   ``i_enable`` low, with every flop-group and RAM enable low
 =================  =============================================================
 
 Busy clocks are counted while ``o_busy`` is high, from the engine start of a

@@ -315,7 +315,7 @@ module zk_fft
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       job_wr_en_r <= 1'b0;
-    end else begin
+    end else if (job_take || job_wr_en_r) begin
       job_wr_en_r <= job_take;
     end
   end
@@ -395,7 +395,9 @@ module zk_fft
       engine_job_r <= 1'b0;
       overrun_r <= 1'b0;
     end else begin
-      overrun_r <= collect_complete && !free_found;
+      if (collect_complete || overrun_r) begin
+        overrun_r <= collect_complete && !free_found;
+      end
 
       if (collect_complete && free_found) begin
         buf_state_r[collect_buf_r] <= BUF_FULL;

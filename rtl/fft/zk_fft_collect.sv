@@ -39,12 +39,16 @@ module zk_fft_collect
   logic start;
   logic take;
   logic last;
+  logic window_en;
+  logic sample_en;
   logic [FFT_BITS_W-1:0] sample_bits;
 
   assign start = i_enable && i_td_valid && i_td_tag.symbol_start;
   assign take = i_enable && i_td_valid && open_r && !i_td_tag.symbol_start;
   assign last_count = ~({FFT_ADDR_W{1'b1}} << symbol_log2(mode_r));
   assign last = take && (count_r == last_count);
+  assign sample_en = start || take;
+  assign window_en = sample_en || wr_en_r || (open_r && !i_enable);
 
   function automatic logic [FFT_BITS_W-1:0] magnitude(input logic signed [SAMPLE_W-1:0] value);
     return FFT_BITS_W'(value[SAMPLE_W-2:0] ^ {(SAMPLE_W - 1) {value[SAMPLE_W-1]}});
@@ -58,8 +62,8 @@ module zk_fft_collect
       open_r <= 1'b0;
       wr_en_r <= 1'b0;
       complete_r <= 1'b0;
-    end else begin
-      wr_en_r <= start || take;
+    end else if (window_en) begin
+      wr_en_r <= sample_en;
       complete_r <= last;
       if (!i_enable || last) begin
         open_r <= 1'b0;
@@ -87,7 +91,7 @@ module zk_fft_collect
 
   // registered buffer write
   always_ff @(posedge i_clk) begin
-    if (start || take) begin
+    if (sample_en) begin
       wr_addr_r <= start ? '0 : count_r;
       wr_data_r.re <= 16'(i_td_data.i);
       wr_data_r.im <= 16'(i_td_data.q);

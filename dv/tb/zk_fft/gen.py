@@ -38,6 +38,7 @@ TESTS = {
     "job_narrow": ("large", [1, 1, 1, 2, 2, 2, 3, 3], [0] * 8,
                    {"ready_pct": 100, "prune": 1, "margin": 32, "jobs": 8, "job_narrow": 1,
                     "job_valid_pct": 100, "check_busy": 1}),
+    "idle": ("large", [1, 1, 2], [0] * 3, {"ready_pct": 90, "prune": 2, "margin": 32, "jobs": 2, "idle_check": 1}),
     "job_backpressure": ("large", [1, 1, 1, 2], [0] * 4,
                          {"ready_pct": 60, "jobs": 4, "job_valid_pct": 70, "prof_ready_pct": 60}),
     "overrun": ("large", [1] * 6, [0] * 6,
@@ -55,6 +56,8 @@ TESTS = {
     "small_job": ("small", [1, 1, 2, 2, 3, 3], [0] * 6,
                   {"ready_pct": 80, "margin": 10, "spacing": 8, "jobs": 6, "job_valid_pct": 80,
                    "prof_ready_pct": 80}),
+    "small_idle": ("small", [1, 2, 3], [0] * 3,
+                   {"ready_pct": 90, "margin": 32, "spacing": 8, "jobs": 2, "idle_check": 1}),
     "small_overrun": ("small", [2] * 6, [0] * 6,
                       {"ready_pct": 100, "margin": 30, "spacing": 8, "stall_symbol": 1, "stall_clocks": 6900,
                        "expect_overruns": 1}),
@@ -64,7 +67,8 @@ TESTS = {
 }
 
 DEFAULTS = {
-    "spacing": 10, "gap": 64, "ready_pct": 100, "prune": 0, "margin": 0, "scramble_prune": 0, "check_busy": 0,
+    "spacing": 10, "gap": 64, "ready_pct": 100, "prune": 0, "margin": 0, "scramble_prune": 0, "idle_check": 0,
+    "check_busy": 0,
     "stall_symbol": -1, "stall_clocks": 0, "expect_overruns": 0, "reset_at": 0, "reset_len": 0,
     "reset_kind": 0, "equal_windows": 0, "disable_at": 0, "disable_len": 0, "jobs": 0, "job_narrow": 0, "job_valid_pct": 100,
     "prof_ready_pct": 100,

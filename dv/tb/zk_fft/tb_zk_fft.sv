@@ -91,6 +91,7 @@ module tb_zk_fft;
   int prune;
   int margin;
   int scramble_prune;
+  int idle_check;
   int check_busy;
   int stall_symbol;
   int stall_clocks;
@@ -154,6 +155,7 @@ module tb_zk_fft;
         "prune": prune = value;
         "margin": margin = value;
         "scramble_prune": scramble_prune = value;
+        "idle_check": idle_check = value;
         "check_busy": check_busy = value;
         "stall_symbol": stall_symbol = value;
         "stall_clocks": stall_clocks = value;
@@ -297,18 +299,24 @@ module tb_zk_fft;
     end
   endtask
 
-  // guard samples carry no window start and must be ignored
-  task automatic send_guard(input int pace);
-    for (int n = 0; n < gap; n++) begin
+  // random samples, with a window start every start_every samples when that is not zero
+  task automatic send_samples(input int count, input int pace, input int start_every);
+    for (int n = 0; n < count; n++) begin
       if (in_reset) return;
       td_valid <= 1'b1;
       td_data.i <= SAMPLE_W'($urandom);
       td_data.q <= SAMPLE_W'($urandom);
       td_tag <= '0;
+      td_tag.symbol_start <= (start_every != 0) && (n % start_every == 0);
       @(posedge clk);
       drive_idle();
       repeat (pace - 1) @(posedge clk);
     end
+  endtask
+
+  // guard samples carry no window start and must be ignored
+  task automatic send_guard(input int pace);
+    send_samples(gap, pace, 0);
   endtask
 
   initial begin
@@ -632,6 +640,57 @@ module tb_zk_fft;
     end
   end
 
+  // every flop-group enable and RAM chip enable of the unit
+  localparam int ENABLES = 16;
+  logic [ENABLES-1:0] unit_enables;
+  bit idle_expected = 0;
+
+  assign unit_enables = {
+    u_dut.u_collect.window_en,
+    u_dut.u_collect.sample_en,
+    u_dut.collect_complete,
+    u_dut.symbol_start,
+    u_dut.symbol_out_start,
+    u_dut.job_alloc,
+    u_dut.job_take,
+    u_dut.job_wr_en_r,
+    u_dut.engine_done,
+    u_dut.overrun_r,
+    u_dut.u_engine.active || u_dut.u_engine.i_start,
+    u_dut.u_engine.u_butterfly.o_busy,
+    u_dut.u_engine.twiddle_en,
+    u_dut.u_symbol_out.o_busy || u_dut.u_symbol_out.i_start,
+    u_dut.u_job_out.o_busy || u_dut.u_job_out.i_start,
+    u_dut.ram_ce != '0
+  };
+
+  always @(negedge clk) begin
+    if (idle_expected && unit_enables != '0)
+      $fatal(
+          1,
+          "idle unit at cycle %0d: enables %016b, see unit_enables for the order",
+          cycle,
+          unit_enables
+      );
+  end
+
+  // no input, samples outside any window, then window starts and job requests with i_enable low
+  localparam int IDLE_CLOCKS = 2000;
+
+  task automatic idle_phases();
+    idle_expected = 1;
+    repeat (IDLE_CLOCKS) @(posedge clk);
+    send_samples(IDLE_CLOCKS / 4, 4, 0);
+    enable <= 1'b0;
+    job_valid <= 1'b1;
+    send_samples(IDLE_CLOCKS / 4, 4, 64);
+    job_valid <= 1'b0;
+    @(posedge clk);
+    idle_expected = 0;
+    enable <= 1'b1;
+    $display("no flop-group or RAM enable over %0d idle clocks", 3 * IDLE_CLOCKS);
+  endtask
+
   // end of test
   initial begin
     job_valid  = 1'b0;
@@ -645,6 +704,7 @@ module tb_zk_fft;
       $fatal(1, "%0d overruns, expected %0d", overruns, expect_overruns);
     if (jobs_done != jobs) $fatal(1, "%0d of %0d jobs done", jobs_done, jobs);
     if (symbols_done == 0) $fatal(1, "no symbol checked");
+    if (idle_check != 0) idle_phases();
     for (int m = 1; m <= 3; m++) begin
       if (min_sqnr[m] < 1000.0) $display("mode %0d: lowest symbol SQNR %0.2f dB", m, min_sqnr[m]);
       if (max_busy[m] > 0)
