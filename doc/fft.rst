@@ -376,6 +376,7 @@ busy               unpruned symbols of every mode, busy clocks against 20%
 busy_pruned        pruned symbols (g = 32) of every mode, busy clocks against 20%
 job                unpruned symbols, each followed by an N/4 job, against 25%
 job_narrow         pruned symbols (g = 32), each followed by a narrow job, against 25%
+small_job_busy     the same on the small build (g = 32, jobs of N/4)
 prune              pruned symbols (g = 37) under backpressure
 prune_switch       pruning on every other window, settings scrambled within windows
 prune_dp_reset     ``i_dp_rst_n`` during a pruned pass of a mode-1 symbol
@@ -386,40 +387,41 @@ idle, small_idle   after traffic, 6,000 clocks of no input, of samples outside a
 =================  =============================================================
 
 Busy clocks are counted while ``o_busy`` is high, from the engine start of a
-symbol to the end of its readout (and of the job that follows it), with the
-outputs always ready. The limits are 20% of a GI 1/32 symbol for a symbol and
-25% for a symbol and the IFFT job that follows it. In partial reception the
-job is the narrow one.
+symbol to the end of its readout, with the outputs always ready. In the job
+tests each job is offered at one point per clock after the readout of a
+symbol has ended, as zk_chest offers it, and its own busy run (input, passes
+and result) is added to the symbol's. The limits are 20% of a GI 1/32 symbol
+for a symbol and 25% for a symbol and its job. In partial reception the job
+is the narrow one.
 
 =========  ===============  ===============  ===============  ===============  ================
-size       busy per         busy per         busy with        busy with        limit
-           symbol           pruned symbol    N/4 job          narrow job       (20% / 25%)
+size       busy per         busy per         symbol and       pruned symbol    limit
+           symbol           pruned symbol    N/4 job          and narrow job   (20% / 25%)
 =========  ===============  ===============  ===============  ===============  ================
-2,048      13,786           10,177           18,586           10,556           20,275 / 25,344
-4,096      27,478           21,973           37,018           23,023           40,550 / 50,688
-8,192      63,069           46,524           86,196           48,638           81,101 / 101,376
-256        --               1,195            1,660            --               20,275 / 25,344
-512        --               2,774            3,995            --               40,550 / 50,688
-1,024      --               5,630            7,933            --               81,101 / 101,376
+2,048      13,786           10,177           19,989           10,726           20,275 / 25,344
+4,096      27,478           21,973           39,825           23,301           40,550 / 50,688
+8,192      63,069           46,524           91,811           49,132           81,101 / 101,376
+256        --               1,259            --               1,808            20,275 / 25,344
+512        --               2,918            --               4,246            40,550 / 50,688
+1,024      --               5,694            --               8,302            81,101 / 101,376
 =========  ===============  ===============  ===============  ===============  ================
 
 The large-build figures come from the busy, busy_pruned, job and job_narrow
-tests of ``zk_fft``, and the small-build figures from small_busy and small_job
-of ``zk_fft_small`` (every small-build symbol is pruned, and its job already
-has the narrow size). Run them with
-``python3 dv/run_tests.py zk_fft zk_fft_small``. In small_job the job input is
-offered on 80% of the clocks, which lengthens its figure.
+tests of ``zk_fft``, and the small-build figures from small_busy and
+small_job_busy of ``zk_fft_small``, where every symbol is pruned and the N/4
+job has the narrow size. Run them with
+``python3 dv/run_tests.py zk_fft zk_fft_small``.
 
 =========  ====================  ====================  ====================
 size       lowest SQNR (dB),     lowest SQNR (dB),     lowest job SQNR
            whole band            pruned range          (dB)
 =========  ====================  ====================  ====================
-2,048      66.2 (29 symbols)     62.2 (12 symbols)     65.4 (N/4, 512)
-4,096      66.4 (13 symbols)     62.5 (9 symbols)      64.8 (N/4, 1,024)
+2,048      66.2 (30 symbols)     62.2 (13 symbols)     65.4 (N/4, 512)
+4,096      66.4 (14 symbols)     62.5 (9 symbols)      64.8 (N/4, 1,024)
 8,192      67.0 (11 symbols)     61.3 (6 symbols)      62.8 (N/4, 2,048)
-256        --                    66.7 (6 symbols)      67.9 (narrow, 64), 73.0
-512        --                    67.1 (11 symbols)     66.2 (narrow, 128), 71.2
-1,024      --                    65.3 (9 symbols)      67.2 (narrow, 256), 66.5
+256        --                    67.0 (10 symbols)     67.9 (narrow, 64), 68.6
+512        --                    67.1 (15 symbols)     66.2 (narrow, 128), 69.6
+1,024      --                    65.3 (12 symbols)     67.2 (narrow, 256), 66.5
 =========  ====================  ====================  ====================
 
 The SQNR figures are the lowest over every test of both benches. A job row

@@ -92,6 +92,7 @@ module tb_zk_fft;
   int margin;
   int scramble_prune;
   int idle_check;
+  int job_after_readout;
   int check_busy;
   int stall_symbol;
   int stall_clocks;
@@ -156,6 +157,7 @@ module tb_zk_fft;
         "margin": margin = value;
         "scramble_prune": scramble_prune = value;
         "idle_check": idle_check = value;
+        "job_after_readout": job_after_readout = value;
         "check_busy": check_busy = value;
         "stall_symbol": stall_symbol = value;
         "stall_clocks": stall_clocks = value;
@@ -418,6 +420,7 @@ module tb_zk_fft;
   int last_symbol_mode = 0;
   int max_busy[4] = '{0, 0, 0, 0};
   int max_busy_job[4] = '{0, 0, 0, 0};
+  int max_busy_job_alone[4] = '{0, 0, 0, 0};
   bit symbol_in_run = 0;
   bit job_in_run = 0;
   int last_job_mode = 0;
@@ -447,13 +450,7 @@ module tb_zk_fft;
             end
           join_none
         end
-        if (jobs_started < jobs) begin
-          fork
-            automatic int job_index = jobs_started;
-            drive_job(job_index);
-          join_none
-          jobs_started++;
-        end
+        if (job_after_readout == 0) start_job();
       end
       w = current;
       if (fd_tag.carrier != zk_carrier_t'(exp_first[w] + carrier_count))
@@ -508,6 +505,7 @@ module tb_zk_fft;
         end
         if (sqnr < min_sqnr[win_mode[w]]) min_sqnr[win_mode[w]] = sqnr;
         void'(pending.pop_front());
+        if (job_after_readout != 0) start_job();
         symbols_done++;
         last_symbol_mode = win_mode[w];
         symbol_in_run = 1;
@@ -519,6 +517,17 @@ module tb_zk_fft;
   // job driver and monitor
   int job_expected [$];
   bit job_busy = 0;
+
+  // one job per symbol, offered with its first carrier or after its last
+  task automatic start_job();
+    if (jobs_started < jobs) begin
+      fork
+        automatic int job_index = jobs_started;
+        drive_job(job_index);
+      join_none
+      jobs_started++;
+    end
+  endtask
 
   task automatic drive_job(input int j);
     int n = 0;
@@ -630,6 +639,11 @@ module tb_zk_fft;
               last_symbol_mode,
               busy_run
           );
+      end else if (job_in_run && !symbol_in_run) begin
+        $display("busy run of %0d clocks for one mode-%0d %s job", busy_run, last_job_mode,
+                 (narrow_jobs != 0) ? "narrow" : "N/4");
+        if (busy_run > max_busy_job_alone[last_job_mode])
+          max_busy_job_alone[last_job_mode] = busy_run;
       end else begin
         $display("busy run of %0d clocks (symbol %0d, job %0d)", busy_run, symbol_in_run,
                  job_in_run);
@@ -725,6 +739,15 @@ module tb_zk_fft;
                 m, 25
             )
         );
+    end
+    // a job that runs after its symbol's readout adds its own run to the symbol's
+    for (int m = 1; m <= 3; m++) begin
+      if (max_busy[m] > 0 && max_busy_job_alone[m] > 0) begin
+        $display("mode %0d: most busy clocks per symbol plus its job run alone %0d of limit %0d",
+                 m, max_busy[m] + max_busy_job_alone[m], limit_clocks(m, 25));
+        if (check_busy != 0 && max_busy[m] + max_busy_job_alone[m] > limit_clocks(m, 25))
+          $fatal(1, "mode %0d: symbol and job exceed 25%% of the symbol", m);
+      end
     end
     if (jobs > 0) $display("lowest job SQNR %0.2f dB", min_job_sqnr);
     $display("%0d symbols, %0d jobs, %0d overruns, %0d resets checked", symbols_done, jobs_done,
