@@ -79,18 +79,18 @@ discards the partial window and starts a new one at address 0. The impulse flag
 of the symbol is the OR of ``i_td_tag.impulse`` over the N samples, and the
 window move is ``i_td_tag.window_move`` of the first sample. ``i_mode``,
 ``i_prune`` and ``i_prune_margin`` are sampled with the first sample and hold
-for the whole symbol, its passes and its readout, whatever they do later. While ``i_enable``
-is low no window is opened and an open window is discarded, and work already
-in flight finishes.
+for the whole symbol, its passes and its readout, whatever they do later. While
+``i_enable`` is low no window is opened and an open window is discarded, and
+work already in flight finishes.
 
 Decomposition
 -------------
 
-Let M = 2**m be the transform size (N for a symbol, N/4 or N/32 for a job) and A the
-array of M complex integers being transformed, with A[n] the n-th input point.
-The transform is a decimation-in-frequency FFT of floor(m/2) radix-4 passes
-followed, when m is odd, by one radix-2 pass. Each pass reads the whole array
-and writes a whole new array at the same addresses.
+Let M = 2**m be the transform size (N for a symbol, N/4 or N/32 for a job) and
+A the array of M complex integers being transformed, with A[n] the n-th input
+point. The transform is a decimation-in-frequency FFT of floor(m/2) radix-4
+passes followed, when m is odd, by one radix-2 pass. Each pass reads the whole
+array and writes a whole new array at the same addresses.
 
 Radix-4 pass p (p = 0, 1, ...) has quarter span Q = M / 4**(p+1). For every
 block base b that is a multiple of 4Q and every j from 0 to Q-1 it takes
@@ -271,20 +271,20 @@ IFFT job
 
 A job transforms M = N/4 points (512, 1,024 or 2,048 in the large build, 64,
 128 or 256 in the small build) with N taken from ``i_mode`` when the job's
-first point is presented. A narrow job, requested by ``i_job_narrow`` high
-with the first point, transforms M = N/32 points (64, 128 or 256) on the large
+first point is presented. A narrow job, requested by ``i_job_narrow`` high with
+the first point, transforms M = N/32 points (64, 128 or 256) on the large
 build. This is the size of the small build's job and covers the pilots of the
-center segment in partial reception. The small build ignores
-``i_job_narrow``, because its N/4 job already has that size. ``i_mode`` and
-``i_job_narrow`` must be held with the first point until it is accepted, and
-are ignored for the other points of the job. The IFFT is done by the forward engine with real and
+center segment in partial reception. The small build ignores ``i_job_narrow``,
+because its N/4 job already has that size. ``i_mode`` and ``i_job_narrow`` must
+be held with the first point until it is accepted, and are ignored for the
+other points of the job. The IFFT is done by the forward engine with real and
 imaginary parts swapped on the way in and on the way out, which is exact
 because swapping is multiplication by i after conjugation. Job point k is
 stored at address k with real part ``i_job_data.im`` and imaginary part
-``i_job_data.re``, the transform of M points runs as above, and result
-point n (n = 0 to M-1, in natural order) is read from the address of bin n with
-its two parts swapped back. ``o_prof_last`` marks point M-1. So a result value
-z satisfies z * 2**E = sum over k of x[k] exp(+2 pi i k n / M) with no 1/M
+``i_job_data.re``, the transform of M points runs as above, and result point n
+(n = 0 to M-1, in natural order) is read from the address of bin n with its two
+parts swapped back. ``o_prof_last`` marks point M-1. So a result value z
+satisfies z * 2**E = sum over k of x[k] exp(+2 pi i k n / M) with no 1/M
 factor.
 
 Buffers and scheduling
