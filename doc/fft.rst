@@ -412,6 +412,24 @@ small_job_busy of ``zk_fft_small``, where every symbol is pruned and the N/4
 job has the narrow size. Run them with
 ``python3 dv/run_tests.py zk_fft zk_fft_small``.
 
+The same tests count the buffer accesses of each symbol (every read and write
+of the engine and the readout, without the collection of the next window).
+The engine's flop groups are enabled only during its passes, so their enabled
+cycles follow the busy clocks. The bench does not weight enables by the number
+of flops they gate.
+
+=========  ===================  ===================
+size       accesses per         accesses per
+           symbol               pruned symbol
+=========  ===================  ===================
+2,048      25,981               18,120
+4,096      51,961               39,664
+8,192      120,305              84,640
+256        --                   2,136
+512        --                   5,168
+1,024      --                   10,208
+=========  ===================  ===================
+
 =========  ====================  ====================  ====================
 size       lowest SQNR (dB),     lowest SQNR (dB),     lowest job SQNR
            whole band            pruned range          (dB)

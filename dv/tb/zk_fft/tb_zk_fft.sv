@@ -609,20 +609,28 @@ module tb_zk_fft;
     end
   end
 
-  // busy clocks per run of o_busy
+  // busy clocks and buffer accesses per run of o_busy
   int busy_run = 0;
+  int run_accesses = 0;
+  int max_accesses[4] = '{0, 0, 0, 0};
   always @(negedge clk) begin
     if (in_reset) begin
       busy_run = 0;
+      run_accesses = 0;
       symbol_in_run = 0;
       job_in_run = 0;
     end else if (busy) begin
       busy_run++;
+      // the collection of the next window is not the symbol's work
+      run_accesses += $countones(u_dut.ram_ce) - int'(u_dut.collect_wr_en);
     end else if (busy_run > 0) begin
       if (symbol_in_run && !job_in_run) begin
-        $display("busy run of %0d clocks for one mode-%0d symbol (limit %0d)", busy_run,
-                 last_symbol_mode, limit_clocks(last_symbol_mode, 20));
+        $display(
+            "busy run of %0d clocks and %0d buffer accesses for one mode-%0d symbol (limit %0d)",
+            busy_run, run_accesses, last_symbol_mode, limit_clocks(last_symbol_mode, 20));
         if (busy_run > max_busy[last_symbol_mode]) max_busy[last_symbol_mode] = busy_run;
+        if (run_accesses > max_accesses[last_symbol_mode])
+          max_accesses[last_symbol_mode] = run_accesses;
         if (check_busy != 0 && busy_run > limit_clocks(last_symbol_mode, 20))
           $fatal(
               1, "mode %0d: %0d busy clocks exceed 20%% of the symbol", last_symbol_mode, busy_run
@@ -649,6 +657,7 @@ module tb_zk_fft;
                  job_in_run);
       end
       busy_run = 0;
+      run_accesses = 0;
       symbol_in_run = 0;
       job_in_run = 0;
     end
@@ -723,12 +732,13 @@ module tb_zk_fft;
       if (min_sqnr[m] < 1000.0) $display("mode %0d: lowest symbol SQNR %0.2f dB", m, min_sqnr[m]);
       if (max_busy[m] > 0)
         $display(
-            "mode %0d: most busy clocks per symbol %0d of limit %0d",
+            "mode %0d: most busy clocks per symbol %0d of limit %0d, most buffer accesses %0d",
             m,
             max_busy[m],
             limit_clocks(
                 m, 20
-            )
+            ),
+            max_accesses[m]
         );
       if (max_busy_job[m] > 0)
         $display(
