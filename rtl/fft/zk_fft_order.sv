@@ -165,6 +165,9 @@ module zk_fft_order
   // the butterfly takes its points in groups of four
   a_whole_groups :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |=> (last_count_r[1:0] == 2'b11));
+  a_block_below_residues :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_step && !i_load) |-> (block_r <= residue_mask_r));
   a_step_in_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_step && !i_load) |-> (count_r <= last_count_r));
 `endif
