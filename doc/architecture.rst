@@ -90,6 +90,7 @@ field             bits   meaning
 ================  =====  ==============================================================
 ``symbol_start``  1      first element of a symbol
 ``frame_start``   1      first element of symbol 0 of a frame, per layer after zk_fdi
+``frame``         2      frame number modulo 4, counted by zk_pilot at each frame start
 ``symbol``        8      symbol index in the frame, 0 to 203
 ``carrier``       13     carrier index (0 to 5,616) or, after zk_chest, cell index
 ``segment``       4      segment index in transmission order, 0 is the center segment
@@ -100,10 +101,21 @@ field             bits   meaning
 ``valid``         1      false for cells of an unfilled delay line or a restarted layer
 ================  =====  ==============================================================
 
+zk_pilot counts frames from its datapath reset and gives every carrier of a
+symbol the number of the frame the symbol belongs to. Every later unit passes
+``frame`` along with ``epoch``, element by element, so downstream of a unit
+that holds a symbol or a block the number changes exactly where ``epoch``
+would. The TS output timing takes the number from the same frame-start carrier
+of zk_pilot, so each output frame of zk_ts carries the number of the received
+frame it follows, and a packet can be matched to its output frame without
+reference to time.
+
 Downstream of zk_tdi the tag shrinks to ``zk_btag_t`` (layer, frame start,
-epoch and valid). The packet tag ``zk_pkt_tag_t`` between zk_rs and zk_ts marks
-the first and last byte of each 188-byte packet, the first packet of a
-multiplex frame for the layer, the epoch, and an uncorrectable packet. The
+frame number, epoch and valid). The packet tag ``zk_pkt_tag_t`` between zk_rs
+and zk_ts marks the first and last byte of each 188-byte packet, the first
+packet of a multiplex frame for the layer, the frame number, a skip count, the
+epoch, and an uncorrectable packet. The skip count is the number of packets of
+the frame that zk_rs did not deliver before the first one (doc/rs.rst). The
 error flag is valid on every byte of the packet because zk_rs buffers each
 packet until it is decoded.
 

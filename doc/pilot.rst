@@ -370,7 +370,9 @@ i = 0. When that happens, or whenever ``i_frame_valid`` is low, the unit
 loads its epoch from ``i_epoch`` and its parameter copy from
 ``i_param_sets[i_epoch[0]]``. The copy applies to the output of this symbol
 and to the input phase of the next. Every carrier of a symbol carries the same
-``symbol``, ``epoch``, ``impulse`` and ``valid`` (always 1).
+``symbol``, ``epoch``, ``impulse`` and ``valid`` (always 1). ``frame`` starts
+at 0 after a reset or DP reset and is incremented at every symbol that sets
+``frame_start``, so that symbol and the rest of its frame carry the new value.
 
 CPE and estimates
 ~~~~~~~~~~~~~~~~~

@@ -1,30 +1,3 @@
-Which packet belongs to the current frame is decided per layer. At the start
-of every output frame each layer is armed. While a layer is armed, packets at
-the head of its queue that do not carry the frame-start flag belong to an
-earlier frame. They are discarded one per clock, each with an ``o_late``
-pulse, until the head carries the frame-start flag or the queue is empty. A
-frame-start packet is sent only in the layer's first slot of the frame, and
-the layer is then no longer armed. If the first slot finds no frame-start
-packet, it gives a late null and the layer stays armed for the rest of the
-frame, so its slots give late nulls, packets of a frame whose start was lost
-are discarded, and a frame-start packet that arrives is kept for the first
-slot of the next frame. Once the layer is no longer armed, a head packet
-without the frame-start flag is sent, and a head packet with it (the next
-frame's) is kept and its slot gives a late null.
-
-A packet other than the first that misses its slot is therefore sent in the
-layer's next slot, the layer's later packets of that frame each move one slot
-later, and whatever is left of the frame when the layer's first slot of the
-next frame comes is discarded and counted. Every frame starts aligned with the
-layer's first frame-start packet. This is what keeps the output aligned when
-decoding starts, because the first multiplex frame after a start or restart
-is not delivered (zk_rs counts a frame start only once its byte deinterleaver
-is full) and the next frame's packets arrive while the current output frame
-is still running. Note that a frame-start packet that misses the layer's
-first slot of its own frame is held for the next frame, so the layer then runs
-one frame late until it is restarted. The output delay must cover the slowest
-layer's latency to avoid this.
-
 TS output stage (zk_ts)
 =======================
 
@@ -62,6 +35,7 @@ port                     dir  type or width      meaning
 ``i_sample_strobe``      in   1                  one recovered sample (from zk_sync)
 ``i_frame_start``        in   1                  with a strobe, first sample of symbol 0 of a
                                                  received frame
+``i_frame``              in   ``zk_frame_t``     number of that frame, with ``i_frame_start``
 ``i_symbol_samples``     in   14                 samples per symbol including the guard
 ``i_mode``               in   ``zk_mode_e``      transmission mode
 ``i_gi``                 in   ``zk_gi_e``        guard interval
@@ -148,7 +122,8 @@ The output frame starts ``i_output_delay`` symbols after each received frame
 boundary (``i_frame_start``), counted in strobes of ``i_sample_strobe`` and
 ``i_symbol_samples``. The delay must cover the latency of the slowest layer,
 so every layer's first packet of the frame has arrived when the frame starts.
-Slot 0 falls due at the strobe that starts the output frame, and each further
+The output frame takes the number ``i_frame`` of the received frame whose
+boundary started its delay. Slot 0 falls due at the strobe that starts the output frame, and each further
 slot ``SLOT_SAMPLES`` strobes after the one before (408 in the large build, 51
 in the small build), up to the number of slots in a multiplex frame.
 
@@ -182,24 +157,42 @@ slot is filled as follows.
 A null packet is 0x47, 0x1F, 0xFF, 0x10 followed by 184 bytes of 0xFF
 (PID 0x1FFF). ``tuser`` is constant over the 188 bytes of every packet.
 
-Which packet belongs to the current frame is decided per layer. At the start
-of every output frame each layer is armed. At an armed layer's first slot of
-the frame, packets at the head of its queue that do not carry the frame-start
-flag belong to an earlier frame. They are discarded one per clock, each with
-an ``o_late`` pulse, until the head carries the frame-start flag or the queue
-is empty. A frame-start packet at the head is then sent and the layer is no
-longer armed. An empty queue gives a late null and leaves the layer armed.
-Once the layer is no longer armed, a head packet without the frame-start flag
-is sent, and a head packet with it (the next frame's) is kept and its slot
-gives a late null.
+Which packet belongs to the current frame is decided per layer from the frame
+number of the packet (``frame`` of its tag) and that of the output frame. When
+the sender reaches slot 0 of a frame, it takes the number of the newest output
+frame the timer has started. At a slot of a layer, the head packet of the
+layer is compared with it modulo 4.
+
+* A head packet 1 or 2 frames behind (difference 3 or 2) belongs to an earlier
+  frame. It is discarded, with an ``o_late`` pulse, one per clock, until the
+  head is of the current or the next frame or the queue is empty.
+* A head packet of the current frame is sent, unless its skip count is larger
+  than the number of slots the layer has had in this frame before this one.
+* Otherwise the slot gives a late null (``tuser`` 7). That covers an empty
+  queue, a head packet of the next frame (difference 1), which is kept, and a
+  packet that waits for its own slot.
+
+The skip count is nonzero only on the first packet of a frame that zk_rs
+entered part way, when decoding starts or restarts (doc/rs.rst). Its packet k
+then leaves in the layer's slot k of the frame, and each earlier slot of the
+layer gives a late null. The layer's slot count saturates at 15, above the
+largest skip count of 11.
 
 A packet that misses its slot is therefore sent in the layer's next slot, the
 layer's later packets of that frame each move one slot later, and whatever is
 left of the frame when the layer's first slot of the next frame comes is
-discarded and counted. Every frame starts aligned again with the layer's first
-frame-start packet. A frame whose frame-start packet was dropped is discarded
-whole at the next slots of its layer, which then send late nulls until the
-following frame starts.
+discarded and counted. This holds for the frame's first packet too, so a late
+frame-start packet delays its own frame by one slot and never moves the layer
+to the next output frame. Every frame starts aligned again at its layer's first
+slot. A frame whose packets were dropped leaves late nulls in their slots.
+The output delay must still cover the slowest layer's latency, or every frame
+of that layer starts late.
+
+Note that after a stall longer than a whole frame, the sender reaches a frame
+after the timer has started the next one and takes the newer number, as it
+does for the epoch. That frame then sends the next frame's packets in its
+slots, and the output is aligned again from the first frame the sender reaches
+in time.
 
 Pacing and stalls
 -----------------
@@ -354,7 +347,8 @@ frame, lets every packet arrive a fixed lead ahead of its slot, and writes the
 expected output slot by slot from the rules above. All tests run in mode 1 at
 GI 1/32 (1,056 slots) with one sample strobe per clock, 48 times the nominal
 rate, so a slot lasts 408 clocks and a stall is stated in slots (2 ms is 39.8
-slots, rounded up to 40). Every test drives a random ``i_ts_tready`` and
+slots, rounded up to 40). The model numbers the received frames from 3, so the
+2-bit frame number wraps in every test. Every test drives a random ``i_ts_tready`` and
 checks each packet's 188 bytes, ``tuser`` and ``tlast``, the order against
 the model, that no slot leaves before it falls due and that the output keeps
 up with the slot timer outside stalls, and the AXI4-Stream rules by
@@ -384,6 +378,13 @@ pool_full            the same layers with a 300-slot stall, the pool fills and
 late_packet          a packet 30 slots late, late null, one packet discarded at
                      the next frame
 frame_early          a frame boundary five slots early
+late_frame_start     layer A's frame-start packet 30 slots late, sent in the
+                     layer's next slot, the frame one slot late and aligned
+                     again at the next frame
+part_frame           frame 0 of layer A starts at its packet 11 (skip count
+                     11), late nulls in the layer's first 11 slots
+first_frame_missing  nothing of frame 0 for layer A, whose frame-1 packets
+                     arrive during output frame 0 and wait for their frame
 bank_switch          bank 1 loaded while running and marked for a countdown,
                      switch at the frame of the new epoch, refused write to the
                      bank in use

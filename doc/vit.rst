@@ -155,9 +155,9 @@ whole blocks, in the order the blocks were decoded.
 The output tag of every byte has the byte's layer and ``valid`` high. Its
 ``frame_start`` is high on the byte that holds the decoded bit of the step
 that carried ``frame_start`` (byte floor(t / 8) for a frame start on step t),
-and low on every other byte. Its ``epoch`` is the epoch of the step with the
-latest frame start at or before that byte, or, before the layer's first frame
-start, the epoch of the layer's step 0. A layer carries at most one frame
+and low on every other byte. Its ``epoch`` and ``frame`` are those of the step
+with the latest frame start at or before that byte, or, before the layer's
+first frame start, those of the layer's step 0. A layer carries at most one frame
 start per 4,096 steps.
 
 Scheduling and throughput

@@ -179,6 +179,7 @@ module zk_demod
   // zk_ts
   logic                                           pilot_frame_start;
   logic                                           ts_frame_start;
+  zk_frame_t                                      ts_frame;
   logic             [TS_SAMPLES_W-1:0]            symbol_samples;
   logic                                           bank_switch;
   logic                                           bank_new;
@@ -567,6 +568,7 @@ module zk_demod
       .i_pkt_tag       (pkt_tag),
       .i_sample_strobe (sample_strobe),
       .i_frame_start   (ts_frame_start),
+      .i_frame         (ts_frame),
       .i_symbol_samples(symbol_samples),
       .i_mode          (mode),
       .i_gi            (gi),
@@ -617,10 +619,12 @@ module zk_demod
       .i_rst_n         (i_rst_n),
       .i_dp_rst_n      (dp_rst_n),
       .i_frame_start   (pilot_frame_start),
+      .i_frame         (pilot_tag.frame),
       .i_sample_strobe (sample_strobe),
       .i_mode          (mode),
       .i_gi            (gi),
       .o_frame_start   (ts_frame_start),
+      .o_frame         (ts_frame),
       .o_symbol_samples(symbol_samples)
   );
 

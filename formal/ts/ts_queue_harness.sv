@@ -37,8 +37,7 @@ module ts_queue_harness (
   logic full;
   logic wr_done;
   logic [LAYERS-1:0] head_valid;
-  logic [LAYERS-1:0] head_frame_start;
-  logic [LAYERS-1:0] head_error;
+  logic [LAYERS-1:0][1:0] head_flags;
   logic [LAYERS-1:0] purge;
   logic [LAYERS-1:0] rd_issue;
   logic [LAYERS-1:0][WORD_W-1:0] rd_data;
@@ -207,28 +206,27 @@ module ts_queue_harness (
       .LAYERS      (LAYERS),
       .PLACES      (PLACES),
       .PACKET_WORDS(PACKET_WORDS),
-      .WORD_W      (WORD_W)
+      .WORD_W      (WORD_W),
+      .FLAG_W      (2)
   ) u_queue (
-      .i_clk              (i_clk),
-      .i_rst_n            (rst_n),
-      .i_dp_rst_n         (dp_rst_n),
-      .i_alloc            (alloc),
-      .i_alloc_layer      ({1'b0, i_packet_layer}),
-      .i_alloc_frame_start(alloc_seq_r[i_packet_layer][0]),
-      .i_alloc_error      (alloc_seq_r[i_packet_layer][1]),
-      .o_full             (full),
-      .i_wr_valid         (pend_valid_r && dp_rst_n),
-      .i_wr_data          (pend_data_r),
-      .i_wr_last          (pend_last_r),
-      .i_wr_layer         ({1'b0, pend_layer_r}),
-      .o_wr_done          (wr_done),
-      .o_head_valid       (head_valid),
-      .o_head_frame_start (head_frame_start),
-      .o_head_error       (head_error),
-      .i_purge            (purge),
-      .i_rd_issue         (rd_issue),
-      .o_rd_data          (rd_data),
-      .i_exempt           (exempt)
+      .i_clk        (i_clk),
+      .i_rst_n      (rst_n),
+      .i_dp_rst_n   (dp_rst_n),
+      .i_alloc      (alloc),
+      .i_alloc_layer({1'b0, i_packet_layer}),
+      .i_alloc_flags(alloc_seq_r[i_packet_layer][1:0]),
+      .o_full       (full),
+      .i_wr_valid   (pend_valid_r && dp_rst_n),
+      .i_wr_data    (pend_data_r),
+      .i_wr_last    (pend_last_r),
+      .i_wr_layer   ({1'b0, pend_layer_r}),
+      .o_wr_done    (wr_done),
+      .o_head_valid (head_valid),
+      .o_head_flags (head_flags),
+      .i_purge      (purge),
+      .i_rd_issue   (rd_issue),
+      .o_rd_data    (rd_data),
+      .i_exempt     (exempt)
   );
 
   // every word read is the next word of the next packet written on its layer, so none is
@@ -240,8 +238,7 @@ module ts_queue_harness (
     end
 `endif
     if (start_read) begin
-      assert (head_frame_start[i_read_layer] == expect_seq_r[i_read_layer][0]);
-      assert (head_error[i_read_layer] == expect_seq_r[i_read_layer][1]);
+      assert (head_flags[i_read_layer] == expect_seq_r[i_read_layer][1:0]);
     end
     if (rst_n) begin
       assert (head_valid[0] == (model_ready_r[0] != '0));

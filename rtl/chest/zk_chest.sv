@@ -339,6 +339,7 @@ module zk_chest
     meta.dq_shift = (dq_sum == '0) ? 6'd31 : dq_shift;
     meta.tag.symbol_start = sym_pending_r;
     meta.tag.frame_start = sym_pending_r && step_q[4].out_frame;
+    meta.tag.frame = step_q[4].out_frame_number;
     meta.tag.symbol = step_q[4].out_symbol;
     meta.tag.carrier = cell_index;
     meta.tag.segment = step_q[4].out_segment;

@@ -85,6 +85,7 @@ package zk_chest_pkg;
     logic                    out_valid;
     logic                    out_impulse;
     logic                    out_frame;
+    zk_frame_t               out_frame_number;
     zk_symbol_t              out_symbol;
     zk_epoch_t               out_epoch;
     logic signed [EXP_W-1:0] out_exp;

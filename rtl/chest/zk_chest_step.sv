@@ -151,6 +151,7 @@ module zk_chest_step
   zk_symbol_t symbol_h[4];
   zk_epoch_t epoch_h[4];
   logic frame_h[4];
+  zk_frame_t frame_number_h[4];
   logic valid_h[4];
   logic [12:0] first_h[4];
   logic [12:0] last_h[4];
@@ -201,6 +202,7 @@ module zk_chest_step
       symbol_h[slot_new[1:0]] <= in_tag_r.symbol;
       epoch_h[slot_new[1:0]] <= in_tag_r.epoch;
       frame_h[slot_new[1:0]] <= in_tag_r.frame_start;
+      frame_number_h[slot_new[1:0]] <= in_tag_r.frame;
       valid_h[slot_new[1:0]] <= in_tag_r.valid;
       first_h[slot_new[1:0]] <= in_tag_r.carrier;
       last_h[slot_new[1:0]] <= in_last_carrier;
@@ -310,6 +312,7 @@ module zk_chest_step
     step_nxt.out_valid = valid_h[slot_d[1:0]] && (fill_r == 3'd7);
     step_nxt.out_impulse = impulse_h[slot_d];
     step_nxt.out_frame = frame_h[slot_d[1:0]];
+    step_nxt.out_frame_number = frame_number_h[slot_d[1:0]];
     step_nxt.out_symbol = symbol_h[slot_d[1:0]];
     step_nxt.out_epoch = epoch_h[slot_d[1:0]];
     step_nxt.out_exp = exp_h[slot_d];

@@ -242,6 +242,7 @@ module zk_demap
   logic line_filled_r;
   logic line_live_r;
   logic line_frame_r;
+  zk_frame_t line_frame_number_r;
   zk_epoch_t line_epoch_r;
   zk_rate_e line_rate_r;
   zk_llr_t [QPSK_BITS-1:0] line_bits_r;
@@ -260,6 +261,7 @@ module zk_demap
       line_addr_r    <= line_pointer;
       line_filled_r  <= line_filled;
       line_frame_r   <= llr_tag_r.frame_start;
+      line_frame_number_r <= llr_tag_r.frame;
       line_epoch_r   <= llr_tag_r.epoch;
       line_rate_r    <= (action == ACT_START) ? published_rate : ctx.rate;
       line_bits_r[0] <= llr_i;
@@ -310,6 +312,7 @@ module zk_demap
   logic out_valid_r;
   logic [DEMAP_LAYER_W-1:0] out_layer_r;
   logic out_frame_r;
+  zk_frame_t out_frame_number_r;
   zk_epoch_t out_epoch_r;
   zk_rate_e out_rate_r;
   logic out_live_r;
@@ -337,6 +340,7 @@ module zk_demap
     if (line_valid_r) begin
       out_layer_r <= line_layer_r;
       out_frame_r <= line_frame_r;
+      out_frame_number_r <= line_frame_number_r;
       out_epoch_r <= line_epoch_r;
       out_rate_r  <= line_rate_r;
       if (line_filled_r) begin
@@ -364,6 +368,7 @@ module zk_demap
       .i_layer      (out_layer_r),
       .i_rate       (out_rate_r),
       .i_frame_start(out_frame_r),
+      .i_frame      (out_frame_number_r),
       .i_epoch      (out_epoch_r),
       .i_live       (out_live_r),
       .i_bits       (out_bits_r),

@@ -10,6 +10,7 @@ module zk_demap_punct
     input logic      [DEMAP_LAYER_W-1:0] i_layer,
     input zk_rate_e                      i_rate,
     input logic                          i_frame_start,
+    input zk_frame_t                     i_frame,
     input zk_epoch_t                     i_epoch,
     input logic                          i_live,
     input zk_llr_t   [    QPSK_BITS-1:0] i_bits,
@@ -33,6 +34,7 @@ module zk_demap_punct
   logic [DEMAP_LAYER_W-1:0] layer_r;
   zk_rate_e rate_r;
   zk_epoch_t epoch_r;
+  zk_frame_t frame_number_r;
   logic first_r;
   logic frame_r;
   logic live_r;
@@ -96,6 +98,7 @@ module zk_demap_punct
     end
     step_tag.layer = zk_layer_e'(layer_r);
     step_tag.frame_start = frame_r;
+    step_tag.frame = frame_number_r;
     step_tag.epoch = epoch_r;
     step_tag.valid = 1'b1;
   end
@@ -116,13 +119,14 @@ module zk_demap_punct
 
   always_ff @(posedge i_clk) begin
     if (i_load) begin
-      bits_r  <= i_bits;
+      bits_r <= i_bits;
       layer_r <= i_layer;
-      rate_r  <= i_rate;
+      rate_r <= i_rate;
       epoch_r <= i_epoch;
+      frame_number_r <= i_frame;
       first_r <= 1'b1;
       frame_r <= i_frame_start;
-      live_r  <= i_live && !i_restart[i_layer];
+      live_r <= i_live && !i_restart[i_layer];
     end else if (active) begin
       for (int index = 0; index < QPSK_BITS - 1; index++) begin
         bits_r[index] <= bits_r[index+1];

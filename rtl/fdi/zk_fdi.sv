@@ -60,6 +60,7 @@ module zk_fdi
       in_tag_r <= '{
           symbol_start: i_in_tag.symbol_start,
           frame_start: i_in_tag.frame_start,
+          frame: i_in_tag.frame,
           symbol: i_in_tag.symbol,
           carrier: i_in_tag.carrier,
           segment: i_in_tag.segment,
@@ -132,6 +133,7 @@ module zk_fdi
       meta_next = '{
           symbol: in_tag_r.symbol,
           frame_start: in_tag_r.frame_start,
+          frame: in_tag_r.frame,
           epoch: in_tag_r.epoch,
           impulse: in_tag_r.impulse,
           valid: in_tag_r.valid

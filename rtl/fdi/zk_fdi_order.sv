@@ -252,6 +252,7 @@ module zk_fdi_order
     issue_tag              = '0;
     issue_tag.symbol_start = first_r;
     issue_tag.frame_start  = layer_first_r && meta_r.frame_start;
+    issue_tag.frame        = meta_r.frame;
     issue_tag.symbol       = meta_r.symbol;
     issue_tag.carrier      = carrier_r;
     issue_tag.segment      = segment_r;

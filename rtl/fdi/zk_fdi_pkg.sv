@@ -20,6 +20,7 @@ package zk_fdi_pkg;
   typedef struct packed {
     logic        symbol_start;
     logic        frame_start;
+    zk_frame_t   frame;
     zk_symbol_t  symbol;
     zk_carrier_t carrier;
     zk_segment_t segment;
@@ -38,6 +39,7 @@ package zk_fdi_pkg;
   typedef struct packed {
     zk_symbol_t symbol;
     logic       frame_start;
+    zk_frame_t  frame;
     zk_epoch_t  epoch;
     logic       impulse;
     logic       valid;

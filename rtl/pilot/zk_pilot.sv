@@ -172,6 +172,7 @@ module zk_pilot
   logic [7:0] symbol;
   logic [7:0] symbol_seq;
   logic frame_start;
+  zk_frame_t frame;
   zk_epoch_t epoch;
   zk_layer_param_t [LAYERS_MAX-1:0] layers;
   logic [3:0] sfo_shift;
@@ -383,6 +384,7 @@ module zk_pilot
       .i_carrier    (out_x_d_r),
       .i_c0         (c0_r),
       .i_frame_start(frame_start),
+      .i_frame      (frame),
       .i_epoch      (epoch),
       .i_impulse    (impulse_r),
       .o_flag_union (flag_union),
@@ -511,6 +513,7 @@ module zk_pilot
       .o_symbol         (symbol),
       .o_symbol_seq     (symbol_seq),
       .o_frame_start    (frame_start),
+      .o_frame          (frame),
       .o_epoch          (epoch),
       .o_layers         (layers)
   );

@@ -34,6 +34,7 @@ module zk_pilot_decide
     output logic            [           7:0] o_symbol,
     output logic            [           7:0] o_symbol_seq,
     output logic                             o_frame_start,
+    output zk_frame_t                        o_frame,
     output zk_epoch_t                        o_epoch,
     output zk_layer_param_t [LAYERS_MAX-1:0] o_layers
 );
@@ -250,6 +251,7 @@ module zk_pilot_decide
       seq_r <= '0;
       symbol_r <= '0;
       o_frame_start <= 1'b0;
+      o_frame <= '0;
       o_epoch <= '0;
       o_layers <= '0;
       o_offset_valid <= 1'b0;
@@ -272,6 +274,9 @@ module zk_pilot_decide
         o_symbol_seq <= seq_r;
         seq_r <= seq_r + 8'd1;
         o_frame_start <= i_frame_valid && (symbol_nxt == '0);
+        if (i_frame_valid && (symbol_nxt == '0)) begin
+          o_frame <= o_frame + 1'b1;
+        end
         if (!i_frame_valid || (symbol_nxt == '0)) begin
           o_epoch  <= i_epoch;
           o_layers <= i_param_sets[i_epoch[0]].layer;

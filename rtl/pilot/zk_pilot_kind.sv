@@ -8,6 +8,7 @@ module zk_pilot_kind
     input  zk_carrier_t                      i_carrier,
     input  zk_carrier_t                      i_c0,
     input  logic                             i_frame_start,
+    input  zk_frame_t                        i_frame,
     input  zk_epoch_t                        i_epoch,
     input  logic                             i_impulse,
     output logic                             o_flag_union,
@@ -94,6 +95,7 @@ module zk_pilot_kind
     o_tag = '0;
     o_tag.symbol_start = (i_carrier == i_c0);
     o_tag.frame_start = (i_carrier == i_c0) && i_frame_start;
+    o_tag.frame = i_frame;
     o_tag.symbol = i_symbol;
     o_tag.carrier = i_carrier;
     o_tag.segment = i_class.segment;

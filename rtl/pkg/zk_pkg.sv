@@ -68,6 +68,8 @@ package zk_pkg;
   localparam int CARRIER_W = 13;
   localparam int SEGMENT_W = 4;
   localparam int EPOCH_W = 4;
+  localparam int FRAME_W = 2;
+  localparam int SKIP_W = 4;
   localparam int SAMPLE_W = 12;
   localparam int CELL_IQ_W = 8;
   localparam int CELL_CSI_W = 4;
@@ -77,6 +79,8 @@ package zk_pkg;
   typedef logic [CARRIER_W-1:0] zk_carrier_t;
   typedef logic [SEGMENT_W-1:0] zk_segment_t;
   typedef logic [EPOCH_W-1:0] zk_epoch_t;
+  typedef logic [FRAME_W-1:0] zk_frame_t;
+  typedef logic [SKIP_W-1:0] zk_skip_t;
 
   // carriers per segment and data carriers per segment for a mode
   function automatic logic [9:0] seg_carriers(input zk_mode_e mode);
@@ -133,6 +137,7 @@ package zk_pkg;
   typedef struct packed {
     logic        symbol_start;
     logic        frame_start;
+    zk_frame_t   frame;
     zk_symbol_t  symbol;
     zk_carrier_t carrier;
     zk_segment_t segment;
@@ -147,6 +152,7 @@ package zk_pkg;
   typedef struct packed {
     zk_layer_e layer;
     logic      frame_start;
+    zk_frame_t frame;
     zk_epoch_t epoch;
     logic      valid;
   } zk_btag_t;
@@ -164,6 +170,8 @@ package zk_pkg;
     logic      packet_start;
     logic      packet_end;
     logic      frame_start;
+    zk_frame_t frame;
+    zk_skip_t  skip;
     zk_epoch_t epoch;
     logic      error;
   } zk_pkt_tag_t;

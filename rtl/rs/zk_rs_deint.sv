@@ -41,6 +41,7 @@ module zk_rs_deint
   logic         [      MISS_W-1:0] miss_r             [       LAYERS];
   logic         [      FILL_W-1:0] fill_r             [       LAYERS];
   zk_epoch_t                       epoch_r            [       LAYERS];
+  zk_frame_t                       frame_r            [       LAYERS];
   logic                            running_r          [       LAYERS];
   logic                            cw_run_r           [       LAYERS];
   logic                            cw_frame_first_r   [       LAYERS];
@@ -84,6 +85,7 @@ module zk_rs_deint
   logic         [      MISS_W-1:0] miss_nxt;
   logic         [      FILL_W-1:0] fill_nxt;
   zk_epoch_t                       epoch_nxt;
+  zk_frame_t                       frame_nxt;
   logic                            running_nxt;
   logic                            cw_run_nxt;
   logic                            cw_frame_first_nxt;
@@ -168,6 +170,7 @@ module zk_rs_deint
   always_comb begin
     fill_nxt           = fill_r[layer];
     epoch_nxt          = epoch_r[layer];
+    frame_nxt          = frame_r[layer];
     running_nxt        = running_r[layer];
     cw_run_nxt         = cw_run_r[layer];
     cw_frame_first_nxt = cw_frame_first_r[layer];
@@ -187,6 +190,7 @@ module zk_rs_deint
       if (frame_first) begin
         running_nxt = 1'b1;
         epoch_nxt   = in_tag_r.epoch;
+        frame_nxt   = in_tag_r.frame;
       end
       cw_run_nxt = running_nxt;
       cw_frame_first_nxt = frame_first;
@@ -207,6 +211,7 @@ module zk_rs_deint
     issue_byte.store = byte_store;
     issue_byte.prbs_reset       = byte_run && cw_frame_first_r[layer] && (pos_now == POS_W'(unsigned'(1)));
     issue_byte.meta.frame_first = frame_first;
+    issue_byte.meta.frame = frame_nxt;
     issue_byte.meta.epoch = epoch_nxt;
     issue_byte.data = in_data_r;
   end
@@ -282,6 +287,7 @@ module zk_rs_deint
         miss_r[layer_index]           <= '0;
         fill_r[layer_index]           <= '0;
         epoch_r[layer_index]          <= '0;
+        frame_r[layer_index]          <= '0;
         running_r[layer_index]        <= 1'b0;
         cw_run_r[layer_index]         <= 1'b0;
         cw_frame_first_r[layer_index] <= 1'b0;
@@ -296,6 +302,7 @@ module zk_rs_deint
         miss_r[layer_index]           <= miss_nxt;
         fill_r[layer_index]           <= fill_nxt;
         epoch_r[layer_index]          <= epoch_nxt;
+        frame_r[layer_index]          <= frame_nxt;
         running_r[layer_index]        <= running_nxt;
         cw_run_r[layer_index]         <= cw_run_nxt;
         cw_frame_first_r[layer_index] <= cw_frame_first_nxt;

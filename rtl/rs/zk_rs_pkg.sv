@@ -53,6 +53,7 @@ package zk_rs_pkg;
   // what travels with a codeword from its sync byte to the output
   typedef struct packed {
     logic      frame_first;
+    zk_frame_t frame;
     zk_epoch_t epoch;
   } cw_meta_t;
 

@@ -96,6 +96,7 @@ module zk_tdi
   zk_segment_t in_segment_r;
   zk_layer_e in_layer_r;
   logic in_frame_start_r;
+  zk_frame_t in_frame_r;
   zk_epoch_t in_epoch_r;
   logic in_cell_ok_r;
   logic [J_W-1:0] in_carrier_r;
@@ -167,6 +168,7 @@ module zk_tdi
       in_segment_r <= i_in_tag.segment;
       in_layer_r <= i_in_tag.layer;
       in_frame_start_r <= i_in_tag.frame_start;
+      in_frame_r <= i_in_tag.frame;
       in_epoch_r <= i_in_tag.epoch;
       in_cell_ok_r <= i_in_tag.valid;
     end
@@ -302,6 +304,7 @@ module zk_tdi
       cell_r[1] <= in_data_r;
       btag_r[1].layer <= in_layer_r;
       btag_r[1].frame_start <= in_frame_start_r;
+      btag_r[1].frame <= in_frame_r;
       btag_r[1].epoch <= in_epoch_r;
       btag_r[1].valid <= 1'b0;
       cell_ok_r[1] <= in_cell_ok_r;

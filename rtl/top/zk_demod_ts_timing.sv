@@ -9,15 +9,17 @@ module zk_demod_ts_timing
     input logic i_dp_rst_n,
 
     // frame start seen on the carrier stream
-    input logic i_frame_start,
+    input logic      i_frame_start,
+    input zk_frame_t i_frame,
 
     // recovered sample grid
     input logic     i_sample_strobe,
     input zk_mode_e i_mode,
     input zk_gi_e   i_gi,
 
-    output logic                 o_frame_start,
-    output logic [SAMPLES_W-1:0] o_symbol_samples
+    output logic                      o_frame_start,
+    output zk_frame_t                 o_frame,
+    output logic      [SAMPLES_W-1:0] o_symbol_samples
 );
 
   logic                 dp_rst_n;
@@ -36,6 +38,14 @@ module zk_demod_ts_timing
       pending_r <= 1'b1;
     end else if (i_sample_strobe) begin
       pending_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!dp_rst_n) begin
+      o_frame <= '0;
+    end else if (i_frame_start) begin
+      o_frame <= i_frame;
     end
   end
 

@@ -19,12 +19,13 @@ module zk_ts
     input  zk_pkt_tag_t       i_pkt_tag,
 
     // recovered sample grid and frame timing
-    input logic                     i_sample_strobe,
-    input logic                     i_frame_start,
-    input logic     [SAMPLES_W-1:0] i_symbol_samples,
-    input zk_mode_e                 i_mode,
-    input zk_gi_e                   i_gi,
-    input logic     [  DELAY_W-1:0] i_output_delay,
+    input logic                      i_sample_strobe,
+    input logic                      i_frame_start,
+    input zk_frame_t                 i_frame,
+    input logic      [SAMPLES_W-1:0] i_symbol_samples,
+    input zk_mode_e                  i_mode,
+    input zk_gi_e                    i_gi,
+    input logic      [  DELAY_W-1:0] i_output_delay,
 
     // slot-map bank state in zk_regs
     input  logic [1:0] i_switch_source,
@@ -53,14 +54,23 @@ module zk_ts
 
   localparam logic [7:0] LAST_BYTE = 8'(TS_PACKET_BYTES - 1);
 
+  // packet flags held with each place
+  localparam int FLAG_ERROR = 0;
+  localparam int FLAG_FRAME = 1;
+  localparam int FLAG_SKIP = FLAG_FRAME + FRAME_W;
+  localparam int FLAG_W = FLAG_SKIP + SKIP_W;
+
   logic dp_rst_n;
   assign dp_rst_n = i_rst_n && i_dp_rst_n;
 
   logic pool_full;
   logic alloc;
   logic wr_done;
+  logic [FLAG_W-1:0] alloc_flags;
   logic [LAYERS-1:0] head_valid;
-  logic [LAYERS-1:0] head_frame_start;
+  logic [LAYERS-1:0][FLAG_W-1:0] head_flags;
+  zk_frame_t [LAYERS-1:0] head_frame;
+  zk_skip_t [LAYERS-1:0] head_skip;
   logic [LAYERS-1:0] head_error;
   logic [LAYERS-1:0] purge;
   logic [LAYERS-1:0] rd_issue;
@@ -180,36 +190,48 @@ module zk_ts
   assign o_drop = drop_r;
 
   // one pool of packet places shared by the layers
+  always_comb begin
+    alloc_flags = '0;
+    alloc_flags[FLAG_ERROR] = i_pkt_tag.error;
+    alloc_flags[FLAG_FRAME+:FRAME_W] = i_pkt_tag.frame;
+    alloc_flags[FLAG_SKIP+:SKIP_W] = i_pkt_tag.skip;
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      head_error[layer] = head_flags[layer][FLAG_ERROR];
+      head_frame[layer] = head_flags[layer][FLAG_FRAME+:FRAME_W];
+      head_skip[layer]  = head_flags[layer][FLAG_SKIP+:SKIP_W];
+    end
+  end
+
   zk_ts_queue #(
       .LAYERS(LAYERS),
-      .PLACES(PLACES)
+      .PLACES(PLACES),
+      .FLAG_W(FLAG_W)
   ) u_queue (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_dp_rst_n         (i_dp_rst_n),
-      .i_alloc            (alloc),
-      .i_alloc_layer      (i_pkt_tag.layer),
-      .i_alloc_frame_start(i_pkt_tag.frame_start),
-      .i_alloc_error      (i_pkt_tag.error),
-      .o_full             (pool_full),
-      .i_wr_valid         (pend_valid_r),
-      .i_wr_data          (pend_data_r),
-      .i_wr_last          (pend_last_r),
-      .i_wr_layer         (pend_layer_r),
-      .o_wr_done          (wr_done),
-      .o_head_valid       (head_valid),
-      .o_head_frame_start (head_frame_start),
-      .o_head_error       (head_error),
-      .i_purge            (purge),
-      .i_rd_issue         (rd_issue),
-      .o_rd_data          (rd_data),
-      .i_exempt           (exempt)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_dp_rst_n   (i_dp_rst_n),
+      .i_alloc      (alloc),
+      .i_alloc_layer(i_pkt_tag.layer),
+      .i_alloc_flags(alloc_flags),
+      .o_full       (pool_full),
+      .i_wr_valid   (pend_valid_r),
+      .i_wr_data    (pend_data_r),
+      .i_wr_last    (pend_last_r),
+      .i_wr_layer   (pend_layer_r),
+      .o_wr_done    (wr_done),
+      .o_head_valid (head_valid),
+      .o_head_flags (head_flags),
+      .i_purge      (purge),
+      .i_rd_issue   (rd_issue),
+      .o_rd_data    (rd_data),
+      .i_exempt     (exempt)
   );
 
   // slot timer
   logic slot_pending;
   logic slot_take;
   logic frame_due;
+  zk_frame_t due_frame;
   logic [SLOT_W-1:0] slots_per_frame;
 
   zk_ts_timer u_timer (
@@ -218,6 +240,7 @@ module zk_ts
       .i_dp_rst_n       (i_dp_rst_n),
       .i_sample_strobe  (i_sample_strobe),
       .i_frame_start    (i_frame_start),
+      .i_frame          (i_frame),
       .i_symbol_samples (i_symbol_samples),
       .i_output_delay   (i_output_delay),
       .i_mode           (i_mode),
@@ -225,6 +248,7 @@ module zk_ts
       .i_slot_take      (slot_take),
       .o_slot_pending   (slot_pending),
       .o_frame_due      (frame_due),
+      .o_frame          (due_frame),
       .o_slots_per_frame(slots_per_frame)
   );
 
@@ -250,41 +274,43 @@ module zk_ts
   );
 
   zk_ts_sender u_sender (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_dp_rst_n        (i_dp_rst_n),
-      .i_slot_pending    (slot_pending),
-      .o_slot_take       (slot_take),
-      .i_frame_due       (frame_due),
-      .i_slots_per_frame (slots_per_frame),
-      .i_epoch_valid     (epoch_valid_r),
-      .i_epoch           (epoch_r),
-      .i_switch_source   (i_switch_source),
-      .i_bank_active     (i_bank_active),
-      .i_bank_ready      (i_bank_ready),
-      .i_bank_source     (i_bank_source),
-      .o_bank_switch     (o_bank_switch),
-      .o_bank_new        (o_bank_new),
-      .o_bank_error      (o_bank_error),
-      .o_map_read        (map_read),
-      .o_map_bank        (map_bank),
-      .o_map_slot        (map_slot),
-      .i_map_layer       (map_layer),
-      .o_running         (running),
-      .o_bank_in_use     (bank_in_use),
-      .i_head_valid      (head_valid),
-      .i_head_frame_start(head_frame_start),
-      .i_head_error      (head_error),
-      .o_purge           (purge),
-      .o_rd_issue        (rd_issue),
-      .o_exempt          (exempt),
-      .i_rd_data         (rd_data),
-      .o_late            (o_late),
-      .o_ts_tvalid       (o_ts_tvalid),
-      .i_ts_tready       (i_ts_tready),
-      .o_ts_tdata        (o_ts_tdata),
-      .o_ts_tlast        (o_ts_tlast),
-      .o_ts_tuser        (o_ts_tuser)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_dp_rst_n       (i_dp_rst_n),
+      .i_slot_pending   (slot_pending),
+      .o_slot_take      (slot_take),
+      .i_frame_due      (frame_due),
+      .i_frame          (due_frame),
+      .i_slots_per_frame(slots_per_frame),
+      .i_epoch_valid    (epoch_valid_r),
+      .i_epoch          (epoch_r),
+      .i_switch_source  (i_switch_source),
+      .i_bank_active    (i_bank_active),
+      .i_bank_ready     (i_bank_ready),
+      .i_bank_source    (i_bank_source),
+      .o_bank_switch    (o_bank_switch),
+      .o_bank_new       (o_bank_new),
+      .o_bank_error     (o_bank_error),
+      .o_map_read       (map_read),
+      .o_map_bank       (map_bank),
+      .o_map_slot       (map_slot),
+      .i_map_layer      (map_layer),
+      .o_running        (running),
+      .o_bank_in_use    (bank_in_use),
+      .i_head_valid     (head_valid),
+      .i_head_frame     (head_frame),
+      .i_head_skip      (head_skip),
+      .i_head_error     (head_error),
+      .o_purge          (purge),
+      .o_rd_issue       (rd_issue),
+      .o_exempt         (exempt),
+      .i_rd_data        (rd_data),
+      .o_late           (o_late),
+      .o_ts_tvalid      (o_ts_tvalid),
+      .i_ts_tready      (i_ts_tready),
+      .o_ts_tdata       (o_ts_tdata),
+      .o_ts_tlast       (o_ts_tlast),
+      .o_ts_tuser       (o_ts_tuser)
   );
 
 `ifndef SYNTHESIS

@@ -3,23 +3,23 @@ module zk_ts_queue #(
     parameter  int PLACES       = 192,
     parameter  int PACKET_WORDS = 94,
     parameter  int WORD_W       = 16,
+    parameter  int FLAG_W       = 3,
     localparam int WORDS        = PLACES * PACKET_WORDS,
     localparam int ADDR_W       = $clog2(WORDS),
     localparam int PLACE_W      = $clog2(PLACES),
     localparam int COUNT_W      = $clog2(PLACES + 1),
     localparam int PWORD_W      = $clog2(PACKET_WORDS),
-    localparam int ENTRY_W      = PLACE_W + 2
+    localparam int ENTRY_W      = PLACE_W + FLAG_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_dp_rst_n,
 
     // place taken at a packet's first byte
-    input  logic       i_alloc,
-    input  logic [1:0] i_alloc_layer,
-    input  logic       i_alloc_frame_start,
-    input  logic       i_alloc_error,
-    output logic       o_full,
+    input  logic              i_alloc,
+    input  logic [       1:0] i_alloc_layer,
+    input  logic [FLAG_W-1:0] i_alloc_flags,
+    output logic              o_full,
 
     // word writes in packet order, second to the reads
     input  logic              i_wr_valid,
@@ -29,10 +29,9 @@ module zk_ts_queue #(
     output logic              o_wr_done,
 
     // head packet per layer
-    output logic [LAYERS-1:0] o_head_valid,
-    output logic [LAYERS-1:0] o_head_frame_start,
-    output logic [LAYERS-1:0] o_head_error,
-    input  logic [LAYERS-1:0] i_purge,
+    output logic [LAYERS-1:0]             o_head_valid,
+    output logic [LAYERS-1:0][FLAG_W-1:0] o_head_flags,
+    input  logic [LAYERS-1:0]             i_purge,
 
     // reads of one layer's head packet, in order
     input  logic [LAYERS-1:0]             i_rd_issue,
@@ -44,10 +43,6 @@ module zk_ts_queue #(
   localparam logic [PWORD_W-1:0] LAST_WORD = PWORD_W'(PACKET_WORDS - 1);
   localparam logic [COUNT_W-1:0] POOL_COUNT = COUNT_W'(PLACES);
   localparam logic [ADDR_W-1:0] STRIDE = ADDR_W'(PACKET_WORDS);
-
-  // list entry fields
-  localparam int ENTRY_FRAME_START = PLACE_W;
-  localparam int ENTRY_ERROR = PLACE_W + 1;
 
   logic dp_rst_n;
   assign dp_rst_n = i_rst_n && i_dp_rst_n;
@@ -102,10 +97,9 @@ module zk_ts_queue #(
   // heads
   always_comb begin
     for (int layer = 0; layer < LAYERS; layer++) begin
-      head_entry[layer] = list_r[layer][list_rd_r[layer]];
+      head_entry[layer]   = list_r[layer][list_rd_r[layer]];
       o_head_valid[layer] = (ready_r[layer] != '0);
-      o_head_frame_start[layer] = head_entry[layer][ENTRY_FRAME_START];
-      o_head_error[layer] = head_entry[layer][ENTRY_ERROR];
+      o_head_flags[layer] = head_entry[layer][ENTRY_W-1:PLACE_W];
     end
   end
 
@@ -203,7 +197,7 @@ module zk_ts_queue #(
   always_ff @(posedge i_clk) begin
     for (int layer = 0; layer < LAYERS; layer++) begin
       if (push[layer] && dp_rst_n) begin
-        list_r[layer][list_wr_r[layer]] <= {i_alloc_error, i_alloc_frame_start, free_head};
+        list_r[layer][list_wr_r[layer]] <= {i_alloc_flags, free_head};
       end
     end
   end

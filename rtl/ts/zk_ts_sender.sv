@@ -13,10 +13,11 @@ module zk_ts_sender
     input logic i_dp_rst_n,
 
     // slot timer
-    input  logic              i_slot_pending,
-    output logic              o_slot_take,
-    input  logic              i_frame_due,
-    input  logic [SLOT_W-1:0] i_slots_per_frame,
+    input  logic                   i_slot_pending,
+    output logic                   o_slot_take,
+    input  logic                   i_frame_due,
+    input  zk_frame_t              i_frame,
+    input  logic      [SLOT_W-1:0] i_slots_per_frame,
 
     // epochs and bank state
     input  logic            i_epoch_valid,
@@ -38,14 +39,15 @@ module zk_ts_sender
     output logic                   o_bank_in_use,
 
     // queues
-    input  logic [    LAYERS-1:0]             i_head_valid,
-    input  logic [    LAYERS-1:0]             i_head_frame_start,
-    input  logic [    LAYERS-1:0]             i_head_error,
-    output logic [    LAYERS-1:0]             o_purge,
-    output logic [    LAYERS-1:0]             o_rd_issue,
-    output logic [    LAYERS-1:0]             o_exempt,
-    input  logic [    LAYERS-1:0][WORD_W-1:0] i_rd_data,
-    output logic [LAYERS_MAX-1:0]             o_late,
+    input  logic      [    LAYERS-1:0]             i_head_valid,
+    input  zk_frame_t [    LAYERS-1:0]             i_head_frame,
+    input  zk_skip_t  [    LAYERS-1:0]             i_head_skip,
+    input  logic      [    LAYERS-1:0]             i_head_error,
+    output logic      [    LAYERS-1:0]             o_purge,
+    output logic      [    LAYERS-1:0]             o_rd_issue,
+    output logic      [    LAYERS-1:0]             o_exempt,
+    input  logic      [    LAYERS-1:0][WORD_W-1:0] i_rd_data,
+    output logic      [LAYERS_MAX-1:0]             o_late,
 
     // AXI4-Stream output
     output logic       o_ts_tvalid,
@@ -88,17 +90,20 @@ module zk_ts_sender
     endcase
   endfunction
 
-  // epoch of each output frame
+  // epoch and number of each output frame
   logic frame_epoch_valid_r;
   zk_epoch_t frame_epoch_r;
+  zk_frame_t frame_number_r;
 
   always_ff @(posedge i_clk) begin
     if (!dp_rst_n) begin
       frame_epoch_valid_r <= 1'b0;
       frame_epoch_r <= '0;
+      frame_number_r <= '0;
     end else if (i_frame_due) begin
       frame_epoch_valid_r <= i_epoch_valid;
       frame_epoch_r <= i_epoch;
+      frame_number_r <= i_frame;
     end
   end
 
@@ -107,10 +112,8 @@ module zk_ts_sender
   engine_state_e state_nxt;
   logic [SLOT_W-1:0] slot_r;
   logic [SLOT_W-1:0] slot_nxt;
-  logic [LAYERS-1:0] armed_r;
-  logic [LAYERS-1:0] armed_nxt;
-  logic [LAYERS-1:0] first_done_r;
-  logic [LAYERS-1:0] first_done_nxt;
+  zk_frame_t out_frame_r;
+  zk_skip_t layer_slots_r[LAYERS];
   zk_layer_e layer_r;
   logic map_valid_r;
   logic map_bank_r;
@@ -133,28 +136,39 @@ module zk_ts_sender
   logic inactive_ready;
 
   logic head_valid;
-  logic head_frame_start;
+  zk_frame_t head_frame;
+  zk_skip_t head_skip;
   logic head_error;
-  logic layer_armed;
-  logic layer_first_done;
+  zk_skip_t layer_slots;
+  zk_frame_t head_ahead;
+  logic head_current;
+  logic head_earlier;
+  logic head_early;
 
   // head of the queue the slot names, empty for a null or an absent layer
   always_comb begin
-    head_valid = 1'b0;
-    head_frame_start = 1'b0;
-    head_error = 1'b0;
-    layer_armed = 1'b0;
-    layer_first_done = 1'b0;
+    head_valid  = 1'b0;
+    head_frame  = '0;
+    head_skip   = '0;
+    head_error  = 1'b0;
+    layer_slots = '0;
     for (int layer = 0; layer < LAYERS; layer++) begin
       if (layer_r == zk_layer_e'(layer)) begin
-        head_valid = i_head_valid[layer];
-        head_frame_start = i_head_frame_start[layer];
-        head_error = i_head_error[layer];
-        layer_armed = armed_r[layer];
-        layer_first_done = first_done_r[layer];
+        head_valid  = i_head_valid[layer];
+        head_frame  = i_head_frame[layer];
+        head_skip   = i_head_skip[layer];
+        head_error  = i_head_error[layer];
+        layer_slots = layer_slots_r[layer];
       end
     end
   end
+
+  // frames ahead of the output frame modulo four, 2 and 3 read as one or two frames behind
+  assign head_ahead = head_frame - out_frame_r;
+  assign head_current = head_valid && (head_ahead == '0);
+  assign head_earlier = head_valid && head_ahead[FRAME_W-1];
+  // the first packet of a frame entered part way waits for its own slot of the layer
+  assign head_early = head_skip > layer_slots;
 
   assign epoch_change = frame_epoch_valid_r && bank_epoch_valid_r &&
       (frame_epoch_r != bank_epoch_r);
@@ -166,8 +180,6 @@ module zk_ts_sender
   always_comb begin
     state_nxt = state_r;
     slot_nxt = slot_r;
-    armed_nxt = armed_r;
-    first_done_nxt = first_done_r;
     map_bank_nxt = map_bank_r;
     start_send = 1'b0;
     start_null = 1'b0;
@@ -185,8 +197,6 @@ module zk_ts_sender
         switch_now = epoch_change && inactive_ready;
         switch_error = epoch_change && !inactive_ready;
         map_bank_nxt = switch_now ? inactive_bank : i_bank_active;
-        armed_nxt = '1;
-        first_done_nxt = '0;
         state_nxt = E_MAP_READ;
       end
       E_MAP_READ: begin
@@ -199,22 +209,16 @@ module zk_ts_sender
         if (layer_r == LAYER_NULL) begin
           start_send = 1'b1;
           start_null = 1'b1;
-        end else if (head_valid && layer_armed && !head_frame_start) begin
+        end else if (head_earlier) begin
           // left over from an earlier frame
           purge = layer_mask(layer_r);
-        end else if (head_valid && head_frame_start && layer_armed && !layer_first_done) begin
-          start_send = 1'b1;
-          armed_nxt  = armed_r & ~layer_mask(layer_r);
-        end else if (head_valid && !head_frame_start && !layer_armed) begin
+        end else if (head_current && !head_early) begin
           start_send = 1'b1;
         end else begin
+          // nothing of this frame yet, a gap before a part frame, or the next frame's
           start_send  = 1'b1;
           start_null  = 1'b1;
           start_error = 1'b1;
-        end
-        // a frame-start packet is taken only in the layer's first slot of the frame
-        if (start_send && layer_r != LAYER_NULL) begin
-          first_done_nxt = first_done_r | layer_mask(layer_r);
         end
         if (start_send) begin
           slot_nxt  = (slot_r == i_slots_per_frame - 1'b1) ? '0 : slot_r + 1'b1;
@@ -238,15 +242,32 @@ module zk_ts_sender
     if (!dp_rst_n) begin
       state_r <= E_IDLE;
       slot_r <= '0;
-      armed_r <= '0;
-      first_done_r <= '0;
       map_bank_r <= 1'b0;
     end else if (engine_en) begin
       state_r <= state_nxt;
       slot_r <= slot_nxt;
-      armed_r <= armed_nxt;
-      first_done_r <= first_done_nxt;
       map_bank_r <= map_bank_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!dp_rst_n) begin
+      out_frame_r <= '0;
+    end else if (state_r == E_FRAME) begin
+      out_frame_r <= frame_number_r;
+    end
+  end
+
+  // slots each layer has had in the frame, up to the largest skip
+  for (genvar layer = 0; layer < LAYERS; layer++) begin : g_layer_slots
+    always_ff @(posedge i_clk) begin
+      if (!dp_rst_n) begin
+        layer_slots_r[layer] <= '0;
+      end else if (state_r == E_FRAME) begin
+        layer_slots_r[layer] <= '0;
+      end else if (start_send && layer_r == zk_layer_e'(layer) && layer_slots_r[layer] != '1) begin
+        layer_slots_r[layer] <= layer_slots_r[layer] + 1'b1;
+      end
     end
   end
 
@@ -485,8 +506,7 @@ module zk_ts_sender
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (out_load && last_byte && !send_null_r) |-> (words_left_r == '0));
   a_purge_only_armed :
-  assert property (@(posedge i_clk) disable iff (!dp_rst_n)
-      (purge != '0) |-> (layer_armed && !head_frame_start));
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n) (purge != '0) |-> head_earlier);
   a_one_read_per_clock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rd_issue));
 `endif

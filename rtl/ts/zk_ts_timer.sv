@@ -12,17 +12,19 @@ module zk_ts_timer
     input logic i_rst_n,
     input logic i_dp_rst_n,
 
-    input logic                     i_sample_strobe,
-    input logic                     i_frame_start,
-    input logic     [SAMPLES_W-1:0] i_symbol_samples,
-    input logic     [  DELAY_W-1:0] i_output_delay,
-    input zk_mode_e                 i_mode,
-    input zk_gi_e                   i_gi,
+    input logic                      i_sample_strobe,
+    input logic                      i_frame_start,
+    input zk_frame_t                 i_frame,
+    input logic      [SAMPLES_W-1:0] i_symbol_samples,
+    input logic      [  DELAY_W-1:0] i_output_delay,
+    input zk_mode_e                  i_mode,
+    input zk_gi_e                    i_gi,
 
-    input  logic              i_slot_take,
-    output logic              o_slot_pending,
-    output logic              o_frame_due,
-    output logic [SLOT_W-1:0] o_slots_per_frame
+    input  logic                   i_slot_take,
+    output logic                   o_slot_pending,
+    output logic                   o_frame_due,
+    output zk_frame_t              o_frame,
+    output logic      [SLOT_W-1:0] o_slots_per_frame
 );
 
   localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(SLOT_SAMPLES - 1);
@@ -57,6 +59,7 @@ module zk_ts_timer
   logic [DELAY_W-1:0] delay_symbol_r;
   logic [DELAY_W-1:0] delay_symbol_nxt;
   logic [SAMPLES_W-1:0] symbol_last_r;
+  zk_frame_t delay_frame_r;
   logic symbol_last_en;
   logic frame_due;
 
@@ -105,8 +108,10 @@ module zk_ts_timer
   always_ff @(posedge i_clk) begin
     if (!dp_rst_n) begin
       symbol_last_r <= '0;
+      delay_frame_r <= '0;
     end else if (symbol_last_en) begin
       symbol_last_r <= i_symbol_samples - 1'b1;
+      delay_frame_r <= i_frame;
     end
   end
 
@@ -184,6 +189,7 @@ module zk_ts_timer
 
   assign o_slot_pending = (backlog_r != '0);
   assign o_frame_due = frame_due;
+  assign o_frame = symbol_last_en ? i_frame : delay_frame_r;
   assign o_slots_per_frame = slots_r;
 
 `ifndef SYNTHESIS

@@ -107,6 +107,7 @@ module zk_vit
         .i_write_data       (i_llr_data),
         .i_write_frame_start(i_llr_tag.frame_start),
         .i_write_epoch      (i_llr_tag.epoch),
+        .i_write_frame      (i_llr_tag.frame),
         .o_full             (ring_full[l]),
         .o_eligible         (ring_eligible[l]),
         .o_first            (ring_first[l]),

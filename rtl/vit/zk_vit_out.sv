@@ -156,6 +156,8 @@ module zk_vit_out
     drain_tag.frame_start = drain_block.mark_valid && (drain_index_r == drain_block.mark_byte);
     drain_tag.epoch = (drain_block.mark_valid && (drain_index_r >= drain_block.mark_byte))
         ? drain_block.mark_epoch : drain_block.epoch;
+    drain_tag.frame = (drain_block.mark_valid && (drain_index_r >= drain_block.mark_byte))
+        ? drain_block.mark_frame : drain_block.frame;
     drain_tag.valid = 1'b1;
   end
 

@@ -43,7 +43,9 @@ package zk_vit_pkg;
     logic             mark_valid;
     zk_vit_byte_idx_t mark_byte;
     zk_epoch_t        mark_epoch;
+    zk_frame_t        mark_frame;
     zk_epoch_t        epoch;
+    zk_frame_t        frame;
   } zk_vit_block_t;
 
   // modulo-256 metric order

@@ -11,6 +11,7 @@ module zk_vit_ring
     input  zk_llr_pair_t i_write_data,
     input  logic         i_write_frame_start,
     input  zk_epoch_t    i_write_epoch,
+    input  zk_frame_t    i_write_frame,
     output logic         o_full,
 
     // block side
@@ -38,9 +39,11 @@ module zk_vit_ring
   logic                            first_r;
   logic                            epoch_set_r;
   zk_epoch_t                       epoch_r;
+  zk_frame_t                       frame_r;
   logic                            mark_pending_r;
   logic      [VIT_RING_ADDR_W-1:0] mark_addr_r;
   zk_epoch_t                       mark_epoch_r;
+  zk_frame_t                       mark_frame_r;
 
   logic      [VIT_RING_ADDR_W-1:0] mark_offset;
   logic                            mark_in_block;
@@ -60,7 +63,9 @@ module zk_vit_ring
     o_launch_block.mark_valid = mark_in_block;
     o_launch_block.mark_byte  = mark_offset[3+:VIT_BYTE_IDX_W];
     o_launch_block.mark_epoch = mark_epoch_r;
+    o_launch_block.mark_frame = mark_frame_r;
     o_launch_block.epoch      = epoch_r;
+    o_launch_block.frame      = frame_r;
   end
 
   // occupancy
@@ -112,8 +117,10 @@ module zk_vit_ring
   always_ff @(posedge i_clk) begin
     if (i_write && !epoch_set_r) begin
       epoch_r <= i_write_epoch;
+      frame_r <= i_write_frame;
     end else if (i_launch && mark_in_block) begin
       epoch_r <= mark_epoch_r;
+      frame_r <= mark_frame_r;
     end
   end
 
@@ -121,6 +128,7 @@ module zk_vit_ring
     if (i_write && i_write_frame_start) begin
       mark_addr_r  <= head_r;
       mark_epoch_r <= i_write_epoch;
+      mark_frame_r <= i_write_frame;
     end
   end
 

@@ -123,6 +123,7 @@ module tb_zk_fdi_env
         e.tag = '{
             symbol_start: ss[0],
             frame_start: fs[0],
+            frame: FRAME_W'(epoch),
             symbol: SYMBOL_W'(symbol),
             carrier: CARRIER_W'(carrier),
             segment: SEGMENT_W'(segment),
@@ -413,6 +414,7 @@ module tb_zk_fdi_env
           item.tag = '{
               symbol_start: a[1][0],
               frame_start: a[2][0],
+              frame: FRAME_W'(a[6]),
               symbol: SYMBOL_W'(a[3]),
               carrier: CARRIER_W'(a[4]),
               segment: SEGMENT_W'(a[5]),

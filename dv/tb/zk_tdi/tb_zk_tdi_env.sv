@@ -286,6 +286,7 @@ module tb_zk_tdi_env
           in_tag <= '{
               symbol_start: item.symbol_start,
               frame_start: item.frame_start,
+              frame: FRAME_W'(item.epoch),
               symbol: 8'(item.symbol % SYMBOLS_PER_FRAME),
               carrier: CARRIER_W'(item.carrier),
               segment: SEGMENT_W'(item.segment),

@@ -19,6 +19,7 @@ BASE_SLOTS = {0: 1280, 1: 1152, 2: 1088, 3: 1056}  # by GI code
 GI_DIV = {0: 4, 1: 8, 2: 16, 3: 32}
 NULL = 3
 MAX_STREAM = 400  # clocks to stream one packet into the unit, with margin
+FRAME_BASE = 3  # frame number of boundary 0, so the 2-bit number wraps early in every test
 
 # packets per mode-1 frame for one segment
 PER_SEGMENT = {"qpsk12": 12, "16qam34": 36, "64qam78": 63}
@@ -69,6 +70,12 @@ TESTS = {
                                 tready=80, missing=[(0, 0)]),
     "frame_early": dict(layers={0: (12, 1), 1: (12 * 63, None)}, delay=3, frames=3, tready=80,
                         early={2: 5}),
+    # the frame-start packet of layer A misses its slot, and the frame follows one slot late
+    "late_frame_start": dict(layers={0: (12, 1), 1: (6 * 63, None)}, delay=3, frames=3,
+                             tready=80, late=[(0, 1, 0, 30)]),
+    # frame 0 of layer A entered after its first 11 packets, as when decoding starts
+    "part_frame": dict(layers={0: (24, 1), 1: (12 * 63, None)}, delay=3, frames=3, tready=80,
+                       partial=[(0, 0, 11)]),
     # no enable while idle before the run, then two layers
     "idle_enables": dict(layers={0: (12, 1), 1: (12 * 63, None)}, delay=3, frames=2, tready=80),
     "small_one_layer": dict(layers={0: (63, None)}, delay=3, frames=3, tready=50),
@@ -203,7 +210,7 @@ def main():
                 arrival = due(n, slot) - lead
                 assert arrival >= boundary(n)
                 packets.append(dict(time=arrival, layer=layer, frame=n, index=index,
-                                    frame_start=int(index == 0), epoch=epochs[n],
+                                    frame_start=int(index == 0), skip=0, epoch=epochs[n],
                                     error=int(rng.random() < error_rate)))
     for layer, n, index, late_slots in cfg.get("late", []):
         positions = [slot for slot, entry in enumerate(maps[bank_of[n]]) if entry == layer]
@@ -213,6 +220,13 @@ def main():
     # frames a layer never delivered, as after decoding starts
     for layer, n in cfg.get("missing", []):
         packets = [p for p in packets if (p["layer"], p["frame"]) != (layer, n)]
+    # a frame entered part way starts with a packet that carries its index as the skip
+    for layer, n, first in cfg.get("partial", []):
+        packets = [p for p in packets
+                   if (p["layer"], p["frame"]) != (layer, n) or p["index"] >= first]
+        for p in packets:
+            if (p["layer"], p["frame"], p["index"]) == (layer, n, first):
+                p["frame_start"], p["skip"] = 1, first
     if reset:
         packets = [p for p in packets
                    if p["frame"] <= reset[1] and p["time"] < reset_time or p["frame"] >= restart_frame]
@@ -237,8 +251,7 @@ def main():
             continue
         entries = maps[bank_of[n]]
         first_line[n] = sum(1 for line in lines if line != "restart")
-        armed = {layer: True for layer in counts}
-        first_done = {layer: False for layer in counts}
+        layer_slots = {layer: 0 for layer in counts}
         check = 0 if n in loose else 1
         for slot, layer in enumerate(entries):
             now = due(n, slot)
@@ -254,17 +267,12 @@ def main():
                     break
                 arrived.append(p)
             sent = None
-            if armed[layer]:
-                while arrived and not arrived[0]["frame_start"]:
-                    queue.remove(arrived.pop(0))
-                    late_count[layer] += 1
-                # a frame-start packet is taken only in the layer's first slot of the frame
-                if arrived and not first_done[layer]:
-                    sent = arrived[0]
-                    armed[layer] = False
-            elif arrived and not arrived[0]["frame_start"]:
+            while arrived and arrived[0]["frame"] < n:
+                queue.remove(arrived.pop(0))
+                late_count[layer] += 1
+            if arrived and arrived[0]["frame"] == n and arrived[0]["skip"] <= layer_slots[layer]:
                 sent = arrived[0]
-            first_done[layer] = True
+            layer_slots[layer] += 1
             # a packet arriving near an empty slot's decision cannot be modelled
             assert not (sent is None and close), f"packet too close to slot {n}:{slot}"
             if sent is None:
@@ -315,6 +323,7 @@ def main():
         for n in range(frames + 1):
             if frame_live(n):
                 put("boundary_at", boundary(n))
+                put("boundary_frame", (n + FRAME_BASE) % 4)
         for epoch, source in sources.items():
             put("source_epoch", epoch)
             put("source_value", source)
@@ -327,8 +336,8 @@ def main():
 
     with open(out / "packets.txt", "w") as fh:
         for p in packets:
-            fh.write(f"{p['time']} {p['layer']} {p['frame_start']} {p['error']} "
-                     f"{p['epoch']} {packet_id(p):08x}\n")
+            fh.write(f"{p['time']} {p['layer']} {p['frame_start']} {(p['frame'] + FRAME_BASE) % 4} "
+                     f"{p['skip']} {p['error']} {p['epoch']} {packet_id(p):08x}\n")
 
     with open(out / "expected.txt", "w") as fh:
         for line in lines:

@@ -18,6 +18,7 @@ module tb_zk_ts;
   zk_pkt_tag_t pkt_tag;
   logic sample_strobe;
   logic frame_start;
+  zk_frame_t frame;
   logic [13:0] symbol_samples;
   zk_mode_e mode;
   zk_gi_e gi;
@@ -49,6 +50,7 @@ module tb_zk_ts;
       .i_pkt_tag       (pkt_tag),
       .i_sample_strobe (sample_strobe),
       .i_frame_start   (frame_start),
+      .i_frame         (frame),
       .i_symbol_samples(symbol_samples),
       .i_mode          (mode),
       .i_gi            (gi),
@@ -103,12 +105,15 @@ module tb_zk_ts;
   int event_bank[MAX_EVENTS];
   int events;
   int boundary_at[64];
+  int boundary_frame[64];
   int boundaries;
   int epoch_source[16];
 
   int pk_time[MAX_PACKETS];
   int pk_layer[MAX_PACKETS];
   int pk_frame_start[MAX_PACKETS];
+  int pk_frame[MAX_PACKETS];
+  int pk_skip[MAX_PACKETS];
   int pk_error[MAX_PACKETS];
   int pk_epoch[MAX_PACKETS];
   logic [31:0] pk_id[MAX_PACKETS];
@@ -181,8 +186,9 @@ module tb_zk_ts;
         "reset_at": cfg_reset_at = value;
         "restart_at": cfg_restart_at = value;
         "reset_frame": ;
-        "boundary_at": begin
-          boundary_at[boundaries] = value;
+        "boundary_at": boundary_at[boundaries] = value;
+        "boundary_frame": begin
+          boundary_frame[boundaries] = value;
           boundaries++;
         end
         "source_epoch": source_epoch = value;
@@ -197,15 +203,17 @@ module tb_zk_ts;
     for (int i = 0; i < cfg_packets; i++) begin
       code = $fscanf(
           fd,
-          "%d %d %d %d %d %h\n",
+          "%d %d %d %d %d %d %d %h\n",
           pk_time[i],
           pk_layer[i],
           pk_frame_start[i],
+          pk_frame[i],
+          pk_skip[i],
           pk_error[i],
           pk_epoch[i],
           pk_id[i]
       );
-      if (code != 6) $fatal(1, "packets.txt: unparsed line %0d", i);
+      if (code != 8) $fatal(1, "packets.txt: unparsed line %0d", i);
       id_error[pk_id[i]] = pk_error[i] != 0;
     end
     $fclose(fd);
@@ -283,7 +291,10 @@ module tb_zk_ts;
     frame_start   <= 1'b0;
     if (run_start >= 0) begin
       for (int n = 0; n < boundaries; n++) begin
-        if (now + 1 == boundary_at[n]) frame_start <= 1'b1;
+        if (now + 1 == boundary_at[n]) begin
+          frame_start <= 1'b1;
+          frame <= zk_frame_t'(boundary_frame[n]);
+        end
       end
     end
   end
@@ -388,6 +399,8 @@ module tb_zk_ts;
       pkt_tag.packet_start = (in_byte == 0);
       pkt_tag.packet_end = (in_byte == BYTES - 1);
       pkt_tag.frame_start = pk_frame_start[in_ptr] != 0;
+      pkt_tag.frame = zk_frame_t'(pk_frame[in_ptr]);
+      pkt_tag.skip = zk_skip_t'(pk_skip[in_ptr]);
       pkt_tag.epoch = 4'(pk_epoch[in_ptr]);
       pkt_tag.error = pk_error[in_ptr] != 0;
     end
@@ -730,6 +743,7 @@ module tb_zk_ts;
     pkt_valid = 1'b0;
     pkt_data = '0;
     pkt_tag = '0;
+    frame = '0;
     tbus_req = '0;
     symbol_samples = 14'(cfg_symbol);
     mode = zk_mode_e'(cfg_mode);
