@@ -378,6 +378,8 @@ job                unpruned symbols, each followed by an N/4 job, against 25%
 job_narrow         pruned symbols (g = 32), each followed by a narrow job, against 25%
 small_job_busy     the same on the small build (g = 32, jobs of N/4)
 prune              pruned symbols (g = 37) under backpressure
+prune_narrowest    pruned symbols of every mode with g = 0
+prune_widest       pruned symbols of every mode with g = 63
 prune_switch       pruning on every other window, settings scrambled within windows
 prune_dp_reset     ``i_dp_rst_n`` during a pruned pass of a mode-1 symbol
 prune_rst_reset    ``i_rst_n`` during the pruned pass of a mode-2 symbol
@@ -434,9 +436,9 @@ size       accesses per         accesses per
 size       lowest SQNR (dB),     lowest SQNR (dB),     lowest job SQNR
            whole band            pruned range          (dB)
 =========  ====================  ====================  ====================
-2,048      66.2 (30 symbols)     62.2 (13 symbols)     65.4 (N/4, 512)
-4,096      66.4 (14 symbols)     62.5 (9 symbols)      64.8 (N/4, 1,024)
-8,192      67.0 (11 symbols)     61.3 (6 symbols)      62.8 (N/4, 2,048)
+2,048      66.2 (30 symbols)     62.2 (15 symbols)     65.4 (N/4, 512)
+4,096      66.4 (14 symbols)     62.2 (11 symbols)     64.8 (N/4, 1,024)
+8,192      67.0 (11 symbols)     60.6 (8 symbols)      62.8 (N/4, 2,048)
 256        --                    67.0 (10 symbols)     67.9 (narrow, 64), 68.6
 512        --                    67.1 (15 symbols)     66.2 (narrow, 128), 69.6
 1,024      --                    65.3 (12 symbols)     67.2 (narrow, 256), 66.5

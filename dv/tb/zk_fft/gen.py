@@ -22,6 +22,8 @@ TESTS = {
     "mode3": ("large", [3] * 3, [0, 6, 0], {"ready_pct": 70}),
     "busy": ("large", [1, 1, 2, 2, 3, 3], [0] * 6, {"ready_pct": 100, "check_busy": 1}),
     "prune": ("large", [1, 2, 3], [0, 0, 0], {"ready_pct": 80, "prune": 1, "margin": 37}),
+    "prune_narrowest": ("large", [1, 2, 3], [0, 6, 0], {"ready_pct": 90, "prune": 1, "margin": 0}),
+    "prune_widest": ("large", [1, 2, 3], [0, 6, 0], {"ready_pct": 90, "prune": 1, "margin": 63}),
     "busy_pruned": ("large", [1, 1, 2, 2, 3, 3], [0] * 6,
                     {"ready_pct": 100, "prune": 1, "margin": 32, "check_busy": 1}),
     "prune_switch": ("large", [1, 1, 1, 1, 2, 2, 3, 3, 3], [0, 20, 0, 6, 0, 0, 0, 6, 0],
