@@ -369,6 +369,14 @@ switches between windows, narrow jobs, and pruning switched on and off from
 window to window with ``i_prune`` and ``i_prune_margin`` changed at random
 after each window's first sample.
 
+``formal/fft/order.sby`` checks the pass order of ``zk_fft_order`` with
+SymbiYosys, bounded at depth 36, which holds every pass of a 16-point and of a
+32-point transform. For every pass, first kept bin and even W it shows that
+each address, kept flag and last flag equals the rule under Pruning worked out
+with plain integer arithmetic, that no address is visited twice in a pass, and
+that an unpruned pass visits every address. Larger sizes are covered by the
+benches only.
+
 =================  =============================================================
 test               what it adds
 =================  =============================================================
