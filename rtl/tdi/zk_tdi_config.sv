@@ -184,12 +184,14 @@ module zk_tdi_config
         awake = 1'b0;
         for (int segment = 0; segment < SEGMENTS; segment++) begin
           logic [LEN_W-1:0] length;
+          longint base;
+          logic used;
           length = layer_length_r[layer_index(seg_layer_r[segment])];
-          if (seg_active_r[segment] && !layer_error_r[layer_index(
-                  seg_layer_r[segment]
-              )] && (longint'(segment) * longint'(REGION) < (longint'(bank) + 1) * longint
-                     '(BANK_CELLS)) && (longint'(segment) * longint'(REGION) + longint'(length) >
-                                        longint'(bank) * longint'(BANK_CELLS))) begin
+          base = longint'(segment) * longint'(REGION);
+          used = seg_active_r[segment] && (length != '0) &&
+              !layer_error_r[layer_index(seg_layer_r[segment])];
+          if (used && base < (longint'(bank) + 1) * longint'(BANK_CELLS) &&
+              base + longint'(length) > longint'(bank) * longint'(BANK_CELLS)) begin
             awake = 1'b1;
           end
         end

@@ -165,7 +165,7 @@ module tb_zk_tdi_env
     model_sleep = '1;
     for (int s = 0; s < SEGMENTS; s++) begin
       seg_err[s] = seg_sig[s].active && layer_length[seg_sig[s].layer] > REGION_CELLS;
-      if (seg_sig[s].active && !seg_err[s]) begin
+      if (seg_sig[s].active && !seg_err[s] && layer_length[seg_sig[s].layer] != 0) begin
         longint first_cell = longint'(s) * REGION_CELLS;
         longint end_cell = first_cell + layer_length[seg_sig[s].layer];
         for (int b = 0; b < BANKS; b++) begin
