@@ -43,7 +43,7 @@ port                   dir   type / width     meaning
 ``i_dp_rst_n``         in    1                datapath reset, active low
 ``i_enable``           in    1                accept FFT windows and IFFT jobs
 ``i_mode``             in    ``zk_mode_e``    FFT size, sampled at each window start and job start
-``i_prune``            in    1                read out the center segment only (large build)
+``i_prune``            in    1                prune to the center segment (large build), per window
 ``i_prune_margin``     in    6                carriers kept on each side of the center segment
 ``i_td_valid``         in    1                time-domain sample strobe, no backpressure
 ``i_td_data``          in    ``zk_sample_t``  12-bit I and Q
@@ -77,18 +77,20 @@ address n of the collect buffer as real part ``i_td_data.i`` and imaginary part
 while no window is open are ignored. A ``symbol_start`` inside an open window
 discards the partial window and starts a new one at address 0. The impulse flag
 of the symbol is the OR of ``i_td_tag.impulse`` over the N samples, and the
-window move is ``i_td_tag.window_move`` of the first sample. While ``i_enable``
-is low no window is opened and an open window is discarded, and work already
-in flight finishes.
+window move is ``i_td_tag.window_move`` of the first sample. ``i_mode``,
+``i_prune`` and ``i_prune_margin`` are sampled with the first sample and hold
+for the whole symbol, its passes and its readout, whatever they do later. While
+``i_enable`` is low no window is opened and an open window is discarded, and
+work already in flight finishes.
 
 Decomposition
 -------------
 
-Let M = 2**m be the transform size (N for a symbol, N/4 for a job) and A the
-array of M complex integers being transformed, with A[n] the n-th input point.
-The transform is a decimation-in-frequency FFT of floor(m/2) radix-4 passes
-followed, when m is odd, by one radix-2 pass. Each pass reads the whole array
-and writes a whole new array at the same addresses.
+Let M = 2**m be the transform size (N for a symbol, N/4 or N/32 for a job) and
+A the array of M complex integers being transformed, with A[n] the n-th input
+point. The transform is a decimation-in-frequency FFT of floor(m/2) radix-4
+passes followed, when m is odd, by one radix-2 pass. Each pass reads the whole
+array and writes a whole new array at the same addresses.
 
 Radix-4 pass p (p = 0, 1, ...) has quarter span Q = M / 4**(p+1). For every
 block base b that is a multiple of 4Q and every j from 0 to Q-1 it takes
@@ -197,11 +199,11 @@ symbol therefore starts with t = 13 (a gain of two) in pass 0.
 Symbol output
 -------------
 
-The carrier range is chosen when the readout of a symbol starts. Without
-pruning (``i_prune`` low, large build only) carriers 0 to K-1 are sent. With
-pruning, and always in the small build, carriers 6 S - g to 7 S - 1 + g are
-sent, where g is ``i_prune_margin`` (0 to 63), which covers the center
-segment (carriers 6 S to 7 S - 1) and g carriers on each side.
+Without pruning (``i_prune`` low, large build only) carriers 0 to K-1 are
+sent. With pruning, and always in the small build, carriers 6 S - g to
+7 S - 1 + g are sent, where g is ``i_prune_margin`` (0 to 63), which covers the
+center segment (carriers 6 S to 7 S - 1) and g carriers on each side. Both
+settings are those of the window's first sample.
 
 Carriers leave in increasing order. Carrier c carries the value stored for bin
 (c - 13 S / 2) mod N. Its tag has ``carrier`` = c, ``symbol_start`` set on the
@@ -213,25 +215,76 @@ So a carrier value z satisfies, up to the rounding of the engine,
 z * 2**E = sum over n of x[n] exp(-2 pi i n f / N), with x[n] the input sample
 as the integer I + i Q and f the signed bin of the carrier.
 
+Pruning
+-------
+
+A pruned symbol computes only the butterflies whose outputs reach its carrier
+range, and writes only those outputs. The range is a run of W = S + 2 g bins
+starting at bin F = (-S/2 - g) mod N, so that carrier 6 S - g sits on bin F.
+W is even in every mode.
+
+After radix-4 pass p, the output at an address is fixed in the low p + 1
+digits d0 to dp of the bins it can still become (see Decomposition). Call
+r = d0 + 4 d1 + ... + 4**p dp its residue, which is a residue modulo 4**(p+1).
+After the radix-2 pass, the residue is the bin itself, modulo M = N. An output
+is kept when its residue equals some bin of the range modulo the same
+modulus, that is when (r - F) mod 4**(p+1) < W (mod N after the radix-2
+pass). A butterfly (or radix-2 pair) is computed when any of its outputs is
+kept. All its outputs are then computed, but only the kept ones are written.
+
+Within pass p all the butterflies of one block of 4Q points share the residue
+modulo 4**p of their inputs, which is the block's address digits read in
+reverse. A pass therefore computes the blocks of the residues F, F + 1, ...,
+F + W - 1 modulo 4**p, which is every block while 4**p <= W. The radix-2
+pass computes the pairs of the residues F to F + W - 1 modulo 4**P, where P is
+the number of radix-4 passes. Every point that a computed butterfly reads was
+kept by the pass before.
+
+B stays the bit length of the OR over the values written by the pass before,
+which in a pruned symbol are the kept outputs only. The bit-true model follows
+this rule when it is given the range (``first`` and ``width``), and the
+carriers sent equal its values. They equal those of the unpruned transform
+whenever every pass finds the same B with and without pruning. A pass that
+finds a smaller B leaves the pruned values with more bits and E smaller by as
+much, so pruning does not cost precision. The bench checks this against the
+unpruned transform of each window.
+
+Pruned work per symbol, in points read (each pass of the unpruned symbol reads
+N), with W = S + 2 g:
+
+==========  ======================================  ============================
+size        passes with fewer than N reads          with g = 32
+==========  ======================================  ============================
+2,048       radix-4 pass 4 (8 W), radix-2 (2 W)     1,376 and 344 of 2,048
+4,096       radix-4 pass 5 (4 W)                    1,120 of 4,096
+8,192       radix-4 pass 5 (8 W), radix-2 (2 W)     3,968 and 992 of 8,192
+==========  ======================================  ============================
+
+The small build prunes too, but W is close to N there. The last pass writes
+fewer points, and only the radix-2 pass of the 512-point mode reads fewer
+(2 W of 512 when W < 256).
+
+A job is never pruned.
+
 IFFT job
 --------
 
 A job transforms M = N/4 points (512, 1,024 or 2,048 in the large build, 64,
 128 or 256 in the small build) with N taken from ``i_mode`` when the job's
-first point is presented. A narrow job, requested by ``i_job_narrow`` high
-with the first point, transforms M = N/32 points (64, 128 or 256) on the large
+first point is presented. A narrow job, requested by ``i_job_narrow`` high with
+the first point, transforms M = N/32 points (64, 128 or 256) on the large
 build. This is the size of the small build's job and covers the pilots of the
-center segment in partial reception. The small build ignores
-``i_job_narrow``, because its N/4 job already has that size. ``i_mode`` and
-``i_job_narrow`` must be held with the first point until it is accepted, and
-are ignored for the other points of the job. The IFFT is done by the forward engine with real and
+center segment in partial reception. The small build ignores ``i_job_narrow``,
+because its N/4 job already has that size. ``i_mode`` and ``i_job_narrow`` must
+be held with the first point until it is accepted, and are ignored for the
+other points of the job. The IFFT is done by the forward engine with real and
 imaginary parts swapped on the way in and on the way out, which is exact
 because swapping is multiplication by i after conjugation. Job point k is
 stored at address k with real part ``i_job_data.im`` and imaginary part
-``i_job_data.re``, the transform of M points runs as above, and result
-point n (n = 0 to M-1, in natural order) is read from the address of bin n with
-its two parts swapped back. ``o_prof_last`` marks point M-1. So a result value
-z satisfies z * 2**E = sum over k of x[k] exp(+2 pi i k n / M) with no 1/M
+``i_job_data.re``, the transform of M points runs as above, and result point n
+(n = 0 to M-1, in natural order) is read from the address of bin n with its two
+parts swapped back. ``o_prof_last`` marks point M-1. So a result value z
+satisfies z * 2**E = sum over k of x[k] exp(+2 pi i k n / M) with no 1/M
 factor.
 
 Buffers and scheduling
@@ -266,14 +319,16 @@ to finish and drain, so the symbol always keeps priority over a later job.
 Timing
 ------
 
-A pass reads its M points in butterfly order, four consecutive clocks per
-butterfly, and the writes follow a fixed pipeline latency later. A pass starts
+A pass reads its points in butterfly order, four consecutive clocks per
+butterfly, block by block in the residue order given under Pruning (starting
+at residue 0 when the symbol is not pruned), and the writes follow a fixed
+pipeline latency later. A pass starts
 only when every write of the pass before has completed and B is known. The
 complex multiply takes three stages, and RAM outputs are registered before any
 arithmetic. A symbol keeps the engine for one pass per digit (six passes in
 modes 1 and 2 and seven in mode 3 of the large build, four, five and five in
-the small build), each of N clocks plus the pipeline drain, and the
-readout of an unpruned large-build symbol then takes K clocks with no
+the small build), each of N clocks plus the pipeline drain (fewer in the
+pruned passes), and the readout then takes one clock per carrier sent with no
 backpressure. A job takes 2 M clocks per pass plus its input and output
 transfers. The measured figures are in the verification section.
 
@@ -288,9 +343,10 @@ flight, and holds ``o_fd_valid``, ``o_prof_valid`` and
 after a reset is the first one whose ``symbol_start`` arrives after both resets
 are high.
 
-``o_busy`` is high while a pass, a job transfer or a readout is active, and
-the flop enables of the engine, the readout and the collection are low while
-each has nothing to do.
+``o_busy`` is high while a pass, a job transfer or a readout is active. Every
+register group has its own enable, which is low while the group has nothing
+to do. With no window open, no job and no readout, no flop group and no buffer
+is enabled, whether samples arrive outside a window or ``i_enable`` is low.
 
 Verification
 ------------
@@ -302,29 +358,93 @@ and IFFT jobs of complex Gaussian points at three levels. Every output value
 and exponent is compared for equality with the bit-true model
 (``dv/model/zkmodel/bittrue/fft.py``), and the SQNR of every symbol and job is
 measured against a double-precision NumPy FFT of the same integer inputs. The
-benches also check the carrier order and range, the tags, the window move, the
-job's last flag, random backpressure on both outputs, an overrun provoked by
-stalling the output (the dropped window is the newly completed one), both
-resets in the middle of a window, of a transform and of a readout with a
-window starting in the first cycle after the reset, ``i_enable`` dropped in
-the middle of a window, mode switches between windows and pruning.
+SQNR of a pruned symbol must also be within 0.5 dB of that of the unpruned
+bit-true transform on the same carriers. The benches also check the carrier
+order and range, the tags, the window move, the job's last flag, random
+backpressure on both outputs, an overrun provoked by stalling the output (the
+dropped window is the newly completed one), both resets in the middle of a
+window, of a transform and of a readout with a window starting in the first
+cycle after the reset, ``i_enable`` dropped in the middle of a window, mode
+switches between windows, narrow jobs, and pruning switched on and off from
+window to window with ``i_prune`` and ``i_prune_margin`` changed at random
+after each window's first sample.
 
-Busy clocks are counted while ``o_busy`` is high, with the output always
-ready. The limits are 20% of a GI 1/32 symbol for a symbol and 25% for a
-symbol and the IFFT job that follows it.
+=================  =============================================================
+test               what it adds
+=================  =============================================================
+busy               unpruned symbols of every mode, busy clocks against 20%
+busy_pruned        pruned symbols (g = 32) of every mode, busy clocks against 20%
+job                unpruned symbols, each followed by an N/4 job, against 25%
+job_narrow         pruned symbols (g = 32), each followed by a narrow job, against 25%
+small_job_busy     the same on the small build (g = 32, jobs of N/4)
+prune              pruned symbols (g = 37) under backpressure
+prune_switch       pruning on every other window, settings scrambled within windows
+prune_dp_reset     ``i_dp_rst_n`` during a pruned pass of a mode-1 symbol
+prune_rst_reset    ``i_rst_n`` during the pruned pass of a mode-2 symbol
+idle, small_idle   after traffic, 6,000 clocks of no input, of samples outside a
+                   window, and of window starts and job requests with
+                   ``i_enable`` low, with every flop-group and RAM enable low
+=================  =============================================================
 
-=========  =====================  ================  ==========================  ================
-size       lowest SQNR (dB)       busy per symbol   busy with job               limit (20%/25%)
-=========  =====================  ================  ==========================  ================
-2,048      63.8 (24 symbols)      13,786            18,586 (job 512: 65.4 dB)   20,275 / 25,344
-4,096      63.1 (13 symbols)      27,478            37,018 (job 1,024: 64.8)    40,550 / 50,688
-8,192      61.3 (10 symbols)      63,069            86,196 (job 2,048: 62.8)    81,101 / 101,376
-256        66.7 (6 symbols)       1,195             1,660 (job 64: 73.0)        20,275 / 25,344
-512        67.1 (11 symbols)      2,854             4,029 (job 128: 71.2)       40,550 / 50,688
-1,024      65.3 (9 symbols)       5,630             7,922 (job 256: 66.5)       81,101 / 101,376
-=========  =====================  ================  ==========================  ================
+Busy clocks are counted while ``o_busy`` is high, from the engine start of a
+symbol to the end of its readout, with the outputs always ready. In the job
+tests each job is offered at one point per clock after the readout of a
+symbol has ended, as zk_chest offers it, and its own busy run (input, passes
+and result) is added to the symbol's. The limits are 20% of a GI 1/32 symbol
+for a symbol and 25% for a symbol and its job. In partial reception the job
+is the narrow one.
 
-The figures come from ``make test BENCH="zk_fft zk_fft_small"`` (the busy,
-job, small_busy and small_job tests for the clocks, every test for the SQNR).
-Butterflies that do not reach the pruned carrier range are still computed, so
-pruning saves readout only.
+=========  ===============  ===============  ===============  ===============  ================
+size       busy per         busy per         symbol and       pruned symbol    limit
+           symbol           pruned symbol    N/4 job          and narrow job   (20% / 25%)
+=========  ===============  ===============  ===============  ===============  ================
+2,048      13,786           10,177           19,989           10,726           20,275 / 25,344
+4,096      27,478           21,973           39,825           23,301           40,550 / 50,688
+8,192      63,069           46,524           91,811           49,132           81,101 / 101,376
+256        --               1,259            --               1,808            20,275 / 25,344
+512        --               2,918            --               4,246            40,550 / 50,688
+1,024      --               5,694            --               8,302            81,101 / 101,376
+=========  ===============  ===============  ===============  ===============  ================
+
+The large-build figures come from the busy, busy_pruned, job and job_narrow
+tests of ``zk_fft``, and the small-build figures from small_busy and
+small_job_busy of ``zk_fft_small``, where every symbol is pruned and the N/4
+job has the narrow size. Run them with
+``python3 dv/run_tests.py zk_fft zk_fft_small``.
+
+The same tests count the buffer accesses of each symbol (every read and write
+of the engine and the readout, without the collection of the next window).
+The engine's flop groups are enabled only during its passes, so their enabled
+cycles follow the busy clocks. The bench does not weight enables by the number
+of flops they gate.
+
+=========  ===================  ===================
+size       accesses per         accesses per
+           symbol               pruned symbol
+=========  ===================  ===================
+2,048      25,981               18,120
+4,096      51,961               39,664
+8,192      120,305              84,640
+256        --                   2,136
+512        --                   5,168
+1,024      --                   10,208
+=========  ===================  ===================
+
+=========  ====================  ====================  ====================
+size       lowest SQNR (dB),     lowest SQNR (dB),     lowest job SQNR
+           whole band            pruned range          (dB)
+=========  ====================  ====================  ====================
+2,048      66.2 (30 symbols)     62.2 (13 symbols)     65.4 (N/4, 512)
+4,096      66.4 (14 symbols)     62.5 (9 symbols)      64.8 (N/4, 1,024)
+8,192      67.0 (11 symbols)     61.3 (6 symbols)      62.8 (N/4, 2,048)
+256        --                    67.0 (10 symbols)     67.9 (narrow, 64), 68.6
+512        --                    67.1 (15 symbols)     66.2 (narrow, 128), 69.6
+1,024      --                    65.3 (12 symbols)     67.2 (narrow, 256), 66.5
+=========  ====================  ====================  ====================
+
+The SQNR figures are the lowest over every test of both benches. A job row
+lists the large build's job of that size first and then the small build's.
+The rounding error of the engine is largest around DC, where the pruned range
+lies, so the range has a lower SQNR than the whole band with or without
+pruning. Pruning itself cost no SQNR in any symbol of the benches: the pruned
+SQNR was never below that of the unpruned transform on the same carriers.
