@@ -11,14 +11,13 @@ outputs of their trellis steps with erasures in the punctured places. Up to
 three layers share the input stream, and every layer keeps its own context:
 parameters, delay lines, puncture phase and held bit.
 
-QPSK is built. 16QAM, 64QAM and DQPSK are defined below and the datapath is
-laid out for them (six bits per cell, five delayed branches, the slot
-schedule and both tables), but their demapping is not built yet. A layer
-with one of these modulations never starts, so its cells are dropped (see
-`Layer contexts`_).
+All four modulations are built: QPSK, 16QAM and 64QAM by coherent max-log
+demapping, DQPSK by differential detection against the previous symbol.
 
-The module is ``rtl/demap/zk_demap.sv``. The soft-bit arithmetic is in
-``zk_demap_llr.sv``, the depuncturer and output buffer in
+The module is ``rtl/demap/zk_demap.sv``, which holds the input register, the
+start decision, the layer contexts and the previous-symbol RAM. The soft-bit
+pipeline is in ``zk_demap_soft.sv``, the bit deinterleaver with its line RAMs
+in ``zk_demap_line.sv``, the depuncturer and output buffer in
 ``zk_demap_punct.sv``, the table bus in ``zk_demap_table.sv`` and the types and
 puncture patterns in ``zk_demap_pkg.sv``.
 
@@ -68,11 +67,13 @@ third bit of a 64QAM axis is 0 for \|l\| in {1, 7}. For the axis value v
     Δk = min over levels with bit k = 1 of (v - l G)²
        - min over levels with bit k = 0 of (v - l G)²
 
-which is an exact integer. With the cell's CSI c (0 to 15) the LLR is
+which is an exact integer. With the cell's CSI c (0 to 15) and the shift R
+of the modulation (20 for QPSK and DQPSK, 18 for 16QAM, 16 for 64QAM) the LLR
+is
 
 .. code-block:: text
 
-    m   = min(7, (|Δk| × 2^c + 2^19) >> 20)
+    m   = min(7, (|Δk| × 2^c + 2^(R-1)) >> R)
     LLR = m for Δk > 0,  -m for Δk < 0,  0 for Δk = 0
 
 so a positive LLR means the bit is more likely 0. CSI 0 gives LLR 0 for every
@@ -87,10 +88,17 @@ For QPSK (G = 64) Δ = 256 v, and the rule becomes
 
 A noiseless point (\|v\| = 64) gives 4 at CSI 8, 2 at CSI 7 and saturates at
 CSI 9. The weight 2^c follows \|H\|², which sets the noise variance of the
-equalized cell, and the fixed divisor puts the usual CSI of 7 or 8 in the
-middle of the LLR range. For 16QAM and 64QAM, Δ is piecewise linear in v, of
-the form (b - a)(2 v - a - b) with a and b the nearest levels carrying a 1 and
-a 0, and b - a a multiple of 2 G.
+equalized cell, and the divisor puts the usual CSI of 7 or 8 in the middle of
+the LLR range. The divisor shrinks with the grid step (2^R is proportional to
+G²), so a noiseless point next to a decision threshold gives 4 at CSI 8 in
+every coherent modulation. A single divisor of 2^20 would leave two thirds of
+the bits of a noiseless 64QAM cell at 0 for CSI 8, and 64QAM 7/8 would not
+decode at the C/N of the BER target.
+
+For 16QAM and 64QAM, Δ is piecewise linear in v. With w = \|v\| and a and b
+the nearest levels carrying a 1 and a 0, Δ = (b - a) G (2 v - (a + b) G),
+which the hardware forms as 4 G k (w - t G) from a small k and t chosen by
+comparing w with 2 G, 4 G and 6 G, negated for the first bit when v < 0.
 
 DQPSK
 -----
@@ -205,9 +213,10 @@ Layer contexts
 
 Every layer has a context with these fields: running flag, modulation and
 rate, cell count (0 to 120), one pointer per delayed branch (one for QPSK,
-five for 64QAM), the puncture phase and the held X1. A context is waiting after ``i_rst_n``,
-``i_dp_rst_n`` or an ``i_layer_restart`` pulse for its layer. A waiting
-layer drops its cells without output.
+three for 16QAM, up to six for 64QAM), the DQPSK base, N, position and
+reference flag, the puncture phase and the held X1. A context is waiting
+after ``i_rst_n``, ``i_dp_rst_n`` or an ``i_layer_restart`` pulse for its
+layer. A waiting layer drops its cells without output.
 
 A cell with ``frame_start`` and ``valid`` high starts a waiting layer when
 the layer's entry in ``i_param_sets[epoch[0]]`` (the tag's epoch) has one of
@@ -290,34 +299,52 @@ loaded.
 Microarchitecture
 -----------------
 
-A cell is taken into an input register, and its LLRs are formed in the next
-stage. It is then issued into a fixed pipeline when the line RAM of its layer
-is free and the output buffer has room for every bit in flight.
+A cell passes an input register, the start decision, the soft-bit pipeline,
+the line stage and the depuncturer. Every stage register is enabled only by
+the cell that moves into it, and stages hand over with valid and ready, so a
+stall anywhere stops the input and never loses a cell.
 
-=====  =====================================================================
-stage  work
-=====  =====================================================================
-0      input register
-1      LLR register (shift, round and saturate of both axes)
-2      issue: context read and update, line read at the branch pointer
-3      line write of the new bit at the same address
-4      line data registered, erasure mask applied
-5+     depuncturer, one bit per clock, into the eight-entry output buffer
-=====  =====================================================================
+=========  ==============================================================================
+stage      work
+=========  ==============================================================================
+input      cell and tag, the published modulation and rate, DQPSK base and last entry
+decision   context read and update (start, stop, position), previous-symbol RAM read
+1          previous cell registered, previous-symbol RAM write of the cell
+2          DQPSK products of the cell and the previous cell
+3          DQPSK zI and zQ
+4          DQPSK diagonals a, b, -a, -b
+5          DQPSK maxima per bit, 16QAM and 64QAM terms k and w - t G per axis bit
+6          magnitude and sign of Δ or D for every bit
+7          weighting, rounding and saturation to six LLRs
+line       line context read and update, then a read and a write per delayed branch
+serialize  depuncturer, one bit per clock, into the eight-entry output buffer
+=========  ==============================================================================
 
-Each delayed branch costs one read and one write of the layer's
-single-port line RAM, so a cell with B delayed branches holds the port for
-2 B clocks and the issue interval is max(2 B, m) clocks. That is 2 clocks for
-QPSK, 6 for 16QAM and 10 for 64QAM with every access counted, within the
-specification's 12 clocks per 64QAM cell. The line RAMs are one
-``zk_spram`` of 360 x 4 per layer (``LAYERS`` of them, so 3 x 360 x 4 in the
-large build and one in the small build). A layer's RAM and context flops are
-enabled only by its own cells, so an unselected layer is idle. Cells that are
-dropped take one clock and touch no RAM.
+Cells of a waiting layer are dropped at the decision in one clock and touch
+no RAM. A DQPSK cell holds stage 1 for one extra clock, in which the
+previous-symbol RAM is written, so DQPSK cells take at least two clocks each.
 
-The output buffer holds eight steps. A cell is issued only when the buffer's
-fill plus the bits already in flight plus the m bits of the cell fit in it,
-so backpressure from zk_vit stops the input and never the pipeline.
+The line stage reads the entry of each delayed branch and writes the new bit
+at the same address in the next clock, one branch after another, and the RAM
+output of a read is taken in the clock of its write. A cell with B delayed
+branches holds its layer's line RAM for 2 B clocks, and the serializer takes
+m clocks, so a layer's cells follow each other every max(2 B, m) clocks: 2 for
+QPSK and DQPSK, 6 for 16QAM and 10 for 64QAM with the standard branch delays,
+and at most 12 for any 64QAM table that starts. The line RAMs are one
+``zk_spram`` of 360 x 4 per layer (3 x 360 x 4 in the large build, one in the
+small build). The previous-symbol RAM is one ``zk_spram`` of SEGMENTS x 384 x
+20 (4,992 x 20 in the large build and 384 x 20 in the small build), read and
+written once per DQPSK cell.
+
+The output buffer holds eight steps. A cell is loaded into the serializer
+only when the buffer's fill, the bits still in the serializer and the m bits
+of the cell fit in it, because every bit completes at most one step. Backpressure
+from zk_vit therefore holds the line stage and the pipeline behind it.
+
+The start decision, the line stage and the depuncturer each keep their own
+per-layer context. The decision passes a start flag with the cell, which the
+line stage uses to clear the layer's count and pointers, so the contexts stay
+consistent while several cells of one layer are in flight.
 
 Resets
 ------
@@ -325,9 +352,9 @@ Resets
 ``i_rst_n`` resets everything and clears both tables. ``i_dp_rst_n`` resets
 the datapath only: the input and pipeline registers, the output buffer and
 every context (all waiting). While either reset is low ``o_cell_ready`` and
-``o_llr_valid`` are low and no line RAM is enabled, and cells in flight are
-dropped. The table bus is served during ``i_dp_rst_n`` and not during
-``i_rst_n``.
+``o_llr_valid`` are low and no line or previous-symbol RAM is enabled, and
+cells in flight are dropped. The table bus is served during ``i_dp_rst_n``
+and not during ``i_rst_n``.
 
 Verification
 ------------
@@ -335,51 +362,80 @@ Verification
 The testbench ``dv/tb/zk_demap`` drives cells built by
 ``dv/tb/zk_demap/gen.py``. The generator encodes random bits with the K = 7
 (171, 133) code, punctures them at the layer's rate, interleaves the bits as
-the transmitter does (b1 delayed 120 cells), maps them to QPSK on the grid of
-doc/chest.rst, and adds Gaussian noise and random CSI. Its own
+the transmitter does, maps them on the grid of doc/chest.rst (QPSK, 16QAM,
+64QAM) or modulates them differentially at the amplitude of the differential
+grid with the model's phase map (DQPSK), and adds Gaussian noise and random
+CSI. The tables are loaded with the model's values. The generator's own
 implementation of this chapter gives the expected steps, which the bench
 compares bit for bit, layer by layer, including erasures and tags. In the
-high-C/N tests the bench also checks that the sign of every non-zero LLR of
-a filled step equals the coded bit and that punctured places are 0.
+high-C/N tests the bench also checks that the sign of every non-zero LLR of a
+filled step equals the coded bit and that punctured places are 0.
 
-The runner starts every flop and RAM from random contents. All tests run on
-the large build with three layer contexts.
+The generator also replays every test through the bit-true model
+(``dv/model/zkmodel/bittrue/demap.py``) and stops on any difference, but
+only where the model covers the test. The model has no DQPSK detection and
+still uses the single divisor 2^20 for 16QAM and 64QAM, so tests with those
+modulations are checked against the generator's implementation alone, and
+the generator says so in its output. The comparison turns on by itself once
+the model follows this chapter.
 
-==================  ==========================================================================
-test                what is checked
-==================  ==========================================================================
-rate12_high to      one layer per code rate at high C/N, 3,000 cells, every step bit-exact and
-rate78_high         every non-zero LLR against the coded bit
-layers3_high        three layers at 2/3, 5/6 and 1/2 in random runs, random valid and ready,
-                    hard decisions as above
-layers3_random      three layers at 1/2, 3/4 and 7/8, noisy cells, CSI 0 to 15 with 5 % at 0,
-                    3 % of cells with ``valid`` low
-restart             restarts of single layers in mid-traffic, each layer waiting for its next
-                    frame start, steps of the restarted layer invalidated in the buffer
-dp_reset            two datapath resets and one full reset in mid-traffic, a cell offered in
-                    the first cycle after each
-param_change        a new epoch changes the rate of a running layer and moves another to 16QAM
-                    (its cells dropped) and back, while the third layer streams on
-out_stall           sink ready in 5 % of clocks, backpressure reaches the input
-throughput_1,       valid and ready held high, clocks per accepted cell of running layers
-throughput_3
-table               reads, writes and refused requests of both tables between cells, and the
-                    tables cleared by a full reset
-==================  ==========================================================================
+The runner starts every flop and RAM from random contents. The bench
+``dv/tb/zk_demap`` runs the large build with three layer contexts and
+``dv/tb/zk_demap_small`` the small build with one.
+
+======================  ==========================================================================
+test                    what is checked
+======================  ==========================================================================
+rate12_high to          QPSK, one layer per code rate at high C/N, 3,000 cells, every step
+rate78_high             bit-exact and every non-zero LLR against the coded bit
+16qam_r12 to 16qam_r78  the same for 16QAM, 64QAM and DQPSK, 1,600 cells each
+64qam_r12 to 64qam_r78
+dqpsk_r12 to dqpsk_r78
+dqpsk_mode3,            DQPSK in mode 3 (N = 384) and on layer B behind a two-segment layer A in
+dqpsk_mode2_b           mode 2 (base 384)
+dqpsk_oversize          a DQPSK layer whose segments pass 13 never starts, while A streams
+layers3_high,           three QPSK layers in random runs, random valid and ready, at high C/N and
+layers3_random          with noise, CSI 0 to 15 with 5 % at 0 and 3 % of cells with ``valid`` low
+mixed3_high,            three layers of mixed modulation (16QAM, 64QAM, QPSK, and QPSK, DQPSK,
+mixed3_dqpsk,           64QAM at high C/N, and 64QAM, 16QAM, DQPSK with noise and erasures)
+mixed3_random
+restart,                restarts of single layers in mid-traffic, each layer waiting for its next
+restart_dqpsk           frame start, steps of the restarted layer invalidated in the buffer
+dp_reset                two datapath resets and one full reset in mid-traffic (64QAM, DQPSK and
+                        QPSK layers), a cell offered in the first cycle after each
+param_change            new epochs change B from 16QAM 3/4 to 16QAM 1/2 and C from QPSK to 64QAM
+                        and then to DQPSK, while A streams on
+out_stall               sink ready in 5 % of clocks, backpressure reaches the input
+throughput_1,           valid and ready held high, clocks per accepted cell of running layers
+throughput_3,           for QPSK (one and three layers), 16QAM, 64QAM and DQPSK
+throughput_16qam,
+throughput_64qam,
+throughput_dqpsk
+table                   reads, writes and refused requests of both tables, writes refused while a
+                        64QAM and a DQPSK layer run, the tables cleared by a full reset
+======================  ==========================================================================
+
+The small-build bench runs QPSK at three rates, 16QAM, 64QAM, DQPSK in mode
+3, restarts of a QPSK and a 64QAM layer, resets, the QPSK and 64QAM
+throughput and the table test with one 64QAM layer.
 
 The checker keeps one expected queue per layer. Where a restart or reset may
 remove steps still inside the unit, the generator marks the steps of the
 layer's last 16 cells before it as steps that may vanish or arrive with
 ``valid`` low, and places restarts where those cells hold no frame start.
 
-==============================  ==============  ===========================
+==============================  ==============  =====================================
 figure                          value           source
-==============================  ==============  ===========================
-clocks per QPSK cell            2.00            ``throughput_1`` test
-specification, 64QAM cell       12 clocks       not measured, not built
-==============================  ==============  ===========================
+==============================  ==============  =====================================
+clocks per QPSK cell            2.00            ``zk_demap`` ``throughput_1``
+clocks per 16QAM cell           5.98            ``zk_demap`` ``throughput_16qam``
+clocks per 64QAM cell           9.97            ``zk_demap`` ``throughput_64qam``
+clocks per DQPSK cell           2.00            ``zk_demap`` ``throughput_dqpsk``
+clocks per 64QAM cell, small    9.97            ``zk_demap_small`` ``throughput_64qam``
+specification, 64QAM cell       at most 12
+==============================  ==============  =====================================
 
-The figures come from ``python3 dv/run_tests.py zk_demap``, where all 14 tests
-pass. The small build is linted and elaborated but not simulated. 16QAM,
-64QAM and DQPSK demapping are not built, so the refusal of a table write
-while the table is in use cannot occur and is not tested.
+The figures come from ``python3 dv/run_tests.py zk_demap zk_demap_small``
+(``make test BENCH=zk_demap``), where all 39 and 12 tests pass. The clocks per
+cell are measured from the first accepted cell of a running layer to the last
+and are a little under the interval because the pipeline fills at the start.

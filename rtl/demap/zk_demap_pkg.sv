@@ -38,8 +38,8 @@ package zk_demap_pkg;
   localparam int DQPSK_STEP_W = 3;
   localparam int QUADRANT_W = 2;
 
-  // soft bits: m = min(7, (|delta| * 2^csi + 2^19) >> 20)
-  localparam int DELTA_W = 18;
+  // soft bits: m = min(7, (|delta| * 2^csi + 2^19) >> 20), with qam deltas scaled to the qpsk grid
+  localparam int DELTA_W = 19;
   localparam int DELTA_SHIFT = 19;
   localparam int LLR_MAX = 7;
   localparam int PRODUCT_W = 2 * CELL_IQ_W;

@@ -295,8 +295,7 @@ module zk_demap_soft
         negative_r <= '0;
         for (int bit_index = 0; bit_index < 2; bit_index++) begin
           difference = (CORR_W + 1)'(best_zero_r[bit_index]) - (CORR_W + 1)'(best_one_r[bit_index]);
-          mag_r[bit_index] <= difference[CORR_W] ? DELTA_W'(unsigned'(-difference)) :
-              DELTA_W'(unsigned'(difference));
+          mag_r[bit_index] <= difference[CORR_W] ? unsigned'(-difference) : unsigned'(difference);
           negative_r[bit_index] <= difference[CORR_W];
         end
       end else begin
@@ -304,8 +303,8 @@ module zk_demap_soft
           scaled = (TERM_W + 3)'(terms_r[bit_index%2].term[bit_index/2]) *
               (TERM_W + 3)'(terms_r[bit_index%2].k[bit_index/2]);
           case (item_r[ST_MAX].modulation)
-            MOD_64QAM: mag_r[bit_index] <= DELTA_W'(scaled) << 6;
-            MOD_16QAM: mag_r[bit_index] <= DELTA_W'(scaled) << 7;
+            MOD_64QAM: mag_r[bit_index] <= DELTA_W'(scaled) << 10;
+            MOD_16QAM: mag_r[bit_index] <= DELTA_W'(scaled) << 9;
             MOD_QPSK, MOD_DQPSK, MOD_NONE: mag_r[bit_index] <= DELTA_W'(scaled) << 8;
             default: mag_r[bit_index] <= DELTA_W'(scaled) << 8;
           endcase
