@@ -320,8 +320,10 @@ line       line context read and update, then a read and a write per delayed bra
 serialize  depuncturer, one bit per clock, into the eight-entry output buffer
 =========  ==============================================================================
 
-Cells of a waiting layer are dropped at the decision in one clock and touch
-no RAM. A DQPSK cell holds stage 1 for one extra clock, in which the
+The input register takes a cell only while it is empty, so
+``o_cell_ready`` comes from a flop and the unit takes at most one cell every
+two clocks, which no modulation can exceed anyway. Cells of a waiting layer
+are dropped at the decision and touch no RAM. A DQPSK cell holds stage 1 for one extra clock, in which the
 previous-symbol RAM is written, so DQPSK cells take at least two clocks each.
 
 The line stage reads the entry of each delayed branch and writes the new bit

@@ -49,8 +49,9 @@ module zk_demap
   zk_rate_e published_rate;
   logic [SEG_SUM_W-1:0] segments_below;
   logic [SEG_SUM_W-1:0] segments_own;
-  logic [SPAN_W-1:0] span_first;
-  logic [SPAN_W-1:0] span_cells;
+  logic [SEG_SUM_W-1:0] segments_through;
+  logic [PREV_ADDR_W-1:0] span_first;
+  logic [SPAN_W-1:0] span_end;
   logic span_ok;
 
   always_comb begin
@@ -71,10 +72,11 @@ module zk_demap
   end
 
   // nc = 96 << mode data carriers per segment
-  assign span_first = ((SPAN_W'(segments_below) << 6) + (SPAN_W'(segments_below) << 5)) << i_mode;
-  assign span_cells = ((SPAN_W'(segments_own) << 6) + (SPAN_W'(segments_own) << 5)) << i_mode;
-  assign span_ok = (segments_own != '0) &&
-      (int'(segments_below) + int'(segments_own) <= zk_build_pkg::SEGMENTS);
+  assign segments_through = segments_below + segments_own;
+  assign span_first = PREV_ADDR_W'(((SPAN_W'(segments_below) << 1) + SPAN_W'(segments_below)) <<
+                                   (5 + int'(i_mode)));
+  assign span_end = ((SPAN_W'(segments_through) << 1) + SPAN_W'(segments_through)) << (5 + int'(i_mode));
+  assign span_ok = (segments_own != '0) && (int'(segments_through) <= zk_build_pkg::SEGMENTS);
 
   // input register
   logic in_valid_r;
@@ -89,7 +91,8 @@ module zk_demap
   logic in_take;
   logic in_done;
 
-  assign in_take = run && (!in_valid_r || in_done);
+  // ready comes from flops only, so the input takes at most a cell every other clock
+  assign in_take = run && !in_valid_r;
   assign o_cell_ready = in_take;
 
   always_ff @(posedge i_clk) begin
@@ -106,8 +109,8 @@ module zk_demap
       in_tag_r     <= i_cell_tag;
       in_mod_r     <= published_mod;
       in_rate_r    <= published_rate;
-      in_first_r   <= PREV_ADDR_W'(span_first);
-      in_last_r    <= PREV_ADDR_W'(span_first + span_cells - 1'b1);
+      in_first_r   <= span_first;
+      in_last_r    <= PREV_ADDR_W'(span_end - 1'b1);
       in_span_ok_r <= span_ok;
     end
   end

@@ -113,6 +113,7 @@ module zk_demap_table
     end
   end
 
+  // a cleared table has every delay 0 and lines of 720 entries, so 64qam cannot start
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       layout_r <= '0;
@@ -123,7 +124,6 @@ module zk_demap_table
     end
   end
 
-  // a cleared table has every delay 0, so its lines total 720
   assign o_qam64_layout = layout_r;
   assign o_qam64_fits   = fits_r;
 
