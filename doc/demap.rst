@@ -252,8 +252,8 @@ affected.
 Output tag
 ----------
 
-Every step carries the layer and epoch of the cell whose bit completed it
-and ``valid`` high. ``frame_start`` is high on the first step emitted from a
+Every step carries the tag of the cell whose bit completed it (layer,
+``frame``, ``epoch``) with ``valid`` high. ``frame_start`` is high on the first step emitted from a
 cell with ``frame_start``, which is the step completed by its b1 and holds
 the first two bits of that cell's deinterleaved stream, and low on every
 other step. The epoch of a layer's steps therefore changes on its frame
@@ -369,7 +369,8 @@ the transmitter does, maps them on the grid of doc/chest.rst (QPSK, 16QAM,
 grid with the model's phase map (DQPSK), and adds Gaussian noise and random
 CSI. The tables are loaded with the model's values. The generator's own
 implementation of this chapter gives the expected steps, which the bench
-compares bit for bit, layer by layer, including erasures and tags. In the
+compares bit for bit, layer by layer, including erasures and tags (layer,
+``frame_start``, ``frame`` and ``epoch``). In the
 high-C/N tests the bench also checks that the sign of every non-zero LLR of a
 filled step equals the coded bit and that punctured places are 0.
 

@@ -11,7 +11,7 @@ doc/demap.rst, and are compared with the bit-true model where it covers the
 test.
 
 input.txt holds one command per line, nine integers each:
-  0 layer frame_start epoch valid i q csi 0     cell
+  0 layer frame_start epoch valid i q csi frame cell
   1 layer 0 ...                                 restart pulse
   2 cycles 0 ...                                datapath reset
   3 slot layer modulation rate segments 0 ...   published parameter set entry
@@ -20,7 +20,7 @@ input.txt holds one command per line, nine integers each:
   6 cycles 0 ...                                full reset
   7 mode 0 ...                                  i_mode
 expect.txt holds one step per line:
-  layer frame_start epoch g1 g2 optional hard x y
+  layer frame_start epoch g1 g2 optional hard x y frame
 """
 
 import argparse
@@ -224,7 +224,7 @@ class Model:
             return span_ok
         return mod in (MOD_QPSK, MOD_16QAM)
 
-    def cell(self, layer, fs, epoch, valid, i, q, csi, tx, cell_index, hard):
+    def cell(self, layer, fs, epoch, valid, i, q, csi, tx, cell_index, hard, frame=0):
         if layer >= self.layers:
             return
         c = self.ctx[layer]
@@ -304,7 +304,7 @@ class Model:
                     x, y = tx.step_bits(c.start_cell, c.steps)
                 made.append(len(self.expect))
                 self.expect.append([layer, int(frame_pending), epoch, g1, g2, 0, int(step_hard),
-                                    x, y])
+                                    x, y, frame])
                 frame_pending = False
                 c.steps += 1
             c.phase = (phase + 1) % len(order)
@@ -497,6 +497,7 @@ def build(name, seed):
     param_back = 2 * len(order) // 3 if extra.get("params") else -1
 
     epoch = 0
+    frame_number = [0] * layers
     hard_layers = [hard] * layers
     since_frame = [10 ** 6] * layers
     for at, (layer, n) in enumerate(order):
@@ -537,10 +538,14 @@ def build(name, seed):
         t = tx[layer]
         fs = int(t.frame[n])
         since_frame[layer] = 0 if fs else since_frame[layer] + 1
-        cell = [0, layer, fs, epoch, int(t.valid[n]), int(t.i[n]), int(t.q[n]), int(t.csi[n]), 0]
+        # the frame number travels with each step as the epoch does
+        if fs:
+            frame_number[layer] = int(rng.integers(0, 4))
+        cell = [0, layer, fs, epoch, int(t.valid[n]), int(t.i[n]), int(t.q[n]), int(t.csi[n]),
+                frame_number[layer]]
         ops.append(cell)
         model.cell(layer, fs, epoch, int(t.valid[n]), int(t.i[n]), int(t.q[n]), int(t.csi[n]), t,
-                   n, hard_layers[layer])
+                   n, hard_layers[layer], frame_number[layer])
     return ops, model.expect, uses_dqpsk
 
 

@@ -5,7 +5,7 @@ module tb_zk_demap;
   localparam int MAX_OPS = 40000;
   localparam int MAX_STEPS = 60000;
   localparam int FIELDS = 9;
-  localparam int STEP_FIELDS = 9;
+  localparam int STEP_FIELDS = 10;
 
   localparam int OP_CELL = 0;
   localparam int OP_RESTART = 1;
@@ -102,7 +102,7 @@ module tb_zk_demap;
     )) begin
       code = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d\n",
+          "%d %d %d %d %d %d %d %d %d %d\n",
           field[0],
           field[1],
           field[2],
@@ -111,7 +111,8 @@ module tb_zk_demap;
           field[5],
           field[6],
           field[7],
-          field[8]
+          field[8],
+          field[9]
       );
       if (code != STEP_FIELDS) break;
       if (step_count >= MAX_STEPS) $fatal(1, "expect.txt too long");
@@ -158,16 +159,17 @@ module tb_zk_demap;
     e_g1 = steps[index][3];
     e_g2 = steps[index][4];
     if (int'(llr_tag.frame_start) != steps[index][1] || int'(llr_tag.epoch) != steps[index][2] ||
-        llr_int(
+        int'(llr_tag.frame) != steps[index][9] || llr_int(
             llr_data.g1
         ) != e_g1 || llr_int(
             llr_data.g2
         ) != e_g2) begin
       $fatal(
           1,
-          "step %0d layer %0d: got fs %0d epoch %0d g1 %0d g2 %0d, expected fs %0d epoch %0d g1 %0d g2 %0d",
-          index, llr_tag.layer, llr_tag.frame_start, llr_tag.epoch, llr_int(llr_data.g1), llr_int(
-          llr_data.g2), steps[index][1], steps[index][2], e_g1, e_g2);
+          "step %0d layer %0d: got fs %0d frame %0d epoch %0d g1 %0d g2 %0d, expected fs %0d frame %0d epoch %0d g1 %0d g2 %0d",
+          index, llr_tag.layer, llr_tag.frame_start, llr_tag.frame, llr_tag.epoch, llr_int(
+          llr_data.g1), llr_int(llr_data.g2), steps[index][1], steps[index][9], steps[index][2],
+          e_g1, e_g2);
     end
     // hard decisions against the coded bits
     if (steps[index][6] != 0) begin
@@ -311,6 +313,7 @@ module tb_zk_demap;
           cell_tag.layer = zk_layer_e'(ops[n][1][1:0]);
           cell_tag.frame_start = ops[n][2][0];
           cell_tag.epoch = ops[n][3][3:0];
+          cell_tag.frame = ops[n][8][FRAME_W-1:0];
           cell_tag.valid = ops[n][4][0];
           cell_data.i = ops[n][5][7:0];
           cell_data.q = ops[n][6][7:0];
