@@ -43,7 +43,6 @@ module zk_demap
   assign run = i_rst_n && i_dp_rst_n;
   assign dp_rst_n = run;
 
-
   // published entry of the cell's layer and its dqpsk span
   zk_mod_e published_mod;
   zk_rate_e published_rate;
@@ -71,11 +70,12 @@ module zk_demap
     end
   end
 
-  // nc = 96 << mode data carriers per segment
+  // span of the layer's cells, 96 << mode per segment
   assign segments_through = segments_below + segments_own;
   assign span_first = PREV_ADDR_W'(((SPAN_W'(segments_below) << 1) + SPAN_W'(segments_below)) <<
                                    (5 + int'(i_mode)));
-  assign span_end = ((SPAN_W'(segments_through) << 1) + SPAN_W'(segments_through)) << (5 + int'(i_mode));
+  assign span_end = ((SPAN_W'(segments_through) << 1) + SPAN_W'(segments_through)) <<
+      (5 + int'(i_mode));
   assign span_ok = (segments_own != '0) && (int'(segments_through) <= zk_build_pkg::SEGMENTS);
 
   // input register
@@ -229,7 +229,7 @@ module zk_demap
   for (genvar layer = 0; layer < DEMAP_LAYERS; layer++) begin : g_front
     always_ff @(posedge i_clk) begin
       if (!dp_rst_n) begin
-        front_r[layer] <= '0;
+        front_r[layer] <= FRONT_IDLE;
       end else if (i_layer_restart[layer]) begin
         front_r[layer].running <= 1'b0;
       end else if (in_done && layer_ok && int'(layer_index) == layer && action != ACT_DROP) begin

@@ -75,6 +75,16 @@ package zk_demap_pkg;
     logic                   has_reference;
   } zk_demap_front_t;
 
+  localparam zk_demap_front_t FRONT_IDLE = '{
+      running: 1'b0,
+      modulation: MOD_NONE,
+      rate: RATE_NONE,
+      first: '0,
+      last: '0,
+      position: '0,
+      has_reference: 1'b0
+  };
+
   // per-layer state of the line stage
   typedef struct packed {
     logic [FILL_W-1:0]                        fill;
