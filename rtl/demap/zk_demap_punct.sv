@@ -59,7 +59,6 @@ module zk_demap_punct
   logic push;
   logic pop;
 
-
   assign active = (left_r != '0);
   assign last_bit = (int'(left_r) == 1);
   assign bit_live = active && live_r && !i_restart[layer_r];

@@ -69,7 +69,6 @@ module zk_demap_soft
 
   assign o_ready = !valid_r[0] || move[0];
 
-
   for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
