@@ -38,12 +38,12 @@ port                   dir  type or width       meaning
 ``i_byte_valid``       in   1                   input byte valid
 ``o_byte_ready``       out  1                   input byte accepted when high with valid
 ``i_byte_data``        in   8                   byte from zk_vit, earliest bit in bit 7
-``i_byte_tag``         in   ``zk_btag_t``       layer, frame start, epoch, valid
+``i_byte_tag``         in   ``zk_btag_t``       layer, frame start, frame number, epoch, valid
 ``o_pkt_valid``        out  1                   packet byte valid
 ``i_pkt_ready``        in   1                   packet byte accepted when high with valid
 ``o_pkt_data``         out  8                   packet byte, sync byte first
 ``o_pkt_tag``          out  ``zk_pkt_tag_t``    layer, packet start and end, frame start,
-                                                epoch, error
+                                                frame number, skip count, epoch, error
 ``i_restart``          in   ``LAYERS``          per-layer restart pulse
 ``o_locked``           out  ``LAYERS``          per layer, sync lock held
 ``o_corrected``        out  ``LAYERS``          pulse, a packet was corrected
@@ -105,18 +105,27 @@ zk_vit marks with ``frame_start`` the first byte of a layer's multiplex frame.
 The transmitter's delay adjustment makes the byte interleaver pair, with the
 rest of the chain, delay each layer by whole frames, so that byte is at a sync
 position and the codeword that leaves the deinterleaver there is the first
-codeword of the frame. A ``frame_start`` counts when it is on a sync position,
-the layer is held after the lock rule has taken that byte, and the delay line
-is full. The delay line is full from the eleventh sync position after the
-first sync byte of the lock (the one found in hunt) onwards, because every
-branch then holds only bytes written since the lock began. A counted
-``frame_start`` makes its codeword the first of a frame and gives the layer
-the tag's epoch until the next counted one. A ``frame_start`` on any other
-byte is ignored.
+codeword of the frame. A ``frame_start`` counts when it is on a sync position
+and the layer is in verify or held after the lock rule has taken that byte, so
+the byte that ends hunting counts too. A counted ``frame_start`` makes its
+codeword codeword 0 of a frame, numbers the codewords at the following sync
+positions 1, 2 and so on, and gives the layer the tag's epoch and frame number
+until the next counted one. A ``frame_start`` on any other byte is ignored.
 
-The layer runs from its first counted frame start until it returns to hunt or
-is restarted. Every codeword whose sync position falls while the layer runs is
-decoded and delivered, and no other codeword is.
+The delay line is full from the eleventh sync position after the first sync
+byte of the lock (the one found in hunt) onwards, because every branch then
+holds only bytes written since the lock began. The layer starts to run at the
+first sync position where the delay line is full and a frame start has been
+counted since the lock began. Its first codeword there is codeword k of that
+frame, and its packet carries ``frame_start`` with the skip count k. When
+decoding starts at a frame boundary, the lock begins on the frame-start byte
+and k is 11, so packets 11 onwards of the first frame are delivered. A frame
+start counted on the full line gives k = 0. While the layer runs, every
+counted frame start begins a frame with a skip count of 0.
+
+The layer runs until it returns to hunt or is restarted. Every codeword whose
+sync position falls while the layer runs is decoded and delivered, and no other
+codeword is.
 
 Energy dispersal
 ----------------
@@ -127,9 +136,11 @@ is ``TABLE_ED_SEED`` index 0, bits [14:0], with bit 14 loaded into r1 and bit 0
 into r15. The standard value 100101010000000 is 0x4A80, and with it the
 register gives the bytes 0x03, 0xF6, 0x08, 0x34 first.
 
-The register of a layer is loaded with the seed at byte 1 of the frame's first
-codeword. Every byte at positions 1 to 203 of a decoded codeword then takes
-the next 8 output bits, the first in bit 7, and is XORed with them. The sync
+The register of a layer is loaded with the seed at byte 1 of codeword 0 of a
+frame. Every byte at positions 1 to 203 of a codeword of the frame then takes
+the next 8 output bits, the first in bit 7, and a decoded codeword's byte is
+XORed with them. The codewords of a frame before the layer runs are not
+decoded, but their bytes still advance the register. The sync
 byte is sent as received and does not shift the register. Byte k of the c-th
 codeword of a frame (c = 0 for the first, k of 1 to 203) is therefore XORed
 with byte 203·c + k - 1 of the sequence. Parity bytes are descrambled like
@@ -177,7 +188,10 @@ tag field          value
 ``layer``          the packet's layer, on every byte
 ``packet_start``   byte 0
 ``packet_end``     byte 187
-``frame_start``    every byte of the first packet of a frame
+``frame_start``    every byte of the first packet delivered of a frame
+``frame``          the frame number of the frame's ``frame_start`` byte
+``skip``           with ``frame_start``, the packets of the frame before this one
+                   that were not delivered (0 to 11), otherwise 0
 ``epoch``          the frame's epoch (the epoch of its ``frame_start`` byte)
 ``error``          every byte of an uncorrectable packet
 =================  ==============================================================
@@ -281,7 +295,8 @@ test              case
 ``lock_loss``     four bad sync bytes in a row (lock lost and found again), and
                   three in a row (lock kept)
 ``fill``          first frame start one codeword before the delay line is full
-                  (ignored) and when it is just full (counted)
+                  (delivered from codeword 1 with skip count 1) and when it is
+                  just full (skip count 0)
 ``restart``       restart of one layer in mid-traffic
 ``table``         seed writes while running (refused) and reads
 ``dp_reset``      datapath reset in mid-traffic, a byte in the first clock after

@@ -43,7 +43,11 @@ module zk_rs_deint
   zk_epoch_t                       epoch_r            [       LAYERS];
   zk_frame_t                       frame_r            [       LAYERS];
   logic                            running_r          [       LAYERS];
+  logic                            noted_r            [       LAYERS];
+  zk_skip_t                        index_r            [       LAYERS];
   logic                            cw_run_r           [       LAYERS];
+  logic                            cw_advance_r       [       LAYERS];
+  logic                            cw_seed_r          [       LAYERS];
   logic                            cw_frame_first_r   [       LAYERS];
   branch_ptrs_t                    ptr_r              [       LAYERS];
 
@@ -87,12 +91,17 @@ module zk_rs_deint
   zk_epoch_t                       epoch_nxt;
   zk_frame_t                       frame_nxt;
   logic                            running_nxt;
+  logic                            noted_nxt;
+  zk_skip_t                        index_nxt;
   logic                            cw_run_nxt;
+  logic                            cw_advance_nxt;
+  logic                            cw_seed_nxt;
   logic                            cw_frame_first_nxt;
   logic                            frame_first;
   logic                            frame_tag;
 
   logic                            byte_run;
+  logic                            byte_advance;
   logic                            byte_store;
   logic                            byte_last;
   logic                            admit;
@@ -165,19 +174,26 @@ module zk_rs_deint
   assign enters = lock_nxt != LOCK_HUNT;
 
   // delay line fill and codeword start
-  assign frame_tag = in_tag_r.frame_start && (lock_nxt == LOCK_HELD);
+  assign frame_tag = in_tag_r.frame_start;
 
   always_comb begin
     fill_nxt           = fill_r[layer];
     epoch_nxt          = epoch_r[layer];
     frame_nxt          = frame_r[layer];
     running_nxt        = running_r[layer];
+    noted_nxt          = noted_r[layer];
+    index_nxt          = index_r[layer];
     cw_run_nxt         = cw_run_r[layer];
+    cw_advance_nxt     = cw_advance_r[layer];
+    cw_seed_nxt        = cw_seed_r[layer];
     cw_frame_first_nxt = cw_frame_first_r[layer];
     frame_first        = 1'b0;
     if (!enters) begin
       running_nxt = 1'b0;
+      noted_nxt = 1'b0;
       cw_run_nxt = 1'b0;
+      cw_advance_nxt = 1'b0;
+      cw_seed_nxt = 1'b0;
       cw_frame_first_nxt = 1'b0;
     end else if (at_sync) begin
       if (candidate) begin
@@ -185,33 +201,51 @@ module zk_rs_deint
       end else if (fill_r[layer] != FILL_W'(unsigned'(FILL_PACKETS))) begin
         fill_nxt = fill_r[layer] + FILL_W'(unsigned'(1));
       end
-      // a frame can start only once every branch holds bytes written since the lock began
-      frame_first = frame_tag && (fill_nxt == FILL_W'(unsigned'(FILL_PACKETS)));
+
+      // a frame start before the delay line is full is noted and its codewords are counted
+      if (frame_tag) begin
+        noted_nxt = 1'b1;
+        index_nxt = '0;
+      end else if (noted_r[layer]) begin
+        index_nxt = index_r[layer] + 1'b1;
+      end
+
+      // every branch holds bytes written since the lock began once the line is full
+      frame_first = noted_nxt && (fill_nxt == FILL_W'(unsigned'(FILL_PACKETS))) &&
+          (frame_tag || !running_r[layer]);
+      if (frame_tag) begin
+        epoch_nxt = in_tag_r.epoch;
+        frame_nxt = in_tag_r.frame;
+      end
       if (frame_first) begin
         running_nxt = 1'b1;
-        epoch_nxt   = in_tag_r.epoch;
-        frame_nxt   = in_tag_r.frame;
       end
       cw_run_nxt = running_nxt;
+      cw_advance_nxt = !running_nxt && noted_nxt;
+      cw_seed_nxt = frame_tag;
       cw_frame_first_nxt = frame_first;
     end
   end
 
   // byte flags
-  assign byte_run   = enters && cw_run_nxt;
+  assign byte_run = enters && cw_run_nxt;
+  assign byte_advance = enters && cw_advance_nxt;
   assign byte_store = byte_run && !at_sync && (pos_now <= POS_W'(unsigned'(STORED_LAST)));
-  assign byte_last  = byte_run && !at_sync && (pos_now == POS_W'(unsigned'(RS_N - 1)));
+  assign byte_last = byte_run && !at_sync && (pos_now == POS_W'(unsigned'(RS_N - 1)));
 
   always_comb begin
     issue_byte = '0;
     issue_byte.layer = in_tag_r.layer;
     issue_byte.run = byte_run;
+    issue_byte.advance = byte_advance;
     issue_byte.first = at_sync;
     issue_byte.last = byte_last;
     issue_byte.store = byte_store;
-    issue_byte.prbs_reset       = byte_run && cw_frame_first_r[layer] && (pos_now == POS_W'(unsigned'(1)));
+    issue_byte.prbs_reset = (byte_run || byte_advance) && cw_seed_r[layer] &&
+        (pos_now == POS_W'(unsigned'(1)));
     issue_byte.meta.frame_first = frame_first;
     issue_byte.meta.frame = frame_nxt;
+    issue_byte.meta.skip = frame_first ? index_nxt : '0;
     issue_byte.meta.epoch = epoch_nxt;
     issue_byte.data = in_data_r;
   end
@@ -289,12 +323,19 @@ module zk_rs_deint
         epoch_r[layer_index]          <= '0;
         frame_r[layer_index]          <= '0;
         running_r[layer_index]        <= 1'b0;
+        noted_r[layer_index]          <= 1'b0;
+        index_r[layer_index]          <= '0;
         cw_run_r[layer_index]         <= 1'b0;
+        cw_advance_r[layer_index]     <= 1'b0;
+        cw_seed_r[layer_index]        <= 1'b0;
         cw_frame_first_r[layer_index] <= 1'b0;
       end else if (restart) begin
         lock_r[layer_index]           <= LOCK_HUNT;
         running_r[layer_index]        <= 1'b0;
+        noted_r[layer_index]          <= 1'b0;
         cw_run_r[layer_index]         <= 1'b0;
+        cw_advance_r[layer_index]     <= 1'b0;
+        cw_seed_r[layer_index]        <= 1'b0;
         cw_frame_first_r[layer_index] <= 1'b0;
       end else if (step) begin
         lock_r[layer_index]           <= lock_nxt;
@@ -304,7 +345,11 @@ module zk_rs_deint
         epoch_r[layer_index]          <= epoch_nxt;
         frame_r[layer_index]          <= frame_nxt;
         running_r[layer_index]        <= running_nxt;
+        noted_r[layer_index]          <= noted_nxt;
+        index_r[layer_index]          <= index_nxt;
         cw_run_r[layer_index]         <= cw_run_nxt;
+        cw_advance_r[layer_index]     <= cw_advance_nxt;
+        cw_seed_r[layer_index]        <= cw_seed_nxt;
         cw_frame_first_r[layer_index] <= cw_frame_first_nxt;
         if (enters) begin
           pos_r[layer_index]    <= pos_nxt;
@@ -400,12 +445,12 @@ module zk_rs_deint
     if (!i_rst_n) begin
       b_valid_r <= 1'b0;
     end else if (a_valid_r || b_valid_r) begin
-      b_valid_r <= a_valid_r && a_byte_r.run;
+      b_valid_r <= a_valid_r && (a_byte_r.run || a_byte_r.advance);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (a_valid_r && a_byte_r.run) begin
+    if (a_valid_r && (a_byte_r.run || a_byte_r.advance)) begin
       b_byte_r <= a_byte_r;
       if (!a_bypass_r) b_byte_r.data <= ram_rdata[a_byte_r.layer[LAYER_W-1:0]];
     end
@@ -424,6 +469,9 @@ module zk_rs_deint
   ));
   a_issue_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) a_valid_r |-> !issue);
+  a_skip_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue && frame_first |-> index_nxt <= SKIP_W'(unsigned'(FILL_PACKETS)));
   a_position_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       in_valid_r && layer_ok |-> pos_now < POS_W'(unsigned'(RS_N)) && branch_now < BRANCH_W'(unsigned'(BRANCHES)));

@@ -22,7 +22,8 @@ module zk_rs_descramble
 
   assign layer = i_byte.layer[LAYER_W-1:0];
 
-  // the register restarts from the seed on the first byte after a frame's sync byte
+  // the register restarts from the seed on the first byte after a frame's sync byte, and bytes
+  // of a frame's codewords that are not decoded still advance it
   assign prbs_now = i_byte.prbs_reset ? i_seed : prbs_r[layer];
 
   for (genvar layer_index = 0; layer_index < LAYERS; layer_index++) begin : g_layer
@@ -39,13 +40,13 @@ module zk_rs_descramble
     if (!i_rst_n) begin
       valid_r <= 1'b0;
     end else if (i_valid || valid_r) begin
-      valid_r <= i_valid;
+      valid_r <= i_valid && i_byte.run;
     end
   end
 
   // sync bytes are sent as received and leave the register as it is
   always_ff @(posedge i_clk) begin
-    if (i_valid) begin
+    if (i_valid && i_byte.run) begin
       byte_r.layer <= i_byte.layer;
       byte_r.first <= i_byte.first;
       byte_r.last  <= i_byte.last;
@@ -59,8 +60,8 @@ module zk_rs_descramble
   assign o_byte  = byte_r;
 
 `ifndef SYNTHESIS
-  a_run_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_byte.run);
+  a_run_or_advance :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (i_byte.run || i_byte.advance));
   a_layer_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> int'(i_byte.layer) < LAYERS);
 `endif

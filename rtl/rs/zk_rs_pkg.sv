@@ -54,6 +54,7 @@ package zk_rs_pkg;
   typedef struct packed {
     logic      frame_first;
     zk_frame_t frame;
+    zk_skip_t  skip;
     zk_epoch_t epoch;
   } cw_meta_t;
 
@@ -61,6 +62,7 @@ package zk_rs_pkg;
   typedef struct packed {
     logic [1:0] layer;
     logic       run;
+    logic       advance;
     logic       first;
     logic       last;
     logic       store;

@@ -145,6 +145,7 @@ module zk_rs_pktbuf
     issue_slot.tag.packet_end   = cur_pos == POS_W'(unsigned'(STORED_LAST));
     issue_slot.tag.frame_start  = cur_meta.frame_first;
     issue_slot.tag.frame        = cur_meta.frame;
+    issue_slot.tag.skip         = cur_meta.skip;
     issue_slot.tag.epoch        = cur_meta.epoch;
     issue_slot.tag.error        = cur_error;
   end

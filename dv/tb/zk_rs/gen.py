@@ -36,6 +36,8 @@ TESTS = {
     "lock_loss": dict(layers=2, packets=120, lock_loss=True),
     "restart": dict(layers=3, packets=90, restart=True),
     "fill": dict(layers=2, packets=80, fill_edge=True),
+    # decoding starts on a frame boundary: packets 11 onwards of the first frame leave
+    "first_frame": dict(layers=2, packets=80, first_frame=True),
     "table": dict(layers=2, packets=60, table=True),
     "dp_reset": dict(layers=3, packets=110, dp_reset=True),
     "reset": dict(layers=2, packets=110, dp_reset=True, full_reset=True),
@@ -48,6 +50,7 @@ TESTS = {
     "single_lock": dict(layers=1, packets=70, sync_noise=True),
     "single_dp_reset": dict(layers=1, packets=110, dp_reset=True),
     "single_reset": dict(layers=1, packets=110, dp_reset=True, full_reset=True),
+    "single_first_frame": dict(layers=1, packets=80, first_frame=True),
 }
 
 
@@ -100,7 +103,10 @@ class Layer:
             # the stream starts on a sync byte and the first frame starts 10 (layer 0) or
             # 11 (layer 1) codewords later, one short of a full delay line and just full
             self.frame_offset = FILL - 1 + index
+        if opts.get("first_frame"):
+            self.frame_offset = 0
         self.epoch_base = rng.randrange(16)
+        self.frame_base = rng.randrange(4)
         self.codewords = []
         self.miscorrected = 0
         frame_first = []
@@ -157,7 +163,8 @@ class Layer:
             self.received.append(rx)
         # channel byte q carries stream byte q - 204 j with j = (q - 1) mod 12
         self.stream = b"".join(bytes(cw) for cw in self.received)
-        self.start = DELAY if opts.get("fill_edge") else rng.randrange(0, 3 * N)
+        self.start = DELAY if opts.get("fill_edge") or opts.get("first_frame") else \
+            rng.randrange(0, 3 * N)
         self.end = len(self.stream) + DELAY - rng.randrange(0, N)
         self.channel = []
         for q in range(self.start, self.end):
@@ -169,15 +176,17 @@ class Layer:
             frame_start = source >= 0 and source % N == 0 and source // N < self.packets and \
                 frame_first[source // N]
             self.channel.append((byte, frame_start))
-        # epochs count frames, carried from each frame start on
+        # epochs and frame numbers count frames, carried from each frame start on
         epoch = self.epoch_base
+        number = self.frame_base
         tagged = []
         frame_count = 0
         for byte, frame_start in self.channel:
             if frame_start:
                 frame_count += 1
                 epoch = (self.epoch_base + frame_count) % 16
-            tagged.append((byte, frame_start, epoch))
+                number = (self.frame_base + frame_count) % 4
+            tagged.append((byte, frame_start, epoch, number))
         self.channel = tagged
 
     @staticmethod
@@ -204,16 +213,20 @@ class Receiver:
         self.miss = 0
         self.fill = 0
         self.epoch = 0
+        self.number = 0
         self.running = False
+        self.noted = False
+        self.index = 0
         self.cw_run = False
-        self.cw_first = False
+        self.cw_advance = False
+        self.cw_seed = False
         self.cw_meta = None
-        self.prbs = None
+        self.cw_number = None
 
     def active(self):
         return self.lock != "hunt"
 
-    def byte(self, q, data, frame_start, epoch):
+    def byte(self, q, data, frame_start, epoch, number):
         self.bytes_seen = getattr(self, "bytes_seen", 0) + 1
         lock = self.lock
         candidate = lock == "hunt" and data == SYNC
@@ -242,20 +255,37 @@ class Receiver:
                 else:
                     self.miss += 1
         enters = nxt != "hunt"
-        tag = frame_start and nxt == "held"
         frame_first = False
+        skip = 0
         if not enters:
             self.running = False
+            self.noted = False
             self.cw_run = False
-            self.cw_first = False
+            self.cw_advance = False
+            self.cw_seed = False
         elif at_sync:
             self.fill = 0 if candidate else min(self.fill + 1, FILL)
-            frame_first = tag and self.fill == FILL
+            # a frame start is noted from the first byte of the lock on, and the layer runs
+            # from the first sync position with a full delay line after it
+            if frame_start:
+                self.noted = True
+                self.index = 0
+                self.epoch = epoch
+                self.number = number
+            elif self.noted:
+                self.index += 1
+            frame_first = self.noted and self.fill == FILL and (frame_start or not self.running)
             if frame_first:
                 self.running = True
-                self.epoch = epoch
+                skip = self.index
             self.cw_run = self.running
-            self.cw_first = frame_first
+            self.cw_advance = not self.running and self.noted
+            self.cw_seed = frame_start
+            # codeword number in the frame, for the energy dispersal
+            if self.cw_seed:
+                self.cw_number = 0
+            elif self.cw_number is not None and (self.cw_run or self.cw_advance):
+                self.cw_number += 1
         self.lock = nxt
         if not enters:
             return
@@ -264,7 +294,7 @@ class Receiver:
             # the codeword that leaves the deinterleaver now
             assert q % N == DELAY % N, f"layer {self.layer.index}: lock at a false phase"
             self.cw_index = (q - DELAY) // N
-            self.cw_meta = (frame_first, self.epoch)
+            self.cw_meta = (frame_first, self.number, skip, self.epoch, self.cw_number)
             self.cw_q = q
         if self.cw_run and pos == N - 1:
             self.finish_codeword()
@@ -274,14 +304,11 @@ class Receiver:
         n = self.cw_index
         assert 0 <= n < self.layer.packets
         rx = bytearray(self.layer.received[n])
-        frame_first, epoch = self.cw_meta
-        if frame_first:
-            self.prbs = prbs_stream((N - 1) * 64)
-            self.prbs_index = 0
-        assert self.prbs is not None
+        frame_first, number, skip, epoch, cw_number = self.cw_meta
+        prbs = prbs_stream((N - 1) * 64)
+        assert cw_number is not None and cw_number < 64
         for k in range(1, N):
-            rx[k] ^= self.prbs[self.prbs_index + k - 1]
-        self.prbs_index += N - 1
+            rx[k] ^= prbs[(N - 1) * cw_number + k - 1]
         try:
             decoded = bytearray(RSC.decode(bytes(rx))[1])
             error = False
@@ -295,8 +322,8 @@ class Receiver:
             out[1] |= 0x80
         elif bytes(out) != bytes(self.layer.codewords[n][:K]):
             self.layer.miscorrected += 1
-        self.expected.append((self.layer.index, int(frame_first), epoch, int(error), int(corrected),
-                              bytes(out), n))
+        self.expected.append((self.layer.index, int(frame_first), number, skip, epoch, int(error),
+                              int(corrected), bytes(out), n))
 
 
 def build(name, seed):
@@ -316,7 +343,7 @@ def attempt(name, opts, rng):
     receivers = [Receiver(layer) for layer in layers]
     segments = [[]]
     # T quiesce expected_err value, Q expected_value, R layer, D datapath reset, X reset,
-    # B data layer frame_start epoch
+    # B data layer frame_start epoch frame
     lines = ["T 0 0 %x" % SEED, "Q %x" % SEED]
     cursor = [0] * len(layers)
     total = sum(len(layer.channel) for layer in layers)
@@ -348,20 +375,19 @@ def attempt(name, opts, rng):
                 for receiver in receivers:
                     receiver.expected_segment = len(segments) - 1
                     receiver.reset()
-                    receiver.prbs = None
                 segments.append([])
                 dp_reset_at = None
             if sent in table_at:
                 running = any(receiver.active() for receiver in receivers)
                 lines.append("T %d %d %x" % (1, int(running), rng.randrange(1 << 15)))
                 lines.append("Q %x" % SEED)
-            byte, frame_start, epoch = layer.channel[cursor[index]]
+            byte, frame_start, epoch, number = layer.channel[cursor[index]]
             q = layer.start + cursor[index]
             before = len(receivers[index].expected)
-            receivers[index].byte(q, byte, frame_start, epoch)
+            receivers[index].byte(q, byte, frame_start, epoch, number)
             for packet in receivers[index].expected[before:]:
                 segments[-1].append(packet)
-            lines.append("B %02x %d %d %x" % (byte, index, int(frame_start), epoch))
+            lines.append("B %02x %d %d %x %d" % (byte, index, int(frame_start), epoch, number))
             cursor[index] += 1
             sent += 1
     if opts.get("lock_loss"):
@@ -369,8 +395,15 @@ def attempt(name, opts, rng):
         assert losses == 1, f"layer 0 lost its lock {losses} times"
         assert not getattr(receivers[1], "lock_losses", 0), "layer 1 lost its lock"
     if opts.get("fill_edge"):
-        first = [min(p[6] for p in segments[-1] if p[0] == index) for index in range(2)]
-        assert first[0] == FILL - 1 + layers[0].frame_len and first[1] == FILL, first
+        # layer 0 enters its first frame at codeword 1, layer 1 at codeword 0
+        first = [min(segments[-1], key=lambda p: p[8] if p[0] == index else 1 << 30)
+                 for index in range(2)]
+        assert [p[8] for p in first] == [FILL, FILL], first
+        assert [(p[1], p[3]) for p in first] == [(1, 1), (1, 0)], first
+    if opts.get("first_frame"):
+        first = [min(segments[-1], key=lambda p: p[8] if p[0] == index else 1 << 30)
+                 for index in range(len(layers))]
+        assert [(p[8], p[1], p[3]) for p in first] == [(FILL, 1, FILL)] * len(layers), first
     if opts.get("miscorrect"):
         assert sum(layer.miscorrected for layer in layers) >= 3, "too few miscorrected packets"
     if not opts.get("dp_reset"):
@@ -396,10 +429,10 @@ def main():
     errors = 0
     for number, seg in enumerate(segments):
         expected.append(f"S {number} {len(seg)}")
-        for layer, frame_first, epoch, error, corrected, data, _ in seg:
+        for layer, frame_first, number, skip, epoch, error, corrected, data, _ in seg:
             errors += error
-            expected.append("P %d %d %x %d %d %s" % (layer, frame_first, epoch, error, corrected,
-                                                     data.hex()))
+            expected.append("P %d %d %d %d %x %d %d %s" % (layer, frame_first, number, skip, epoch,
+                                                           error, corrected, data.hex()))
     (out / "expected.txt").write_text("\n".join(expected) + "\n")
     packets = sum(len(seg) for seg in segments)
     print(f"{name}: {len(lines)} input lines, {packets} packets ({errors} uncorrectable) "

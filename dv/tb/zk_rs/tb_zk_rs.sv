@@ -51,6 +51,8 @@ module tb_zk_rs;
     int segment;
     int layer;
     bit frame_first;
+    int frame;
+    int skip;
     int epoch;
     bit error;
     bit corrected;
@@ -117,14 +119,19 @@ module tb_zk_rs;
         segment_count++;
       end else if (kind == "P") begin
         packet_t packet;
-        int layer, frame_first, epoch, error, fixed;
+        int layer, frame_first, frame, skip, epoch, error, fixed;
         string hex;
-        if ($sscanf(line, "P %d %d %h %d %d %s", layer, frame_first, epoch, error, fixed, hex) != 6)
+        if ($sscanf(
+                line, "P %d %d %d %d %h %d %d %s", layer, frame_first, frame, skip, epoch, error, fixed,
+                hex
+            ) != 8)
           $fatal(1, "cannot parse expected line: %s", line);
         if (hex.len() != 2 * PACKET_BYTES) $fatal(1, "bad packet length in: %s", line);
         packet.segment = segment_count - 1;
         packet.layer = layer;
         packet.frame_first = frame_first[0];
+        packet.frame = frame;
+        packet.skip = skip;
         packet.epoch = epoch;
         packet.error = error[0];
         packet.corrected = fixed[0];
@@ -172,7 +179,7 @@ module tb_zk_rs;
     @(negedge clk);
   endtask
 
-  task automatic drive_byte(int data, int layer, int frame_start, int epoch);
+  task automatic drive_byte(int data, int layer, int frame_start, int epoch, int frame);
     if (!throughput && !no_gap) begin
       while ($urandom_range(
           99
@@ -189,6 +196,7 @@ module tb_zk_rs;
       byte_data = 8'($urandom);
       byte_tag.frame_start = 1'($urandom);
       byte_tag.epoch = 4'($urandom);
+      byte_tag.frame = 2'($urandom);
       if ($urandom_range(3) == 0) begin
         byte_tag.layer = LAYER_NULL;
         byte_tag.valid = 1'b1;
@@ -206,6 +214,7 @@ module tb_zk_rs;
     byte_tag.layer = zk_layer_e'(layer);
     byte_tag.frame_start = frame_start[0];
     byte_tag.epoch = 4'(epoch);
+    byte_tag.frame = 2'(frame);
     byte_tag.valid = 1'b1;
     do @(posedge clk); while (!byte_ready);
     #0.1;
@@ -217,8 +226,9 @@ module tb_zk_rs;
   task automatic full_reset();
     byte_valid = 1'b0;
     rst_n = 1'b0;
-    repeat ($urandom_range(2, 20)) @(negedge clk);
+    // packets of the segment before that have not left are lost with the reset
     segment++;
+    repeat ($urandom_range(2, 20)) @(negedge clk);
     rst_n = 1'b1;
   endtask
 
@@ -226,9 +236,9 @@ module tb_zk_rs;
     int hold;
     byte_valid = 1'b0;
     dp_rst_n = 1'b0;
+    segment++;
     hold = $urandom_range(2, 20);
     repeat (hold) @(negedge clk);
-    segment++;
     dp_rst_n = 1'b1;
   endtask
 
@@ -239,9 +249,10 @@ module tb_zk_rs;
       line = input_lines[line_index];
       void'($sscanf(line, "%s", kind));
       if (kind == "B") begin
-        int data, layer, frame_start, epoch;
-        void'($sscanf(line, "B %h %d %d %h", data, layer, frame_start, epoch));
-        drive_byte(data, layer, frame_start, epoch);
+        int data, layer, frame_start, epoch, frame;
+        if ($sscanf(line, "B %h %d %d %h %d", data, layer, frame_start, epoch, frame) != 5)
+          $fatal(1, "cannot parse input line: %s", line);
+        drive_byte(data, layer, frame_start, epoch, frame);
       end else if (kind == "T") begin
         int quiet, err, value;
         void'($sscanf(line, "T %d %d %h", quiet, err, value));
@@ -325,6 +336,10 @@ module tb_zk_rs;
                pkt_tag.error, current.error);
       end
       if (pkt_tag.frame_start !== current.frame_first) $fatal(1, "frame_start flag mismatch");
+      if (int'(pkt_tag.frame) != current.frame || int'(pkt_tag.skip) != current.skip) begin
+        $fatal(1, "frame %0d skip %0d expected %0d %0d", pkt_tag.frame, pkt_tag.skip,
+               current.frame, current.skip);
+      end
       if (int'(pkt_tag.epoch) != current.epoch) begin
         $fatal(1, "epoch %0d expected %0d", pkt_tag.epoch, current.epoch);
       end
@@ -463,8 +478,12 @@ module tb_zk_rs;
   end
 
   always @(posedge clk) begin
+    if (cycle - last_progress > STALL_LIMIT && expected.size() != 0)
+      $display("next expected: layer %0d segment %0d frame_first %0d skip %0d", expected[0].layer,
+               expected[0].segment, expected[0].frame_first, expected[0].skip);
     if (cycle - last_progress > STALL_LIMIT)
-      $fatal(1, "watchdog: no packet for %0d cycles", STALL_LIMIT);
+      $fatal(1, "watchdog: no packet for %0d cycles, %0d received, %0d expected still", STALL_LIMIT,
+             received_packets, expected.size());
   end
 
 endmodule
