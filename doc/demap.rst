@@ -68,8 +68,8 @@ third bit of a 64QAM axis is 0 for \|l\| in {1, 7}. For the axis value v
        - min over levels with bit k = 0 of (v - l G)²
 
 which is an exact integer. With the cell's CSI c (0 to 15) and the shift R
-of the modulation (20 for QPSK and DQPSK, 18 for 16QAM, 16 for 64QAM) the LLR
-is
+of the modulation (21 for QPSK, 19 for 16QAM, 17 for 64QAM and 20 for DQPSK)
+the LLR is
 
 .. code-block:: text
 
@@ -84,16 +84,16 @@ For QPSK (G = 64) Δ = 256 v, and the rule becomes
 
 .. code-block:: text
 
-    m = min(7, (|v| × 2^c + 2^11) >> 12)
+    m = min(7, (|v| × 2^c + 2^12) >> 13)
 
-A noiseless point (\|v\| = 64) gives 4 at CSI 8, 2 at CSI 7 and saturates at
-CSI 9. The weight 2^c follows \|H\|², which sets the noise variance of the
-equalized cell, and the divisor puts the usual CSI of 7 or 8 in the middle of
-the LLR range. The divisor shrinks with the grid step (2^R is proportional to
-G²), so a noiseless point next to a decision threshold gives 4 at CSI 8 in
-every coherent modulation. A single divisor of 2^20 would leave two thirds of
-the bits of a noiseless 64QAM cell at 0 for CSI 8, and 64QAM 7/8 would not
-decode at the C/N of the BER target.
+A noiseless point (\|v\| = 64) gives 4 at CSI 9, 2 at CSI 8 and saturates at
+CSI 10. The weight 2^c follows \|H\|², which sets the noise variance of the
+equalized cell. The divisor shrinks with the grid step (2^R is proportional
+to G²), so a noiseless point next to a decision threshold gives 4 at CSI 9 in
+every coherent modulation and the cells' usual CSI of 8 to 10 stays inside
+the LLR range. A single divisor for all modulations would leave most bits of
+a noiseless 64QAM cell at 0, and 64QAM 7/8 would not decode at the C/N of its
+BER target.
 
 For 16QAM and 64QAM, Δ is piecewise linear in v. With w = \|v\| and a and b
 the nearest levels carrying a 1 and a 0, Δ = (b - a) G (2 v - (a + b) G),
@@ -139,7 +139,7 @@ and each LLR follows the rule of `Soft demapping`_ with Δk replaced by Dk and
 the weight c = min(c, cp), the smaller CSI of the two cells. With the map
 (1, 7, 3, 5) for (00, 01, 10, 11), D0 = 2 zI and D1 = 2 zQ. A cell on the
 differential grid of doc/chest.rst (RMS amplitude about 90.5, CSI 8) and its
-reference give \|Dk\| of about 11,585 and an LLR of 3.
+reference give \|Dk\| of about 11,585 and an LLR of 3 (R = 20).
 
 The weight is 0, so every LLR of the cell is 0, when the cell's tag has
 ``valid`` low, when either CSI is 0, and for every cell of a start up to
@@ -376,11 +376,12 @@ filled step equals the coded bit and that punctured places are 0.
 
 The generator also replays every test through the bit-true model
 (``dv/model/zkmodel/bittrue/demap.py``) and stops on any difference, but
-only where the model covers the test. The model has no DQPSK detection and
-still uses the single divisor 2^20 for 16QAM and 64QAM, so tests with those
-modulations are checked against the generator's implementation alone, and
-the generator says so in its output. The comparison turns on by itself once
-the model follows this chapter.
+only where the model covers the test. The model has no DQPSK detection yet
+and still divides every coherent LLR by 2^20, so at present every test is
+checked against the generator's implementation alone, and the generator says
+so in its output. The comparison turns on by itself once the model follows
+this chapter. Before the divisors were changed, every QPSK, 16QAM and 64QAM
+test matched the model step for step.
 
 The runner starts every flop and RAM from random contents. The bench
 ``dv/tb/zk_demap`` runs the large build with three layer contexts and

@@ -38,7 +38,7 @@ package zk_demap_pkg;
   localparam int DQPSK_STEP_W = 3;
   localparam int QUADRANT_W = 2;
 
-  // soft bits: m = min(7, (|delta| * 2^csi + 2^19) >> 20), with qam deltas scaled to the qpsk grid
+  // llr m = min(7, (mag * 2^csi + 2^19) >> 20) with mag = |delta| * 2^(20 - R)
   localparam int DELTA_W = 19;
   localparam int DELTA_SHIFT = 19;
   localparam int LLR_MAX = 7;

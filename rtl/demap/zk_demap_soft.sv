@@ -302,10 +302,10 @@ module zk_demap_soft
           scaled = (TERM_W + 3)'(terms_r[bit_index%2].term[bit_index/2]) *
               (TERM_W + 3)'(terms_r[bit_index%2].k[bit_index/2]);
           case (item_r[ST_MAX].modulation)
-            MOD_64QAM: mag_r[bit_index] <= DELTA_W'(scaled) << 10;
-            MOD_16QAM: mag_r[bit_index] <= DELTA_W'(scaled) << 9;
-            MOD_QPSK, MOD_DQPSK, MOD_NONE: mag_r[bit_index] <= DELTA_W'(scaled) << 8;
-            default: mag_r[bit_index] <= DELTA_W'(scaled) << 8;
+            MOD_64QAM: mag_r[bit_index] <= DELTA_W'(scaled) << 9;
+            MOD_16QAM: mag_r[bit_index] <= DELTA_W'(scaled) << 8;
+            MOD_QPSK, MOD_DQPSK, MOD_NONE: mag_r[bit_index] <= DELTA_W'(scaled) << 7;
+            default: mag_r[bit_index] <= DELTA_W'(scaled) << 7;
           endcase
           negative_r[bit_index] <= terms_r[bit_index%2].negative[bit_index/2];
         end

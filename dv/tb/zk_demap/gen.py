@@ -47,7 +47,7 @@ LINE_DEPTH = 360
 BITS = {MOD_DQPSK: 2, MOD_QPSK: 2, MOD_16QAM: 4, MOD_64QAM: 6}
 GRID = {MOD_QPSK: 64, MOD_16QAM: 32, MOD_64QAM: 16}
 LEVELS = {MOD_QPSK: (1,), MOD_16QAM: (1, 3), MOD_64QAM: (1, 3, 5, 7)}
-LLR_SHIFT = {MOD_QPSK: 20, MOD_16QAM: 18, MOD_64QAM: 16}
+LLR_SHIFT = {MOD_QPSK: 21, MOD_16QAM: 19, MOD_64QAM: 17, MOD_DQPSK: 20}
 DQPSK_AMPLITUDE = 90.5
 QAM64_DELAYS = list(tables.QAM64_DELAYS)
 DQPSK_MAP = [step % 8 for step in tables.DQPSK_STEPS]
@@ -123,7 +123,7 @@ class LayerTx:
         return int(self.x[t]), int(self.y[t])
 
 
-def weigh(delta, csi, shift=20):
+def weigh(delta, csi, shift):
     if csi == 0:
         return 0
     m = min(7, (abs(delta) * (1 << csi) + (1 << (shift - 1))) >> shift)
@@ -163,7 +163,7 @@ def dqpsk_llrs(cell, prev, csi, phase_map):
     u = [(a, -b, -a, b)[(entry >> 1) & 3] for entry in phase_map]
     d0 = max(u[0], u[1]) - max(u[2], u[3])
     d1 = max(u[0], u[2]) - max(u[1], u[3])
-    return [weigh(d0, csi), weigh(d1, csi)]
+    return [weigh(d0, csi, LLR_SHIFT[MOD_DQPSK]), weigh(d1, csi, LLR_SHIFT[MOD_DQPSK])]
 
 
 class Context:
@@ -562,12 +562,13 @@ def main():
     ops, expect, uses_dqpsk = build(name, seed)
 
     # expected steps recomputed by the bit-true model, where it has every feature the test uses
-    uses_qam = any(mod in ("16qam", "64qam") for mod, _ in TESTS[name]["layers"])
-    old_scale = bittrue_demap.llr(16, 0, MOD_64QAM, 8, 1) != weigh(1024, 8, LLR_SHIFT[MOD_64QAM])
+    scale_probe = [(v, mod) for mod in (MOD_QPSK, MOD_16QAM, MOD_64QAM) for v in (16, 48, 64, 96)]
+    old_scale = any(bittrue_demap.llr(v, 0, mod, 9, 1) != qam_llrs(v, v, 9, mod)[0]
+                    for v, mod in scale_probe)
     if uses_dqpsk and MOD_DQPSK not in bittrue_demap.Demap(3).built:
         print("bit-true model: no DQPSK detection yet, steps compared with this file's model only")
-    elif (uses_qam or uses_dqpsk) and old_scale:
-        print("bit-true model: 16QAM and 64QAM LLRs on the earlier scale of doc/demap.rst, "
+    elif old_scale:
+        print("bit-true model: LLR divisors of an earlier doc/demap.rst, "
               "steps compared with this file's model only")
     else:
         problems = bittrue_demap.compare_bench(ops, expect)
