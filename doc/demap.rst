@@ -380,8 +380,9 @@ only where the model covers the test. The model has no DQPSK detection yet
 and still divides every coherent LLR by 2^20, so at present every test is
 checked against the generator's implementation alone, and the generator says
 so in its output. The comparison turns on by itself once the model follows
-this chapter. Before the divisors were changed, every QPSK, 16QAM and 64QAM
-test matched the model step for step.
+this chapter. With the earlier divisor of 2^20 for every modulation, each
+test without DQPSK, a table test or an epoch change matched the model step
+for step.
 
 The runner starts every flop and RAM from random contents. The bench
 ``dv/tb/zk_demap`` runs the large build with three layer contexts and
