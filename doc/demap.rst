@@ -399,6 +399,9 @@ dqpsk_r12 to dqpsk_r78
 dqpsk_mode3,            DQPSK in mode 3 (N = 384) and on layer B behind a two-segment layer A in
 dqpsk_mode2_b           mode 2 (base 384)
 dqpsk_oversize          a DQPSK layer whose segments pass 13 never starts, while A streams
+64qam_six_lines         64QAM with every branch delay at 60, six delayed lines of 60 entries
+64qam_oversize          a 64QAM layer whose delay table needs lines of 696 entries never starts,
+                        while A streams
 layers3_high,           three QPSK layers in random runs, random valid and ready, at high C/N and
 layers3_random          with noise, CSI 0 to 15 with 5 % at 0 and 3 % of cells with ``valid`` low
 mixed3_high,            three layers of mixed modulation (16QAM, 64QAM, QPSK, and QPSK, DQPSK,
@@ -412,9 +415,10 @@ param_change            new epochs change B from 16QAM 3/4 to 16QAM 1/2 and C fr
                         and then to DQPSK, while A streams on
 out_stall               sink ready in 5 % of clocks, backpressure reaches the input
 throughput_1,           valid and ready held high, clocks per accepted cell of running layers
-throughput_3,           for QPSK (one and three layers), 16QAM, 64QAM and DQPSK
-throughput_16qam,
+throughput_3,           for QPSK (one and three layers), 16QAM, 64QAM (five and six delayed
+throughput_16qam,       branches) and DQPSK
 throughput_64qam,
+throughput_64qam_six,
 throughput_dqpsk
 table                   reads, writes and refused requests of both tables, writes refused while a
                         64QAM and a DQPSK layer run, the tables cleared by a full reset
@@ -435,12 +439,13 @@ figure                          value           source
 clocks per QPSK cell            2.00            ``zk_demap`` ``throughput_1``
 clocks per 16QAM cell           5.98            ``zk_demap`` ``throughput_16qam``
 clocks per 64QAM cell           9.97            ``zk_demap`` ``throughput_64qam``
+64QAM, six delayed branches     11.96           ``zk_demap`` ``throughput_64qam_six``
 clocks per DQPSK cell           2.00            ``zk_demap`` ``throughput_dqpsk``
 clocks per 64QAM cell, small    9.97            ``zk_demap_small`` ``throughput_64qam``
 specification, 64QAM cell       at most 12
 ==============================  ==============  =====================================
 
 The figures come from ``python3 dv/run_tests.py zk_demap zk_demap_small``
-(``make test BENCH=zk_demap``), where all 39 and 12 tests pass. The clocks per
+(``make test BENCH=zk_demap``), where all 42 and 12 tests pass. The clocks per
 cell are measured from the first accepted cell of a running layer to the last
 and are a little under the interval because the pipeline fills at the start.

@@ -80,7 +80,8 @@ def data_carriers(mode):
 class LayerTx:
     """Transmitted cells of one layer with its frame starts."""
 
-    def __init__(self, rng, modulation, rate, cells, sigma, csi_pick, invalid_prob, symbol_cells):
+    def __init__(self, rng, modulation, rate, cells, sigma, csi_pick, invalid_prob, symbol_cells,
+                 qam64):
         self.modulation, self.rate = modulation, rate
         m = BITS[modulation]
         pbits = len(ORDER[rate])
@@ -88,8 +89,8 @@ class LayerTx:
         info = rng.integers(0, 2, info_steps).astype(np.uint8)
         self.x, self.y = coding.conv_encode(info)
         coded = coding.puncture(self.x, self.y, rate)[:m * cells].reshape(-1, m)
-        bits = mapping.delay_columns(coded, transmit_delays(modulation, QAM64_DELAYS), fill=0)
-        for b, d in enumerate(transmit_delays(modulation, QAM64_DELAYS)):
+        bits = mapping.delay_columns(coded, transmit_delays(modulation, qam64), fill=0)
+        for b, d in enumerate(transmit_delays(modulation, qam64)):
             bits[:min(d, cells), b] = rng.integers(0, 2, min(d, cells))
         noise_i = rng.normal(0.0, sigma, cells)
         noise_q = rng.normal(0.0, sigma, cells)
@@ -359,10 +360,10 @@ def interleave_runs(rng, lengths):
 
 
 def test(layers, cells=3000, sigma=6.0, csi=(7, 9), zero=0.0, invalid=0.0, mode=0,
-         segments=None, segments_max=13, **extra):
+         segments=None, segments_max=13, qam64=None, **extra):
     return dict(layers=layers, cells=cells, sigma=sigma, csi=csi, zero=zero, invalid=invalid,
                 mode=mode, segments=segments or [1] * len(layers), segments_max=segments_max,
-                extra=extra)
+                qam64=qam64 or QAM64_DELAYS, extra=extra)
 
 
 # high-C/N noise per modulation, small enough for error-free hard decisions
@@ -405,6 +406,11 @@ TESTS.update({
     "throughput_16qam": test([("16qam", "3/4")], 2000, 4.0),
     "throughput_64qam": test([("64qam", "7/8")], 2000, 2.5),
     "throughput_dqpsk": test([("dqpsk", "1/2")], 2000, 5.0),
+    # six delayed 64QAM branches of 60 cells each, and a table whose lines exceed 360
+    "64qam_six_lines": test([("64qam", "5/6")], 1600, 2.5, qam64=[60] * 6),
+    "throughput_64qam_six": test([("64qam", "7/8")], 2000, 2.5, qam64=[60] * 6),
+    "64qam_oversize": test([("qpsk", "1/2"), ("64qam", "1/2")], 1200, 2.5,
+                           qam64=[0, 0, 0, 0, 0, 24]),
     "table": test([("64qam", "1/2"), ("dqpsk", "1/2")], 1200, 2.5, table=True),
     # one layer, for the small build
     "single_restart": test([("qpsk", "3/4")], 3000, 20.0, (3, 11), 0.02, 0.02, restarts=4),
@@ -429,8 +435,8 @@ def table_ops(rng, model, ops, count):
         ops.append([4, write, table, index, data, err, rdata, 0, 0])
 
 
-def load_tables(model, ops):
-    for index, delay in enumerate(QAM64_DELAYS):
+def load_tables(model, ops, qam64):
+    for index, delay in enumerate(qam64):
         err, _ = model.table(1, TABLE_QAM64_DELAY, index, delay)
         ops.append([4, 1, TABLE_QAM64_DELAY, index, delay, err, 0, 0, 0])
     for index, step in enumerate(DQPSK_MAP):
@@ -454,7 +460,7 @@ def build(name, seed):
     tx = []
     for k, (mod, rate) in enumerate(spec["layers"]):
         tx.append(LayerTx(rng, MODS[mod], rate, spec["cells"], spec["sigma"], pick,
-                          spec["invalid"], nc * spec["segments"][k]))
+                          spec["invalid"], nc * spec["segments"][k], spec["qam64"]))
     model = Model(3, spec["segments_max"])
     ops = []
     uses_dqpsk = (any(mod == "dqpsk" for mod, _ in spec["layers"]) or extra.get("table")
@@ -462,7 +468,7 @@ def build(name, seed):
     if uses_dqpsk:
         model.mode = spec["mode"]
         ops.append([7, spec["mode"], 0, 0, 0, 0, 0, 0, 0])
-    load_tables(model, ops)
+    load_tables(model, ops, spec["qam64"])
 
     # published sets: both slots equal, unused layers without modulation
     for slot in range(2):
@@ -476,7 +482,7 @@ def build(name, seed):
 
     if extra.get("table"):
         table_ops(rng, model, ops, 40)
-        load_tables(model, ops)
+        load_tables(model, ops, spec["qam64"])
 
     order = interleave_runs(rng, [spec["cells"]] * layers)
     events = {}
@@ -516,11 +522,11 @@ def build(name, seed):
                 if kind == "full":
                     model.clear_tables()
                     if not extra.get("table"):
-                        load_tables(model, ops)
+                        load_tables(model, ops, spec["qam64"])
             elif kind == "tables":
                 table_ops(rng, model, ops, 12)
             elif kind == "load":
-                load_tables(model, ops)
+                load_tables(model, ops, spec["qam64"])
         if at == param_at or at == param_back:
             # next epoch: B changes rate, C leaves QPSK for 64QAM and then for DQPSK
             epoch = (epoch + 1) & 15
