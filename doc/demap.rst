@@ -263,11 +263,16 @@ Tables
 ------
 
 Both tables are held in flops. A request is answered in the cycle after it
-is seen, except that a write to a table waits while a cell that may start a
-layer with that table's modulation, or a cell of such a layer, is inside the
-unit ahead of the stage that reads the table. A write therefore acts between
-two cells: the cells taken before it have made their start decisions and used
-the old table, and the later ones see the new table.
+is seen, with two exceptions for writes. A write waits while the input
+register holds a cell whose layer has, or may start with, the table's
+modulation, so it follows that cell's start decision. A write to a table
+that is not in use also waits for cells of that modulation still on their
+way to the stage that reads the table, while a write to a table in use is
+refused without waiting for them. A write therefore acts between two cells:
+the cells taken before it have made their start decisions and used the old
+table, and the later ones see the new table. The input register empties
+every other clock unless the output is stalled, so a write waits a few
+clocks at most while zk_vit takes steps.
 
 =====================  =====  ============================================================
 table                  index  entry

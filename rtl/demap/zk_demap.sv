@@ -395,7 +395,8 @@ module zk_demap
       .o_llr_tag  (o_llr_tag)
   );
 
-  // tables, with writes held while a cell ahead of the table's use could start a layer
+  // tables: a write waits for the start decision of the input cell, and while the table is
+  // not in use also for cells that still read it, so a write in use is refused at once
   logic qam64_in_use;
   logic dqpsk_in_use;
   logic qam64_pending;
@@ -414,12 +415,10 @@ module zk_demap
     end
   end
 
-  assign qam64_pending = soft_qam64 ||
-      (s1_valid_r && s1_item_r.modulation == MOD_64QAM) ||
-      (in_valid_r && (in_mod_r == MOD_64QAM || front.modulation == MOD_64QAM));
-  assign dqpsk_pending = soft_dqpsk ||
-      (s1_valid_r && s1_item_r.modulation == MOD_DQPSK) ||
-      (in_valid_r && (in_mod_r == MOD_DQPSK || front.modulation == MOD_DQPSK));
+  assign qam64_pending = (in_valid_r && (in_mod_r == MOD_64QAM || front.modulation == MOD_64QAM)) ||
+      (!qam64_in_use && (soft_qam64 || (s1_valid_r && s1_item_r.modulation == MOD_64QAM)));
+  assign dqpsk_pending = (in_valid_r && (in_mod_r == MOD_DQPSK || front.modulation == MOD_DQPSK)) ||
+      (!dqpsk_in_use && (soft_dqpsk || (s1_valid_r && s1_item_r.modulation == MOD_DQPSK)));
 
   zk_demap_table u_table (
       .i_clk           (i_clk),
