@@ -43,14 +43,14 @@ module zk_demap
   assign run = i_rst_n && i_dp_rst_n;
   assign dp_rst_n = run;
 
-
   // published entry of the cell's layer and its dqpsk span
   zk_mod_e published_mod;
   zk_rate_e published_rate;
   logic [SEG_SUM_W-1:0] segments_below;
   logic [SEG_SUM_W-1:0] segments_own;
-  logic [SPAN_W-1:0] span_first;
-  logic [SPAN_W-1:0] span_cells;
+  logic [SEG_SUM_W-1:0] segments_through;
+  logic [PREV_ADDR_W-1:0] span_first;
+  logic [SPAN_W-1:0] span_end;
   logic span_ok;
 
   always_comb begin
@@ -70,11 +70,13 @@ module zk_demap
     end
   end
 
-  // nc = 96 << mode data carriers per segment
-  assign span_first = ((SPAN_W'(segments_below) << 6) + (SPAN_W'(segments_below) << 5)) << i_mode;
-  assign span_cells = ((SPAN_W'(segments_own) << 6) + (SPAN_W'(segments_own) << 5)) << i_mode;
-  assign span_ok = (segments_own != '0) &&
-      (int'(segments_below) + int'(segments_own) <= zk_build_pkg::SEGMENTS);
+  // span of the layer's cells, 96 << mode per segment
+  assign segments_through = segments_below + segments_own;
+  assign span_first = PREV_ADDR_W'(((SPAN_W'(segments_below) << 1) + SPAN_W'(segments_below)) <<
+                                   (5 + int'(i_mode)));
+  assign span_end = ((SPAN_W'(segments_through) << 1) + SPAN_W'(segments_through)) <<
+      (5 + int'(i_mode));
+  assign span_ok = (segments_own != '0) && (int'(segments_through) <= zk_build_pkg::SEGMENTS);
 
   // input register
   logic in_valid_r;
@@ -89,7 +91,8 @@ module zk_demap
   logic in_take;
   logic in_done;
 
-  assign in_take = run && (!in_valid_r || in_done);
+  // ready comes from flops only, so the input takes at most a cell every other clock
+  assign in_take = run && !in_valid_r;
   assign o_cell_ready = in_take;
 
   always_ff @(posedge i_clk) begin
@@ -106,8 +109,8 @@ module zk_demap
       in_tag_r     <= i_cell_tag;
       in_mod_r     <= published_mod;
       in_rate_r    <= published_rate;
-      in_first_r   <= PREV_ADDR_W'(span_first);
-      in_last_r    <= PREV_ADDR_W'(span_first + span_cells - 1'b1);
+      in_first_r   <= span_first;
+      in_last_r    <= PREV_ADDR_W'(span_end - 1'b1);
       in_span_ok_r <= span_ok;
     end
   end
@@ -226,7 +229,7 @@ module zk_demap
   for (genvar layer = 0; layer < DEMAP_LAYERS; layer++) begin : g_front
     always_ff @(posedge i_clk) begin
       if (!dp_rst_n) begin
-        front_r[layer] <= '0;
+        front_r[layer] <= FRONT_IDLE;
       end else if (i_layer_restart[layer]) begin
         front_r[layer].running <= 1'b0;
       end else if (in_done && layer_ok && int'(layer_index) == layer && action != ACT_DROP) begin
@@ -392,7 +395,8 @@ module zk_demap
       .o_llr_tag  (o_llr_tag)
   );
 
-  // tables, with writes held while a cell ahead of the table's use could start a layer
+  // tables: a write waits for the start decision of the input cell, and while the table is
+  // not in use also for cells that still read it, so a write in use is refused at once
   logic qam64_in_use;
   logic dqpsk_in_use;
   logic qam64_pending;
@@ -411,12 +415,10 @@ module zk_demap
     end
   end
 
-  assign qam64_pending = soft_qam64 ||
-      (s1_valid_r && s1_item_r.modulation == MOD_64QAM) ||
-      (in_valid_r && (in_mod_r == MOD_64QAM || front.modulation == MOD_64QAM));
-  assign dqpsk_pending = soft_dqpsk ||
-      (s1_valid_r && s1_item_r.modulation == MOD_DQPSK) ||
-      (in_valid_r && (in_mod_r == MOD_DQPSK || front.modulation == MOD_DQPSK));
+  assign qam64_pending = (in_valid_r && (in_mod_r == MOD_64QAM || front.modulation == MOD_64QAM)) ||
+      (!qam64_in_use && (soft_qam64 || (s1_valid_r && s1_item_r.modulation == MOD_64QAM)));
+  assign dqpsk_pending = (in_valid_r && (in_mod_r == MOD_DQPSK || front.modulation == MOD_DQPSK)) ||
+      (!dqpsk_in_use && (soft_dqpsk || (s1_valid_r && s1_item_r.modulation == MOD_DQPSK)));
 
   zk_demap_table u_table (
       .i_clk           (i_clk),
