@@ -303,7 +303,7 @@ module zk_fft
   zk_fft_exp_t job_exp_r;
   logic job_narrow;
 
-  // N/32 points on the large build equal the small build's N/4, so a narrow job is one there
+  // the small build's N/4 job already has the narrow size
   assign job_narrow = i_job_narrow && !SMALL_BUILD;
   assign job_alloc = (job_state_r == JOB_NONE) && i_enable && i_job_valid && engine_idle
       && !full_found && free_found && !collect_complete;
