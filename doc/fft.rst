@@ -358,8 +358,8 @@ and IFFT jobs of complex Gaussian points at three levels. Every output value
 and exponent is compared for equality with the bit-true model
 (``dv/model/zkmodel/bittrue/fft.py``), and the SQNR of every symbol and job is
 measured against a double-precision NumPy FFT of the same integer inputs. The
-SQNR of a pruned symbol must also be within 0.5 dB of that of the unpruned
-bit-true transform on the same carriers. The benches also check the carrier
+SQNR of a pruned symbol must also not fall more than 0.5 dB below that of
+the unpruned bit-true transform on the same carriers. The benches also check the carrier
 order and range, the tags, the window move, the job's last flag, random
 backpressure on both outputs, an overrun provoked by stalling the output (the
 dropped window is the newly completed one), both resets in the middle of a
