@@ -270,9 +270,10 @@ that is not in use also waits for cells of that modulation still on their
 way to the stage that reads the table, while a write to a table in use is
 refused without waiting for them. A write therefore acts between two cells:
 the cells taken before it have made their start decisions and used the old
-table, and the later ones see the new table. The input register empties
-every other clock unless the output is stalled, so a write waits a few
-clocks at most while zk_vit takes steps.
+table, and the later ones see the new table. The input register is empty
+for at least one clock in every cell interval unless zk_vit stalls the
+output, so a streaming layer never holds a write for longer than its cell
+interval plus the drain of the cells of a layer that has just stopped.
 
 =====================  =====  ============================================================
 table                  index  entry
