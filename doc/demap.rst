@@ -428,6 +428,8 @@ throughput_64qam_six,
 throughput_dqpsk
 table                   reads, writes and refused requests of both tables, writes refused while a
                         64QAM and a DQPSK layer run, the tables cleared by a full reset
+table_streaming         64QAM table writes while a 64QAM layer streams at full rate, each refused
+                        within 16 clocks
 ======================  ==========================================================================
 
 The small-build bench runs QPSK at three rates, 16QAM, 64QAM, DQPSK in mode
@@ -452,6 +454,6 @@ specification, 64QAM cell       at most 12
 ==============================  ==============  =====================================
 
 The figures come from ``python3 dv/run_tests.py zk_demap zk_demap_small``
-(``make test BENCH=zk_demap``), where all 42 and 12 tests pass. The clocks per
+(``make test BENCH=zk_demap``), where all 43 and 12 tests pass. The clocks per
 cell are measured from the first accepted cell of a running layer to the last
 and are a little under the interval because the pipeline fills at the start.

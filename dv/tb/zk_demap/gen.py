@@ -411,6 +411,7 @@ TESTS.update({
     "throughput_64qam_six": test([("64qam", "7/8")], 2000, 2.5, qam64=[60] * 6),
     "64qam_oversize": test([("qpsk", "1/2"), ("64qam", "1/2")], 1200, 2.5,
                            qam64=[0, 0, 0, 0, 0, 24]),
+    "table_streaming": test([("64qam", "7/8")], 2000, 2.5),
     "table": test([("64qam", "1/2"), ("dqpsk", "1/2")], 1200, 2.5, table=True),
     # one layer, for the small build
     "single_restart": test([("qpsk", "3/4")], 3000, 20.0, (3, 11), 0.02, 0.02, restarts=4),

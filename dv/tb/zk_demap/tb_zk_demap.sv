@@ -244,7 +244,7 @@ module tb_zk_demap;
 
   // table bus
   task automatic table_access(longint write, longint table_id, longint index, longint data,
-                              longint exp_err, longint exp_rdata);
+                              longint exp_err, longint exp_rdata, int max_wait = 2000);
     int waited = 0;
     tbus_req.valid = 1'b1;
     tbus_req.write = write[0];
@@ -254,7 +254,7 @@ module tb_zk_demap;
     @(negedge clk);
     while (!tbus_rsp.ack) begin
       waited++;
-      if (waited > 2000) $fatal(1, "table request without ack");
+      if (waited > max_wait) $fatal(1, "table request without ack after %0d clocks", waited);
       @(negedge clk);
     end
     if (int'(tbus_rsp.err) != int'(exp_err) || longint'(tbus_rsp.rdata) != exp_rdata)
@@ -273,6 +273,21 @@ module tb_zk_demap;
     @(negedge clk);
     if (tbus_rsp.ack) $fatal(1, "second ack");
   endtask
+
+  // writes to the 64QAM table while layer A streams 64QAM are refused within a cell interval
+  int stream_writes;
+  int stream_writes_done = 0;
+  initial begin
+    if (!$value$plusargs("stream_writes=%d", stream_writes)) stream_writes = 0;
+    if (stream_writes > 0) begin
+      wait (running[0] && first_accept >= 0);
+      for (int k = 0; k < stream_writes; k++) begin
+        repeat ($urandom_range(200, 50)) @(negedge clk);
+        table_access(1, longint'(TABLE_QAM64_DELAY), 0, 0, 1, 0, 16);
+        stream_writes_done++;
+      end
+    end
+  end
 
   // resets hold both stream ports quiet
   always @(negedge clk) begin
@@ -368,6 +383,8 @@ module tb_zk_demap;
       end
     end
     if (checked == 0) $fatal(1, "no step checked");
+    if (stream_writes_done != stream_writes)
+      $fatal(1, "%0d of %0d writes during traffic done", stream_writes_done, stream_writes);
     for (int k = 0; k < LAYERS; k++) begin
       foreach (queue[k][i]) begin
         if (steps[queue[k][i]][5] == 0) $fatal(1, "layer %0d: step %0d never came", k, queue[k][i]);
