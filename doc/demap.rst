@@ -145,8 +145,7 @@ The weight is 0, so every LLR of the cell is 0, when the cell's tag has
 ``valid`` low, when either CSI is 0, and for every cell of a start up to
 and including its first cell at position N - 1, whose RAM entries belong to
 no earlier symbol of this start. In a correct stream those are the first N
-cells.
-A restart therefore restarts the differential reference with the delay
+cells. A restart therefore restarts the differential reference with the delay
 lines. The RAM is never cleared.
 
 Bit deinterleaving

@@ -274,7 +274,7 @@ module zk_demap
   always_ff @(posedge i_clk) begin
     if (!dp_rst_n) begin
       hold_r <= 1'b0;
-    end else begin
+    end else if (prev_read || hold_r) begin
       hold_r <= prev_read;
     end
   end
