@@ -204,6 +204,8 @@ module tb_zk_demod_wiring;
     end
     // 64QAM branch delays stay within 0 to 120
     data[4][6:0] = 7'($urandom_range(120));
+    // DQPSK phase steps are odd
+    data[5][0]   = 1'b1;
 
     for (int t = 0; t < N_TABLES; t++) begin
       write_ok(R_TABLE + 16'(16 * t), {16'd0, index[t]});
