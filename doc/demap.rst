@@ -252,10 +252,10 @@ Output tag
 ----------
 
 Every step carries the tag of the cell whose bit completed it (layer,
-``frame``, ``epoch``) with ``valid`` high. ``frame_start`` is high on the first step emitted from a
-cell with ``frame_start``, which is the step completed by its b1 and holds
-the first two bits of that cell's deinterleaved stream, and low on every
-other step. The epoch of a layer's steps therefore changes on its frame
+``frame``, ``epoch``) with ``valid`` high. ``frame_start`` is high on the
+first step emitted from a cell with ``frame_start``, which is the step
+completed by its b1 and holds the first two bits of that cell's
+deinterleaved stream, and low on every other step. The epoch of a layer's steps therefore changes on its frame
 start step, as zk_vit expects.
 
 Tables
