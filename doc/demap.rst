@@ -145,8 +145,7 @@ The weight is 0, so every LLR of the cell is 0, when the cell's tag has
 ``valid`` low, when either CSI is 0, and for every cell of a start up to
 and including its first cell at position N - 1, whose RAM entries belong to
 no earlier symbol of this start. In a correct stream those are the first N
-cells.
-A restart therefore restarts the differential reference with the delay
+cells. A restart therefore restarts the differential reference with the delay
 lines. The RAM is never cleared.
 
 Bit deinterleaving
@@ -253,10 +252,10 @@ Output tag
 ----------
 
 Every step carries the tag of the cell whose bit completed it (layer,
-``frame``, ``epoch``) with ``valid`` high. ``frame_start`` is high on the first step emitted from a
-cell with ``frame_start``, which is the step completed by its b1 and holds
-the first two bits of that cell's deinterleaved stream, and low on every
-other step. The epoch of a layer's steps therefore changes on its frame
+``frame``, ``epoch``) with ``valid`` high. ``frame_start`` is high on the
+first step emitted from a cell with ``frame_start``, which is the step
+completed by its b1 and holds the first two bits of that cell's
+deinterleaved stream, and low on every other step. The epoch of a layer's steps therefore changes on its frame
 start step, as zk_vit expects.
 
 Tables
@@ -272,7 +271,8 @@ refused without waiting for them. A write therefore acts between two cells:
 the cells taken before it have made their start decisions and used the old
 table, and the later ones see the new table. The input register is empty
 for at least one clock in every cell interval unless zk_vit stalls the
-output, so a write waits at most about one cell interval.
+output, so a streaming layer never holds a write for longer than its cell
+interval plus the drain of the cells of a layer that has just stopped.
 
 =====================  =====  ============================================================
 table                  index  entry
@@ -427,6 +427,8 @@ throughput_64qam_six,
 throughput_dqpsk
 table                   reads, writes and refused requests of both tables, writes refused while a
                         64QAM and a DQPSK layer run, the tables cleared by a full reset
+table_streaming         64QAM table writes while a 64QAM layer streams at full rate, each refused
+                        within 16 clocks
 ======================  ==========================================================================
 
 The small-build bench runs QPSK at three rates, 16QAM, 64QAM, DQPSK in mode
@@ -451,6 +453,6 @@ specification, 64QAM cell       at most 12
 ==============================  ==============  =====================================
 
 The figures come from ``python3 dv/run_tests.py zk_demap zk_demap_small``
-(``make test BENCH=zk_demap``), where all 42 and 12 tests pass. The clocks per
+(``make test BENCH=zk_demap``), where all 43 and 12 tests pass. The clocks per
 cell are measured from the first accepted cell of a running layer to the last
 and are a little under the interval because the pipeline fills at the start.
