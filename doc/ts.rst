@@ -72,10 +72,13 @@ Queue pool
 The packets of every layer are held in one pool of ``TS_QUEUE_PACKETS`` x
 ``LAYERS`` places (192 in the large build, 16 in the small build). The places
 are in one ``zk_spram`` of 16-bit words, two bytes to a word and 94 words to a
-place, so place p starts at word 94 x p. A free list holds the numbers of the
-free places, and each layer has a list of the places it holds, oldest first.
-Both kinds of list are circular buffers in flops, one entry per place, and a
-layer list entry also carries the packet's frame-start and error flags.
+place, so place p starts at word 94 x p. A free list holds the free places, and each
+layer has a list of the places it holds, oldest first. The lists are linked
+lists. Every place is in exactly one list, so one link per place (the next
+place of its list) serves them all, and each list is kept as a head, a tail and
+a count. Beside the link, each place holds its packet's flags: the error flag,
+the frame number and the skip count. Links and flags are 192 x 8 and 192 x 7
+bits of flops in the large build, both below the 4,096-bit limit for flops.
 
 A packet's first byte takes the place at the head of the free list and appends
 it to its layer's list. A place returns to the tail of the free list when the
@@ -83,7 +86,10 @@ last word of its packet has been read for the output, or when the sender
 discards it as late. A packet counts as present for its layer once its last
 word has been written, and only whole packets are read. Every place is thus
 either free or held by exactly one layer, and the free count plus the places
-held by all layers is always the pool size.
+held by all layers is always the pool size. A place taken and a place
+released in the same clock write two different links, those of the layer's
+tail and of the free list's tail. A reset or DP reset links every place in
+order into the free list, leaving out the place of a packet in flight.
 
 The input accepts a byte in every cycle, except the second byte of a word
 while the word before it still waits for the RAM port. The output's reads have

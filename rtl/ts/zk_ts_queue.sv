@@ -8,8 +8,7 @@ module zk_ts_queue #(
     localparam int ADDR_W       = $clog2(WORDS),
     localparam int PLACE_W      = $clog2(PLACES),
     localparam int COUNT_W      = $clog2(PLACES + 1),
-    localparam int PWORD_W      = $clog2(PACKET_WORDS),
-    localparam int ENTRY_W      = PLACE_W + FLAG_W
+    localparam int PWORD_W      = $clog2(PACKET_WORDS)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -47,31 +46,28 @@ module zk_ts_queue #(
   logic dp_rst_n;
   assign dp_rst_n = i_rst_n && i_dp_rst_n;
 
-  function automatic logic [PLACE_W-1:0] place_inc(input logic [PLACE_W-1:0] place);
-    return (place == LAST_PLACE) ? '0 : place + 1'b1;
-  endfunction
+  // One link per place serves every list, because a place is in exactly one of them: the free
+  // list or the list of the layer that holds it. Links and flags are 192 x 8 and 192 x 7 bits.
+  logic [PLACE_W-1:0] link_r[PLACES];
+  logic [FLAG_W-1:0] flags_r[PLACES];
 
-  // free list and one list of places per layer, all circular
-  logic [PLACE_W-1:0] free_r[PLACES];
-  logic [PLACE_W-1:0] free_rd_r;
-  logic [PLACE_W-1:0] free_rd_nxt;
-  logic [PLACE_W-1:0] free_wr_r;
-  logic [PLACE_W-1:0] free_wr_nxt;
+  logic [PLACE_W-1:0] free_head_r;
+  logic [PLACE_W-1:0] free_head_nxt;
+  logic [PLACE_W-1:0] free_tail_r;
+  logic [PLACE_W-1:0] free_tail_nxt;
   logic [COUNT_W-1:0] free_count_r;
   logic [COUNT_W-1:0] free_count_nxt;
 
-  logic [ENTRY_W-1:0] list_r[LAYERS][PLACES];
-  logic [PLACE_W-1:0] list_rd_r[LAYERS];
-  logic [PLACE_W-1:0] list_rd_nxt[LAYERS];
-  logic [PLACE_W-1:0] list_wr_r[LAYERS];
-  logic [PLACE_W-1:0] list_wr_nxt[LAYERS];
+  logic [PLACE_W-1:0] head_r[LAYERS];
+  logic [PLACE_W-1:0] head_nxt[LAYERS];
+  logic [PLACE_W-1:0] tail_r[LAYERS];
+  logic [PLACE_W-1:0] tail_nxt[LAYERS];
   logic [COUNT_W-1:0] used_r[LAYERS];
   logic [COUNT_W-1:0] used_nxt[LAYERS];
   logic [COUNT_W-1:0] ready_r[LAYERS];
   logic [COUNT_W-1:0] ready_nxt[LAYERS];
 
   logic [PLACE_W-1:0] free_head;
-  logic [ENTRY_W-1:0] head_entry[LAYERS];
   logic [LAYERS-1:0] push;
   logic [LAYERS-1:0] pop;
   logic [LAYERS-1:0] rd_done;
@@ -81,12 +77,15 @@ module zk_ts_queue #(
   logic release_any;
   logic [PLACE_W-1:0] release_place;
   logic [PLACE_W-1:0] keep_place;
+  logic [PLACE_W-1:0] alloc_tail;
+  logic alloc_link;
+  logic release_link;
   logic rd_any;
   logic wr_do;
   logic pointer_en;
   logic [PWORD_W-1:0] rd_word_r;
 
-  assign free_head = free_r[free_rd_r];
+  assign free_head = free_head_r;
   assign rd_any = (i_rd_issue != '0);
 
   // reads have the port first
@@ -97,9 +96,8 @@ module zk_ts_queue #(
   // heads
   always_comb begin
     for (int layer = 0; layer < LAYERS; layer++) begin
-      head_entry[layer]   = list_r[layer][list_rd_r[layer]];
       o_head_valid[layer] = (ready_r[layer] != '0);
-      o_head_flags[layer] = head_entry[layer][ENTRY_W-1:PLACE_W];
+      o_head_flags[layer] = flags_r[head_r[layer]];
     end
   end
 
@@ -109,6 +107,7 @@ module zk_ts_queue #(
     release_place = '0;
     keep_any      = 1'b0;
     keep_place    = '0;
+    alloc_tail    = '0;
     for (int layer = 0; layer < LAYERS; layer++) begin
       push[layer] = i_alloc && (int'(i_alloc_layer) == layer);
       wr_into[layer] = wr_do && i_wr_last && (int'(i_wr_layer) == layer);
@@ -117,36 +116,68 @@ module zk_ts_queue #(
       keep[layer] = i_exempt[layer] && !rd_done[layer];
       if (pop[layer]) begin
         release_any   = 1'b1;
-        release_place = head_entry[layer][PLACE_W-1:0];
+        release_place = head_r[layer];
       end
       if (keep[layer]) begin
         keep_any   = 1'b1;
-        keep_place = head_entry[layer][PLACE_W-1:0];
+        keep_place = head_r[layer];
+      end
+      if (push[layer]) begin
+        alloc_tail = tail_r[layer];
       end
     end
   end
 
   // pointers and counts
+  // A list left empty by a pop in the same clock takes a pushed place as its head, and its old
+  // tail is not linked.
   always_comb begin
-    free_rd_nxt = i_alloc ? place_inc(free_rd_r) : free_rd_r;
-    free_wr_nxt = release_any ? place_inc(free_wr_r) : free_wr_r;
     free_count_nxt = free_count_r - COUNT_W'(i_alloc) + COUNT_W'(release_any);
+    free_head_nxt  = free_head_r;
+    free_tail_nxt  = free_tail_r;
+    release_link   = 1'b0;
+    if (i_alloc) begin
+      free_head_nxt = link_r[free_head_r];
+    end
+    if (release_any) begin
+      free_tail_nxt = release_place;
+      if (free_count_r - COUNT_W'(i_alloc) == '0) begin
+        free_head_nxt = release_place;
+      end else begin
+        release_link = 1'b1;
+      end
+    end
+
+    alloc_link = 1'b0;
     for (int layer = 0; layer < LAYERS; layer++) begin
-      list_rd_nxt[layer] = pop[layer] ? place_inc(list_rd_r[layer]) : list_rd_r[layer];
-      list_wr_nxt[layer] = push[layer] ? place_inc(list_wr_r[layer]) : list_wr_r[layer];
-      used_nxt[layer] = used_r[layer] + COUNT_W'(push[layer]) - COUNT_W'(pop[layer]);
+      used_nxt[layer]  = used_r[layer] + COUNT_W'(push[layer]) - COUNT_W'(pop[layer]);
       ready_nxt[layer] = ready_r[layer] + COUNT_W'(wr_into[layer]) - COUNT_W'(pop[layer]);
+      head_nxt[layer]  = head_r[layer];
+      tail_nxt[layer]  = tail_r[layer];
+      if (pop[layer]) begin
+        head_nxt[layer] = link_r[head_r[layer]];
+      end
+      if (push[layer]) begin
+        tail_nxt[layer] = free_head_r;
+        if (used_r[layer] - COUNT_W'(pop[layer]) == '0) begin
+          head_nxt[layer] = free_head_r;
+        end else begin
+          alloc_link = 1'b1;
+        end
+      end
     end
 
     // the packet in flight keeps its place through a datapath reset, nothing else does
     if (!i_dp_rst_n) begin
-      free_rd_nxt = '0;
-      free_wr_nxt = keep_any ? LAST_PLACE : '0;
+      free_head_nxt = (keep_any && keep_place == '0) ? PLACE_W'(1) : '0;
+      free_tail_nxt = (keep_any && keep_place == LAST_PLACE) ? LAST_PLACE - 1'b1 : LAST_PLACE;
       free_count_nxt = keep_any ? POOL_COUNT - 1'b1 : POOL_COUNT;
+      release_link = 1'b0;
+      alloc_link = 1'b0;
       for (int layer = 0; layer < LAYERS; layer++) begin
-        list_rd_nxt[layer] = list_rd_r[layer];
-        list_wr_nxt[layer] = keep[layer] ? place_inc(list_rd_r[layer]) : list_rd_r[layer];
-        used_nxt[layer] = COUNT_W'(keep[layer]);
+        head_nxt[layer]  = head_r[layer];
+        tail_nxt[layer]  = head_r[layer];
+        used_nxt[layer]  = COUNT_W'(keep[layer]);
         ready_nxt[layer] = COUNT_W'(keep[layer]);
       end
     end
@@ -156,48 +187,51 @@ module zk_ts_queue #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      free_rd_r <= '0;
-      free_wr_r <= '0;
+      free_head_r  <= '0;
+      free_tail_r  <= LAST_PLACE;
       free_count_r <= POOL_COUNT;
       for (int layer = 0; layer < LAYERS; layer++) begin
-        list_rd_r[layer] <= '0;
-        list_wr_r[layer] <= '0;
-        used_r[layer] <= '0;
+        head_r[layer]  <= '0;
+        tail_r[layer]  <= '0;
+        used_r[layer]  <= '0;
         ready_r[layer] <= '0;
       end
     end else if (pointer_en) begin
-      free_rd_r <= free_rd_nxt;
-      free_wr_r <= free_wr_nxt;
+      free_head_r  <= free_head_nxt;
+      free_tail_r  <= free_tail_nxt;
       free_count_r <= free_count_nxt;
       for (int layer = 0; layer < LAYERS; layer++) begin
-        list_rd_r[layer] <= list_rd_nxt[layer];
-        list_wr_r[layer] <= list_wr_nxt[layer];
-        used_r[layer] <= used_nxt[layer];
+        head_r[layer]  <= head_nxt[layer];
+        tail_r[layer]  <= tail_nxt[layer];
+        used_r[layer]  <= used_nxt[layer];
         ready_r[layer] <= ready_nxt[layer];
       end
     end
   end
 
-  // free list contents
-  // A reset refills the list in place order. A kept place is left out by moving the last place
-  // into its entry, so the list holds every other place exactly once.
+  // links
+  // A reset chains every place in order into the free list. A kept place is left out by linking
+  // the place before it to the place after it.
   always_ff @(posedge i_clk) begin
     for (int place = 0; place < PLACES; place++) begin
       if (!i_rst_n) begin
-        free_r[place] <= PLACE_W'(unsigned'(place));
+        link_r[place] <= PLACE_W'(unsigned'(place + 1));
       end else if (!i_dp_rst_n) begin
-        free_r[place] <= (keep_any && PLACE_W'(unsigned'(place)) == keep_place) ? LAST_PLACE : PLACE_W'(unsigned'(place));
-      end else if (release_any && free_wr_r == PLACE_W'(unsigned'(place))) begin
-        free_r[place] <= release_place;
+        link_r[place] <= (keep_any && PLACE_W'(unsigned'(place + 1)) == keep_place) ?
+            PLACE_W'(unsigned'(place + 2)) : PLACE_W'(unsigned'(place + 1));
+      end else if (alloc_link && alloc_tail == PLACE_W'(unsigned'(place))) begin
+        link_r[place] <= free_head_r;
+      end else if (release_link && free_tail_r == PLACE_W'(unsigned'(place))) begin
+        link_r[place] <= release_place;
       end
     end
   end
 
-  // layer lists, each entry a place and its packet flags
+  // packet flags of each place
   always_ff @(posedge i_clk) begin
-    for (int layer = 0; layer < LAYERS; layer++) begin
-      if (push[layer] && dp_rst_n) begin
-        list_r[layer][list_wr_r[layer]] <= {i_alloc_flags, free_head};
+    for (int place = 0; place < PLACES; place++) begin
+      if (i_alloc && dp_rst_n && free_head_r == PLACE_W'(unsigned'(place))) begin
+        flags_r[place] <= i_alloc_flags;
       end
     end
   end
@@ -272,7 +306,7 @@ module zk_ts_queue #(
   always_ff @(posedge i_clk) begin
     for (int layer = 0; layer < LAYERS; layer++) begin
       if (head_moved_r[layer]) begin
-        head_base_r[layer] <= ADDR_W'(head_entry[layer][PLACE_W-1:0]) * STRIDE;
+        head_base_r[layer] <= ADDR_W'(head_r[layer]) * STRIDE;
       end
     end
   end
@@ -352,7 +386,7 @@ module zk_ts_queue #(
     place = '0;
     for (int layer = 0; layer < LAYERS; layer++) begin
       if (i_rd_issue[layer]) begin
-        place = head_entry[layer][PLACE_W-1:0];
+        place = head_r[layer];
       end
     end
     return place;
@@ -399,6 +433,13 @@ module zk_ts_queue #(
   assert property (@(posedge i_clk) disable iff (!dp_rst_n)
       (wr_do && wr_start_r) |-> (!base_pending_r && owned_r[wr_place_r]));
 
+
+  a_links_apart :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n)
+      (alloc_link && release_link) |-> (alloc_tail != free_tail_r));
+  a_free_head_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (free_count_r != '0) |-> !owned_r[free_head_r]);
 
   for (genvar layer = 0; layer < LAYERS; layer++) begin : g_layer_check
     a_ready_in_used :
