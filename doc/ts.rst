@@ -33,10 +33,9 @@ port                     dir  type or width      meaning
 ``i_pkt_data``           in   8
 ``i_pkt_tag``            in   ``zk_pkt_tag_t``
 ``i_sample_strobe``      in   1                  one recovered sample (from zk_sync)
-``i_frame_start``        in   1                  with a strobe, first sample of symbol 0 of a
-                                                 received frame
+``i_frame_start``        in   1                  pulse, the strobe with it or the next one is
+                                                 the first sample of a received frame
 ``i_frame``              in   ``zk_frame_t``     number of that frame, with ``i_frame_start``
-``i_symbol_samples``     in   14                 samples per symbol including the guard
 ``i_mode``               in   ``zk_mode_e``      transmission mode
 ``i_gi``                 in   ``zk_gi_e``        guard interval
 ``i_output_delay``       in   8                  output delay in symbols, 0 to 203 (register)
@@ -124,12 +123,16 @@ not have is dropped the same way. Nothing else drops a packet at the input.
 Slot timer
 ----------
 
-The output frame starts ``i_output_delay`` symbols after each received frame
-boundary (``i_frame_start``), counted in strobes of ``i_sample_strobe`` and
-``i_symbol_samples``. The delay must cover the latency of the slowest layer,
-so every layer's first packet of the frame has arrived when the frame starts.
-The output frame takes the number ``i_frame`` of the received frame whose
-boundary started its delay. Slot 0 falls due at the strobe that starts the output frame, and each further
+A received frame starts at the first strobe of ``i_sample_strobe`` at or after
+an ``i_frame_start`` pulse.
+At the top, the pulse is the frame-start carrier leaving zk_pilot. The output
+frame starts ``i_output_delay`` symbols after each received frame start,
+counted in strobes, with a symbol of N + N x GI samples for the FFT size N of
+``i_mode`` in the build and the guard fraction of ``i_gi``. The delay must
+cover the latency of the slowest layer, so every layer's first packet of the
+frame has arrived when the frame starts. The output frame takes the number
+``i_frame`` of the received frame whose start began its delay. Slot 0 falls
+due at the strobe that starts the output frame, and each further
 slot ``SLOT_SAMPLES`` strobes after the one before (408 in the large build, 51
 in the small build), up to the number of slots in a multiplex frame.
 

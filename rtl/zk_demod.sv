@@ -39,7 +39,6 @@ module zk_demod
   // search of zk_pilot still sees the pilots of a signal offset by its full range
   localparam logic [zk_fft_pkg::FFT_MARGIN_W-1:0] PRUNE_MARGIN =
       zk_fft_pkg::FFT_MARGIN_W'(zk_pilot_pkg::OFFSET_MAX);
-  localparam int TS_SAMPLES_W = 14;
 
   // register block
   logic                                           dp_rst_n;
@@ -178,9 +177,6 @@ module zk_demod
 
   // zk_ts
   logic                                           pilot_frame_start;
-  logic                                           ts_frame_start;
-  zk_frame_t                                      ts_frame;
-  logic             [TS_SAMPLES_W-1:0]            symbol_samples;
   logic                                           bank_switch;
   logic                                           bank_new;
   logic                                           bank_error;
@@ -569,9 +565,8 @@ module zk_demod
       .i_pkt_data      (pkt_data),
       .i_pkt_tag       (pkt_tag),
       .i_sample_strobe (sample_strobe),
-      .i_frame_start   (ts_frame_start),
-      .i_frame         (ts_frame),
-      .i_symbol_samples(symbol_samples),
+      .i_frame_start   (pilot_frame_start),
+      .i_frame         (pilot_tag.frame),
       .i_mode          (mode),
       .i_gi            (gi),
       .i_output_delay  (tuning.ts_start_delay),
@@ -611,24 +606,8 @@ module zk_demod
       .o_region_error (region_error)
   );
 
-  // output frame timing for zk_ts
+  // frame starts for the output frame timing of zk_ts
   assign pilot_frame_start = pilot_valid && pilot_ready && pilot_tag.frame_start;
-
-  zk_demod_ts_timing #(
-      .SAMPLES_W(TS_SAMPLES_W)
-  ) u_ts_timing (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_dp_rst_n      (dp_rst_n),
-      .i_frame_start   (pilot_frame_start),
-      .i_frame         (pilot_tag.frame),
-      .i_sample_strobe (sample_strobe),
-      .i_mode          (mode),
-      .i_gi            (gi),
-      .o_frame_start   (ts_frame_start),
-      .o_frame         (ts_frame),
-      .o_symbol_samples(symbol_samples)
-  );
 
 `ifndef SYNTHESIS
   // transport-stream port

@@ -84,5 +84,4 @@ rtl/tmcc/zk_tmcc_frame.sv
 rtl/tmcc/zk_tmcc_params.sv
 rtl/tmcc/zk_tmcc.sv
 rtl/top/zk_demod_control.sv
-rtl/top/zk_demod_ts_timing.sv
 rtl/zk_demod.sv

@@ -1,12 +1,11 @@
 module zk_ts
   import zk_pkg::*;
 #(
-    localparam int LAYERS    = zk_build_pkg::LAYERS,
-    localparam int PLACES    = zk_build_pkg::TS_QUEUE_PACKETS * LAYERS,
-    localparam int SLOT_W    = 13,
-    localparam int WORD_W    = 16,
-    localparam int SAMPLES_W = 14,
-    localparam int DELAY_W   = 8
+    localparam int LAYERS  = zk_build_pkg::LAYERS,
+    localparam int PLACES  = zk_build_pkg::TS_QUEUE_PACKETS * LAYERS,
+    localparam int SLOT_W  = 13,
+    localparam int WORD_W  = 16,
+    localparam int DELAY_W = 8
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -19,13 +18,12 @@ module zk_ts
     input  zk_pkt_tag_t       i_pkt_tag,
 
     // recovered sample grid and frame timing
-    input logic                      i_sample_strobe,
-    input logic                      i_frame_start,
-    input zk_frame_t                 i_frame,
-    input logic      [SAMPLES_W-1:0] i_symbol_samples,
-    input zk_mode_e                  i_mode,
-    input zk_gi_e                    i_gi,
-    input logic      [  DELAY_W-1:0] i_output_delay,
+    input logic                    i_sample_strobe,
+    input logic                    i_frame_start,
+    input zk_frame_t               i_frame,
+    input zk_mode_e                i_mode,
+    input zk_gi_e                  i_gi,
+    input logic      [DELAY_W-1:0] i_output_delay,
 
     // slot-map bank state in zk_regs
     input  logic [1:0] i_switch_source,
@@ -241,7 +239,6 @@ module zk_ts
       .i_sample_strobe  (i_sample_strobe),
       .i_frame_start    (i_frame_start),
       .i_frame          (i_frame),
-      .i_symbol_samples (i_symbol_samples),
       .i_output_delay   (i_output_delay),
       .i_mode           (i_mode),
       .i_gi             (i_gi),

@@ -12,13 +12,12 @@ module zk_ts_timer
     input logic i_rst_n,
     input logic i_dp_rst_n,
 
-    input logic                      i_sample_strobe,
-    input logic                      i_frame_start,
-    input zk_frame_t                 i_frame,
-    input logic      [SAMPLES_W-1:0] i_symbol_samples,
-    input logic      [  DELAY_W-1:0] i_output_delay,
-    input zk_mode_e                  i_mode,
-    input zk_gi_e                    i_gi,
+    input logic                    i_sample_strobe,
+    input logic                    i_frame_start,
+    input zk_frame_t               i_frame,
+    input logic      [DELAY_W-1:0] i_output_delay,
+    input zk_mode_e                i_mode,
+    input zk_gi_e                  i_gi,
 
     input  logic                   i_slot_take,
     output logic                   o_slot_pending,
@@ -51,6 +50,36 @@ module zk_ts_timer
     endcase
   endfunction
 
+  // a received frame starts at the first recovered sample at or after its frame start
+  logic start_pending_r;
+  zk_frame_t start_frame_r;
+  logic frame_start;
+  zk_frame_t start_frame;
+
+  always_ff @(posedge i_clk) begin
+    if (!dp_rst_n) begin
+      start_pending_r <= 1'b0;
+      start_frame_r   <= '0;
+    end else if (i_frame_start || (start_pending_r && i_sample_strobe)) begin
+      start_pending_r <= !i_sample_strobe;
+      start_frame_r   <= i_frame_start ? i_frame : start_frame_r;
+    end
+  end
+
+  assign frame_start = i_sample_strobe && (i_frame_start || start_pending_r);
+  assign start_frame = i_frame_start ? i_frame : start_frame_r;
+
+  // samples per symbol, mode code 3 read as mode 3
+  logic [1:0] mode_index;
+  logic [SAMPLES_W-1:0] fft_points;
+  logic [SAMPLES_W-1:0] guard_samples;
+  logic [SAMPLES_W-1:0] symbol_samples;
+
+  assign mode_index = (i_mode == MODE_1) ? 2'd0 : (i_mode == MODE_2) ? 2'd1 : 2'd2;
+  assign fft_points = SAMPLES_W'(1'b1) << (zk_build_pkg::FFT_LOG2_MIN + int'(mode_index));
+  assign guard_samples = fft_points >> (2 + int'(i_gi));
+  assign symbol_samples = fft_points + guard_samples;
+
   // output delay after the received frame boundary
   logic delay_active_r;
   logic delay_active_nxt;
@@ -68,7 +97,7 @@ module zk_ts_timer
     delay_sample_nxt = delay_sample_r;
     delay_symbol_nxt = delay_symbol_r;
     frame_due = 1'b0;
-    if (i_sample_strobe && i_frame_start) begin
+    if (frame_start) begin
       delay_sample_nxt = '0;
       delay_symbol_nxt = '0;
       if (i_output_delay == '0) begin
@@ -91,14 +120,14 @@ module zk_ts_timer
     end
   end
 
-  assign symbol_last_en = i_sample_strobe && i_frame_start;
+  assign symbol_last_en = frame_start;
 
   always_ff @(posedge i_clk) begin
     if (!dp_rst_n) begin
       delay_active_r <= 1'b0;
       delay_sample_r <= '0;
       delay_symbol_r <= '0;
-    end else if (i_sample_strobe && (i_frame_start || delay_active_r)) begin
+    end else if (frame_start || (i_sample_strobe && delay_active_r)) begin
       delay_active_r <= delay_active_nxt;
       delay_sample_r <= delay_sample_nxt;
       delay_symbol_r <= delay_symbol_nxt;
@@ -110,8 +139,8 @@ module zk_ts_timer
       symbol_last_r <= '0;
       delay_frame_r <= '0;
     end else if (symbol_last_en) begin
-      symbol_last_r <= i_symbol_samples - 1'b1;
-      delay_frame_r <= i_frame;
+      symbol_last_r <= symbol_samples - 1'b1;
+      delay_frame_r <= start_frame;
     end
   end
 
@@ -189,7 +218,7 @@ module zk_ts_timer
 
   assign o_slot_pending = (backlog_r != '0);
   assign o_frame_due = frame_due;
-  assign o_frame = symbol_last_en ? i_frame : delay_frame_r;
+  assign o_frame = symbol_last_en ? start_frame : delay_frame_r;
   assign o_slots_per_frame = slots_r;
 
 `ifndef SYNTHESIS
@@ -199,11 +228,11 @@ module zk_ts_timer
   assign backlog_sum = {1'b0, backlog_r} + {1'b0, backlog_add};
   a_backlog_no_wrap :
   assert property (@(posedge i_clk) disable iff (!dp_rst_n) backlog_en |-> !backlog_sum[BACKLOG_W]);
-  a_frame_with_strobe :
-  assert property (@(posedge i_clk) disable iff (!dp_rst_n) i_frame_start |-> i_sample_strobe);
+  a_frame_start_spacing :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n) i_frame_start |-> !start_pending_r);
   a_delay_in_frame :
   assert property (@(posedge i_clk) disable iff (!dp_rst_n)
-      i_frame_start |-> (i_output_delay < DELAY_LIMIT));
+      frame_start |-> (i_output_delay < DELAY_LIMIT));
 `endif
 
 endmodule

@@ -19,7 +19,6 @@ module tb_zk_ts;
   logic sample_strobe;
   logic frame_start;
   zk_frame_t frame;
-  logic [13:0] symbol_samples;
   zk_mode_e mode;
   zk_gi_e gi;
   logic [7:0] output_delay;
@@ -51,7 +50,6 @@ module tb_zk_ts;
       .i_sample_strobe (sample_strobe),
       .i_frame_start   (frame_start),
       .i_frame         (frame),
-      .i_symbol_samples(symbol_samples),
       .i_mode          (mode),
       .i_gi            (gi),
       .i_output_delay  (output_delay),
@@ -745,7 +743,6 @@ module tb_zk_ts;
     pkt_tag = '0;
     frame = '0;
     tbus_req = '0;
-    symbol_samples = 14'(cfg_symbol);
     mode = zk_mode_e'(cfg_mode);
     gi = zk_gi_e'(cfg_gi);
     output_delay = 8'(cfg_delay);
