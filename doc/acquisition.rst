@@ -49,15 +49,36 @@ Window position
 ---------------
 
 zk_sync places the FFT window from the first path of zk_chest's delay profile,
-bounded by its last path. Path positions are reported on the fixed
-recovered-sample grid, which is the window position with no move applied.
-zk_sync keeps the accumulated window offset, which is the same value that
-zk_pilot derotates by, and computes a move as the wanted position on that grid
-minus the accumulated offset. A report that already reflects a move therefore
-asks for no further move. Moves are in whole samples, are tagged on the first
-symbol they affect, and are rare by construction because a move is made only
-when the wanted position differs from the present one by more than a
-programmable margin.
+bounded by its last path (doc/chest.rst, Path selection). Path positions are
+reported on the fixed recovered-sample grid, which is the window position with
+no move applied. zk_sync keeps the accumulated window offset, which is the
+same value that zk_pilot derotates by, and computes a move as the wanted
+position on that grid minus the accumulated offset (doc/sync.rst, Window
+generation). A report that already reflects a move therefore asks for no
+further move. The wanted position starts the window G/8 samples before the
+first path, later if the last path would otherwise reach into the previous
+symbol, and never outside the guard interval found by the correlation. Moves
+are in whole samples and are tagged on the first symbol they affect. They are
+rare by construction, because a move is made only when the wanted position
+differs from the present target by more than the move margin, 2 samples
+after reset.
+
+Before the first report the window sits where the GI correlation put it,
+which for a long echo at the same level can be anywhere across the echo
+span, and zk_chest filters with its unshifted filter. Because zk_chest's
+choice and zk_sync's move both come from the same report, and the move is
+derotated by zk_pilot, a move never changes the profile that zk_chest
+measures.
+
+When the first path jumps later in mid-stream, as at a transmitter handover,
+the GI correlation peak jumps with it. The lock monitor compares each block's
+peak with the previous block's, so the jump costs one failed block, which the
+lock hysteresis absorbs. zk_chest's next report after the time interpolation
+has flushed the old pilots (four symbols) gives the new first path, and the
+window moves once. At GI 1/32 in mode 1 (G = 64) a path that moves 40 samples
+late asks for want = 40 - 8 = 32, which the upper bound limits to 8, so the
+window moves 8 samples later and then starts 40 samples before the new
+first path, still inside its guard interval.
 
 Countdown flywheel
 ------------------

@@ -404,10 +404,13 @@ Lock monitor
 ~~~~~~~~~~~~
 
 While locked, the correlator keeps running with the accepted mode and GI (the
-tracking correlator) and every block is checked as during the search, except
-that pk is compared with the accepted position T0 - 1 rather than the previous
-block. A block that fails increments a failure count, a block that passes
-clears it, so in the small build a loss takes K times as many periods as the
+tracking correlator) and every block is checked as during the search, with pk
+compared with the previous block's pk. A lasting jump of the peak, such as a
+transmitter handover that delays the first path, therefore fails one block and
+not every later one. The window follows the paths through the reports of
+zk_chest, and T0 stays where the acceptance put it. A block that fails
+increments a failure count, a block that passes clears it, so in the small
+build a loss takes K times as many periods as the
 count. When the count reaches ``i_lock_hysteresis`` (0 acts as 1), the
 lock is lost: ``o_gi_lock`` falls, the loops, window offset and impulse hold
 are cleared, and the search restarts with the first allowed hypothesis at the
@@ -439,8 +442,13 @@ A path report asks for the offset
     want = max(first - (G >> 3), last - G),   clamped to -W0 .. (G >> 3)
 
 so the window starts G/8 samples before the first path, unless the last path
-needs it later to stay out of the previous symbol. If the magnitude of want - At exceeds
-``i_move_margin``, the target At becomes want. At is applied at the next
+needs it later to stay out of the previous symbol. The upper bound keeps every
+window start at or before the end of the guard interval found by the
+correlation (T0 + G), and the lower bound at or after its start, so a window
+never overlaps the one before it. Reports are used only while locked. If the
+magnitude of want - At exceeds ``i_move_margin``, the target At becomes want.
+This margin is the hysteresis of the placement: a first path that wanders by
+up to the margin around the target moves nothing. At is applied at the next
 guard start (the sample at pc = T0): Aw takes the value of At there, and the
 next window start carries ``window_move`` = At - Aw(old), every other sample 0.
 A positive move starts the window later. Because Aw is only ever set from a
