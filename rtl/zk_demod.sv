@@ -85,6 +85,10 @@ module zk_demod
   logic                                           job_valid;
   logic                                           job_ready;
   zk_cplx_t                                       job_data;
+  // zk_fft takes i_job_narrow once its pruned job lands
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* unused *)logic                                           job_narrow;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                           prof_valid;
   logic                                           prof_ready;
   zk_cplx_t                                       prof_data;
@@ -430,6 +434,7 @@ module zk_demod
       .i_rst_n         (i_rst_n),
       .i_dp_rst_n      (dp_rst_n),
       .i_mode          (mode),
+      .i_gi            (gi),
       .i_param_sets    (param_sets),
       .i_fd_valid      (pilot_valid),
       .o_fd_ready      (pilot_ready),
@@ -449,6 +454,7 @@ module zk_demod
       .i_prof_last     (prof_last),
       .o_job_valid     (job_valid),
       .o_job_data      (job_data),
+      .o_job_narrow    (job_narrow),
       .o_prof_ready    (prof_ready),
       .o_path_valid    (path_valid),
       .o_first_path    (first_path),

@@ -52,6 +52,8 @@ rtl/chest/zk_chest_rom_pkg.sv
 rtl/chest/zk_chest_equalize.sv
 rtl/chest/zk_chest_mer.sv
 rtl/chest/zk_chest_step.sv
+rtl/chest/zk_chest_span.sv
+rtl/chest/zk_chest_profile.sv
 rtl/chest/zk_chest_column.sv
 rtl/chest/zk_chest.sv
 rtl/demap/zk_demap_pkg.sv

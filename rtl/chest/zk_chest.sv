@@ -15,6 +15,7 @@ module zk_chest
     input logic i_dp_rst_n,
 
     input zk_mode_e      i_mode,
+    input zk_gi_e        i_gi,
     input zk_param_set_t i_param_sets[2],
 
     // carriers from zk_pilot
@@ -32,24 +33,23 @@ module zk_chest
 
     output logic [15:0] o_mer[LAYERS_MAX],
 
-    // delay profile, idle until path selection is built
-    // The inputs below have no reader until then. They are marked unused for slang and
-    // waived for Verilator, and i_prof_valid is read only by the assertion that no
-    // profile arrives while no job has been issued.
+    // delay profile
+                 input  logic     [          15:0] i_path_threshold,
+                 output logic                      o_job_valid,
+                 input  logic                      i_job_ready,
+                 output zk_cplx_t                  o_job_data,
+                 output logic                      o_job_narrow,
+                 input  logic                      i_prof_valid,
+                 output logic                      o_prof_ready,
+                 input  zk_cplx_t                  i_prof_data,
+    // the block exponent cancels in the relative threshold
     /* verilator lint_off UNUSEDSIGNAL */
-    (* unused *) input logic [15:0] i_path_threshold,
-    (* unused *) input logic i_job_ready,
-    input logic i_prof_valid,
-    (* unused *) input zk_cplx_t i_prof_data,
-    (* unused *) input logic [7:0] i_prof_exp,
-    (* unused *) input logic i_prof_last,
+    (* unused *) input  logic     [           7:0] i_prof_exp,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic o_job_valid,
-    output zk_cplx_t o_job_data,
-    output logic o_prof_ready,
-    output logic o_path_valid,
-    output logic [12:0] o_first_path,
-    output logic [12:0] o_last_path,
+                 input  logic                      i_prof_last,
+                 output logic                      o_path_valid,
+                 output logic     [PATH_POS_W-1:0] o_first_path,
+                 output logic     [PATH_POS_W-1:0] o_last_path,
 
     output logic o_busy
 );
@@ -57,7 +57,7 @@ module zk_chest
   localparam int WORD_W = 1 + 2 * Y_W;
   localparam int STAGES = 6;
   localparam int COL_STAGES = 5;
-  localparam int EQ_STAGES = 15;
+  localparam int EQ_STAGES = 16;
   localparam int INFLIGHT_W = 6;
   localparam int FIFO_AW = $clog2(FIFO_DEPTH);
   localparam int SEG_IDX_W = (SEGMENTS > 1) ? $clog2(SEGMENTS) : 1;
@@ -82,6 +82,10 @@ module zk_chest
   logic [2*P_W-1:0] col_wdata;
   logic [1:0] mode_shift;
   logic step_busy;
+  logic profile_idle;
+  logic [SHIFT_W-1:0] filter_shift;
+  logic capture;
+  logic capture_pruned;
 
   assign credit = (32'(fifo_count_r) + 32'(inflight_r)) < unsigned'(FIFO_DEPTH);
 
@@ -89,29 +93,33 @@ module zk_chest
       .SMALL   (SMALL),
       .SEGMENTS(SEGMENTS)
   ) u_step (
-      .i_clk       (i_clk),
-      .i_rst_n     (dp_rst_n),
-      .i_mode      (i_mode),
-      .i_param_sets(i_param_sets),
-      .i_fd_valid  (i_fd_valid),
-      .o_fd_ready  (o_fd_ready),
-      .i_fd_data   (i_fd_data),
-      .i_fd_tag    (i_fd_tag),
-      .i_fd_exp    (i_fd_exp),
-      .i_credit    (credit),
-      .o_step      (step),
-      .o_step_data (step_nxt),
-      .o_data_we   (data_we),
-      .o_data_re   (data_re),
-      .o_data_waddr(data_waddr),
-      .o_data_raddr(data_raddr),
-      .o_data_rbank(data_rbank),
-      .o_col_we    (col_we),
-      .o_col_re    (col_re),
-      .o_col_addr  (col_addr),
-      .o_col_wdata (col_wdata),
-      .o_mode_shift(mode_shift),
-      .o_busy      (step_busy)
+      .i_clk           (i_clk),
+      .i_rst_n         (dp_rst_n),
+      .i_mode          (i_mode),
+      .i_param_sets    (i_param_sets),
+      .i_fd_valid      (i_fd_valid),
+      .o_fd_ready      (o_fd_ready),
+      .i_fd_data       (i_fd_data),
+      .i_fd_tag        (i_fd_tag),
+      .i_fd_exp        (i_fd_exp),
+      .i_credit        (credit),
+      .i_profile_idle  (profile_idle),
+      .i_shift         (filter_shift),
+      .o_capture       (capture),
+      .o_capture_pruned(capture_pruned),
+      .o_step          (step),
+      .o_step_data     (step_nxt),
+      .o_data_we       (data_we),
+      .o_data_re       (data_re),
+      .o_data_waddr    (data_waddr),
+      .o_data_raddr    (data_raddr),
+      .o_data_rbank    (data_rbank),
+      .o_col_we        (col_we),
+      .o_col_re        (col_re),
+      .o_col_addr      (col_addr),
+      .o_col_wdata     (col_wdata),
+      .o_mode_shift    (mode_shift),
+      .o_busy          (step_busy)
   );
 
   // data delay, one bank per symbol
@@ -162,7 +170,8 @@ module zk_chest
   logic col_valid[COL_STAGES];
   zk_chest_col_t col_token[COL_STAGES];
   zk_chest_t_t window[TAPS];
-  logic signed [TAP_W-1:0] taps[TAPS];
+  zk_chest_tap_t taps[TAPS];
+  zk_chest_t_t column_t;
   always_comb begin
     for (int stage = 0; stage < COL_STAGES; stage++) begin
       col_valid[stage] = valid_r[stage];
@@ -182,7 +191,8 @@ module zk_chest
       .i_valid    (col_valid),
       .i_token    (col_token),
       .o_window   (window),
-      .o_taps     (taps)
+      .o_taps     (taps),
+      .o_column   (column_t)
   );
 
   // data word, registered at the RAM output and carried to stage 4
@@ -431,15 +441,45 @@ module zk_chest
       .o_mer       (o_mer)
   );
 
-  // profile interface idle
-  assign o_job_valid = 1'b0;
-  assign o_job_data = '0;
-  assign o_prof_ready = 1'b1;
-  assign o_path_valid = 1'b0;
-  assign o_first_path = '0;
-  assign o_last_path = '0;
+  // delay profile and path selection
+  logic profile_busy;
+  logic signed [PATH_POS_W-1:0] first_path;
+  logic signed [PATH_POS_W-1:0] last_path;
 
-  assign o_busy = step_busy || (inflight_r != '0) || (fifo_count_r != '0);
+  zk_chest_profile #(
+      .SMALL(SMALL)
+  ) u_profile (
+      .i_clk           (i_clk),
+      .i_rst_n         (dp_rst_n),
+      .i_mode_shift    (mode_shift),
+      .i_gi            (i_gi),
+      .i_threshold     (i_path_threshold),
+      .i_capture       (capture),
+      .i_capture_pruned(capture_pruned),
+      .o_idle          (profile_idle),
+      .o_shift         (filter_shift),
+      .i_col_valid     (valid_r[4] && step_q[4].col.has_col && step_q[4].col.capture),
+      .i_col_index     (step_q[4].col.column),
+      .i_col_present   (step_q[4].col.present),
+      .i_col_t         (column_t),
+      .o_job_valid     (o_job_valid),
+      .i_job_ready     (i_job_ready),
+      .o_job_data      (o_job_data),
+      .o_job_narrow    (o_job_narrow),
+      .i_prof_valid    (i_prof_valid),
+      .o_prof_ready    (o_prof_ready),
+      .i_prof_data     (i_prof_data),
+      .i_prof_last     (i_prof_last),
+      .o_path_valid    (o_path_valid),
+      .o_first_path    (first_path),
+      .o_last_path     (last_path),
+      .o_busy          (profile_busy)
+  );
+
+  assign o_first_path = $unsigned(first_path);
+  assign o_last_path = $unsigned(last_path);
+
+  assign o_busy = step_busy || (inflight_r != '0) || (fifo_count_r != '0) || profile_busy;
 
 `ifndef SYNTHESIS
   a_fifo_bound :
@@ -465,8 +505,6 @@ module zk_chest
   a_inflight_bound :
   assert property (@(posedge i_clk) disable iff (!dp_rst_n)
       32'(inflight_r) <= unsigned'(STAGES + EQ_STAGES + 1));
-  a_no_profile_unasked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_prof_valid);
 `endif
 
 endmodule

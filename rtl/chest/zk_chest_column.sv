@@ -21,8 +21,11 @@ module zk_chest_column
     input zk_chest_col_t i_token[STAGES],
 
     // window and taps of the token that left stage 4
-    output zk_chest_t_t             o_window[TAPS],
-    output logic signed [TAP_W-1:0] o_taps  [TAPS]
+    output zk_chest_t_t   o_window[TAPS],
+    output zk_chest_tap_t o_taps  [TAPS],
+
+    // time-interpolated column of the token in stage 4
+    output zk_chest_t_t o_column
 );
 
   // pilot columns, two banks
@@ -178,15 +181,18 @@ module zk_chest_column
   assign tap_row = 4'(variant) * 4'd3 + 4'(i_token[4].out_phase);
 
   // the taps are registered so the filter products start from flops
-  logic signed [TAP_W-1:0] taps_r[TAPS];
+  zk_chest_tap_t taps_r[TAPS];
   always_ff @(posedge i_clk) begin
     if (i_valid[4]) begin
-      for (int tap = 0; tap < TAPS; tap++) taps_r[tap] <= FILTER_TAPS[tap_row][tap];
+      for (int tap = 0; tap < TAPS; tap++) begin
+        taps_r[tap] <= FILTER_TAPS[i_token[4].shift][tap_row][tap];
+      end
     end
   end
 
   // a later token changes window_r only at the edge where this one is multiplied
   assign o_window = window_r;
   assign o_taps   = taps_r;
+  assign o_column = column_t_r;
 
 endmodule

@@ -6,20 +6,20 @@ module zk_chest_equalize
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                       i_valid,
-    input zk_chest_t_t                i_columns[TAPS],
-    input logic signed    [TAP_W-1:0] i_taps   [TAPS],
-    input zk_chest_y_t                i_y,
-    input zk_chest_meta_t             i_meta,
+    input logic           i_valid,
+    input zk_chest_t_t    i_columns[TAPS],
+    input zk_chest_tap_t  i_taps   [TAPS],
+    input zk_chest_y_t    i_y,
+    input zk_chest_meta_t i_meta,
 
     output logic           o_valid,
     output zk_cell_t       o_cell,
     output zk_chest_meta_t o_meta
 );
 
-  localparam int STAGES = 15;
+  localparam int STAGES = 16;
   localparam int PROD_W = T_W + TAP_W;
-  localparam int ACC_W = PROD_W + 3;
+  localparam int ACC_W = PROD_W + 4;
   localparam int PZ_W = Z_W + 17;
   localparam int CELL_MAX = 127;
 
@@ -49,19 +49,25 @@ module zk_chest_equalize
     end
   end
 
-  // tap products
-  logic signed [PROD_W-1:0] prod_re_r[TAPS];
-  logic signed [PROD_W-1:0] prod_im_r[TAPS];
+  // tap products, four per complex tap
+  logic signed [PROD_W-1:0] prod_rr_r[TAPS];
+  logic signed [PROD_W-1:0] prod_ii_r[TAPS];
+  logic signed [PROD_W-1:0] prod_ir_r[TAPS];
+  logic signed [PROD_W-1:0] prod_ri_r[TAPS];
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       for (int tap = 0; tap < TAPS; tap++) begin
-        prod_re_r[tap] <= PROD_W'(i_columns[tap].re) * PROD_W'(i_taps[tap]);
-        prod_im_r[tap] <= PROD_W'(i_columns[tap].im) * PROD_W'(i_taps[tap]);
+        prod_rr_r[tap] <= PROD_W'(i_columns[tap].re) * PROD_W'(i_taps[tap].re);
+        prod_ii_r[tap] <= PROD_W'(i_columns[tap].im) * PROD_W'(i_taps[tap].im);
+        prod_ir_r[tap] <= PROD_W'(i_columns[tap].im) * PROD_W'(i_taps[tap].re);
+        prod_ri_r[tap] <= PROD_W'(i_columns[tap].re) * PROD_W'(i_taps[tap].im);
       end
     end
   end
 
   // adder tree
+  logic signed [ACC_W-1:0] sum8_re_r[8];
+  logic signed [ACC_W-1:0] sum8_im_r[8];
   logic signed [ACC_W-1:0] sum4_re_r[4];
   logic signed [ACC_W-1:0] sum4_im_r[4];
   logic signed [ACC_W-1:0] sum2_re_r[2];
@@ -70,18 +76,24 @@ module zk_chest_equalize
   logic signed [ACC_W-1:0] sum_im_r;
   always_ff @(posedge i_clk) begin
     if (valid_r[0]) begin
-      for (int pair = 0; pair < 4; pair++) begin
-        sum4_re_r[pair] <= ACC_W'(prod_re_r[2*pair]) + ACC_W'(prod_re_r[2*pair+1]);
-        sum4_im_r[pair] <= ACC_W'(prod_im_r[2*pair]) + ACC_W'(prod_im_r[2*pair+1]);
+      for (int tap = 0; tap < TAPS; tap++) begin
+        sum8_re_r[tap] <= ACC_W'(prod_rr_r[tap]) - ACC_W'(prod_ii_r[tap]);
+        sum8_im_r[tap] <= ACC_W'(prod_ir_r[tap]) + ACC_W'(prod_ri_r[tap]);
       end
     end
     if (valid_r[1]) begin
+      for (int pair = 0; pair < 4; pair++) begin
+        sum4_re_r[pair] <= sum8_re_r[2*pair] + sum8_re_r[2*pair+1];
+        sum4_im_r[pair] <= sum8_im_r[2*pair] + sum8_im_r[2*pair+1];
+      end
+    end
+    if (valid_r[2]) begin
       for (int pair = 0; pair < 2; pair++) begin
         sum2_re_r[pair] <= sum4_re_r[2*pair] + sum4_re_r[2*pair+1];
         sum2_im_r[pair] <= sum4_im_r[2*pair] + sum4_im_r[2*pair+1];
       end
     end
-    if (valid_r[2]) begin
+    if (valid_r[3]) begin
       sum_re_r <= sum2_re_r[0] + sum2_re_r[1];
       sum_im_r <= sum2_im_r[0] + sum2_im_r[1];
     end
@@ -98,7 +110,7 @@ module zk_chest_equalize
 
   zk_chest_h_t h_r;
   always_ff @(posedge i_clk) begin
-    if (valid_r[3]) begin
+    if (valid_r[4]) begin
       h_r.re <= round_h(sum_re_r);
       h_r.im <= round_h(sum_im_r);
     end
@@ -112,11 +124,11 @@ module zk_chest_equalize
   logic [U_W-1:0] hr_sq_r;
   logic [U_W-1:0] hi_sq_r;
   always_ff @(posedge i_clk) begin
-    if (valid_r[4]) begin
-      yr_hr_r <= Z_W'(y_r[4].re) * Z_W'(h_r.re);
-      yi_hi_r <= Z_W'(y_r[4].im) * Z_W'(h_r.im);
-      yi_hr_r <= Z_W'(y_r[4].im) * Z_W'(h_r.re);
-      yr_hi_r <= Z_W'(y_r[4].re) * Z_W'(h_r.im);
+    if (valid_r[5]) begin
+      yr_hr_r <= Z_W'(y_r[5].re) * Z_W'(h_r.re);
+      yi_hi_r <= Z_W'(y_r[5].im) * Z_W'(h_r.im);
+      yi_hr_r <= Z_W'(y_r[5].im) * Z_W'(h_r.re);
+      yr_hi_r <= Z_W'(y_r[5].re) * Z_W'(h_r.im);
       hr_sq_r <= U_W'(unsigned'(32'(h_r.re) * 32'(h_r.re)));
       hi_sq_r <= U_W'(unsigned'(32'(h_r.im) * 32'(h_r.im)));
     end
@@ -126,13 +138,13 @@ module zk_chest_equalize
   logic signed [Z_W-1:0] z_im_r[6];
   logic [U_W-1:0] u_r;
   always_ff @(posedge i_clk) begin
-    if (valid_r[5]) begin
+    if (valid_r[6]) begin
       z_re_r[0] <= yr_hr_r + yi_hi_r;
       z_im_r[0] <= yi_hr_r - yr_hi_r;
       u_r <= hr_sq_r + hi_sq_r;
     end
     for (int stage = 1; stage < 6; stage++) begin
-      if (valid_r[5+stage]) begin
+      if (valid_r[6+stage]) begin
         z_re_r[stage] <= z_re_r[stage-1];
         z_im_r[stage] <= z_im_r[stage-1];
       end
@@ -144,13 +156,13 @@ module zk_chest_equalize
   logic [U_W-1:0] u_shift_r;
   logic zero_r[7];
   always_ff @(posedge i_clk) begin
-    if (valid_r[6]) begin
+    if (valid_r[7]) begin
       n_r[0] <= msb_index(32'(u_r));
       zero_r[0] <= (u_r == '0);
       u_shift_r <= u_r;
     end
     for (int stage = 1; stage < 7; stage++) begin
-      if (valid_r[6+stage]) begin
+      if (valid_r[7+stage]) begin
         n_r[stage] <= n_r[stage-1];
         zero_r[stage] <= zero_r[stage-1];
       end
@@ -164,18 +176,18 @@ module zk_chest_equalize
   /* verilator lint_on UNUSEDSIGNAL */
   assign normalized = u_shift_r << (LZ_W'(unsigned'(U_W - 1)) - n_r[0]);
   always_ff @(posedge i_clk) begin
-    if (valid_r[7]) mantissa_r <= normalized[U_W-2-:7];
+    if (valid_r[8]) mantissa_r <= normalized[U_W-2-:7];
   end
 
   logic [RECIP_W-1:0] recip_r;
   always_ff @(posedge i_clk) begin
-    if (valid_r[8]) recip_r <= RECIP[mantissa_r];
+    if (valid_r[9]) recip_r <= RECIP[mantissa_r];
   end
 
   // constellation scale
   logic [14:0] kq;
   always_comb begin
-    case (meta_r[9].modulation)
+    case (meta_r[10].modulation)
       MOD_16QAM: kq = KQ_16QAM;
       MOD_64QAM: kq = KQ_64QAM;
       MOD_DQPSK, MOD_QPSK, MOD_NONE: kq = KQ_QPSK;
@@ -186,8 +198,8 @@ module zk_chest_equalize
   logic [30:0] scale_r;
   logic [15:0] scale16_r;
   always_ff @(posedge i_clk) begin
-    if (valid_r[9]) scale_r <= 31'(recip_r) * 31'(kq);
-    if (valid_r[10]) scale16_r <= 16'((32'(scale_r) + 32'h4000) >> 15);
+    if (valid_r[10]) scale_r <= 31'(recip_r) * 31'(kq);
+    if (valid_r[11]) scale16_r <= 16'((32'(scale_r) + 32'h4000) >> 15);
   end
 
   // the 27 x 16 scale product is split at bit 8 and summed with the rounding half
@@ -197,7 +209,7 @@ module zk_chest_equalize
   logic signed [PART_W-1:0] high_re_r;
   logic signed [PART_W-1:0] high_im_r;
   always_ff @(posedge i_clk) begin
-    if (valid_r[11]) begin
+    if (valid_r[12]) begin
       low_re_r  <= PART_W'(z_re_r[5]) * PART_W'($signed({1'b0, scale16_r[7:0]}));
       low_im_r  <= PART_W'(z_im_r[5]) * PART_W'($signed({1'b0, scale16_r[7:0]}));
       high_re_r <= PART_W'(z_re_r[5]) * PART_W'($signed({1'b0, scale16_r[15:8]}));
@@ -210,7 +222,7 @@ module zk_chest_equalize
   logic signed [PZ_W-1:0] half;
   assign half = PZ_W'(1) <<< (n_r[5] + 5'd6);
   always_ff @(posedge i_clk) begin
-    if (valid_r[12]) begin
+    if (valid_r[13]) begin
       rounded_re_r <= PZ_W'(low_re_r) + (PZ_W'(high_re_r) <<< 8) + half;
       rounded_im_r <= PZ_W'(low_im_r) + (PZ_W'(high_im_r) <<< 8) + half;
     end
@@ -237,25 +249,25 @@ module zk_chest_equalize
 
   zk_cell_t cell_r;
   always_ff @(posedge i_clk) begin
-    if (valid_r[13]) begin
-      if (!meta_r[13].coherent) begin
-        cell_r.i   <= dq_cell(y_r[13].re, meta_r[13].dq_shift);
-        cell_r.q   <= dq_cell(y_r[13].im, meta_r[13].dq_shift);
-        cell_r.csi <= meta_r[13].erase ? '0 : CELL_CSI_W'(DQPSK_CSI);
+    if (valid_r[14]) begin
+      if (!meta_r[14].coherent) begin
+        cell_r.i   <= dq_cell(y_r[14].re, meta_r[14].dq_shift);
+        cell_r.q   <= dq_cell(y_r[14].im, meta_r[14].dq_shift);
+        cell_r.csi <= meta_r[14].erase ? '0 : CELL_CSI_W'(DQPSK_CSI);
       end else if (zero_r[6]) begin
         cell_r <= '0;
       end else begin
         cell_r.i <= sat_cell(rounded_re_r >>> (n_r[6] + 5'd7));
         cell_r.q <= sat_cell(rounded_im_r >>> (n_r[6] + 5'd7));
-        if (meta_r[13].erase || n_r[6] < 5'(unsigned'(CSI_OFFSET))) cell_r.csi <= '0;
+        if (meta_r[14].erase || n_r[6] < 5'(unsigned'(CSI_OFFSET))) cell_r.csi <= '0;
         else if (n_r[6] >= 5'(unsigned'(CSI_OFFSET + 15))) cell_r.csi <= 4'd15;
         else cell_r.csi <= CELL_CSI_W'(n_r[6] - 5'(unsigned'(CSI_OFFSET)));
       end
     end
   end
 
-  assign o_valid = valid_r[14];
+  assign o_valid = valid_r[15];
   assign o_cell  = cell_r;
-  assign o_meta  = meta_r[14];
+  assign o_meta  = meta_r[15];
 
 endmodule

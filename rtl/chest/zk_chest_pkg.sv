@@ -14,6 +14,12 @@ package zk_chest_pkg;
   localparam int EXP_W = 8;
   localparam int LZ_W = 5;
   localparam int TAPS = 8;
+  localparam int TAP_W = 14;
+  localparam int COLUMN_W = 12;
+  localparam int SHIFTS = 32;
+  localparam int SHIFT_W = $clog2(SHIFTS);
+  localparam int FILTER_ROWS = 12;
+  localparam int PATH_POS_W = 13;
 
   // RAM depths, the small build covers the center segment and a margin of 63 carriers
   localparam int DATA_DEPTH_SMALL = 558;
@@ -54,6 +60,11 @@ package zk_chest_pkg;
     logic signed [H_W-1:0] im;
   } zk_chest_h_t;
 
+  typedef struct packed {
+    logic signed [TAP_W-1:0] re;
+    logic signed [TAP_W-1:0] im;
+  } zk_chest_tap_t;
+
   // column part of a pipeline step
   typedef struct packed {
     logic                  first;
@@ -66,6 +77,9 @@ package zk_chest_pkg;
     logic                  impulse_last;
     logic                  impulse_prev;
     logic [1:0]            out_phase;
+    logic [SHIFT_W-1:0]    shift;
+    logic                  capture;
+    logic [COLUMN_W-1:0]   column;
   } zk_chest_col_t;
 
   // one step of the pipeline

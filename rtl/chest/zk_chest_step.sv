@@ -24,6 +24,12 @@ module zk_chest_step
     // room downstream for one more token
     input logic i_credit,
 
+    // profile engine, sampled when a symbol's first carrier is taken
+    input  logic               i_profile_idle,
+    input  logic [SHIFT_W-1:0] i_shift,
+    output logic               o_capture,
+    output logic               o_capture_pruned,
+
     output logic           o_step,
     output zk_chest_step_t o_step_data,
 
@@ -45,7 +51,7 @@ module zk_chest_step
 );
 
   localparam int I_W = 14;
-  localparam int J_W = 12;
+  localparam int J_W = COLUMN_W;
   localparam int SEG_IDX_W = (SEGMENTS > 1) ? $clog2(SEGMENTS) : 1;
 
   typedef enum logic [2:0] {
@@ -215,6 +221,39 @@ module zk_chest_step
     end
   end
 
+  // filter shift and profile capture, decided as the first carrier is taken
+  logic accept_start;
+  logic [1:0] slot_accept_d;
+  logic accept_d_valid;
+  logic accept_capture_r;
+  logic [SHIFT_W-1:0] accept_shift_r;
+  logic run_capture_r;
+  logic [SHIFT_W-1:0] run_shift_r;
+
+  assign accept_start = o_fd_ready && i_fd_valid && i_fd_tag.symbol_start;
+  assign slot_accept_d = slot_r[1:0] - 2'd2;
+  assign accept_d_valid = valid_h[slot_accept_d] && (fill_r >= 3'd6);
+  assign o_capture = accept_start && i_profile_idle && accept_d_valid;
+  assign o_capture_pruned = (i_fd_tag.carrier != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      accept_capture_r <= 1'b0;
+      accept_shift_r   <= '0;
+      run_capture_r    <= 1'b0;
+      run_shift_r      <= '0;
+    end else begin
+      if (accept_start) begin
+        accept_capture_r <= o_capture;
+        accept_shift_r   <= i_shift;
+      end
+      if (state_r == ST_PREP2) begin
+        run_capture_r <= accept_capture_r;
+        run_shift_r   <= accept_shift_r;
+      end
+    end
+  end
+
   // carriers of the newest symbol seen LAG steps back
   logic [LAG-1:0] seen_r;
   zk_segment_t seen_segment_r[LAG];
@@ -302,6 +341,9 @@ module zk_chest_step
     step_nxt.col.impulse_last = impulse_h[slot_last];
     step_nxt.col.impulse_prev = impulse_h[slot_prev];
     step_nxt.col.out_phase = (phase_r == 2'd0) ? 2'd2 : phase_r - 1'b1;
+    step_nxt.col.shift = run_shift_r;
+    step_nxt.col.capture = run_capture_r;
+    step_nxt.col.column = read_column;
     step_nxt.has_out = out_in_range;
     step_nxt.out_segment = out_segment;
     step_nxt.out_layer = (32'(out_segment) < unsigned'(SEGMENTS)) ?

@@ -61,56 +61,65 @@ def frequency_linear(cols, h, ncar):
     return out
 
 
-def delay_profile(cols, h, nfft, size=None):
-    """Power delay profile of the time-interpolated comb, averaged over
-    symbols, on a circular grid of `size` bins spanning nfft / 3 samples."""
-    m = cols.size
-    size = size or 1 << int(np.ceil(np.log2(4 * m)))
-    win = np.hanning(m + 2)[1:-1]
-    spec = np.fft.ifft(h * win[None, :], n=size, axis=1)
-    power = (np.abs(spec) ** 2).mean(axis=0)
-    return np.arange(size) * (nfft / 3) / size, power
+SHIFTS = 32
 
 
-def select_paths(delays, power, threshold_db=-13.0, pre_echo=None):
-    """Span (first, last) in samples of the profile bins above the threshold.
+def path_span(weight, survive, ref_bin):
+    """First bin and span of the channel in the circle of surviving bins.
 
-    The comb aliases delays modulo nfft / 3, so delays are read in the range
-    from -pre_echo up, which assumes the window sits on the first path."""
-    period = delays[1] * delays.size
-    if pre_echo is None:
-        pre_echo = period / 16
-    signed = np.where(delays >= period - pre_echo, delays - period, delays)
-    kept = power >= power.max() * 10 ** (threshold_db / 10)
-    return signed[kept].min(), signed[kept].max()
+    Every gap between survivors is a candidate outside of the channel. The
+    channel it leaves is placed so that its weighted centroid lies nearest to
+    ref_bin, where the GI correlation put the paths, and scored by that
+    distance plus a quarter of its span, both times the total weight. The
+    lowest score wins (ties: the lowest gap, the wrap gap last)."""
+    size = survive.size
+    w = [weight[n] if survive[n] else 0 for n in range(size)]
+    bins = [n for n in range(size) if survive[n]]
+    total = sum(w)
+    moment = sum(n * w[n] for n in range(size))
+    prefix = np.cumsum(w)
+    gaps = [(bins[i + 1], bins[i], prefix[bins[i]]) for i in range(len(bins) - 1)]
+    gaps.append((bins[0], bins[-1], 0))
+    best = None
+    for first, last, before in gaps:
+        x = moment + size * before - ref_bin * total
+        alias = 0 if 2 * x < size * total else (1 if 2 * x < 3 * size * total else 2)
+        span = (last - first) % size
+        score = abs(x - alias * size * total) + (span * total) // 4
+        if best is None or score < best[0]:
+            best = (score, first - alias * size, span)
+    return int(best[1]), int(best[2])
 
 
-def frequency_paths(cols, h, ncar, nfft, threshold_db=-13.0, margin=8.0, taps=24):
-    """Frequency interpolation with a filter matched to the selected paths.
+def reference_bin(size, gi):
+    """Bin of G / 8 samples, gi = 0 to 3 for GI 1/4 to 1/32."""
+    return (3 * size) >> (gi + 5)
 
-    The comb is shifted to the centre of the kept delay span, interpolated by
-    a Hann-windowed sinc low pass, and shifted back. The pass band covers the
-    span plus a margin and the window's transition band, so the span is not
-    attenuated. Kernels are renormalized at span edges."""
-    delays, power = delay_profile(cols, h, nfft)
-    lo, hi = select_paths(delays, power, threshold_db)
-    centre = 0.5 * (lo + hi)
-    width = (hi - lo + 2 * margin) / (nfft / 3)
-    cutoff = min(1.0, width + 3.2 / (taps + 1))
-    out = np.zeros((h.shape[0], ncar), np.complex128)
-    ramp = lambda c: np.exp(-2j * np.pi * c * centre / nfft)
-    reach = taps / 2
-    for span in _spans(cols):
-        c = cols[span]
-        hs = h[:, span] / ramp(c)[None, :]
-        car = np.arange(c[0], min(c[-1] + 3, ncar))
-        pos = (car[:, None] - c[None, :]) / 3.0
-        near = np.abs(pos) <= reach
-        kern = np.where(near, cutoff * np.sinc(cutoff * pos)
-                        * (0.5 + 0.5 * np.cos(np.pi * pos / (reach + 1))), 0.0)
-        kern /= kern.sum(axis=1, keepdims=True)
-        out[:, car] = (hs @ kern.T) * ramp(car)[None, :]
-    return out, (lo, hi)
+
+def shift_of(first, span, size):
+    """Filter shift: the span's centre in 32nds of the alias period."""
+    return ((2 * first + span + size // 32) >> (size.bit_length() - 5)) % SHIFTS
+
+
+def select_shift(x, threshold, ref_bin):
+    """Delay-profile path selection of doc/chest.rst in double precision.
+
+    x holds the time-interpolated pilots of the job's columns, zero filled to
+    the job size M. Returns (first bin, span, filter shift q) or None when the
+    profile is empty; bins are N / (3 M) samples wide."""
+    size = x.size
+    power = np.abs(np.fft.ifft(x) * size) ** 2
+    peak = power.max()
+    if peak == 0:
+        return None
+    first, span = path_span(power, power >= threshold * peak, ref_bin)
+    return first, span, shift_of(first, span, size)
+
+
+def shifted_taps(taps, phase, q):
+    """Complex taps of a prototype moved in delay by q / 32 of the alias period."""
+    dc = phase - 3 * (np.arange(8) - 3)
+    return np.asarray(taps, np.complex128) * np.exp(-2j * np.pi * dc * q / (3 * SHIFTS))
 
 
 def sinc8_taps(p):
@@ -120,10 +129,10 @@ def sinc8_taps(p):
     return g / g.sum()
 
 
-def frequency_sinc8(cols, h, ncar):
-    """Fixed eight-column interpolator of doc/chest.rst in double precision,
-    with its linear, extrapolating and hold variants where columns are
-    missing."""
+def frequency_sinc8(cols, h, ncar, shifts=None):
+    """Eight-column interpolator of doc/chest.rst in double precision, with its
+    linear, extrapolating and hold variants where columns are missing, each
+    row moved in delay by its filter shift (0 for the fixed filter)."""
     ncol = (ncar - 1) // 3 + 1
     full = np.zeros((h.shape[0], ncol + 8), np.complex128)
     present = np.zeros(ncol + 8, bool)
@@ -131,6 +140,7 @@ def frequency_sinc8(cols, h, ncar):
     present[cols // 3 + 3] = True
     out = np.zeros((h.shape[0], ncar), np.complex128)
     taps = {1: sinc8_taps(1), 2: sinc8_taps(2)}
+    shifts = np.zeros(h.shape[0], int) if shifts is None else np.asarray(shifts)
     for c in range(ncar):
         j0, p = divmod(c, 3)
         base = j0 + 3
@@ -139,28 +149,49 @@ def frequency_sinc8(cols, h, ncar):
             continue
         win = present[base - 3:base + 5]
         lin = p / 3.0
+        proto = np.zeros(8)
         if win.all():
-            out[:, c] = full[:, base - 3:base + 5] @ taps[p]
+            proto = taps[p]
         elif present[base] and present[base + 1]:
-            out[:, c] = (1 - lin) * full[:, base] + lin * full[:, base + 1]
+            proto[3], proto[4] = 1 - lin, lin
         elif present[base - 1]:
-            out[:, c] = (1 + lin) * full[:, base] - lin * full[:, base - 1]
+            proto[2], proto[3] = -lin, 1 + lin
         else:
-            out[:, c] = full[:, base]
+            proto[3] = 1.0
+        for q in np.unique(shifts):
+            rows = shifts == q
+            out[rows, c] = full[rows, base - 3:base + 5] @ shifted_taps(proto, p, q)
     return out
+
+
+def profile_shifts(cols, h, geometry, threshold, gi=0):
+    """Filter shift of every symbol: each symbol's profile chooses the shift of
+    the next one, and the first symbol keeps the fixed filter."""
+    ncol = (geometry.ncar - 1) // 3 + 1
+    size = geometry.nfft // 4
+    shifts = np.zeros(h.shape[0], int)
+    q = 0
+    for row in range(h.shape[0]):
+        shifts[row] = q
+        x = np.zeros(max(size, ncol), np.complex128)
+        x[cols // 3] = h[row]
+        chosen = select_shift(x[:size], threshold, reference_bin(size, gi))
+        if chosen is not None:
+            q = chosen[2]
+    return shifts
 
 
 def estimate(y, geometry, first_symbol, method="paths", threshold_db=-13.0, skip=None):
     """Channel estimate for every carrier of every symbol. Methods: paths
-    (profile-selected filter), sinc8 (the fixed filter of doc/chest.rst) and
-    linear."""
+    (profile-selected filter shift), sinc8 (the fixed filter of doc/chest.rst)
+    and linear."""
     cols, h = time_interpolate(y, geometry, first_symbol, skip)
     if method == "linear":
         return frequency_linear(cols, h, geometry.ncar)
     if method == "sinc8":
         return frequency_sinc8(cols, h, geometry.ncar)
-    est, _ = frequency_paths(cols, h, geometry.ncar, geometry.nfft, threshold_db)
-    return est
+    shifts = profile_shifts(cols, h, geometry, 10 ** (threshold_db / 10))
+    return frequency_sinc8(cols, h, geometry.ncar, shifts)
 
 
 def sdr_db(h_true, h_est, mask=None):

@@ -16,8 +16,13 @@ import sys
 
 import numpy as np
 
-sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[3] / "rtl" / "chest"))
+ROOT = pathlib.Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "rtl" / "chest"))
+sys.path.insert(0, str(ROOT / "dv" / "model"))
 import gen_chest_rom as rom  # noqa: E402
+from zkmodel import channel  # noqa: E402
+from zkmodel import chest as fchest  # noqa: E402
+from zkmodel.bittrue import fft as btfft  # noqa: E402
 
 LAG_SYMBOLS = 3
 ORDER = [11, 9, 7, 5, 3, 1, 0, 2, 4, 6, 8, 10, 12]
@@ -31,13 +36,16 @@ MER_C = {"qpsk": 6400, "16qam": 6482, "64qam": 6500}
 COHERENT_OTHER = [10, 49, 53]
 DIFF_OTHER = [0, 7, 17, 29, 38, 47, 58, 66, 79, 88, 97, 105]
 FADE_MARGIN_LOG2 = 8.5
+THRESHOLD_13DB = 3285
+THRESHOLD_7DB = 13045
 
 
 def test(seed, nsym, cn_db, paths, layers, tol, doppler=0.0, exps="flat", impulse=(), mode=1,
-         guard=None, reset=None, seg_gain=None):
+         guard=None, reset=None, seg_gain=None, profile=None, ramp=None, thresholds=None, gi=3, offset=0, fixed=False):
     return dict(seed=seed, nsym=nsym, cn_db=cn_db, paths=paths, doppler=doppler, layers=layers,
                 exps=exps, impulse=list(impulse), tol=tol, mode=mode, guard=guard, reset=reset,
-                seg_gain=seg_gain)
+                seg_gain=seg_gain, profile=profile, ramp=ramp,
+                thresholds=thresholds or [(0, THRESHOLD_13DB)], gi=gi, offset=offset, fixed=fixed)
 
 
 TESTS = {
@@ -62,6 +70,38 @@ TESTS = {
     # amplitude of symbol 5)
     "dp_reset_gap": test(14, 20, 45.0, [(0, 1.0), (12, 0.5)], [("dqpsk", 13)], 6,
                          impulse=range(7, 13), reset=("dp_idle", 7), seg_gain=(6, 12, 4.0)),
+    # the requirement's SDR conditions: mode 1, GI 1/4, C/N 20 dB, static and 39.5 Hz Doppler
+    # the GI correlation peak is taken in the middle of its plateau, G/8 = 64 samples into the
+    # fixed grid, so the paths start 25, 250 and 125 samples before that
+    "sdr_11_50_static": test(31, 24, 20.0, None, [("qpsk", 13)], None, profile="1:1/50", gi=0,
+                             offset=39),
+    "sdr_11_50_doppler": test(32, 24, 20.0, None, [("qpsk", 13)], None, profile="1:1/50",
+                              doppler=39.5, gi=0, offset=39),
+    "sdr_11_500_static": test(33, 24, 20.0, None, [("qpsk", 13)], None, profile="1:1/500", gi=0,
+                              offset=-186),
+    "sdr_11_500_doppler": test(34, 24, 20.0, None, [("qpsk", 13)], None, profile="1:1/500",
+                               doppler=39.5, gi=0, offset=-186),
+    "sdr_532_static": test(35, 24, 20.0, None, [("qpsk", 13)], None, profile="5:3:2", gi=0,
+                           offset=-61),
+    "sdr_532_doppler": test(36, 24, 20.0, None, [("qpsk", 13)], None, profile="5:3:2",
+                            doppler=39.5, gi=0, offset=-61),
+    # the fixed filter on the long profiles: the bench's zk_fft returns empty profiles
+    "fixed_11_500_static": test(33, 24, 20.0, None, [("qpsk", 13)], None, profile="1:1/500", gi=0,
+                                offset=-186, fixed=True),
+    "fixed_532_static": test(35, 24, 20.0, None, [("qpsk", 13)], None, profile="5:3:2", gi=0,
+                             offset=-61, fixed=True),
+    # an echo at 300 samples that rises from -19 to -7 dB and crosses the -13 dB threshold
+    "path_cross": test(37, 30, 35.0, [(0, 1.0), (300, 0.11)], [("64qam", 13)], None,
+                       ramp=(1, -19.0, -7.0)),
+    # threshold register moved from -13 to -7 dB and back with a -10 dB echo
+    "threshold": test(38, 26, 35.0, [(0, 1.0), (300, 0.316)], [("16qam", 13)], None,
+                      thresholds=[(0, THRESHOLD_13DB), (12, THRESHOLD_7DB), (19, THRESHOLD_13DB)]),
+    # long echo in mode 3 at GI 1/8, the pruned job and a reset while a job runs
+    "echo_mode3": test(39, 14, 35.0, [(0, 1.0), (813, 0.7)], [("qpsk", 13)], None, mode=3, gi=1),
+    "echo_pruned": test(40, 24, 35.0, [(0, 1.0), (250, 0.6)], [("64qam", 1), ("qpsk", 12)], None,
+                        guard=30),
+    "reset_job": test(41, 22, 35.0, [(0, 1.0), (300, 0.8)], [("qpsk", 13)], None,
+                      reset=("dp", 10.95)),
     "small_m1": test(21, 50, 45.0, [(0, 1.0), (12, 0.5)], [("16qam", 1), ("qpsk", 12)], 6, guard=63),
     "small_m2": test(22, 50, 45.0, [(0, 1.0), (24, 0.5)], [("64qam", 1), ("qpsk", 12)], 6, guard=20,
                      mode=2, exps="vary"),
@@ -69,6 +109,8 @@ TESTS = {
                      mode=3),
     "small_reset": test(24, 60, 45.0, [(0, 1.0), (12, 0.5)], [("qpsk", 1), ("qpsk", 12)], 6, guard=40,
                         reset=("dp", 9.3)),
+    "small_echo": test(25, 30, 35.0, [(0, 1.0), (60, 0.7)], [("qpsk", 1), ("qpsk", 12)], None,
+                       guard=63),
 }
 
 
@@ -112,6 +154,10 @@ def sat(value, width):
     return np.clip(value, -top - 1, top)
 
 
+def sat_path(value):
+    return min(max(value, -4096), 4095)
+
+
 def mer_value(sum_e, mod):
     if sum_e == 0:
         return 65535
@@ -128,6 +174,7 @@ def main():
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     cfg = TESTS[args.test]
+    small = args.test.startswith("small_")
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(cfg["seed"])
@@ -148,12 +195,26 @@ def main():
     # channel per symbol, symbol period at GI 1/4
     t_sym = 1.25 * N_FFT / (512e6 / 63)
     h = np.zeros((nsym, K), complex)
-    phases = rng.uniform(0, 2 * np.pi, len(cfg["paths"]))
-    for n in range(nsym):
-        for p, (delay, amp) in enumerate(cfg["paths"]):
-            rot = phases[p] + (2 * np.pi * cfg["doppler"] * t_sym * n * (p > 0))
-            h[n] += amp * np.exp(1j * rot) * np.exp(-2j * np.pi * carrier * delay / N_FFT)
-    h /= math.sqrt(sum(a * a for _, a in cfg["paths"]))
+    if cfg["profile"] is not None:
+        # the requirement's profiles, with Rayleigh fading of every path at the Doppler frequency
+        powers, delays = channel.PROFILES[cfg["profile"]]
+        gains = channel.path_gains(powers, rng.uniform(0, 2 * np.pi, len(powers)))
+        fading = channel.Fading(cfg["doppler"], len(powers), rng) if cfg["doppler"] else None
+        for n in range(nsym):
+            g = gains if fading is None else gains * fading.gains([n * t_sym], 1.0)[:, 0]
+            for p, delay in enumerate(delays):
+                delay += cfg["offset"]
+                h[n] += g[p] * np.exp(-2j * np.pi * carrier * delay / N_FFT)
+    else:
+        phases = rng.uniform(0, 2 * np.pi, len(cfg["paths"]))
+        for n in range(nsym):
+            for p, (delay, amp) in enumerate(cfg["paths"]):
+                if cfg["ramp"] is not None and cfg["ramp"][0] == p:
+                    _, start_db, end_db = cfg["ramp"]
+                    amp = 10 ** ((start_db + (end_db - start_db) * n / (nsym - 1)) / 20)
+                rot = phases[p] + (2 * np.pi * cfg["doppler"] * t_sym * n * (p > 0))
+                h[n] += amp * np.exp(1j * rot) * np.exp(-2j * np.pi * carrier * delay / N_FFT)
+        h /= math.sqrt(sum(a * a for _, a in cfg["paths"]))
 
     exps = np.zeros(nsym, int)
     if cfg["exps"] == "vary":
@@ -240,7 +301,11 @@ def main():
                         f"{seg} {kinds[n, c]} {seg_layer[seg]} 0 {int(impulse[n])} 1 {exps[n]}\n")
     params = " ".join(str(MOD_CODE[m]) for m, _ in cfg["layers"])
     params += " 7" * (3 - len(cfg["layers"]))
-    (out / "params.txt").write_text(f"{params} {cfg['mode'] - 1}\n")
+    (out / "params.txt").write_text(f"{params} {cfg['mode'] - 1} {cfg['gi']}\n")
+    threshold = np.zeros(nsym, int)
+    for start, value in cfg["thresholds"]:
+        threshold[start:] = value
+    (out / "threshold.txt").write_text(" ".join(str(v) for v in threshold) + "\n")
     (out / "plan.txt").write_text(f"{reset_kind} {reset_at} {restart_index} {wait_idle}\n")
 
     # bit-true stored values
@@ -254,14 +319,16 @@ def main():
     col_car = np.minimum(col_car, K - 1)
     col_present = col_ok & coherent_car[col_car] & in_range[col_car]
     int_taps = {(var, p): rom.taps(var, p) for var in range(4) for p in range(3)}
+    shifted = {(q, var, p): rom.shifted_taps(var, p, q) for q in range(rom.SHIFTS)
+               for var in range(4) for p in range(3)}
     recip = [rom.recip(f) for f in range(128)]
 
     def align(value, shift):
         shift = min(max(shift, -15), 2)
         return value << shift if shift >= 0 else value >> -shift
 
-    def estimate(d, first_symbol):
-        """Bit-true and double-precision estimates of symbol d, inputs from first_symbol on."""
+    def time_columns(d, first_symbol):
+        """Bit-true and double-precision time-interpolated columns of symbol d."""
         m = d + LAG_SYMBOLS
         t_re = np.zeros(ncol, np.int64)
         t_im = np.zeros(ncol, np.int64)
@@ -285,6 +352,10 @@ def main():
             al = v[pl, c] / 16 * 2.0 ** (exps[pl] - exps[d])
             ap = v[pp, c] / 16 * 2.0 ** (exps[pp] - exps[d])
             t_float[j] = (wl * al + wp * ap) / 4
+        return t_re, t_im, t_float
+
+    def frequency(t_re, t_im, t_float, q_bit, q_float):
+        """Bit-true filter with shift q_bit and the double-precision one with q_float."""
         h_re = np.zeros(K, np.int64)
         h_im = np.zeros(K, np.int64)
         h_float = np.zeros(K, complex)
@@ -293,14 +364,50 @@ def main():
             cols = [j0 - 3 + k for k in range(8)]
             pres = [0 <= jj < ncol and col_present[jj] for jj in cols]
             var = variant_of(pres)
-            taps = int_taps[(var, p)]
-            ftaps = _sinc(p) if var == 0 else np.array(taps, float) / 4096.0
-            acc_re = sum(taps[k] * int(t_re[cols[k]]) for k in range(8) if pres[k])
-            acc_im = sum(taps[k] * int(t_im[cols[k]]) for k in range(8) if pres[k])
+            taps = shifted[(q_bit, var, p)]
+            proto = _sinc(p) if var == 0 else np.array(int_taps[(var, p)], float) / 4096.0
+            ftaps = fchest.shifted_taps(proto, p, q_float)
+            acc_re = sum(taps[k][0] * int(t_re[cols[k]]) - taps[k][1] * int(t_im[cols[k]])
+                         for k in range(8) if pres[k])
+            acc_im = sum(taps[k][0] * int(t_im[cols[k]]) + taps[k][1] * int(t_re[cols[k]])
+                         for k in range(8) if pres[k])
             h_re[c] = sat((acc_re + (1 << 13)) >> 14, 15)
             h_im[c] = sat((acc_im + (1 << 13)) >> 14, 15)
             h_float[c] = sum(ftaps[k] * t_float[cols[k]] for k in range(8) if pres[k])
         return h_re, h_im, h_float
+
+    # profile job of a symbol, bit-true and in double precision
+    if cfg["guard"] is None and not small:
+        job_size, job_first, job_count = 512 << mu, 0, 13 * S // 3 + 1
+    else:
+        job_size, job_first, job_count = 64 << mu, 2 * S, S // 3
+    narrow = int(cfg["guard"] is not None and not small)
+    job_scale = 32 if narrow else 4
+    ref_bin = fchest.reference_bin(job_size, cfg["gi"])
+
+    def profile_job(t_re, t_im, t_float, thr):
+        x_re = np.zeros(job_size, np.int64)
+        x_im = np.zeros(job_size, np.int64)
+        x_float = np.zeros(job_size, complex)
+        x_re[:job_count] = t_re[job_first:job_first + job_count]
+        x_im[:job_count] = t_im[job_first:job_first + job_count]
+        x_float[:job_count] = t_float[job_first:job_first + job_count]
+        assert np.all(np.abs(x_re) <= 32768) and np.all(np.abs(x_im) <= 32768)
+        z_re, z_im, z_exp = btfft.ifft_job(x_re, x_im)
+        if cfg["fixed"]:
+            z_re, z_im = np.zeros_like(z_re), np.zeros_like(z_im)
+        power = z_re.astype(np.int64) ** 2 + z_im.astype(np.int64) ** 2
+        peak = int(power.max())
+        report = None
+        if peak > 0:
+            survive = power * 65536 >= thr * peak
+            first, span = fchest.path_span([int(v) >> 16 for v in power], survive, ref_bin)
+            last = first + span
+            report = (sat_path((job_scale * first + 1) // 3), sat_path((job_scale * last + 1) // 3),
+                      fchest.shift_of(first, span, job_size))
+        chosen = None if cfg["fixed"] else fchest.select_shift(x_float, thr / 65536.0, ref_bin)
+        return dict(x_re=x_re, x_im=x_im, z_re=z_re, z_im=z_im, exp=int(z_exp), report=report,
+                    q_float=None if chosen is None else chosen[2])
 
     def seg_power(n, seg):
         sel = in_range & (segment == seg) & (kinds[n] == KIND_DATA)
@@ -330,10 +437,22 @@ def main():
         mer_count = {0: 0, 1: 0, 2: 0}
         mer_reg = {0: 0, 1: 0, 2: 0}
         fades = 0
+        jobs = []
+        q_bit = q_float = 0
         for d in range(first_symbol, nsym - LAG_SYMBOLS):
             valid = d >= first_symbol + 3
             if valid:
-                h_re, h_im, hest = estimate(d, first_symbol)
+                t_re, t_im, t_float = time_columns(d, first_symbol)
+                h_re, h_im, hest = frequency(t_re, t_im, t_float, q_bit, q_float)
+                # the job of d is taken at the start of d + 3 and reported before d + 4 starts
+                job = profile_job(t_re, t_im, t_float, int(threshold[d + LAG_SYMBOLS]))
+                job["symbol"] = d + LAG_SYMBOLS
+                job["shift"] = q_bit
+                jobs.append(job)
+                if job["report"] is not None:
+                    q_bit = job["report"][2]
+                if job["q_float"] is not None:
+                    q_float = job["q_float"]
             unit = 4 / 3 * BETA * 2.0 ** -exps[d] / 16
             rank = {}
             first = True
@@ -387,10 +506,27 @@ def main():
                              ht.real, ht.imag, hf.real, hf.imag, fade, est_fade,
                              cell[0], cell[1], cell[2]))
                 first = False
-        return rows, mer_reg, fades
+        return rows, mer_reg, fades, jobs
 
-    rows0, mer0, fades0 = stream_rows(0)
-    rows1, mer1, fades1 = stream_rows(restart) if cfg["reset"] is not None else ([], mer0, fades0)
+    rows0, mer0, fades0, jobs0 = stream_rows(0)
+    if cfg["reset"] is not None:
+        rows1, mer1, fades1, jobs1 = stream_rows(restart)
+        # a job taken at or after the symbol of the reset is dropped by it
+        cut_symbol = cfg["reset"][1] if cfg["reset"][0] == "dp_idle" else int(cfg["reset"][1])
+        jobs = [j for j in jobs0 if j["symbol"] < cut_symbol] + jobs1
+    else:
+        rows1, mer1, fades1, jobs = [], mer0, fades0, jobs0
+    with open(out / "jobs.txt", "w") as f:
+        f.write(f"{len(jobs)}\n")
+        for job in jobs:
+            reported = job["report"] is not None
+            first_path, last_path, shift = job["report"] if reported else (0, 0, 0)
+            f.write(f"{job['symbol']} {job_size} {narrow} {int(reported)} {first_path} {last_path}"
+                    f" {shift} {job['exp']}\n")
+            for k in range(job_size):
+                f.write(f"{job['x_re'][k]} {job['x_im'][k]} {job['z_re'][k]} {job['z_im'][k]}\n")
+    shifts = [j["report"][2] for j in jobs if j["report"] is not None]
+    reports = [(j["report"][0], j["report"][1]) for j in jobs if j["report"] is not None]
     mer = mer1 if cfg["reset"] is not None else mer0
     with open(out / "expected.txt", "w") as f:
         f.write(f"{len(rows0)} {len(rows1)} {cfg['tol'] if cfg['tol'] is not None else -1}\n")
@@ -399,6 +535,8 @@ def main():
     (out / "mer.txt").write_text(f"{mer[0]} {mer[1]} {mer[2]}\n")
     print(f"{args.test}: mode {cfg['mode']}, carriers {c0} to {c1}, {len(rows0)} + {len(rows1)} cells, "
           f"estimate fades {fades1 if cfg['reset'] else fades0}, MER register {mer}")
+    print(f"{len(jobs)} profile jobs of {job_size} points, {len(reports)} reports, shifts {sorted(set(shifts))}, "
+          f"first and last paths {sorted(set(reports))}")
 
 
 if __name__ == "__main__":

@@ -10,6 +10,8 @@ module tb_zk_chest;
   always #1 clk = ~clk;
 
   zk_mode_e mode;
+  zk_gi_e gi;
+  logic [15:0] threshold;
   zk_param_set_t param_sets[2];
   logic fd_valid;
   logic fd_ready;
@@ -22,8 +24,14 @@ module tb_zk_chest;
   zk_tag_t cell_tag;
   logic [15:0] mer[LAYERS_MAX];
   logic job_valid;
+  logic job_ready;
   zk_cplx_t job_data;
+  logic job_narrow;
+  logic prof_valid;
   logic prof_ready;
+  zk_cplx_t prof_data;
+  logic prof_last;
+  logic [7:0] prof_exp;
   logic path_valid;
   logic [12:0] first_path;
   logic [12:0] last_path;
@@ -34,6 +42,7 @@ module tb_zk_chest;
       .i_rst_n         (rst_n),
       .i_dp_rst_n      (dp_rst_n),
       .i_mode          (mode),
+      .i_gi            (gi),
       .i_param_sets    (param_sets),
       .i_fd_valid      (fd_valid),
       .o_fd_ready      (fd_ready),
@@ -45,14 +54,15 @@ module tb_zk_chest;
       .o_cell_data     (cell_data),
       .o_cell_tag      (cell_tag),
       .o_mer           (mer),
-      .i_path_threshold(16'd3285),
-      .i_job_ready     (1'b0),
-      .i_prof_valid    (1'b0),
-      .i_prof_data     ('0),
-      .i_prof_exp      ('0),
-      .i_prof_last     (1'b0),
+      .i_path_threshold(threshold),
+      .i_job_ready     (job_ready),
+      .i_prof_valid    (prof_valid),
+      .i_prof_data     (prof_data),
+      .i_prof_exp      (prof_exp),
+      .i_prof_last     (prof_last),
       .o_job_valid     (job_valid),
       .o_job_data      (job_data),
+      .o_job_narrow    (job_narrow),
       .o_prof_ready    (prof_ready),
       .o_path_valid    (path_valid),
       .o_first_path    (first_path),
@@ -99,17 +109,78 @@ module tb_zk_chest;
   int sdr_target;
   longint cycles;
 
+  // profile jobs: expected job points, the result zk_fft returns and the report
+  int job_count;
+  int job_symbol[];
+  int job_size[];
+  int job_narrow_exp[];
+  int job_reported[];
+  int job_first[];
+  int job_last[];
+  int job_exp[];
+  int job_x_re[][];
+  int job_x_im[][];
+  int job_z_re[][];
+  int job_z_im[][];
+  int sym_threshold[];
+
+  task automatic load_jobs();
+    int fd;
+    int code;
+    int shift;
+    fd = $fopen("jobs.txt", "r");
+    if (fd == 0) $fatal(1, "jobs.txt missing");
+    code = $fscanf(fd, "%d", job_count);
+    if (code != 1) $fatal(1, "jobs.txt header unparsed");
+    job_symbol = new[job_count];
+    job_size = new[job_count];
+    job_narrow_exp = new[job_count];
+    job_reported = new[job_count];
+    job_first = new[job_count];
+    job_last = new[job_count];
+    job_exp = new[job_count];
+    job_x_re = new[job_count];
+    job_x_im = new[job_count];
+    job_z_re = new[job_count];
+    job_z_im = new[job_count];
+    for (int j = 0; j < job_count; j++) begin
+      code = $fscanf(fd, "%d %d %d %d %d %d %d %d", job_symbol[j], job_size[j], job_narrow_exp[j],
+                     job_reported[j], job_first[j], job_last[j], shift, job_exp[j]);
+      if (code != 8) $fatal(1, "jobs.txt job %0d unparsed", j);
+      job_x_re[j] = new[job_size[j]];
+      job_x_im[j] = new[job_size[j]];
+      job_z_re[j] = new[job_size[j]];
+      job_z_im[j] = new[job_size[j]];
+      for (int k = 0; k < job_size[j]; k++) begin
+        code = $fscanf(fd, "%d %d %d %d", job_x_re[j][k], job_x_im[j][k], job_z_re[j][k],
+                       job_z_im[j][k]);
+        if (code != 4) $fatal(1, "jobs.txt job %0d point %0d unparsed", j, k);
+      end
+    end
+    $fclose(fd);
+    fd = $fopen("threshold.txt", "r");
+    if (fd == 0) $fatal(1, "threshold.txt missing");
+    sym_threshold = new[1024];
+    for (int n = 0; n < 1024; n++) begin
+      code = $fscanf(fd, "%d", sym_threshold[n]);
+      if (code != 1) break;
+    end
+    $fclose(fd);
+  endtask
+
   task automatic load_files();
     int fd;
     int code;
     int mods[3];
     int mode_index;
+    int gi_index;
     fd = $fopen("params.txt", "r");
     if (fd == 0) $fatal(1, "params.txt missing");
-    code = $fscanf(fd, "%d %d %d %d", mods[0], mods[1], mods[2], mode_index);
-    if (code != 4) $fatal(1, "params.txt unparsed");
+    code = $fscanf(fd, "%d %d %d %d %d", mods[0], mods[1], mods[2], mode_index, gi_index);
+    if (code != 5) $fatal(1, "params.txt unparsed");
     $fclose(fd);
     mode = zk_mode_e'(mode_index);
+    gi = zk_gi_e'(gi_index);
     for (int e = 0; e < 2; e++) begin
       param_sets[e] = '0;
       for (int layer = 0; layer < 3; layer++) begin
@@ -126,6 +197,7 @@ module tb_zk_chest;
     code = $fscanf(fd, "%d %d %d", exp_mer[0], exp_mer[1], exp_mer[2]);
     if (code != 3) $fatal(1, "mer.txt unparsed");
     $fclose(fd);
+    load_jobs();
     fd = $fopen("input.txt", "r");
     if (fd == 0) $fatal(1, "input.txt missing");
     code = $fscanf(fd, "%d", in_count);
@@ -279,7 +351,7 @@ module tb_zk_chest;
       if (!fd_valid || fd_ready) begin
         automatic int next = in_pos + ((fd_valid && fd_ready) ? 1 : 0);
         if (next < in_count && !(wait_idle != 0 && !reset_done && next >= reset_at) &&
-            ($urandom_range(
+            !(job_open && in_field[next][1] != 0) && ($urandom_range(
                 99
             ) < valid_pct))
           offer(next);
@@ -289,6 +361,111 @@ module tb_zk_chest;
   end
 
   always_ff @(posedge clk) cell_ready <= ($urandom_range(99) < ready_pct);
+
+  // A symbol whose start takes a job is followed by the next symbol only after the report, so
+  // every job reports before the next start and its shift applies from the next output symbol.
+  logic job_open;
+  logic capture_symbol[int];
+  always_ff @(posedge clk) begin
+    if (!bench_rst_n || in_reset) begin
+      job_open <= 1'b0;
+    end else if (fd_valid && fd_ready && fd_tag.symbol_start) begin
+      if (capture_symbol.exists(in_field[in_pos][3])) job_open <= 1'b1;
+    end else if (path_valid || (prof_valid && prof_ready && prof_last &&
+                                job_reported[job_index] == 0)) begin
+      job_open <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!bench_rst_n) threshold <= 16'(sym_threshold[0]);
+    else if (fd_valid && fd_ready && fd_tag.symbol_start) begin
+      threshold <= 16'(sym_threshold[in_field[in_pos][3]]);
+    end
+  end
+
+  // zk_fft's side of the IFFT job, with random ready and valid
+  int job_index;
+  int job_point;
+  int result_point;
+  int job_phase;
+  int jobs_reported;
+  always_ff @(posedge clk) begin
+    if (!bench_rst_n || !rst_n || !dp_rst_n) begin
+      if (bench_rst_n && (job_point != 0 || job_phase != 0)) begin
+        $fatal(1, "reset while job %0d was past its capture", job_index);
+      end
+      job_point <= 0;
+      result_point <= 0;
+      job_phase <= 0;
+      job_ready <= 1'b0;
+      prof_valid <= 1'b0;
+      if (!bench_rst_n) begin
+        job_index <= 0;
+        jobs_reported <= 0;
+      end
+    end else begin
+      job_ready <= (job_phase == 0) && ($urandom_range(99) < 70);
+      if (job_valid && job_phase != 0) $fatal(1, "job point before the report of job %0d", job_index);
+      if (job_valid && job_ready && job_phase == 0) begin
+        if (job_index >= job_count) $fatal(1, "job beyond the %0d expected", job_count);
+        if (job_narrow != job_narrow_exp[job_index][0]) begin
+          $fatal(1, "job %0d: o_job_narrow %0d", job_index, job_narrow);
+        end
+        if (int'(job_data.re) != job_x_re[job_index][job_point] ||
+            int'(job_data.im) != job_x_im[job_index][job_point]) begin
+          $fatal(1, "job %0d point %0d: (%0d, %0d), model (%0d, %0d)", job_index, job_point,
+                 int'(job_data.re), int'(job_data.im), job_x_re[job_index][job_point],
+                 job_x_im[job_index][job_point]);
+        end
+        job_point <= job_point + 1;
+        if (job_point == job_size[job_index] - 1) begin
+          job_phase <= 1;
+          job_ready <= 1'b0;
+        end
+      end
+      if (job_phase == 1 && (!prof_valid || prof_ready)) begin
+        if (prof_valid && prof_last) begin
+          prof_valid <= 1'b0;
+          if (job_reported[job_index] != 0) begin
+            job_phase <= 2;
+          end else begin
+            // an empty profile makes no report, and the engine is idle again
+            job_phase <= 0;
+            job_point <= 0;
+            result_point <= 0;
+            job_index <= job_index + 1;
+          end
+        end else begin
+          automatic int next = result_point + ((prof_valid && prof_ready) ? 1 : 0);
+          result_point <= next;
+          if ($urandom_range(99) < 80) begin
+            prof_valid <= 1'b1;
+            prof_data.re <= 16'(job_z_re[job_index][next]);
+            prof_data.im <= 16'(job_z_im[job_index][next]);
+            prof_last <= (next == job_size[job_index] - 1);
+            prof_exp <= 8'(job_exp[job_index]);
+          end else begin
+            prof_valid <= 1'b0;
+          end
+        end
+      end
+      if (path_valid) begin
+        if (job_phase != 2) $fatal(1, "path report without a finished job");
+        if ($signed(first_path) != 13'(job_first[job_index]) ||
+            $signed(last_path) != 13'(job_last[job_index])) begin
+          $fatal(1, "job %0d report: first %0d last %0d, model %0d %0d", job_index,
+                 $signed(first_path), $signed(last_path), job_first[job_index],
+                 job_last[job_index]);
+        end
+        job_index <= job_index + 1;
+        jobs_reported <= jobs_reported + 1;
+        job_point <= 0;
+        result_point <= 0;
+        job_phase <= 0;
+      end
+    end
+  end
 
   // channel estimates seen inside the equalizer, in output order
   int  h_pos;
@@ -305,7 +482,7 @@ module tb_zk_chest;
       sdr_cells <= 0;
     end else if (in_reset) begin
       h_pos <= count_before;
-    end else if (dut.u_equalize.valid_r[4] && dut.u_equalize.meta_r[4].out) begin
+    end else if (dut.u_equalize.valid_r[5] && dut.u_equalize.meta_r[5].out) begin
       if (h_pos >= (reset_done ? out_total : count_before)) begin
         $fatal(1, "more channel estimates than expected cells");
       end
@@ -428,6 +605,7 @@ module tb_zk_chest;
     if (!$value$plusargs("min_est_fades=%d", min_est_fades)) min_est_fades = 0;
     sdr_target = $test$plusargs("sdr_target");
     load_files();
+    for (int j = 0; j < job_count; j++) capture_symbol[job_symbol[j]] = 1'b1;
     bench_rst_n = 1'b0;
     repeat (5) @(posedge clk);
     bench_rst_n <= 1'b1;
@@ -444,6 +622,14 @@ module tb_zk_chest;
       end
     join_any
     if (cell_valid) $fatal(1, "cells beyond the expected %0d", out_total);
+    if (job_index != job_count) $fatal(1, "%0d of %0d jobs done", job_index, job_count);
+    begin
+      automatic int want = 0;
+      for (int j = 0; j < job_count; j++) want += job_reported[j];
+      if (jobs_reported != want) $fatal(1, "%0d path reports, %0d expected", jobs_reported, want);
+    end
+    $display("jobs %0d, path reports %0d, each equal to the model's first and last path",
+             job_count, jobs_reported);
     if (reset_kind != 0) begin
       $display("reset %s after %0d carriers, %0d of %0d cells before it, %0d after",
                reset_kind == 1 ? "i_rst_n" : "i_dp_rst_n", reset_at, cells_before_reset,
