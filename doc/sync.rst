@@ -405,12 +405,12 @@ Lock monitor
 
 While locked, the correlator keeps running with the accepted mode and GI (the
 tracking correlator) and every block is checked as during the search, with pk
-compared with the previous block's pk. A lasting jump of the peak, such as a
-transmitter handover that delays the first path, therefore fails one block and
-not every later one. The window follows the paths through the reports of
-zk_chest, and T0 stays where the acceptance put it. A block that fails
-increments a failure count, a block that passes clears it, so in the small
-build a loss takes K times as many periods as the
+compared with the pk of the last block that passed the threshold. A lasting
+jump of the peak, such as a transmitter handover that delays the first path,
+therefore fails one block and not every later one. The window follows the
+paths through the reports of zk_chest, and T0 stays where the acceptance put
+it. A block that fails increments a failure count, a block that passes clears
+it, so in the small build a loss takes K times as many periods as the
 count. When the count reaches ``i_lock_hysteresis`` (0 acts as 1), the
 lock is lost: ``o_gi_lock`` falls, the loops, window offset and impulse hold
 are cleared, and the search restarts with the first allowed hypothesis at the

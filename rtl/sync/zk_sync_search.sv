@@ -372,6 +372,8 @@ module zk_sync_search
           end
         end
         SEARCH_LOCKED: begin
+          // the reference follows the peak, so a lasting jump of the paths fails one block
+          if (end_b_r && pass_b_r) reference_r <= pos_b_r;
           if (end_b_r) begin
             if (good_b_r) begin
               fail_r <= '0;

@@ -101,6 +101,8 @@ TESTS.update({
     "dp_reset": dict(mode=0, gi=0, dp_reset=1),
     "lock_loss": dict(mode=0, gi=0, switch=(1, 1)),
     "window_move": dict(mode=0, gi=1, path=1, extra_symbols=12),
+    # the first path moves 40 samples late in mid-stream, as at a transmitter handover
+    "handover": dict(mode=0, gi=3, path=2, handover=40, extra_symbols=24),
     "impulse": dict(mode=0, gi=1, impulse=1, extra_symbols=10),
     "level_step": dict(mode=0, gi=1, level=1, extra_symbols=26),
 })
@@ -144,7 +146,8 @@ def main():
                force_mode_en=int(forced_mode is not None), force_mode=forced_mode or 0,
                force_gi_en=int(forced_gi is not None), force_gi=forced_gi or 0,
                dp_reset_at=-1, switch_at=-1, mode2=0, gi2=0, impulse_at=-1, impulse_len=0, level_at=-1,
-               path=spec.get("path", 0), ppm_x100=int(round(ppm * 100)))
+               path=spec.get("path", 0), ppm_x100=int(round(ppm * 100)), handover_at=-1,
+               handover=0)
 
     x = ofdm(rng, build, mode, gi, nsym)
     x = np.concatenate([x[length - first:length], x])
@@ -159,6 +162,12 @@ def main():
     if spec.get("dp_reset"):
         cfg["dp_reset_at"] = x.size
         x = np.concatenate([x, ofdm(rng, build, mode, gi, nsym)[:nsym * length]])
+    if spec.get("handover"):
+        # from this sample on the signal arrives later, its last samples repeated
+        at = x.size - 20 * length + length // 2
+        late = spec["handover"]
+        cfg.update(handover_at=at, handover=late)
+        x = np.concatenate([x[:at], x[at - late:]])
     if spec.get("impulse"):
         # a burst inside the useful part of a symbol late in the signal
         sym = (x.size - first) // length - 4

@@ -104,6 +104,8 @@ module tb_zk_sync;
   int cfg_impulse_len;
   int cfg_level_at;
   int cfg_path;
+  int cfg_handover_at;
+  int cfg_handover;
   int cfg_ppm_x100;
   int cfg_cfo_word;
   int cfg_sfo_word;
@@ -139,6 +141,8 @@ module tb_zk_sync;
         "impulse_len": cfg_impulse_len = value;
         "level_at": cfg_level_at = value;
         "path": cfg_path = value;
+        "handover_at": cfg_handover_at = value;
+        "handover": cfg_handover = value;
         "ppm_x100": cfg_ppm_x100 = value;
         "cfo_word": cfg_cfo_word = value;
         "sfo_word": cfg_sfo_word = value;
@@ -473,11 +477,19 @@ module tb_zk_sync;
     sfo_valid <= 1'b0;
   endtask
 
-  // path reports on the fixed grid: +6, the same again, then -10 from the nominal position
+  // path reports on the fixed grid: +6, the same again, then -10 from the nominal position;
+  // for a handover one report a window, the first path late once zk_chest's four-symbol time
+  // interpolation and its job have seen only the later signal
   task automatic send_path(int rel);
     int p;
-    if (rel != 3 && rel != 6 && rel != 9) return;
-    p = exp_guard / 8 + ((rel == 9) ? -10 : 6);
+    if (cfg_path == 2) begin
+      if (rel < 2) return;
+      p = exp_guard / 8;
+      if (fed > cfg_handover_at + 6 * (exp_n + exp_guard)) p += cfg_handover;
+    end else begin
+      if (rel != 3 && rel != 6 && rel != 9) return;
+      p = exp_guard / 8 + ((rel == 9) ? -10 : 6);
+    end
     repeat (100) @(posedge clk);
     first_path <= PATH_W'(p);
     last_path  <= PATH_W'(p);
@@ -588,7 +600,14 @@ module tb_zk_sync;
       $fatal(1, "lock lost %0d times", losses);
     end
     if (cfg_pilot != 0) check_tracking();
-    if (cfg_path != 0) begin
+    if (cfg_path == 2) begin
+      // the move is limited to G/8, so the window then starts inside the later guard interval
+      if (moves_seen != 1 || move_sum != exp_guard / 8) begin
+        $fatal(1, "handover: %0d window moves, sum %0d, expected one of %0d", moves_seen,
+               move_sum, exp_guard / 8);
+      end
+      $display("handover: one window move of %0d, lock held", move_sum);
+    end else if (cfg_path != 0) begin
       if (moves_seen != 2 || move_sum != -10) begin
         $fatal(1, "window moves: %0d seen, sum %0d, expected 2 and -10", moves_seen, move_sum);
       end
