@@ -58,7 +58,6 @@ module zk_chest_profile
     PROF_RECEIVE,
     PROF_LIMIT,
     PROF_SCAN,
-    PROF_TOTAL,
     PROF_SPAN,
     PROF_REPORT
   } state_e;
@@ -193,7 +192,7 @@ module zk_chest_profile
   assign scan_read = (state_r == PROF_SCAN) && (scan_n_r != size_r);
 
   always_ff @(posedge i_clk) begin
-    if (state_r == PROF_LIMIT || state_r == PROF_TOTAL) scan_n_r <= '0;
+    if (state_r == PROF_LIMIT) scan_n_r <= '0;
     else if (scan_read) scan_n_r <= scan_n_r + 1'b1;
   end
 
@@ -291,13 +290,11 @@ module zk_chest_profile
     else limit_step_r <= limit_step_r + 1'b1;
   end
 
-  // survivors of the two scans, the first for the weight totals
-  logic pass_r;
+  // survivors and the span of the paths
   logic survive_r;
   logic survive_valid_r;
   logic survive_last_r;
   logic [BIN_W-1:0] survive_bin_r;
-  logic [15:0] survive_weight_r;
   logic scan_end;
   logic [BIN_W-1:0] ref_bin_r;
   logic signed [POS_W-1:0] best_first;
@@ -308,11 +305,8 @@ module zk_chest_profile
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       survive_valid_r <= 1'b0;
-      pass_r <= 1'b0;
     end else begin
       survive_valid_r <= (state_r == PROF_SCAN) && pw_valid_r[2];
-      if (state_r == PROF_LIMIT) pass_r <= 1'b0;
-      else if (scan_end) pass_r <= 1'b1;
     end
   end
 
@@ -321,7 +315,6 @@ module zk_chest_profile
       survive_r <= ({power_r, 16'h0000} >= limit_r);
       survive_bin_r <= pw_bin_r[2];
       survive_last_r <= pw_last_r[2];
-      survive_weight_r <= power_r[POWER_W-1:16];
     end
   end
 
@@ -338,15 +331,11 @@ module zk_chest_profile
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_size   (size_r),
-      .i_log2   (log2_r),
       .i_ref_bin(ref_bin_r),
       .i_clear  (state_r == PROF_LIMIT),
-      .i_totals (!pass_r),
       .i_valid  (survive_valid_r && survive_r),
       .i_bin    (survive_bin_r),
-      .i_weight (survive_weight_r),
       .i_wrap   ((state_r == PROF_SPAN) && (span_step_r == '0)),
-      .i_prepare((state_r == PROF_TOTAL) && (span_step_r == 4'd2)),
       .o_first  (best_first),
       .o_span   (best_span)
   );
@@ -371,13 +360,12 @@ module zk_chest_profile
   );
   assign scale_log2 = narrow_r ? 3'd5 : 3'd2;
 
-  // step count of the totals and span states
   always_ff @(posedge i_clk) begin
-    if (state_r != PROF_SPAN && state_r != PROF_TOTAL) span_step_r <= '0;
+    if (state_r != PROF_SPAN) span_step_r <= '0;
     else span_step_r <= span_step_r + 1'b1;
   end
 
-  // the wrap candidate leaves the scoring at step 6
+  // the wrap candidate leaves the scoring at step 5
   always_ff @(posedge i_clk) begin
     if (state_r == PROF_SPAN) begin
       case (span_step_r)
@@ -444,8 +432,7 @@ module zk_chest_profile
           else if (receive_end) state_r <= PROF_LIMIT;
         end
         PROF_LIMIT:   if (limit_step_r == 2'd2) state_r <= PROF_SCAN;
-        PROF_SCAN:    if (scan_end) state_r <= pass_r ? PROF_SPAN : PROF_TOTAL;
-        PROF_TOTAL:   if (span_step_r == 4'd5) state_r <= PROF_SCAN;
+        PROF_SCAN:    if (scan_end) state_r <= PROF_SPAN;
         PROF_SPAN:    if (span_step_r == 4'd10) state_r <= PROF_REPORT;
         PROF_REPORT:  state_r <= PROF_IDLE;
         default:      state_r <= PROF_IDLE;

@@ -64,31 +64,29 @@ def frequency_linear(cols, h, ncar):
 SHIFTS = 32
 
 
-def path_span(weight, survive, ref_bin):
+def path_span(survive, ref_bin):
     """First bin and span of the channel in the circle of surviving bins.
 
     Every gap between survivors is a candidate outside of the channel. The
-    channel it leaves is placed so that its weighted centroid lies nearest to
-    ref_bin, where the GI correlation put the paths, and scored by that
-    distance plus a quarter of its span, both times the total weight. The
-    lowest score wins (ties: the lowest gap, the wrap gap last)."""
+    first bin of the channel it leaves is placed at its alias nearest to
+    ref_bin, where the GI correlation's leading edge puts the first path, and
+    scored 8 d + s (d that distance, s the span). The lowest score wins (ties:
+    the lowest gap, the wrap gap last)."""
     size = survive.size
-    w = [weight[n] if survive[n] else 0 for n in range(size)]
-    bins = [n for n in range(size) if survive[n]]
-    total = sum(w)
-    moment = sum(n * w[n] for n in range(size))
-    prefix = np.cumsum(w)
-    gaps = [(bins[i + 1], bins[i], prefix[bins[i]]) for i in range(len(bins) - 1)]
-    gaps.append((bins[0], bins[-1], 0))
+    bins = [int(b) for b in np.nonzero(survive)[0]]
+    gaps = [(bins[i + 1], bins[i]) for i in range(len(bins) - 1)] + [(bins[0], bins[-1])]
     best = None
-    for first, last, before in gaps:
-        x = moment + size * before - ref_bin * total
-        alias = 0 if 2 * x < size * total else (1 if 2 * x < 3 * size * total else 2)
+    for first, last in gaps:
         span = (last - first) % size
-        score = abs(x - alias * size * total) + (span * total) // 4
+        offset = (ref_bin - first) % size
+        if offset > size // 2:
+            pos, dist = ref_bin - offset + size, size - offset
+        else:
+            pos, dist = ref_bin - offset, offset
+        score = 8 * dist + span
         if best is None or score < best[0]:
-            best = (score, first - alias * size, span)
-    return int(best[1]), int(best[2])
+            best = (score, pos, span)
+    return best[1], best[2]
 
 
 def reference_bin(size, gi):
@@ -112,7 +110,7 @@ def select_shift(x, threshold, ref_bin):
     peak = power.max()
     if peak == 0:
         return None
-    first, span = path_span(power, power >= threshold * peak, ref_bin)
+    first, span = path_span(power >= threshold * peak, ref_bin)
     return first, span, shift_of(first, span, size)
 
 

@@ -71,25 +71,24 @@ TESTS = {
     "dp_reset_gap": test(14, 20, 45.0, [(0, 1.0), (12, 0.5)], [("dqpsk", 13)], 6,
                          impulse=range(7, 13), reset=("dp_idle", 7), seg_gain=(6, 12, 4.0)),
     # the requirement's SDR conditions: mode 1, GI 1/4, C/N 20 dB, static and 39.5 Hz Doppler
-    # the GI correlation peak is taken in the middle of its plateau, G/8 = 64 samples into the
-    # fixed grid, so the paths start 25, 250 and 125 samples before that
+    # paths placed on the fixed grid where zk_sync's leading edge puts them (offset "sync")
     "sdr_11_50_static": test(31, 24, 20.0, None, [("qpsk", 13)], None, profile="1:1/50", gi=0,
-                             offset=39),
+                             offset="sync"),
     "sdr_11_50_doppler": test(32, 24, 20.0, None, [("qpsk", 13)], None, profile="1:1/50",
-                              doppler=39.5, gi=0, offset=39),
+                              doppler=39.5, gi=0, offset="sync"),
     "sdr_11_500_static": test(33, 24, 20.0, None, [("qpsk", 13)], None, profile="1:1/500", gi=0,
-                              offset=-186),
+                              offset="sync"),
     "sdr_11_500_doppler": test(34, 24, 20.0, None, [("qpsk", 13)], None, profile="1:1/500",
-                               doppler=39.5, gi=0, offset=-186),
+                               doppler=39.5, gi=0, offset="sync"),
     "sdr_532_static": test(35, 24, 20.0, None, [("qpsk", 13)], None, profile="5:3:2", gi=0,
-                           offset=-61),
+                           offset="sync"),
     "sdr_532_doppler": test(36, 24, 20.0, None, [("qpsk", 13)], None, profile="5:3:2",
-                            doppler=39.5, gi=0, offset=-61),
+                            doppler=39.5, gi=0, offset="sync"),
     # the fixed filter on the long profiles: the bench's zk_fft returns empty profiles
     "fixed_11_500_static": test(33, 24, 20.0, None, [("qpsk", 13)], None, profile="1:1/500", gi=0,
-                                offset=-186, fixed=True),
+                                offset="sync", fixed=True),
     "fixed_532_static": test(35, 24, 20.0, None, [("qpsk", 13)], None, profile="5:3:2", gi=0,
-                             offset=-61, fixed=True),
+                             offset="sync", fixed=True),
     # an echo at 300 samples that rises from -19 to -7 dB and crosses the -13 dB threshold
     "path_cross": test(37, 30, 35.0, [(0, 1.0), (300, 0.11)], [("64qam", 13)], None,
                        ramp=(1, -19.0, -7.0)),
@@ -154,6 +153,15 @@ def sat(value, width):
     return np.clip(value, -top - 1, top)
 
 
+def sync_offset(powers, delays, guard):
+    """Position of the first path on the fixed grid: zk_sync takes the leading edge of the GI
+    correlation (half its peak) G/2 later as its timing, and the grid puts that at G/8."""
+    x = np.arange(-2 * guard, max(delays) + 2 * guard)
+    corr = sum(p * np.clip(1 - np.abs(x - d) / guard, 0, None) for p, d in zip(powers, delays))
+    edge = int(x[np.argmax(corr >= corr.max() / 2)])
+    return guard // 8 - (edge + guard // 2)
+
+
 def sat_path(value):
     return min(max(value, -4096), 4095)
 
@@ -198,12 +206,15 @@ def main():
     if cfg["profile"] is not None:
         # the requirement's profiles, with Rayleigh fading of every path at the Doppler frequency
         powers, delays = channel.PROFILES[cfg["profile"]]
+        offset = cfg["offset"]
+        if offset == "sync":
+            offset = sync_offset(powers, delays, N_FFT >> (cfg["gi"] + 2))
         gains = channel.path_gains(powers, rng.uniform(0, 2 * np.pi, len(powers)))
         fading = channel.Fading(cfg["doppler"], len(powers), rng) if cfg["doppler"] else None
         for n in range(nsym):
             g = gains if fading is None else gains * fading.gains([n * t_sym], 1.0)[:, 0]
             for p, delay in enumerate(delays):
-                delay += cfg["offset"]
+                delay += offset
                 h[n] += g[p] * np.exp(-2j * np.pi * carrier * delay / N_FFT)
     else:
         phases = rng.uniform(0, 2 * np.pi, len(cfg["paths"]))
@@ -401,7 +412,7 @@ def main():
         report = None
         if peak > 0:
             survive = power * 65536 >= thr * peak
-            first, span = fchest.path_span([int(v) >> 16 for v in power], survive, ref_bin)
+            first, span = fchest.path_span(survive, ref_bin)
             last = first + span
             report = (sat_path((job_scale * first + 1) // 3), sat_path((job_scale * last + 1) // 3),
                       fchest.shift_of(first, span, job_size))
