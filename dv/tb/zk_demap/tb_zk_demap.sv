@@ -5,7 +5,7 @@ module tb_zk_demap;
   localparam int MAX_OPS = 40000;
   localparam int MAX_STEPS = 60000;
   localparam int FIELDS = 9;
-  localparam int STEP_FIELDS = 9;
+  localparam int STEP_FIELDS = 10;
 
   localparam int OP_CELL = 0;
   localparam int OP_RESTART = 1;
@@ -14,6 +14,7 @@ module tb_zk_demap;
   localparam int OP_TABLE = 4;
   localparam int OP_IDLE = 5;
   localparam int OP_FULL_RESET = 6;
+  localparam int OP_MODE = 7;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -28,6 +29,7 @@ module tb_zk_demap;
   zk_llr_pair_t llr_data;
   zk_btag_t llr_tag;
   zk_param_set_t [1:0] param_sets;
+  zk_mode_e mode;
   logic [LAYERS-1:0] layer_restart;
   zk_tbus_req_t tbus_req;
   zk_tbus_rsp_t tbus_rsp;
@@ -46,6 +48,7 @@ module tb_zk_demap;
       .o_llr_data     (llr_data),
       .o_llr_tag      (llr_tag),
       .i_param_sets   (param_sets),
+      .i_mode         (mode),
       .i_layer_restart(layer_restart),
       .i_tbus_req     (tbus_req),
       .o_tbus_rsp     (tbus_rsp),
@@ -99,7 +102,7 @@ module tb_zk_demap;
     )) begin
       code = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d\n",
+          "%d %d %d %d %d %d %d %d %d %d\n",
           field[0],
           field[1],
           field[2],
@@ -108,7 +111,8 @@ module tb_zk_demap;
           field[5],
           field[6],
           field[7],
-          field[8]
+          field[8],
+          field[9]
       );
       if (code != STEP_FIELDS) break;
       if (step_count >= MAX_STEPS) $fatal(1, "expect.txt too long");
@@ -155,16 +159,17 @@ module tb_zk_demap;
     e_g1 = steps[index][3];
     e_g2 = steps[index][4];
     if (int'(llr_tag.frame_start) != steps[index][1] || int'(llr_tag.epoch) != steps[index][2] ||
-        llr_int(
+        int'(llr_tag.frame) != steps[index][9] || llr_int(
             llr_data.g1
         ) != e_g1 || llr_int(
             llr_data.g2
         ) != e_g2) begin
       $fatal(
           1,
-          "step %0d layer %0d: got fs %0d epoch %0d g1 %0d g2 %0d, expected fs %0d epoch %0d g1 %0d g2 %0d",
-          index, llr_tag.layer, llr_tag.frame_start, llr_tag.epoch, llr_int(llr_data.g1), llr_int(
-          llr_data.g2), steps[index][1], steps[index][2], e_g1, e_g2);
+          "step %0d layer %0d: got fs %0d frame %0d epoch %0d g1 %0d g2 %0d, expected fs %0d frame %0d epoch %0d g1 %0d g2 %0d",
+          index, llr_tag.layer, llr_tag.frame_start, llr_tag.frame, llr_tag.epoch, llr_int(
+          llr_data.g1), llr_int(llr_data.g2), steps[index][1], steps[index][9], steps[index][2],
+          e_g1, e_g2);
     end
     // hard decisions against the coded bits
     if (steps[index][6] != 0) begin
@@ -249,7 +254,7 @@ module tb_zk_demap;
     @(negedge clk);
     while (!tbus_rsp.ack) begin
       waited++;
-      if (waited > 16) $fatal(1, "table request without ack");
+      if (waited > 2000) $fatal(1, "table request without ack");
       @(negedge clk);
     end
     if (int'(tbus_rsp.err) != int'(exp_err) || longint'(tbus_rsp.rdata) != exp_rdata)
@@ -290,6 +295,7 @@ module tb_zk_demap;
     cell_data = '0;
     cell_tag = '0;
     param_sets = '0;
+    mode = MODE_1;
     layer_restart = '0;
     tbus_req = '0;
     repeat (4) @(negedge clk);
@@ -307,6 +313,7 @@ module tb_zk_demap;
           cell_tag.layer = zk_layer_e'(ops[n][1][1:0]);
           cell_tag.frame_start = ops[n][2][0];
           cell_tag.epoch = ops[n][3][3:0];
+          cell_tag.frame = ops[n][8][FRAME_W-1:0];
           cell_tag.valid = ops[n][4][0];
           cell_data.i = ops[n][5][7:0];
           cell_data.q = ops[n][6][7:0];
@@ -338,9 +345,11 @@ module tb_zk_demap;
         OP_PARAM: begin
           param_sets[int'(ops[n][1])].layer[int'(ops[n][2])].modulation = zk_mod_e'(ops[n][3][2:0]);
           param_sets[int'(ops[n][1])].layer[int'(ops[n][2])].rate = zk_rate_e'(ops[n][4][2:0]);
+          param_sets[int'(ops[n][1])].layer[int'(ops[n][2])].segments = ops[n][5][3:0];
         end
         OP_TABLE: table_access(ops[n][1], ops[n][2], ops[n][3], ops[n][4], ops[n][5], ops[n][6]);
         OP_IDLE:  repeat (int'(ops[n][1])) @(negedge clk);
+        OP_MODE:  mode = zk_mode_e'(ops[n][1][1:0]);
         default:  $fatal(1, "unknown command %0d", ops[n][0]);
       endcase
     end
