@@ -64,16 +64,19 @@ differs from the present target by more than the move margin, 2 samples
 after reset.
 
 Before the first report the window sits where the GI correlation put it,
-which for a long echo at the same level can be anywhere across the echo
-span, and zk_chest filters with its unshifted filter. Because zk_chest's
-choice and zk_sync's move both come from the same report, and the move is
-derotated by zk_pilot, a move never changes the profile that zk_chest
+and zk_chest filters with its unshifted filter. zk_sync times the window from
+the leading edge of the correlation rather than its peak, so the first path
+sits near G/8 on the fixed grid even for a long echo at the same level, whose
+correlation is flat over the echo span. zk_chest reads the ambiguous delay
+profile of such an echo with its first path near that position. Because
+zk_chest's choice and zk_sync's move both come from the same report, and the
+move is derotated by zk_pilot, a move never changes the profile that zk_chest
 measures.
 
 When the first path jumps later in mid-stream, as at a transmitter handover,
-the GI correlation peak jumps with it. The lock monitor compares each block's
-peak with the previous block's, so the jump costs one failed block, which the
-lock hysteresis absorbs. zk_chest's next report after the time interpolation
+the GI correlation jumps with it. The lock monitor compares each block's
+position with the previous passing block's, so the jump costs one failed
+block, which the lock hysteresis absorbs. zk_chest's next report after the time interpolation
 has flushed the old pilots (four symbols) gives the new first path, and the
 window moves once. At GI 1/32 in mode 1 (G = 64) a path that moves 40 samples
 late asks for want = 40 - 8 = 32, which the upper bound limits to 8, so the

@@ -279,8 +279,19 @@ G of 32 or more        1      4
 These are ``AVERAGE_LOG2``, ``AVERAGE_LONG_LOG2`` and ``SHORT_GUARD_LOG2`` in
 ``zk_sync_pkg``. The block sum S(pc) is m at position pc summed over the K
 periods of the block. In the last period of the block the peak is the first
-largest S, with its pc (pk) and the C of that sample (Cpk, from the last
-period alone). At the last sample of the block the block passes when
+largest S, with its pc and the C of that sample (Cpk, from the last period
+alone). The block's position pk is the peak's pc. For a guard of 256 samples
+or more, once a block of the hypothesis (or of the lock) has passed the
+threshold, pk is taken from the leading edge of the correlation instead: among
+the positions of the last period whose S reaches Sp >> 1, Sp being the
+previous block's peak S, the first one counted cyclically from the position
+half a period (L >> 1) before the previous block's pk, plus G >> 1, modulo L.
+If no position reaches that level, pk is the peak's pc. For one path the
+correlation is a triangle and the edge lies G/2 before its peak, so pk is the
+peak. For a long echo the correlation is a plateau over the echo span, on
+which the peak wanders from block to block, while pk stays at the first path.
+Shorter guards keep the peak, because there the edge moves by more than the
+position tolerance from block to block.
 
 .. code-block:: text
 

@@ -26,6 +26,8 @@ package zk_sync_pkg;
   localparam int ENERGY_W = 22;
   localparam int PERIOD_W = 15;
   localparam int PATH_W = 13;
+  // guards from 256 samples on are timed from the correlation's leading edge
+  localparam int EDGE_G_LOG2_MIN = 8;
   localparam int ANGLE_W = 16;
   localparam int CORDIC_W = 30;
   localparam int CORDIC_STEPS = 14;

@@ -260,6 +260,69 @@ module zk_sync_search
     end
   end
 
+  // Leading edge: the first position, counted from half a period away from the
+  // reference, whose sum reaches half the previous block's peak, taken G/2 later.
+  // It sits at the peak for one path and at the first path of a long echo, whose
+  // correlation is a plateau on which the peak wanders. Short guards keep the peak,
+  // because their edge jitters by more than the position tolerance.
+  logic [AVERAGE_W-1:0] edge_level_r;
+  logic edge_ok_r;
+  logic [PERIOD_W-1:0] edge_start_r;
+  logic [PERIOD_W-1:0] edge_advance;
+  logic [PERIOD_W:0] edge_offset;
+  logic [PERIOD_W-1:0] edge_dist;
+  logic [PERIOD_W:0] edge_shifted;
+  logic [PERIOD_W-1:0] edge_pos;
+  logic edge_hit;
+  logic edge_better;
+  logic edge_found_r;
+  logic [PERIOD_W-1:0] edge_dist_r;
+  logic [PERIOD_W-1:0] edge_pos_r;
+  logic edge_found_nxt;
+  logic [PERIOD_W-1:0] edge_pos_nxt;
+  logic [PERIOD_W-1:0] block_pos;
+
+  assign edge_advance = (PERIOD_W'(1'b1) << o_g_log2) >> 1;
+  assign edge_offset = {1'b0, sum_pos_r} - {1'b0, edge_start_r};
+  assign edge_dist = edge_offset[PERIOD_W] ? PERIOD_W'(edge_offset + {1'b0, period_r}) :
+      PERIOD_W'(edge_offset);
+  assign edge_shifted = {1'b0, sum_pos_r} + {1'b0, edge_advance};
+  assign edge_pos = (edge_shifted >= {1'b0, period_r}) ? PERIOD_W'(edge_shifted - {1'b0, period_r}) :
+      PERIOD_W'(edge_shifted);
+  assign edge_hit = edge_ok_r && (o_g_log2 >= 4'(unsigned'(EDGE_G_LOG2_MIN))) &&
+      (sum_mag_r >= edge_level_r);
+  assign edge_better = edge_hit && ((sum_pos_r == '0) || !edge_found_r || edge_dist < edge_dist_r);
+  assign edge_found_nxt = edge_better || (edge_found_r && (sum_pos_r != '0));
+  assign edge_pos_nxt = edge_better ? edge_pos : edge_pos_r;
+  assign block_pos = edge_found_nxt ? edge_pos_nxt : peak_pos_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      edge_found_r <= 1'b0;
+    end else if (peak_valid) begin
+      edge_found_r <= edge_found_nxt;
+    end
+  end
+
+  // the level comes from a passing block of the same hypothesis
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || o_restart) begin
+      edge_ok_r <= 1'b0;
+    end else if (end_b_r && pass_b_r) begin
+      edge_ok_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (peak_valid && edge_better) begin
+      edge_dist_r <= edge_dist;
+      edge_pos_r  <= edge_pos;
+    end
+    if (peak_valid && sum_end_r) edge_level_r <= peak_nxt >> 1;
+    edge_start_r <= (reference_r >= (period_r >> 1)) ? reference_r - (period_r >> 1) :
+        reference_r + (period_r - (period_r >> 1));
+  end
+
   // stage a, block pass and position difference
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -272,8 +335,8 @@ module zk_sync_search
   always_ff @(posedge i_clk) begin
     if (peak_valid && sum_end_r) begin
       pass_a_r <= (COMPARE_W'(peak_nxt) >= (COMPARE_W'(threshold_r) << block_log2_r));
-      diff_a_r <= $signed((PERIOD_W + 2)'(peak_pos_nxt) - (PERIOD_W + 2)'(reference_r));
-      pos_a_r  <= peak_pos_nxt;
+      diff_a_r <= $signed((PERIOD_W + 2)'(block_pos) - (PERIOD_W + 2)'(reference_r));
+      pos_a_r  <= block_pos;
     end
   end
 
