@@ -85,10 +85,7 @@ module zk_demod
   logic                                           job_valid;
   logic                                           job_ready;
   zk_cplx_t                                       job_data;
-  // zk_fft takes i_job_narrow once its pruned job lands
-  /* verilator lint_off UNUSEDSIGNAL */
-  (* unused *)logic                                           job_narrow;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                           job_narrow;
   logic                                           prof_valid;
   logic                                           prof_ready;
   zk_cplx_t                                       prof_data;
@@ -339,7 +336,7 @@ module zk_demod
       .i_job_valid   (job_valid),
       .o_job_ready   (job_ready),
       .i_job_data    (job_data),
-      .i_job_narrow  (1'b0),
+      .i_job_narrow  (job_narrow),
       .o_prof_valid  (prof_valid),
       .i_prof_ready  (prof_ready),
       .o_prof_data   (prof_data),
