@@ -162,33 +162,36 @@ def frequency_sinc8(cols, h, ncar, shifts=None):
     return out
 
 
-def profile_shifts(cols, h, geometry, threshold, gi=0):
+def profile_shifts(cols, h, geometry, threshold, first_path):
     """Filter shift of every symbol: each symbol's profile chooses the shift of
-    the next one, and the first symbol keeps the fixed filter."""
+    the next one, and the first symbol keeps the fixed filter. first_path is
+    where the receiver's window puts the first path, in samples."""
     ncol = (geometry.ncar - 1) // 3 + 1
     size = geometry.nfft // 4
+    ref_bin = int(round(3 * first_path * size / geometry.nfft))
     shifts = np.zeros(h.shape[0], int)
     q = 0
     for row in range(h.shape[0]):
         shifts[row] = q
         x = np.zeros(max(size, ncol), np.complex128)
         x[cols // 3] = h[row]
-        chosen = select_shift(x[:size], threshold, reference_bin(size, gi))
+        chosen = select_shift(x[:size], threshold, ref_bin)
         if chosen is not None:
             q = chosen[2]
     return shifts
 
 
-def estimate(y, geometry, first_symbol, method="paths", threshold_db=-13.0, skip=None):
+def estimate(y, geometry, first_symbol, method="paths", threshold_db=-13.0, skip=None,
+             first_path=0):
     """Channel estimate for every carrier of every symbol. Methods: paths
     (profile-selected filter shift), sinc8 (the fixed filter of doc/chest.rst)
-    and linear."""
+    and linear. first_path is where the window puts the first path."""
     cols, h = time_interpolate(y, geometry, first_symbol, skip)
     if method == "linear":
         return frequency_linear(cols, h, geometry.ncar)
     if method == "sinc8":
         return frequency_sinc8(cols, h, geometry.ncar)
-    shifts = profile_shifts(cols, h, geometry, 10 ** (threshold_db / 10))
+    shifts = profile_shifts(cols, h, geometry, 10 ** (threshold_db / 10), first_path)
     return frequency_sinc8(cols, h, geometry.ncar, shifts)
 
 
