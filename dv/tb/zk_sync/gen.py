@@ -101,6 +101,8 @@ TESTS.update({
     "dp_reset": dict(mode=0, gi=0, dp_reset=1),
     "lock_loss": dict(mode=0, gi=0, switch=(1, 1)),
     "window_move": dict(mode=0, gi=1, path=1, extra_symbols=12),
+    # 1:1 echo 500 samples late at GI 1/4, whose correlation is flat over the echo
+    "echo500": dict(mode=0, gi=0, echo=(500, 1.0), extra_symbols=8),
     # the first path moves 40 samples late in mid-stream, as at a transmitter handover
     "handover": dict(mode=0, gi=3, path=2, handover=40, extra_symbols=24),
     "impulse": dict(mode=0, gi=1, impulse=1, extra_symbols=10),
@@ -162,6 +164,9 @@ def main():
     if spec.get("dp_reset"):
         cfg["dp_reset_at"] = x.size
         x = np.concatenate([x, ofdm(rng, build, mode, gi, nsym)[:nsym * length]])
+    if spec.get("echo"):
+        late, gain = spec["echo"]
+        x = (x + gain * np.concatenate([np.zeros(late), x[:-late]])) / np.sqrt(1 + gain * gain)
     if spec.get("handover"):
         # from this sample on the signal arrives later, its last samples repeated
         at = x.size - 20 * length + length // 2
