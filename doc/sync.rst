@@ -522,6 +522,11 @@ windows             consecutive window starts exactly N + G (+ move) samples apa
                     recovered sample presented while locked, none without lock or in reset
 window moves        reports of +6, +6 again and -10 from the nominal position give moves of +6,
                     none, and -16 on the next window start
+handover            mode 1 GI 1/32, the signal 40 samples later in mid-stream and path reports
+                    40 samples later from six symbols after it: exactly one move (+8, the
+                    upper bound), no loss of lock, windows N + G (+ move) apart throughout
+long echo           mode 1 GI 1/4, a 1:1 echo 500 samples late: lock, and coarse timing on the
+                    first path within (G >> 2) + 2
 forces              ``o_mode`` and ``o_gi`` never show an hypothesis outside the forced set
 datapath reset      lock falls, nothing is presented, a sample in the first cycle after the reset
                     is taken, and the unit locks again with timing
@@ -532,18 +537,19 @@ level step          a lasting 12 dB step is flagged, and no window starting more
 ==================  ==============================================================================
 
 The results below come from ``python3 dv/run_tests.py zk_sync zk_sync_small``
-(48 tests, 212 s of CPU time and 72 s on eight shared cores, the longest test
-33 s).
+(50 tests), run on a shared machine, so no run time is given.
 
 ===========  ===================================================================================
 build        result
 ===========  ===================================================================================
-large        24 of 24 tests pass. Coarse timing error -2 to +3 samples. CFO acquisition error
-             at most 51 in 2^-24 cycles per sample (0.6% of a mode-1 carrier spacing). Ratio
-             word within 6 of the truth (0.0014 ppm) at +-100 ppm. Net slips 8 (+100 ppm,
-             mode 1), -9 (-100 ppm, mode 1) and 18 (+100 ppm, mode 3) against 8.7, -8.5 and
-             17.7 expected.
-small        24 of 24 tests pass. Coarse timing error -1 to +1 samples. CFO acquisition error
+large        26 of 26 tests pass. Coarse timing error -82 to +75 samples over all modes
+             and guards. With one path the leading-edge timing of guards of 256 samples
+             or more moves by up to a tenth of G from the peak, which the window
+             placement from zk_chest then corrects. CFO acquisition error at most 190
+             in 2^-24 cycles per sample (long echo) and 51 otherwise. Ratio word within
+             1 of the truth at +-100 ppm. Net slips 8 (+100 ppm, mode 1), -9 (-100 ppm,
+             mode 1) and 9 (+100 ppm, mode 3) against 8.7, -8.5 and 9.3 expected.
+small        24 of 24 tests pass. Coarse timing error -1 to +15 samples. CFO acquisition error
              at most 292 in 2^-24 cycles per sample, at most 0.9% of the carrier spacing of
              the test's mode. Lock
              from 9,481 input samples (mode 1 GI 1/32) to 80,713 (mode 3 GI 1/4) in the
