@@ -164,20 +164,22 @@ def frequency_sinc8(cols, h, ncar, shifts=None):
 
 def profile_shifts(cols, h, geometry, threshold, first_path):
     """Filter shift of every symbol: each symbol's profile chooses the shift of
-    the next one, and the first symbol keeps the fixed filter. first_path is
-    where the receiver's window puts the first path, in samples."""
+    the next one, and the first symbol takes its own. first_path is where the
+    receiver's window puts the first path, in samples."""
     ncol = (geometry.ncar - 1) // 3 + 1
     size = geometry.nfft // 4
     ref_bin = int(round(3 * first_path * size / geometry.nfft))
-    shifts = np.zeros(h.shape[0], int)
-    q = 0
+    chosen = []
     for row in range(h.shape[0]):
-        shifts[row] = q
         x = np.zeros(max(size, ncol), np.complex128)
         x[cols // 3] = h[row]
-        chosen = select_shift(x[:size], threshold, ref_bin)
-        if chosen is not None:
-            q = chosen[2]
+        chosen.append(select_shift(x[:size], threshold, ref_bin))
+    shifts = np.zeros(h.shape[0], int)
+    q = next((c[2] for c in chosen if c is not None), 0)
+    for row in range(h.shape[0]):
+        shifts[row] = q
+        if chosen[row] is not None:
+            q = chosen[row][2]
     return shifts
 
 
