@@ -106,4 +106,19 @@ module zk_chest_span
     end
   end
 
+`ifndef SYNTHESIS
+  a_span_in_circle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) best_valid_r |-> o_span < i_size);
+  a_first_near_reference :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) best_valid_r |-> (o_first >= $signed(
+      POS_W'(i_ref_bin)
+  ) - $signed(
+      POS_W'(i_size >> 1)
+  )) && (o_first < $signed(
+      POS_W'(i_ref_bin)
+  ) + $signed(
+      POS_W'(i_size >> 1)
+  )));
+`endif
+
 endmodule
