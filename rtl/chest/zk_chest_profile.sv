@@ -83,8 +83,12 @@ module zk_chest_profile
       first_col_r <= pruned_job ? COLUMN_W'(unsigned'(216)) << i_mode_shift : '0;
       count_r <= pruned_job ? COLUMN_W'(unsigned'(36)) << i_mode_shift :
           (COLUMN_W'(unsigned'(468)) << i_mode_shift) + COLUMN_W'(1'b1);
-      narrow_r <= !SMALL && i_capture_pruned;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) narrow_r <= 1'b0;
+    else if (i_capture) narrow_r <= !SMALL && i_capture_pruned;
   end
 
   // profile RAM, job points and then the result

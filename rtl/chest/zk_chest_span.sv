@@ -35,7 +35,7 @@ module zk_chest_span
   assign cand_in = (i_valid && any_r) || i_wrap;
 
   always_ff @(posedge i_clk) begin
-    if (i_clear) begin
+    if (!i_rst_n || i_clear) begin
       any_r <= 1'b0;
     end else if (i_valid) begin
       any_r <= 1'b1;
@@ -96,7 +96,7 @@ module zk_chest_span
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_clear) begin
+    if (!i_rst_n || i_clear) begin
       best_valid_r <= 1'b0;
     end else if (cand_valid_r[3] && (!best_valid_r || cand_score_r < best_score_r)) begin
       best_valid_r <= 1'b1;
