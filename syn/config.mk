@@ -15,10 +15,10 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
-# constant tables (the FFT twiddles) become ROMs of up to 59,392 bits, which map
-# to logic, so the flow's limit is raised and syn/summary.py holds every
-# writable memory to 4,096 bits instead
-export SYNTH_MEMORY_MAX_BITS = 65536
+# constant tables (the FFT twiddles, the shifted zk_chest filter taps) become
+# ROMs of up to 86,016 bits, which map to logic, so the flow's limit is raised
+# and syn/summary.py holds every writable memory to 4,096 bits instead
+export SYNTH_MEMORY_MAX_BITS = 131072
 
 export ADDITIONAL_LEFS = $(foreach m,$(FAKERAMS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(FAKERAMS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
