@@ -145,11 +145,11 @@ the macros.
      - 77 / 2
      - ``u_deint.in_tag_r`` to ``o_byte_ready``
    * - zk_ts
-     - 46,190
-     - 39,747
+     - 32,058
+     - 37,444
      - 10
-     - 1,197
-     - 68 / 5
+     - 1,162
+     - 68 / 1
      - ``i_output_delay`` to ``u_timer.backlog_r``
    * - zk_regs
      - 10,043
@@ -185,12 +185,13 @@ The zk_demod row was measured again with ``make synth UNITS=zk_demod`` on the
 final tree, after the zk_tdi and zk_ts changes, and meets the clock at WC
 before placement. It took about 42 minutes.
 
-zk_ts, and so zk_demod, fails the memory check, and ``make synth`` exits with
-an error for it. The layer lists of the shared packet pool
-(``u_queue.list_r``) are merged by Yosys into one writable array of 7,680 bits,
-read without a clock, so they are built from flops instead of going through
-``zk_spram``. They must move to a RAM behind ``zk_spram`` or be split below
-the 4,096-bit limit.
+The zk_ts row was measured with ``make synth UNITS=zk_ts`` after its packet
+pool moved to linked lists (doc/ts.rst). It passes the memory check: the
+largest writable arrays left for Yosys are the pool's links
+(``u_queue.link_r``, 2,048 bits as mapped) and packet flags
+(``u_queue.flags_r``, 1,792 bits), both built from flops below the 4,096-bit
+limit. It took about 15 minutes on the loaded machine. The zk_demod row is from
+before this change and was not measured again.
 
 zk_sync reports one unconstrained endpoint (``u_search.tolerance_r[1]``),
 which is reached from the reset alone.
