@@ -1338,6 +1338,8 @@ module tb_zk_demod;
       // DP_RESET with the sink stalled inside a decoded packet: the scoreboard
       // goes on comparing, so the packet must finish with its real bytes
       compare_done  = 1'b0;
+      // packets that left since the comparison ended are not compared
+      compared      = int'(out_index - aligned_at);
       compare_limit = compared + slots;
       wait_mid_packet(10, 150, 0);
       sink.stall = 1'b1;
