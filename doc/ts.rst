@@ -440,5 +440,7 @@ four consecutive packets of a layer, one more than a layer can hold. So the
 reordered within a layer. The word check needs an invariant over the RAM
 contents that abc pdr did not find in 15 minutes, so it is bounded. The
 writer needs four steps per packet after the two reset steps, so twenty steps
-reach a full pool and a released place taken again. The proof does not cover the sender's slot rules or the input's
-drop decision, which the bench covers.
+reach a full pool and a released place taken again. The proof does not cover
+the sender's slot rules or the input's drop decision, which the bench covers.
+With the linked lists of the pool, the ``lists`` task took 12 minutes and the
+``words`` task 24 minutes of process time on a shared machine.
