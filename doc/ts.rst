@@ -193,7 +193,9 @@ left of the frame when the layer's first slot of the next frame comes is
 discarded and counted. This holds for the frame's first packet too, so a late
 frame-start packet delays its own frame by one slot and never moves the layer
 to the next output frame. Every frame starts aligned again at its layer's first
-slot. A frame whose packets were dropped leaves late nulls in their slots.
+slot. Packets dropped at the input leave nothing in the pool, so the later
+packets of their frame take the slots of the dropped ones and leave early,
+until the layer is aligned again at the next frame.
 The output delay must still cover the slowest layer's latency, or every frame
 of that layer starts late.
 
