@@ -427,6 +427,14 @@ a switch, the new map in the other bank.
    * - ``mode1_switch_b``
      - countdown switch at frame 3 of B from 16QAM 3/4 on 6 segments to QPSK
        2/3 on 8 (C from 6 to 4) while A streams, all at I = 4
+   * - ``mode1_qpsk78``
+     - mode 1, GI 1/8, 13 segments of QPSK 7/8, 30 dB
+   * - ``mode1_three_layers_qpsk``
+     - mode 1, GI 1/8, three QPSK layers of 1, 7 and 5 segments at 1/2, 2/3
+       and 3/4, 25 dB
+   * - ``mode1_64qam78_gi32``
+     - mode 1, GI 1/32, 13 segments of 64QAM 7/8, 35 dB, the highest
+       decoder load
    * - ``sdr_*``
      - the three profiles, static and at 39.5 Hz, mode 1, GI 1/4, 20 dB
        (64 symbols each)
@@ -612,7 +620,8 @@ reports are not closed in the chain. The tables are those of
        layer, ``frame_start``, ``epoch``, ``valid``, I, Q and CSI
    * - ``llr.txt``
      - zk_demap's steps: layer, step number, ``frame_start``, ``epoch``,
-       ``g1``, ``g2`` and 1 when every cell behind the step was defined
+       ``g1``, ``g2`` and 1 when the step's cell and the 120 cells of its
+       layer before it, the longest bit-interleave delay, were all defined
    * - ``vit.txt``
      - zk_vit's bytes per layer: layer, byte number, byte in hex,
        ``frame_start``, ``epoch`` and 1 when the whole decoding block

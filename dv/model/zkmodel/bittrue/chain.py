@@ -31,6 +31,8 @@ SYNC_BYTE = 0x47
 HELD_MISSES = 4
 VERIFY_MATCHES = 3
 FULL_SYNC = 11
+# the step's own cell and the 120 before it (the longest bit-interleave delay)
+BIT_SPAN = 121
 
 
 def load_case(case):
@@ -194,11 +196,14 @@ class RsLayer:
         self.word = None
 
 
-def run(case, out, build="large", demap_built=(bt_demap.MOD_QPSK,)):
+def run(case, out, build="large", demap_built=(bt_demap.MOD_QPSK,), cfo_words=0, sfo_words=0,
+        path_reports=(), lock_hysteresis=1):
     """Run the chain on a case (dict, name or path) and write the boundary
     files into the folder `out`. Returns the summary, the decoded bytes,
     codewords and TS frames. demap_built lists the modulations zk_demap is
-    built for (QPSK only, as doc/demap.rst says)."""
+    built for (QPSK only, as doc/demap.rst says). The loop words, path
+    reports and hysteresis go to zk_sync, so that a bench can replay what the
+    RTL's loops did (doc/sync.rst, Loop filters)."""
     if build != "large":
         raise ValueError("the chain is assembled for the large build only")
     spec = load_case(case)
@@ -217,8 +222,8 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_QPSK,)):
                         reference_power=power)
 
     # sync
-    sync = bt_sync.Sync(force_mode=mode - 1, force_gi=gi)
-    recovered = sync.run(i_in, q_in)
+    sync = bt_sync.Sync(force_mode=mode - 1, force_gi=gi, lock_hysteresis=lock_hysteresis)
+    recovered = sync.run(i_in, q_in, cfo_words, sfo_words, path_reports)
     if not recovered.locks:
         raise RuntimeError("zk_sync model found no lock")
     summary["sync_lock"] = recovered.locks[0]
@@ -282,31 +287,37 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_QPSK,)):
     frame_list = [symbol // P.SYMBOLS_PER_FRAME for symbol, _ in windows
                   if symbol % P.SYMBOLS_PER_FRAME == 0]
     tdi_frames = []
+    defined_run = {}
     first_symbol_index = windows[0][0] % P.SYMBOLS_PER_FRAME if windows else 0
     pilot.force(first_symbol_index)
 
     def to_tdi(cells):
         for data, tag in cells:
             i, q, csi, defined = data if data is not None else (None, None, None, False)
+            shown = (i, q, csi) if defined else (None, None, None)
             fdi_writer.row(tag["symbol"], tag["carrier"], tag["segment"], tag["layer"],
                            tag["frame_start"], tag["epoch"], tag["impulse"], tag["valid"],
-                           cell_text(i), cell_text(q), cell_text(csi))
+                           *map(cell_text, shown))
             value, btag, _ = tdi.cell((i, q, csi, defined), tag, mode, tdi_sets)
             ti, tq, tcsi, tdef = value if isinstance(value, tuple) and len(value) == 4 \
                 else (None, None, None, False)
+            shown = (ti, tq, tcsi) if tdef else (None, None, None)
             tdi_writer.row(tag["symbol"], tag["carrier"], btag["layer"], int(btag["frame_start"]),
-                           btag["epoch"], int(btag["valid"]), cell_text(ti), cell_text(tq),
-                           cell_text(tcsi))
+                           btag["epoch"], int(btag["valid"]), *map(cell_text, shown))
             if btag["frame_start"]:
                 tdi_frames.append(frame_list[len(tdi_frames)])
             # an undefined cell enters the demapper as an erasure and stays marked
             known = ti is not None and tcsi is not None and tdef
+            # a step takes bits of cells up to the longest bit delay back, so it is
+            # defined only when that whole span of the layer's cells was
+            run = defined_run.get(btag["layer"], BIT_SPAN) + 1 if known else 0
+            defined_run[btag["layer"]] = run
             for layer, fs, epoch, g1, g2 in demap.cell(
                     btag["layer"], btag["frame_start"], btag["epoch"], btag["valid"],
                     ti if known else 0, tq if known else 0, tcsi if known else 0):
-                steps[layer].append((g1, g2, fs, epoch, known,
-                                     tdi_frames[-1] if fs else None))
-                llr_writer.row(layer, len(steps[layer]) - 1, int(fs), epoch, g1, g2, int(known))
+                span = run >= BIT_SPAN
+                steps[layer].append((g1, g2, fs, epoch, span, tdi_frames[-1] if fs else None))
+                llr_writer.row(layer, len(steps[layer]) - 1, int(fs), epoch, g1, g2, int(span))
 
     for symbol, s in windows:
         wi = recovered.i[s:s + size]
