@@ -39,6 +39,12 @@ TESTS = {
 # the multiplex frame that a chain test compares, 1 unless listed
 CHECK_FRAME = {"main_qpsk12_first": 0}
 
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import gen_topa  # noqa: E402
+
+TESTS.update(gen_topa.TESTS)
+CHECK_FRAME.update(gen_topa.CHECK_FRAME)
+
 
 def run(cmd):
     subprocess.run([sys.executable, *map(str, cmd)], cwd=ROOT, check=True)
@@ -134,7 +140,8 @@ def main():
     slots = summary["slots_per_frame"]
     assert len(slot_map) == slots
 
-    symbol_samples = 2048 + 2048 // 8
+    size = 1024 << case["mode"]
+    symbol_samples = size + (size >> (2 + case["gi"]))
     if small:
         # layer A keeps the center segment only, every other slot carries a null
         small_samples(out / "samples.txt")
@@ -182,6 +189,7 @@ def main():
     values = [first, symbol_samples, meta["samples"], case["mode"], case["gi"], slots,
               check_packets, known_packets]
     (out / "stim.txt").write_text(" ".join(str(v) for v in values) + "\n")
+    gen_topa.extra(args.test, out, case_path)
     print(f"{args.test}: {name}, symbols {first} to {first + symbols}, "
           f"{meta['samples']} samples, expected frames {frames}, "
           f"{check_packets} packets compared, {len(load)} table writes")

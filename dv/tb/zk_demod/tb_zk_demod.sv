@@ -339,6 +339,7 @@ module tb_zk_demod;
                  compared - 1);
       end
     end
+    order_packet(got);
     out_index++;
   endtask
 
@@ -1358,6 +1359,8 @@ module tb_zk_demod;
     end
   endtask
 
+  `include "zk_demod_boundary.svh"
+  `include "zk_demod_topa_tests.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test");
@@ -1403,6 +1406,9 @@ module tb_zk_demod;
       "dp_reset_ts_stall_decoded": test_dp_reset_ts_stall_decoded();
       "ts_backpressure": test_ts_backpressure();
       "main_qpsk12", "main_qpsk23_offsets", "main_qpsk12_first": test_main();
+      "boundary_qpsk12", "boundary_qpsk23_offsets", "ts_stall_2ms", "ts_stall_drop",
+          "rst_three_layers", "dp_reset_three_layers", "lock_loss", "overrun":
+      topa_test(test_name);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

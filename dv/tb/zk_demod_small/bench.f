@@ -1,5 +1,6 @@
 -f rtl/zk_demod_small.f
 -f rtl/sim_macros.f
++incdir+dv/tb/zk_demod
 dv/tb/zk_demod/zk_demod_tb_pkg.sv
 dv/tb/zk_demod/zk_apb_if.sv
 dv/tb/zk_demod/zk_bb_player.sv
