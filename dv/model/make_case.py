@@ -105,6 +105,8 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--cells", action="store_true", help="also write equalized cells")
     parser.add_argument("--channel", action="store_true", help="also write the true channel")
+    parser.add_argument("--sent", action="store_true",
+                        help="also write every multiplex frame sent, whole or not, to sent.ts")
     args = parser.parse_args()
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
@@ -151,6 +153,11 @@ def main():
         user = [np.where(slot_map_of(f) == 3, 3, slot_map_of(f)) for f in frames]
         files.write_ts(out / "expected.ts", np.concatenate([sent.frames[f] for f in frames]),
                        np.concatenate(user))
+    sent_frames = sorted(sent.frames)
+    if args.sent:
+        user = [np.where(slot_map_of(f) == 3, 3, slot_map_of(f)) for f in sent_frames]
+        files.write_ts(out / "sent.ts", np.concatenate([sent.frames[f] for f in sent_frames]),
+                       np.concatenate(user))
     with open(out / "tables.txt", "w") as f:
         for name, entries in tables.table_contents(cfg).items():
             if name == "TABLE_SLOT_MAP":
@@ -162,6 +169,8 @@ def main():
     summary = {"clipped_samples": clipped, "expected_frames": frames,
                "unchecked_layers": {str(g): v for g, v in unchecked.items() if g in frames},
                "slots_per_frame": int(maps[0].size), "model_receiver": "not run"}
+    if args.sent:
+        summary["sent_frames"] = sent_frames
     if model_handles(case):
         ratio = 4.0 if "impulse" in case.get("channel", {}) else None
         rx = receiver.Receiver(cfg, impulse_ratio=ratio)

@@ -130,7 +130,7 @@ def main():
     case["symbols"] = symbols
     case_path = out / f"{name}.json"
     case_path.write_text(json.dumps(case, indent=1))
-    run([MODEL / "make_case.py", "--case", case_path, "--out", out])
+    run([MODEL / "make_case.py", "--case", case_path, "--out", out, *gen_topa.case_flags(args.test)])
     run([MODEL / "write_tables.py", "--out", out / "tables_model.txt", "--case", case_path])
     summary = json.loads((out / "case.json").read_text())
     load = strip_load_file(out / "tables_model.txt", out / "tables.apb")

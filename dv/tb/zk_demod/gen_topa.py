@@ -19,13 +19,19 @@ TESTS = {
     "boundary_qpsk23_offsets": ("mode1_qpsk23_offsets", 180, 250),
     "ts_stall_2ms": ("mode1_qpsk12_awgn", 180, 460),
     "ts_stall_drop": ("mode1_qpsk78", 180, 660),
-    "rst_three_layers": ("mode1_three_layers_qpsk", 180, 870),
-    "dp_reset_three_layers": ("mode1_three_layers_qpsk", 180, 870),
-    "lock_loss": ("mode1_three_layers_qpsk", 180, 870),
-    "overrun": ("mode1_64qam78_gi32", 180, 700),
+    "rst_three_layers": ("mode1_three_layers_qpsk", 180, 520),
+    "dp_reset_three_layers": ("mode1_three_layers_qpsk", 180, 520),
+    "lock_loss": ("mode1_three_layers_qpsk", 180, 520),
+    "overrun": ("mode1_64qam78_gi32", 180, 560),
 }
 
 CHECK_FRAME = {}
+
+
+def case_flags(test):
+    """make_case.py options: the tests that follow packets across restarts
+    compare with every frame sent."""
+    return ["--sent"] if test in TESTS and not test.startswith("boundary_") else []
 
 
 def layer_words(case):
@@ -63,8 +69,12 @@ def extra(test, out, case_path):
         return
     case = json.loads(pathlib.Path(case_path).read_text())
     (out / "layers.txt").write_text(" ".join(f"{w:x}" for w in layer_words(case)) + "\n")
-    frames = json.loads((out / "case.json").read_text())["expected_frames"]
-    (out / "order.txt").write_text(f"{frames[0] if frames else 0}\n")
+    summary = json.loads((out / "case.json").read_text())
+    if "sent_frames" in summary:
+        frames = summary["sent_frames"]
+        if frames != list(range(frames[0], frames[-1] + 1)):
+            raise SystemExit(f"gen_topa: sent frames {frames} are not consecutive")
+        (out / "order.txt").write_text(f"{frames[0]} {len(frames)}\n")
     if test.startswith("boundary_"):
         index = first_window_index(out, case)
         (out / "boundary.txt").write_text(f"{index}\n")

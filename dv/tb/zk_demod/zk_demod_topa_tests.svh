@@ -7,11 +7,17 @@
 
   // packet order against every transmitted frame in known.ts. Loose: each
   // error-free packet is a transmitted packet, in its own slot and later than
-  // the one before. Strict, once armed: from the first packet of a new
-  // frame, every output packet equals the next transmitted one, nulls included.
+  // the one before. Strict, once armed: every output packet equals the next
+  // transmitted one, nulls included, from the first packet of a new frame
+  // (ORDER_WHOLE_FRAME) or from the first decoded packet (ORDER_PART_FRAME),
+  // where a layer's slots of that frame before its first packet may give late
+  // nulls, because decoding entered the frame part way (doc/ts.rst).
+  localparam int ORDER_WHOLE_FRAME = 1;
+  localparam int ORDER_PART_FRAME = 2;
   bit order_on = 1'b0;
-  bit order_strict_armed = 1'b0;
+  int order_strict_armed = 0;
   bit order_strict = 1'b0;
+  bit [3:0] order_started = '0;
   int order_last = -1;
   int order_last_out = -1;
   int order_strict_first = -1;
@@ -42,11 +48,18 @@
       k = order_last + (out_index - order_last_out);
       if (k >= known.size())
         $fatal(1, "order: output packet %0d is past the transmitted frames", out_index);
+      if (got.user == 3'd7 && known[k].user != 3'd3 && !order_started[known[k].user[1:0]] &&
+          known_frame(k) == known_frame(order_strict_first)) begin
+        order_last = k;
+        order_last_out = out_index;
+        return;
+      end
       if (!same(got, known[k])) begin
         report_mismatch(k % slots, got, known[k]);
         $fatal(1, "order: output packet %0d differs from packet %0d of frame %0d", out_index,
                k % slots, known_frame(k));
       end
+      if (got.user[1:0] != 2'd3) order_started[got.user[1:0]] = 1'b1;
       if (got.user[1:0] != 2'd3) begin
         order_sent[known_frame(k)]++;
         order_layer_packets[got.user[1:0]]++;
@@ -66,8 +79,12 @@
     if (k % slots != out_index % slots)
       $fatal(1, "order: packet %0d of frame %0d left in slot %0d", k % slots, known_frame(k),
              out_index % slots);
-    if (order_strict_armed && first_of_frame(k)) begin
+    if (order_strict_armed == ORDER_PART_FRAME ||
+        (order_strict_armed == ORDER_WHOLE_FRAME && first_of_frame(k))) begin
       order_strict = 1'b1;
+      order_started = '0;
+      order_started[got.user[1:0]] = 1'b1;
+      if (order_strict_armed == ORDER_WHOLE_FRAME) order_started = '1;
       order_strict_count = 1;
       order_strict_first = k;
       $display("order: exact from packet %0d of frame %0d at output %0d (cycle %0d)", k % slots,
@@ -173,11 +190,15 @@
   localparam int STALL_LONG = 9500000;
 
   task automatic case_bring_up();
-    int fd, refused;
+    int fd, refused, frames;
     read_case_layers();
+    // every frame sent, whole or not, replaces the frames the model delivers whole
     fd = $fopen("order.txt", "r");
-    if (fd == 0 || $fscanf(fd, "%d", known_first_frame) != 1) $fatal(1, "order.txt unreadable");
+    if (fd == 0 || $fscanf(fd, "%d %d", known_first_frame, frames) != 2)
+      $fatal(1, "order.txt unreadable");
     $fclose(fd);
+    known = {};
+    read_ts("sent.ts", known, frames * slots);
     reset_block(10);
     repeat (3) @(negedge clk);
     load_tables(refused);
@@ -235,6 +256,8 @@
     // from here every slot must carry exactly the transmitted packet
     order_strict = 1'b1;
     order_strict_count = 0;
+    order_strict_first = order_last;
+    order_started = '1;
     sink.stall = 1'b1;
     repeat (STALL_2MS) @(negedge clk);
     sink.stall = 1'b0;
@@ -292,7 +315,7 @@
     apb.write_ok(ADDR_IRQ_STATUS, 32'(1 << IRQ_BIT_TS_DROP));
 
     // back on the slot timer, then exact from the next frame on
-    order_strict_armed = 1'b1;
+    order_strict_armed = ORDER_WHOLE_FRAME;
     repeat (300000) @(negedge clk);
     check_caught_up("after the long stall");
     sink.ready_percent = 80;
@@ -319,7 +342,7 @@
   task automatic recover_and_compare(input string what);
     wait_locks(60);
     commit_frame(1'b1);
-    order_strict_armed = 1'b1;
+    order_strict_armed = ORDER_PART_FRAME;
     wait_in_order(0, 300, last_symbol(), what);
     check_caught_up(what);
     $display("%s: %0d packets equal to the model in order", what, order_strict_count);
