@@ -385,7 +385,10 @@ A case in ``dv/tests/cases`` is a JSON file with ``mode``, ``gi``,
 the double-precision receiver does not decode it.
 
 ``python3 dv/model/make_case.py --case <case> --out <dir> [--cells]
-[--channel]`` writes the samples, expected TS, table list and ``case.json``.
+[--channel] [--sent]`` writes the samples, expected TS, table list and
+``case.json``. With ``--sent`` it also writes ``sent.ts``, every multiplex
+frame the transmitter sent whether or not the input delivers it whole, and
+lists those frames in the summary as ``sent_frames``.
 The summary holds the expected frames, the model receiver's packet and error
 counts (or "not run" for cases with a carrier or sampling offset, which it
 does not track) and, for multipath cases, the model's SDR for the
