@@ -433,7 +433,7 @@ a switch, the new map in the other bank.
    * - ``mode1_qpsk78``
      - mode 1, GI 1/8, 13 segments of QPSK 7/8, 30 dB
    * - ``mode1_three_layers_qpsk``
-     - mode 1, GI 1/8, three QPSK layers of 1, 7 and 5 segments at 1/2, 2/3
+     - mode 1, GI 1/8, three QPSK layers of 3, 5 and 5 segments at 1/2, 2/3
        and 3/4, 25 dB
    * - ``mode1_64qam78_gi32``
      - mode 1, GI 1/32, 13 segments of 64QAM 7/8, 35 dB, the highest

@@ -338,14 +338,21 @@
     if (status[IRQ_BIT_TS_DROP]) $fatal(1, "TS_DROP set again after the stall ended");
   endtask
 
-  // the layers run again and the output is exact from the next frame on
+  // the layers run again and the output is exact from the first packet
+  // decoded again, until every layer of the case has sent packets again
   task automatic recover_and_compare(input string what);
     wait_locks(60);
     commit_frame(1'b1);
     order_strict_armed = ORDER_PART_FRAME;
+    order_layer_packets = '{0, 0, 0, 0};
     wait_in_order(0, 300, last_symbol(), what);
+    for (int l = 0; l < 3; l++)
+      while (case_layers[l] != UNUSED_LAYER && order_layer_packets[l] < 3)
+        wait_in_order(0, order_strict_count + 1, last_symbol(), what);
     check_caught_up(what);
-    $display("%s: %0d packets equal to the model in order", what, order_strict_count);
+    $display("%s: %0d packets equal to the model in order, by layer %0d %0d %0d", what,
+             order_strict_count, order_layer_packets[0], order_layer_packets[1],
+             order_layer_packets[2]);
   endtask
 
   task automatic test_rst_three_layers();
@@ -437,9 +444,6 @@
     while (player.played < cut_from + 16 * symbol_samples) @(negedge clk);
     recover_and_compare("after the loss of lock");
     if (count_late == late_before) $fatal(1, "no late null while the layers restarted");
-    for (int l = 0; l < 3; l++)
-      if (case_layers[l] != UNUSED_LAYER && order_layer_packets[l] == 0)
-        $fatal(1, "layer %0d never ran", l);
   endtask
 
   // 13 segments of 64QAM 7/8 at GI 1/32 need more Viterbi steps per symbol
