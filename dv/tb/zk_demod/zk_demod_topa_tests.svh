@@ -432,9 +432,13 @@
     end while (status[STATUS_GI_LOCK]);
     $display("GI lock lost at symbol %0d", symbol_now());
     repeat (4 * symbol_samples * spacing) @(negedge clk);
+    // a loss restarts every later stage (doc/acquisition.rst); listed and
+    // failed at the end, so the recovery is still checked
     apb.read_ok(ADDR_STATUS, status);
-    if (status[2:0] != 3'b000 && player.played < cut_from + 16 * symbol_samples)
-      $fatal(1, "later stages still locked after the loss (STATUS 0x%03h)", status);
+    if (status[2:0] != 3'b000 && player.played < cut_from + 16 * symbol_samples) begin
+      $display("later stages still locked four symbols after the loss (STATUS 0x%03h)", status);
+      deferred++;
+    end
     apb.read_ok(ADDR_IRQ_STATUS, status);
     if (!status[IRQ_BIT_LOCK_LOST]) $fatal(1, "LOCK_LOST not set (IRQ_STATUS 0x%03h)", status);
     if (!irq) $fatal(1, "o_irq low with LOCK_LOST set and enabled");
