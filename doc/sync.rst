@@ -279,8 +279,19 @@ G of 32 or more        1      4
 These are ``AVERAGE_LOG2``, ``AVERAGE_LONG_LOG2`` and ``SHORT_GUARD_LOG2`` in
 ``zk_sync_pkg``. The block sum S(pc) is m at position pc summed over the K
 periods of the block. In the last period of the block the peak is the first
-largest S, with its pc (pk) and the C of that sample (Cpk, from the last
-period alone). At the last sample of the block the block passes when
+largest S, with its pc and the C of that sample (Cpk, from the last period
+alone). The block's position pk is the peak's pc. For a guard of 256 samples
+or more, once a block of the hypothesis (or of the lock) has passed the
+threshold, pk is taken from the leading edge of the correlation instead: among
+the positions of the last period whose S reaches Sp >> 1, Sp being the
+previous block's peak S, the first one counted cyclically from the position
+half a period (L >> 1) before the previous block's pk, plus G >> 1, modulo L.
+If no position reaches that level, pk is the peak's pc. For one path the
+correlation is a triangle and the edge lies G/2 before its peak, so pk is the
+peak. For a long echo the correlation is a plateau over the echo span, on
+which the peak wanders from block to block, while pk stays at the first path.
+Shorter guards keep the peak, because there the edge moves by more than the
+position tolerance from block to block.
 
 .. code-block:: text
 
@@ -404,10 +415,13 @@ Lock monitor
 ~~~~~~~~~~~~
 
 While locked, the correlator keeps running with the accepted mode and GI (the
-tracking correlator) and every block is checked as during the search, except
-that pk is compared with the accepted position T0 - 1 rather than the previous
-block. A block that fails increments a failure count, a block that passes
-clears it, so in the small build a loss takes K times as many periods as the
+tracking correlator) and every block is checked as during the search, with pk
+compared with the pk of the last block that passed the threshold. A lasting
+jump of the peak, such as a transmitter handover that delays the first path,
+therefore fails one block and not every later one. The window follows the
+paths through the reports of zk_chest, and T0 stays where the acceptance put
+it. A block that fails increments a failure count, a block that passes clears
+it, so in the small build a loss takes K times as many periods as the
 count. When the count reaches ``i_lock_hysteresis`` (0 acts as 1), the
 lock is lost: ``o_gi_lock`` falls, the loops, window offset and impulse hold
 are cleared, and the search restarts with the first allowed hypothesis at the
@@ -439,8 +453,13 @@ A path report asks for the offset
     want = max(first - (G >> 3), last - G),   clamped to -W0 .. (G >> 3)
 
 so the window starts G/8 samples before the first path, unless the last path
-needs it later to stay out of the previous symbol. If the magnitude of want - At exceeds
-``i_move_margin``, the target At becomes want. At is applied at the next
+needs it later to stay out of the previous symbol. The upper bound keeps every
+window start at or before the end of the guard interval found by the
+correlation (T0 + G), and the lower bound at or after its start, so a window
+never overlaps the one before it. Reports are used only while locked. If the
+magnitude of want - At exceeds ``i_move_margin``, the target At becomes want.
+This margin is the hysteresis of the placement: a first path that wanders by
+up to the margin around the target moves nothing. At is applied at the next
 guard start (the sample at pc = T0): Aw takes the value of At there, and the
 next window start carries ``window_move`` = At - Aw(old), every other sample 0.
 A positive move starts the window later. Because Aw is only ever set from a
@@ -503,6 +522,11 @@ windows             consecutive window starts exactly N + G (+ move) samples apa
                     recovered sample presented while locked, none without lock or in reset
 window moves        reports of +6, +6 again and -10 from the nominal position give moves of +6,
                     none, and -16 on the next window start
+handover            mode 1 GI 1/32, the signal 40 samples later in mid-stream and path reports
+                    40 samples later from six symbols after it: exactly one move (+8, the
+                    upper bound), no loss of lock, windows N + G (+ move) apart throughout
+long echo           mode 1 GI 1/4, a 1:1 echo 500 samples late: lock, and coarse timing on the
+                    first path within (G >> 2) + 2
 forces              ``o_mode`` and ``o_gi`` never show an hypothesis outside the forced set
 datapath reset      lock falls, nothing is presented, a sample in the first cycle after the reset
                     is taken, and the unit locks again with timing
@@ -513,18 +537,19 @@ level step          a lasting 12 dB step is flagged, and no window starting more
 ==================  ==============================================================================
 
 The results below come from ``python3 dv/run_tests.py zk_sync zk_sync_small``
-(48 tests, 212 s of CPU time and 72 s on eight shared cores, the longest test
-33 s).
+(50 tests), run on a shared machine, so no run time is given.
 
 ===========  ===================================================================================
 build        result
 ===========  ===================================================================================
-large        24 of 24 tests pass. Coarse timing error -2 to +3 samples. CFO acquisition error
-             at most 51 in 2^-24 cycles per sample (0.6% of a mode-1 carrier spacing). Ratio
-             word within 6 of the truth (0.0014 ppm) at +-100 ppm. Net slips 8 (+100 ppm,
-             mode 1), -9 (-100 ppm, mode 1) and 18 (+100 ppm, mode 3) against 8.7, -8.5 and
-             17.7 expected.
-small        24 of 24 tests pass. Coarse timing error -1 to +1 samples. CFO acquisition error
+large        26 of 26 tests pass. Coarse timing error -82 to +75 samples over all modes
+             and guards. With one path the leading-edge timing of guards of 256 samples
+             or more moves by up to a tenth of G from the peak, which the window
+             placement from zk_chest then corrects. CFO acquisition error at most 190
+             in 2^-24 cycles per sample (long echo) and 51 otherwise. Ratio word within
+             1 of the truth at +-100 ppm. Net slips 8 (+100 ppm, mode 1), -9 (-100 ppm,
+             mode 1) and 9 (+100 ppm, mode 3) against 8.7, -8.5 and 9.3 expected.
+small        24 of 24 tests pass. Coarse timing error -1 to +15 samples. CFO acquisition error
              at most 292 in 2^-24 cycles per sample, at most 0.9% of the carrier spacing of
              the test's mode. Lock
              from 9,481 input samples (mode 1 GI 1/32) to 80,713 (mode 3 GI 1/4) in the

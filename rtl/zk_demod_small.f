@@ -18,6 +18,7 @@ rtl/fft/zk_fft_pkg.sv
 rtl/fft/zk_fft_twiddle_rom.sv
 rtl/fft/zk_fft_twiddle.sv
 rtl/fft/zk_fft_butterfly.sv
+rtl/fft/zk_fft_order.sv
 rtl/fft/zk_fft_engine.sv
 rtl/fft/zk_fft_collect.sv
 rtl/fft/zk_fft_readout.sv
@@ -52,6 +53,8 @@ rtl/chest/zk_chest_rom_pkg.sv
 rtl/chest/zk_chest_equalize.sv
 rtl/chest/zk_chest_mer.sv
 rtl/chest/zk_chest_step.sv
+rtl/chest/zk_chest_span.sv
+rtl/chest/zk_chest_profile.sv
 rtl/chest/zk_chest_column.sv
 rtl/chest/zk_chest.sv
 rtl/demap/zk_demap_pkg.sv
@@ -84,5 +87,4 @@ rtl/tmcc/zk_tmcc_frame.sv
 rtl/tmcc/zk_tmcc_params.sv
 rtl/tmcc/zk_tmcc.sv
 rtl/top/zk_demod_control.sv
-rtl/top/zk_demod_ts_timing.sv
 rtl/zk_demod.sv
