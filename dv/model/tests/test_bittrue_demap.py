@@ -18,7 +18,11 @@ CROSS_TESTS = ["layers3_random", "restart", "param_change", "table"]
 # puncture masks per rate code, X row and Y row
 MASKS = {0: ("1", "1"), 1: ("10", "11"), 2: ("101", "110"), 3: ("10101", "11010"),
          4: ("1000101", "1111010")}
-NAMES = {demap.MOD_QPSK: "qpsk", demap.MOD_16QAM: "16qam", demap.MOD_64QAM: "64qam"}
+NAMES = {demap.MOD_QPSK: "qpsk", demap.MOD_16QAM: "16qam", demap.MOD_64QAM: "64qam",
+         demap.MOD_DQPSK: "dqpsk"}
+PHASE_MAP = (1, 7, 3, 5)
+# segments of layers A and B in the DQPSK runs, mode 1
+DQPSK_SEGMENTS = (3, 2)
 
 
 def soft_rules(ck):
@@ -83,37 +87,78 @@ def punctured_stream(rng, rate, steps):
     return x, y, bits
 
 
+def dqpsk_rules(ck, rng):
+    # the map of the model's transmitter reduces to twice the product
+    wrong = 0
+    for _ in range(2000):
+        i, q, pi, pq = (int(v) for v in rng.integers(-127, 128, 4))
+        zi, zq = i * pi + q * pq, q * pi - i * pq
+        wrong += demap.dqpsk_differences(i, q, pi, pq, PHASE_MAP) != (2 * zi, 2 * zq)
+    ck.check(wrong == 0, f"DQPSK differences with the map (1, 7, 3, 5) differ in {wrong} cases")
+
+    # any map of odd steps against max-log over the four rotated candidates
+    wrong = 0
+    for _ in range(2000):
+        phase_map = [int(v) for v in rng.permutation([1, 3, 5, 7])]
+        i, q, pi, pq = (int(v) for v in rng.integers(-127, 128, 4))
+        z = complex(i, q) * complex(pi, -pq)
+        u = [np.sqrt(2) * (z * np.exp(-1j * np.pi / 4 * e)).real for e in phase_map]
+        want = (max(u[0], u[1]) - max(u[2], u[3]), max(u[0], u[2]) - max(u[1], u[3]))
+        got = demap.dqpsk_differences(i, q, pi, pq, phase_map)
+        wrong += any(abs(g - w) > 1e-6 * (1 + abs(w)) for g, w in zip(got, want))
+    ck.check(wrong == 0, f"DQPSK differences against max-log over the map differ in {wrong} cases")
+
+
 def chain(ck, rng, modulation, rate, qam64_delays=None):
     """Coded bits through the transmitter's bit interleaver, noiseless cells, back to steps."""
     m = demap.BITS[modulation]
     period_bits = len(demap.PUNCTURE[rate].split())
     steps_per_period = int(demap.PUNCTURE[rate].split()[-1][1])
-    cells = 600
+    cells = 5 * 96 * DQPSK_SEGMENTS[1] if modulation == demap.MOD_DQPSK else 600
     periods = cells * m // period_bits + 2
     x, y, bits = punctured_stream(rng, rate, periods * steps_per_period)
     coded = np.array(bits[:cells * m]).reshape(cells, m)
-    model = demap.Demap(3, built=(demap.MOD_QPSK, demap.MOD_16QAM, demap.MOD_64QAM))
+    model = demap.Demap(3)
     if qam64_delays is not None:
         for b, d in enumerate(qam64_delays):
             ck.check(model.table(1, demap.TABLE_QAM64_DELAY, b, d) == (0, None), "table write refused")
     delays = demap.transmit_delays(modulation, model.qam64)
     sent = mapping.delay_columns(coded, delays)
-    step = demap.AXIS[modulation][0]
-    i = mapping.axis_levels(sent[:, 0::2]).astype(int) * step
-    q = mapping.axis_levels(sent[:, 1::2]).astype(int) * step
-    model.set_param(0, 1, modulation, rate)
-    # the stream starts at a frame start, bits of the first 120 cells leave as erasures
+    reference = 0
+    if modulation == demap.MOD_DQPSK:
+        # the transmitter's differential cells on the grid of doc/chest.rst
+        for k, e in enumerate(PHASE_MAP):
+            model.table(1, demap.TABLE_DQPSK_MAP, k, e)
+        model.set_param(0, 0, demap.MOD_QPSK, 0, DQPSK_SEGMENTS[0])
+        reference = 96 * DQPSK_SEGMENTS[1]
+        points, _ = mapping.dqpsk_modulate(mapping.map_cells(sent, "dqpsk"), reference)
+        i = np.rint(90.5 * points.real).astype(int)
+        q = np.rint(90.5 * points.imag).astype(int)
+    else:
+        step = demap.AXIS[modulation][0]
+        i = mapping.axis_levels(sent[:, 0::2]).astype(int) * step
+        q = mapping.axis_levels(sent[:, 1::2]).astype(int) * step
+    model.set_param(0, 1, modulation, rate, DQPSK_SEGMENTS[1])
+    # the stream starts at a frame start, bits of the first 120 cells leave as
+    # erasures, and so do a DQPSK layer's first symbol's
     steps = []
     for n in range(cells):
         steps += model.cell(1, int(n == 0), 0, 1, int(i[n]), int(q[n]), 15)
     flat = [s[3:] for s in steps]
     fill = (demap.LINE * m) // period_bits * steps_per_period
+    # a DQPSK cell of the first symbol has no reference; once both of its
+    # bits have left the lines every step is checked
+    skip = (reference * m) // period_bits * steps_per_period
+    if modulation == demap.MOD_DQPSK:
+        blank = fill + ((reference - demap.LINE) * m) // period_bits * steps_per_period
+        ck.check(model.ctx[1].base == 96 * DQPSK_SEGMENTS[0], "DQPSK base of layer B")
+        ck.check(all(v == 0 for s in flat[:blank] for v in s), "DQPSK LLR within the first symbol")
     ck.check(all(s[0] == 1 and s[2] == 0 for s in steps), "layer or epoch of a step")
     ck.check(steps[0][1] == 1 and all(s[1] == 0 for s in steps[1:]), "frame_start placement")
     mx, my = MASKS[rate]
     wrong = 0
-    got = flat[fill:]
-    for t, (g1, g2) in enumerate(got):
+    got = flat[fill + skip:]
+    for t, (g1, g2) in enumerate(got, skip):
         k = t % len(mx)
         want1 = (7 if x[t] == 0 else -7) if mx[k] == "1" else 0
         want2 = (7 if y[t] == 0 else -7) if my[k] == "1" else 0
@@ -130,10 +175,32 @@ def contexts(ck, rng):
     model = demap.Demap(3)
     model.set_param(0, 0, demap.MOD_QPSK, 2)
     model.set_param(1, 0, demap.MOD_QPSK, 4)
-    model.set_param(0, 2, demap.MOD_16QAM, 0)
+    # 64QAM with the cleared delay table (line total 720) cannot start
+    model.set_param(0, 2, demap.MOD_64QAM, 0)
     ck.check(model.cell(0, 0, 0, 1, 64, 64, 8) == [], "waiting layer emitted a step")
     ck.check(model.cell(0, 1, 0, 0, 64, 64, 8) == [], "an invalid frame start started a layer")
-    ck.check(model.cell(2, 1, 0, 1, 64, 64, 8) == [], "16QAM layer started")
+    ck.check(model.cell(2, 1, 0, 1, 64, 64, 8) == [], "64QAM layer started with a line total of 720")
+    model.set_param(0, 2, demap.MOD_16QAM, 0)
+    ck.check(model.cell(2, 1, 0, 1, 64, 64, 8) != [] and model.ctx[2].running,
+             "16QAM layer did not start")
+    model.restart(2)
+    model.set_param(0, 2, demap.MOD_DQPSK, 0, 0)
+    model.cell(2, 1, 0, 1, 64, 64, 8)
+    ck.check(not model.ctx[2].running, "DQPSK layer without segments started")
+    model.set_param(0, 0, demap.MOD_QPSK, 2, 8)
+    model.set_param(0, 2, demap.MOD_DQPSK, 0, 6)
+    model.cell(2, 1, 0, 1, 64, 64, 8)
+    ck.check(not model.ctx[2].running, "DQPSK layer past the 13th segment started")
+    model.set_param(0, 2, demap.MOD_DQPSK, 0, 5)
+    model.cell(2, 1, 0, 1, 64, 64, 8)
+    ck.check(model.ctx[2].running and (model.ctx[2].base, model.ctx[2].size) == (768, 480),
+             "DQPSK layer C on segments 8 to 12")
+    model.set_param(0, 0, demap.MOD_QPSK, 2, 7)
+    model.cell(2, 1, 0, 1, 64, 64, 8)
+    ck.check(model.ctx[2].base == 672 and model.ctx[2].count == 1,
+             "a moved DQPSK span did not restart the layer")
+    model.restart(2)
+    model.set_param(0, 0, demap.MOD_QPSK, 2)
     out = model.cell(0, 1, 0, 1, 64, 64, 8)
     ck.check(out == [(0, 1, 0, 0, 4)], f"first cell of a layer: {out}")
     # b0 is still an erasure from the line, so Y2 is 0 and X3 carries b1
@@ -143,13 +210,15 @@ def contexts(ck, rng):
     out = model.cell(0, 1, 1, 1, 64, 64, 8)
     ck.check(out == [(0, 1, 1, 0, 4)] and model.ctx[0].rate == 4 and model.ctx[0].count == 1,
              f"restart at a rate change: {out}")
-    model.set_param(0, 0, demap.MOD_16QAM, 4)
+    model.set_param(0, 0, demap.MOD_64QAM, 4)
     ck.check(model.cell(0, 1, 0, 1, 64, 64, 8) == [] and not model.ctx[0].running,
-             "a change to an unbuilt modulation does not stop the layer")
+             "a change to a modulation that cannot start does not stop the layer")
     ck.check(model.cell(5, 1, 0, 1, 64, 64, 8) == [], "cell of a layer above LAYERS")
     ck.check(model.table(1, demap.TABLE_QAM64_DELAY, 3, 121) == (1, None), "delay above 120 accepted")
     ck.check(model.table(1, demap.TABLE_QAM64_DELAY, 6, 1) == (1, None), "index 6 accepted")
     ck.check(model.table(1, demap.TABLE_DQPSK_MAP, 2, 0xF5) == (0, None), "DQPSK map write refused")
+    ck.check(model.table(1, demap.TABLE_DQPSK_MAP, 2, 0xF3 - 1) == (1, None),
+             "even DQPSK phase step accepted")
     ck.check(model.table(0, demap.TABLE_DQPSK_MAP, 2, 0) == (0, 5), "DQPSK map entry is 3 bits")
     model.dp_reset()
     ck.check(model.table(0, demap.TABLE_DQPSK_MAP, 2, 0) == (0, 5), "datapath reset cleared a table")
@@ -184,6 +253,9 @@ def main():
     chain(ck, rng, demap.MOD_16QAM, 2)
     chain(ck, rng, demap.MOD_64QAM, 4, qam64_delays=[0, 24, 48, 72, 96, 120])
     chain(ck, rng, demap.MOD_64QAM, 1, qam64_delays=[120, 0, 96, 24, 72, 48])
+    dqpsk_rules(ck, rng)
+    for rate in (0, 2, 4):
+        chain(ck, rng, demap.MOD_DQPSK, rate)
     contexts(ck, rng)
     for name in CROSS_TESTS:
         cross_check(ck, name)

@@ -262,13 +262,13 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_QPSK,)):
     for index, data in table["TABLE_TDI_DELAY"]:
         tdi.table_access(True, index, data)
     tdi_sets = [EMPTY_SET, pset]
-    demap = bt_demap.Demap(3, built=tuple(demap_built))
+    demap = bt_demap.Demap(3, built=tuple(demap_built), mode=mode - 1)
     for index, data in table["TABLE_QAM64_DELAY"]:
         demap.table(True, bt_demap.TABLE_QAM64_DELAY, index, data)
     for index, data in table["TABLE_DQPSK_MAP"]:
         demap.table(True, bt_demap.TABLE_DQPSK_MAP, index, data)
-    for layer, (modulation, rate, _, _) in enumerate(pset[1]):
-        demap.set_param(1, layer, modulation, rate)
+    for layer, (modulation, rate, _, segments) in enumerate(pset[1]):
+        demap.set_param(1, layer, modulation, rate, segments)
 
     pilot_writer = Writer(out, "pilot.txt", "symbol carrier re im kind segment layer frame_start "
                                             "impulse exp epoch")

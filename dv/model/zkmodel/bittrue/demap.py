@@ -14,6 +14,9 @@ TABLE_DQPSK_MAP = 5
 
 LINE = 120
 LLR_MAX = 7
+LINE_TOTAL = 360
+SEGMENTS = 13
+SEGMENT_CELLS = (96, 192, 384)
 
 # grid step and levels per axis
 AXIS = {MOD_QPSK: (64, (1,)), MOD_DQPSK: (64, (1,)), MOD_16QAM: (32, (1, 3)),
@@ -48,12 +51,27 @@ def delta(value, bit, modulation):
     return best[1] - best[0]
 
 
-def llr(value, bit, modulation, csi, valid):
-    if not valid or csi == 0:
+def scale(d, csi):
+    """LLR of a distance difference d at weight csi."""
+    if csi == 0:
         return 0
-    d = delta(value, bit, modulation)
     m = min(LLR_MAX, (abs(d) * (1 << csi) + (1 << 19)) >> 20)
     return m if d > 0 else -m if d < 0 else 0
+
+
+def llr(value, bit, modulation, csi, valid):
+    if not valid:
+        return 0
+    return scale(delta(value, bit, modulation), csi)
+
+
+def dqpsk_differences(i, q, prev_i, prev_q, phase_map):
+    """D0 and D1 of a cell against the previous one, for the map's steps."""
+    z_i = i * prev_i + q * prev_q
+    z_q = q * prev_i - i * prev_q
+    a, b = z_i + z_q, z_i - z_q
+    u = [(a, -b, -a, b)[(step >> 1) & 3] for step in phase_map]
+    return max(u[0], u[1]) - max(u[2], u[3]), max(u[0], u[2]) - max(u[1], u[3])
 
 
 def cell_llrs(i, q, csi, valid, modulation):
@@ -82,15 +100,28 @@ class Context:
     pointers: list = field(default_factory=list)
     phase: int = 0
     held: int = 0
+    base: int = 0
+    size: int = 0
+    position: int = 0
+    primed: bool = False
 
 
 class Demap:
-    def __init__(self, layers=3, built=(MOD_QPSK,)):
+    """built limits the modulations that may start, for a chain that stands
+    for an RTL without some of them; segments and mode are those of the
+    build and of i_mode (0 for mode 1)."""
+
+    def __init__(self, layers=3, built=(MOD_DQPSK, MOD_QPSK, MOD_16QAM, MOD_64QAM),
+                 segments=SEGMENTS, mode=0):
         self.layers = layers
         self.built = built
-        self.param_sets = [[(MOD_NONE, 7)] * 3 for _ in range(2)]
+        self.segments = segments
+        self.mode = mode
+        self.param_sets = [[(MOD_NONE, 7, 0)] * 3 for _ in range(2)]
         self.qam64 = [0] * 6
         self.dqpsk = [0] * 4
+        # never cleared, so its power-up contents are arbitrary
+        self.previous = [(0, 0, 0)] * (segments * SEGMENT_CELLS[-1])
         self.dp_reset()
 
     def dp_reset(self):
@@ -105,38 +136,79 @@ class Demap:
         if layer < self.layers:
             self.ctx[layer] = Context()
 
-    def set_param(self, slot, layer, modulation, rate):
-        self.param_sets[slot][layer] = (modulation, rate)
+    def set_param(self, slot, layer, modulation, rate, segments=0):
+        self.param_sets[slot][layer] = (modulation, rate, segments)
 
-    def startable(self, modulation, rate, frame_start, valid):
-        return frame_start and valid and modulation in self.built and rate in RATES
+    def dqpsk_span(self, slot, layer):
+        """Base and size of a layer's entries in the previous-symbol RAM."""
+        nc = SEGMENT_CELLS[self.mode]
+        below = sum(self.param_sets[slot][l][2] for l in range(layer))
+        return nc * below, nc * self.param_sets[slot][layer][2], \
+            below + self.param_sets[slot][layer][2]
 
-    def start(self, ctx, modulation, rate):
+    def startable(self, slot, layer, frame_start, valid):
+        modulation, rate, segments = self.param_sets[slot][layer]
+        if not (frame_start and valid and modulation in self.built and rate in RATES):
+            return False
+        if modulation == MOD_64QAM:
+            return sum(LINE - d for d in self.qam64) <= LINE_TOTAL
+        if modulation == MOD_DQPSK:
+            return segments >= 1 and self.dqpsk_span(slot, layer)[2] <= self.segments
+        return modulation in (MOD_QPSK, MOD_16QAM)
+
+    def loaded(self, slot, layer):
+        """What a start loads, and what a frame start compares."""
+        modulation, rate, _ = self.param_sets[slot][layer]
+        span = self.dqpsk_span(slot, layer)[:2] if modulation == MOD_DQPSK else (0, 0)
+        return modulation, rate, span
+
+    def start(self, ctx, slot, layer):
+        modulation, rate, (ctx.base, ctx.size) = self.loaded(slot, layer)
         ctx.running = True
         ctx.modulation, ctx.rate = modulation, rate
         ctx.count = 0
+        ctx.position = 0
+        ctx.primed = False
         lengths = [LINE - d for d in transmit_delays(modulation, self.qam64)]
         ctx.lines = [[0] * n for n in lengths]
         ctx.pointers = [0] * len(lengths)
+
+    def dqpsk_llrs(self, ctx, frame_start, valid, i, q, csi):
+        """Detection against the previous symbol's cell at the same position."""
+        if frame_start:
+            ctx.position = 0
+        address = ctx.base + ctx.position
+        prev_i, prev_q, prev_csi = self.previous[address]
+        self.previous[address] = (i, q, csi if valid else 0)
+        weight = 0 if not valid or not ctx.primed else min(csi, prev_csi)
+        if ctx.position == ctx.size - 1:
+            ctx.primed = True
+        ctx.position = (ctx.position + 1) % ctx.size
+        d0, d1 = dqpsk_differences(i, q, prev_i, prev_q, self.dqpsk)
+        return [scale(d0, weight), scale(d1, weight)]
 
     def cell(self, layer, frame_start, epoch, valid, i, q, csi):
         if layer >= self.layers:
             return []
         ctx = self.ctx[layer]
-        modulation, rate = self.param_sets[epoch & 1][layer]
-        can_start = self.startable(modulation, rate, frame_start, valid)
+        slot = epoch & 1
+        can_start = self.startable(slot, layer, frame_start, valid)
         if not ctx.running:
             if not can_start:
                 return []
-            self.start(ctx, modulation, rate)
-        elif frame_start and (modulation, rate) != (ctx.modulation, ctx.rate):
+            self.start(ctx, slot, layer)
+        elif frame_start and self.loaded(slot, layer) != \
+                (ctx.modulation, ctx.rate, (ctx.base, ctx.size)):
             if not can_start:
                 ctx.running = False
                 return []
-            self.start(ctx, modulation, rate)
+            self.start(ctx, slot, layer)
 
         # bit deinterleaving, every branch leaves 120 cells late
-        soft = cell_llrs(i, q, csi, valid, ctx.modulation)
+        if ctx.modulation == MOD_DQPSK:
+            soft = self.dqpsk_llrs(ctx, frame_start, valid, i, q, csi)
+        else:
+            soft = cell_llrs(i, q, csi, valid, ctx.modulation)
         bits = []
         for b, value in enumerate(soft):
             line = ctx.lines[b]
@@ -187,8 +259,9 @@ class Demap:
         value = data & ((1 << width) - 1)
         in_use = any(c.running and c.modulation == (MOD_64QAM if table == TABLE_QAM64_DELAY else MOD_DQPSK)
                      for c in self.ctx)
-        # the delay limit applies to the 7-bit entry field, not to the whole write word
-        if in_use or (table == TABLE_QAM64_DELAY and value > LINE):
+        # the limits apply to the entry field, not to the whole write word
+        if in_use or (table == TABLE_QAM64_DELAY and value > LINE) \
+                or (table == TABLE_DQPSK_MAP and not value & 1):
             return 1, None
         store[index] = value
         return 0, None
@@ -209,7 +282,7 @@ def replay_bench(commands, layers=3):
         elif kind == 2:
             model.dp_reset()
         elif kind == 3:
-            model.set_param(op[1], op[2], op[3], op[4])
+            model.set_param(*op[1:6])
         elif kind == 4:
             responses.append(model.table(op[1], op[2], op[3], op[4]))
         elif kind == 6:
