@@ -57,11 +57,11 @@ class Transmitter:
         """Multiplex frames first..last as {frame: (slots, 188) array}."""
         return {f: multiplex_frame(self.seed, self.slot_map, f) for f in range(first, last + 1)}
 
-    def layer_cells(self, index, frames, first_frame, last_frame, nsym_total):
-        """Cells (symbols, C) of one layer before time interleaving. Its
-        packet frame f carries multiplex frame f - frame_lag."""
+    def layer_bytes(self, index, frames, first_frame, last_frame):
+        """Byte-interleaved stream of one layer that enters the
+        convolutional encoder, from the start of packet frame first_frame.
+        Its packet frame f carries multiplex frame f - frame_lag."""
         cfg = self.cfg
-        layer = cfg.layers[index]
         frame_bytes = cfg.tsp_per_frame(index) * P.RS_BYTES
         lag = cfg.frame_lag(index)
         chunks = []
@@ -76,8 +76,13 @@ class Transmitter:
         inter = np.zeros(stream.size, np.uint8)
         keep = dest < stream.size
         inter[dest[keep]] = stream[keep]
+        return inter
 
-        bits = np.unpackbits(inter)
+    def layer_cells(self, index, frames, first_frame, last_frame, nsym_total):
+        """Cells (symbols, C) of one layer before time interleaving."""
+        cfg = self.cfg
+        layer = cfg.layers[index]
+        bits = np.unpackbits(self.layer_bytes(index, frames, first_frame, last_frame))
         x, y = coding.conv_encode(bits)
         coded = coding.puncture(x, y, layer.rate)
         m = layer.bits()
@@ -94,12 +99,17 @@ class Transmitter:
             cells = mapping.map_cells(cells_bits, layer.modulation)
         return cells.reshape(nsym_total, width)
 
+    def frame_range(self, nsym, first_symbol=0):
+        """First and last packet frame of a run, and its multiplex frames."""
+        first_frame = first_symbol // P.SYMBOLS_PER_FRAME - self.warm_frames
+        last_frame = (first_symbol + nsym - 1) // P.SYMBOLS_PER_FRAME
+        return first_frame, last_frame, self.ts_frames(first_frame - self.cfg.max_ti_frames(),
+                                                       last_frame)
+
     def run(self, nsym, first_symbol=0):
         cfg = self.cfg
         nc = P.seg_data_carriers(cfg.mode)
-        first_frame = first_symbol // P.SYMBOLS_PER_FRAME - self.warm_frames
-        last_frame = (first_symbol + nsym - 1) // P.SYMBOLS_PER_FRAME
-        frames = self.ts_frames(first_frame - self.cfg.max_ti_frames(), last_frame)
+        first_frame, last_frame, frames = self.frame_range(nsym, first_symbol)
         start = first_frame * P.SYMBOLS_PER_FRAME
         total = first_symbol + nsym - start
 

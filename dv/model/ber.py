@@ -1,0 +1,319 @@
+#!/usr/bin/env python3
+"""BER after Viterbi against C/N for the double-precision receiver and the
+bit-true chain, and the C/N at which each crosses the target BER.
+
+Every run is a case of 13 segments in mode 1, GI 1/8, AWGN, time interleaving
+off. The double-precision receiver takes the channel output before the 12-bit
+quantization, the bit-true chain takes the 12-bit samples of the same run, and
+both are scored on the same transmitted bits. Results are kept per run in the
+output folder, so a second call adds runs instead of repeating them.
+"""
+
+import argparse
+import concurrent.futures
+import json
+import os
+import pathlib
+import sys
+import tempfile
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+from zkmodel import coding, receiver, transmitter  # noqa: E402
+from zkmodel import params as P  # noqa: E402
+from zkmodel.bittrue import chain  # noqa: E402
+from zkmodel.bittrue import demap as bt_demap  # noqa: E402
+
+TARGET = 2e-4
+MARGIN_DB = 0.5
+MIN_ERRORS = 500
+FIRST_SYMBOL = 196
+# symbols left out at both ends, where the channel estimate lacks pilots
+EDGE_SYMBOLS = 12
+# the chain's first frame boundary changes the epoch and its cells are not
+# valid, so decoding starts one frame later
+DECODE_SYMBOL = 408
+
+CONFIGS = {
+    "qpsk12": ("qpsk", "1/2"),
+    "16qam34": ("16qam", "3/4"),
+    "64qam78": ("64qam", "7/8"),
+}
+
+# C/N points in dB, on both sides of each crossing
+GRID = {
+    "qpsk12": (3.5, 3.75, 4.0, 4.25, 4.5),
+    "16qam34": (12.75, 13.0, 13.25, 13.5, 13.75),
+    "64qam78": (20.0, 20.25, 20.5, 20.75, 21.0),
+}
+
+BUILT = (bt_demap.MOD_QPSK, bt_demap.MOD_16QAM, bt_demap.MOD_64QAM)
+
+
+# cells of this many symbols are kept for the range figures
+RANGE_SYMBOLS = 24
+
+
+class NoFile:
+    """Stands in for the chain's boundary files. Only zk_chest's valid cells
+    are kept, for the range figures."""
+
+    kept = []
+
+    def __init__(self, folder, name, header):
+        self.keep = name == "chest.txt"
+        if self.keep:
+            NoFile.kept = []
+
+    def row(self, *values):
+        if self.keep and values[7] == 1 and values[8] != "x" \
+                and len(NoFile.kept) < RANGE_SYMBOLS * 1248:
+            NoFile.kept.append(values[8:11])
+
+    def close(self):
+        pass
+
+
+def ranges(cells, modulation):
+    """Use of the cell and LLR ranges (DR-01): cells at the 8-bit limit,
+    cell RMS, CSI counts and LLR counts from -7 to 7 over every coded bit."""
+    cells = np.asarray(cells, np.int64)
+    code = bt_demap.MOD_16QAM if modulation == "16qam" else \
+        bt_demap.MOD_64QAM if modulation == "64qam" else bt_demap.MOD_QPSK
+    llrs = np.zeros(15, np.int64)
+    for i, q, csi in cells:
+        for value in bt_demap.cell_llrs(int(i), int(q), int(csi), 1, code):
+            llrs[value + 7] += 1
+    axes = cells[:, :2]
+    return dict(cells=int(cells.shape[0]),
+                at_limit=int(np.count_nonzero(np.abs(axes) >= 127)),
+                rms=float(np.sqrt(np.mean(axes.astype(float) ** 2))),
+                csi=np.bincount(cells[:, 2], minlength=16).tolist(),
+                llr=llrs.tolist())
+
+
+def case(name, cn_db, seed, symbols):
+    modulation, rate = CONFIGS[name]
+    return {"mode": 1, "gi": 1, "seed": seed, "first_symbol": FIRST_SYMBOL, "symbols": symbols,
+            "layers": [{"modulation": modulation, "rate": rate, "interleave": 0,
+                        "segments": 13}],
+            "channel": {"cn_db": cn_db}, "name": f"ber_{name}"}
+
+
+def offset_of(decoded, sent, required=True):
+    """Shift of a decoded bit stream in the sent one, by cross-correlation."""
+    a = 1.0 - 2.0 * decoded
+    b = 1.0 - 2.0 * sent
+    size = 1 << int(np.ceil(np.log2(a.size + b.size)))
+    corr = np.fft.irfft(np.fft.rfft(b, size) * np.conj(np.fft.rfft(a, size)), size)
+    shift = int(np.argmax(corr[:b.size]))
+    if corr[shift] < 0.3 * a.size:
+        if required:
+            raise RuntimeError("decoded stream not found in the sent stream")
+        return None
+    return shift
+
+
+def double_precision_bits(spec, cfg, samples, estimator="paths"):
+    rx = receiver.Receiver(cfg, estimator=estimator)
+    symbols = spec["symbols"]
+    y, _, z, power = rx.front_end(samples, symbols, 0, FIRST_SYMBOL)
+    cells, weights = rx.data_cells(y, z, power, FIRST_SYMBOL)
+    soft = rx.layer_soft_bits(0, cells, weights)
+    sx, sy = coding.depuncture(soft, cfg.layers[0].rate)
+    return coding.viterbi(sx, sy, overlap=receiver.VITERBI_OVERLAP).astype(np.uint8)
+
+
+def run_one(name, cn_db, seed, symbols):
+    """Bit errors and bits of both receivers over the same sent bits."""
+    spec = case(name, cn_db, seed, symbols)
+    cfg, _, samples, _, _, _ = chain.case_samples(spec)
+    tx = transmitter.Transmitter(cfg, seed=seed)
+    first_frame, last_frame, frames = tx.frame_range(symbols, FIRST_SYMBOL)
+    sent = np.unpackbits(tx.layer_bytes(0, frames, first_frame, last_frame))
+    per_symbol = int(cfg.cells_per_symbol(0) * cfg.layers[0].bits()
+                     * P.RATE_FRACTION[cfg.layers[0].rate])
+
+    # double precision, edges left out; the sinc8 estimator is the
+    # floating-point version of the filter zk_chest has now
+    dp = double_precision_bits(spec, cfg, samples)
+    dp8 = double_precision_bits(spec, cfg, samples, "sinc8")
+    dp_shift = offset_of(dp[EDGE_SYMBOLS * per_symbol:][:20000], sent) - EDGE_SYMBOLS * per_symbol
+    dp_lo = dp_shift + EDGE_SYMBOLS * per_symbol
+    dp_hi = dp_shift + dp.size - EDGE_SYMBOLS * per_symbol
+
+    # bit-true chain. Its first decoded byte carries the frame tag of
+    # DECODE_SYMBOL, whose bits were sent two symbols (the bit interleaver)
+    # before that frame's place in the sent stream.
+    chain.Writer = NoFile
+    with tempfile.TemporaryDirectory() as folder:
+        result = chain.run(spec, folder, demap_built=BUILT)
+    data, tags, defined = result["decoded"][0]
+    if not tags[0].frame_start:
+        raise RuntimeError("the bit-true stream does not start on a frame tag")
+    frame_bits = cfg.tsp_per_frame(0) * P.RS_BYTES * 8
+    bt_shift = ((DECODE_SYMBOL // P.SYMBOLS_PER_FRAME - first_frame) * frame_bits
+                - 2 * per_symbol)
+    bt = np.unpackbits(np.asarray(data, np.uint8))
+    bt_defined = np.repeat(np.asarray(defined, bool), 8)
+    known = np.nonzero(bt_defined)[0]
+    start = known[0] + 2 * per_symbol
+    found = offset_of(bt[start:start + 20000], sent, required=False)
+    if found is not None and found - start != bt_shift:
+        raise RuntimeError(f"bit-true stream found at {found - start}, its tag says {bt_shift}")
+    bt_lo = bt_shift + start
+    bt_hi = bt_shift + known[-1] - per_symbol
+
+    lo, hi = max(dp_lo, bt_lo), min(dp_hi, bt_hi)
+    if hi - lo < per_symbol * 20:
+        raise RuntimeError(f"{name} {cn_db} dB seed {seed}: common span of {hi - lo} bits")
+    reference = sent[lo:hi]
+    dp_errors = int(np.count_nonzero(dp[lo - dp_shift:hi - dp_shift] != reference))
+    dp8_errors = int(np.count_nonzero(dp8[lo - dp_shift:hi - dp_shift] != reference))
+    bt_part = bt[lo - bt_shift:hi - bt_shift]
+    if not bt_defined[lo - bt_shift:hi - bt_shift].all():
+        raise RuntimeError("undefined bit-true bits inside the scored span")
+    bt_errors = int(np.count_nonzero(bt_part != reference))
+    return dict(config=name, cn_db=cn_db, seed=seed, symbols=symbols, bits=int(hi - lo),
+                dp_errors=dp_errors, sinc8_errors=dp8_errors, bt_errors=bt_errors,
+                ranges=ranges(NoFile.kept, cfg.layers[0].modulation))
+
+
+def load(path):
+    if not path.exists():
+        return []
+    return [json.loads(line) for line in path.read_text().splitlines() if line.strip()]
+
+
+def totals(runs, name):
+    out = {}
+    for r in runs:
+        if r["config"] != name:
+            continue
+        t = out.setdefault(r["cn_db"], [0, 0, 0])
+        t[0] += r["bits"]
+        t[1] += r["dp_errors"]
+        t[2] += r["bt_errors"]
+    return out
+
+
+def crossing(points):
+    """C/N where BER falls through the target, by log-linear interpolation
+    between the last point above it and the first point below it, with the
+    error counts of both."""
+    points = sorted(points)
+    for (c0, b0, e0), (c1, b1, e1) in zip(points, points[1:]):
+        if b0 >= TARGET > b1:
+            if b1 == 0:
+                return None
+            cn = c0 + (np.log(b0) - np.log(TARGET)) / (np.log(b0) - np.log(b1)) * (c1 - c0)
+            return float(cn), (c0, e0), (c1, e1)
+    return None
+
+
+def summary(runs):
+    rows = []
+    for name in CONFIGS:
+        table = totals(runs, name)
+        result = {"config": name}
+        for key, column in (("double", 1), ("bittrue", 2)):
+            points = [(cn, t[column] / t[0], t[column]) for cn, t in table.items() if t[0]]
+            result[key] = crossing(points)
+        rows.append((result, table))
+    return rows
+
+
+def needed(runs, name, grid, chunk):
+    """Runs still wanted at each C/N: until both receivers have MIN_ERRORS or
+    the point is far below the target."""
+    table = totals(runs, name)
+    wanted = []
+    for cn in grid:
+        bits, dp, bt = table.get(cn, [0, 0, 0])
+        low = min(dp, bt)
+        if low >= MIN_ERRORS:
+            continue
+        # a point whose lower BER is far below the target is not a bracket
+        if bits and low / bits < TARGET / 6 and bits > 4 * MIN_ERRORS / TARGET:
+            continue
+        wanted.append(cn)
+    return wanted
+
+
+def report(runs):
+    lines = ["configuration  receiver        crossing C/N  bracket (C/N dB, errors)"]
+    crossings = {}
+    for result, table in summary(runs):
+        name = result["config"]
+        for key in ("double", "bittrue"):
+            found = result[key]
+            if found is None:
+                lines.append(f"{name:<14} {key:<15} not bracketed")
+                continue
+            cn, low, high = found
+            crossings[(name, key)] = cn
+            lines.append(f"{name:<14} {key:<15} {cn:6.2f} dB     {low[0]} ({low[1]}), "
+                         f"{high[0]} ({high[1]})")
+        for cn in sorted(table):
+            bits, dp, bt = table[cn]
+            lines.append(f"    {cn:6.2f} dB  {bits:>10} bits  double {dp:>6} ({dp / bits:.2e})  "
+                         f"bit-true {bt:>6} ({bt / bits:.2e})")
+    verdict = True
+    for name in CONFIGS:
+        double, bittrue = crossings.get((name, "double")), crossings.get((name, "bittrue"))
+        if double is None or bittrue is None:
+            lines.append(f"{name}: crossing not measured, FAIL")
+            verdict = False
+            continue
+        loss = bittrue - double
+        ok = loss <= MARGIN_DB
+        verdict &= ok
+        lines.append(f"{name}: bit-true {bittrue:.2f} dB, double {double:.2f} dB, loss "
+                     f"{loss:.2f} dB against {MARGIN_DB} dB, {'meets' if ok else 'FAILS'}")
+    return lines, verdict
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", default="build/ber")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--config", action="append", choices=sorted(CONFIGS))
+    parser.add_argument("--rounds", type=int, default=8,
+                        help="passes over the points that still lack errors")
+    parser.add_argument("--symbols", type=int, default=600)
+    args = parser.parse_args()
+    out = pathlib.Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    store = out / "runs.jsonl"
+    runs = load(store)
+    names = args.config or list(CONFIGS)
+    os.environ.setdefault("OMP_NUM_THREADS", "1")
+
+    for _ in range(args.rounds):
+        jobs = []
+        for name in names:
+            for cn in needed(runs, name, GRID[name], args.symbols):
+                done = sum(1 for r in runs if r["config"] == name and r["cn_db"] == cn)
+                for k in range(args.jobs):
+                    jobs.append((name, cn, 100000 + round(cn * 100) * 100 + done + k,
+                                 args.symbols))
+        if not jobs:
+            break
+        with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
+            for result in pool.map(run_one, *zip(*jobs)):
+                runs.append(result)
+                with store.open("a") as f:
+                    f.write(json.dumps(result) + "\n")
+                print(json.dumps(result), flush=True)
+
+    lines, verdict = report(runs)
+    (out / "ber.txt").write_text("\n".join(lines) + "\n")
+    print("\n".join(lines))
+    if not verdict:
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()
