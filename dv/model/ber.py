@@ -42,12 +42,20 @@ CONFIGS = {
     "64qam78": ("64qam", "7/8"),
 }
 
-# C/N points in dB, on both sides of each crossing
+# C/N points in dB around the crossings of the double-precision receiver and
+# of the bit-true chain, placed from a coarse scan
 GRID = {
-    "qpsk12": (3.5, 3.75, 4.0, 4.25, 4.5),
-    "16qam34": (12.75, 13.0, 13.25, 13.5, 13.75),
-    "64qam78": (20.0, 20.25, 20.5, 20.75, 21.0),
+    "qpsk12": ((3.5, 3.75, 4.0), (4.25, 5.0, 5.25, 5.5)),
+    "16qam34": ((12.75, 13.0, 13.25), (13.5, 14.0, 14.25, 14.5)),
+    "64qam78": ((20.25, 20.5, 20.75), (21.0, 23.0, 30.0)),
 }
+# run lengths in symbols, from FIRST_SYMBOL
+DOUBLE_SYMBOLS = 600
+BITTRUE_SYMBOLS = 800
+# a point counts as a possible bracket within this factor of the target, and
+# runs stop there at this many bits
+BRACKET = 8.0
+MAX_BITS = 8e6
 
 BUILT = (bt_demap.MOD_QPSK, bt_demap.MOD_16QAM, bt_demap.MOD_64QAM)
 
@@ -126,8 +134,9 @@ def double_precision_bits(spec, cfg, samples, estimator="paths"):
     return coding.viterbi(sx, sy, overlap=receiver.VITERBI_OVERLAP).astype(np.uint8)
 
 
-def run_one(name, cn_db, seed, symbols):
-    """Bit errors and bits of both receivers over the same sent bits."""
+def run_one(name, cn_db, seed, symbols, bittrue):
+    """Bit errors of the receivers over the same sent bits. The bit-true
+    chain is left out of runs for the double-precision crossing."""
     spec = case(name, cn_db, seed, symbols)
     cfg, _, samples, _, _, _ = chain.case_samples(spec)
     tx = transmitter.Transmitter(cfg, seed=seed)
@@ -141,8 +150,24 @@ def run_one(name, cn_db, seed, symbols):
     dp = double_precision_bits(spec, cfg, samples)
     dp8 = double_precision_bits(spec, cfg, samples, "sinc8")
     dp_shift = offset_of(dp[EDGE_SYMBOLS * per_symbol:][:20000], sent) - EDGE_SYMBOLS * per_symbol
-    dp_lo = dp_shift + EDGE_SYMBOLS * per_symbol
-    dp_hi = dp_shift + dp.size - EDGE_SYMBOLS * per_symbol
+    lo = dp_shift + EDGE_SYMBOLS * per_symbol
+    hi = dp_shift + dp.size - EDGE_SYMBOLS * per_symbol
+    out = dict(config=name, cn_db=cn_db, seed=seed, symbols=symbols, bits=0, dp_errors=0,
+               sinc8_errors=0, bt_bits=0, bt_errors=0)
+    if bittrue:
+        lo, hi = bittrue_errors(out, spec, cfg, sent, first_frame, per_symbol, lo, hi)
+    if hi - lo < per_symbol * 20:
+        raise RuntimeError(f"{name} {cn_db} dB seed {seed}: common span of {hi - lo} bits")
+    reference = sent[lo:hi]
+    out["bits"] = int(hi - lo)
+    out["dp_errors"] = int(np.count_nonzero(dp[lo - dp_shift:hi - dp_shift] != reference))
+    out["sinc8_errors"] = int(np.count_nonzero(dp8[lo - dp_shift:hi - dp_shift] != reference))
+    return out
+
+
+def bittrue_errors(out, spec, cfg, sent, first_frame, per_symbol, dp_lo, dp_hi):
+    """Errors of the bit-true chain over its span shared with the
+    double-precision receiver, which is returned."""
 
     # bit-true chain. Its first decoded byte carries the frame tag of
     # DECODE_SYMBOL, whose bits were sent two symbols (the bit interleaver)
@@ -167,18 +192,12 @@ def run_one(name, cn_db, seed, symbols):
     bt_hi = bt_shift + known[-1] - per_symbol
 
     lo, hi = max(dp_lo, bt_lo), min(dp_hi, bt_hi)
-    if hi - lo < per_symbol * 20:
-        raise RuntimeError(f"{name} {cn_db} dB seed {seed}: common span of {hi - lo} bits")
-    reference = sent[lo:hi]
-    dp_errors = int(np.count_nonzero(dp[lo - dp_shift:hi - dp_shift] != reference))
-    dp8_errors = int(np.count_nonzero(dp8[lo - dp_shift:hi - dp_shift] != reference))
-    bt_part = bt[lo - bt_shift:hi - bt_shift]
     if not bt_defined[lo - bt_shift:hi - bt_shift].all():
         raise RuntimeError("undefined bit-true bits inside the scored span")
-    bt_errors = int(np.count_nonzero(bt_part != reference))
-    return dict(config=name, cn_db=cn_db, seed=seed, symbols=symbols, bits=int(hi - lo),
-                dp_errors=dp_errors, sinc8_errors=dp8_errors, bt_errors=bt_errors,
-                ranges=ranges(NoFile.kept, cfg.layers[0].modulation))
+    out["bt_bits"] = int(hi - lo)
+    out["bt_errors"] = int(np.count_nonzero(bt[lo - bt_shift:hi - bt_shift] != sent[lo:hi]))
+    out["ranges"] = ranges(NoFile.kept, cfg.layers[0].modulation)
+    return lo, hi
 
 
 def load(path):
@@ -187,15 +206,19 @@ def load(path):
     return [json.loads(line) for line in path.read_text().splitlines() if line.strip()]
 
 
-def totals(runs, name):
+RECEIVERS = {"double": ("bits", "dp_errors"), "sinc8": ("bits", "sinc8_errors"),
+             "bittrue": ("bt_bits", "bt_errors")}
+
+
+def totals(runs, name, receiver_name):
+    """{C/N: [bits, errors]} of one receiver."""
+    bits_key, errors_key = RECEIVERS[receiver_name]
     out = {}
     for r in runs:
-        if r["config"] != name:
-            continue
-        t = out.setdefault(r["cn_db"], [0, 0, 0])
-        t[0] += r["bits"]
-        t[1] += r["dp_errors"]
-        t[2] += r["bt_errors"]
+        if r["config"] == name and r.get(bits_key, 0):
+            t = out.setdefault(r["cn_db"], [0, 0])
+            t[0] += r[bits_key]
+            t[1] += r[errors_key]
     return out
 
 
@@ -213,53 +236,74 @@ def crossing(points):
     return None
 
 
-def summary(runs):
-    rows = []
-    for name in CONFIGS:
-        table = totals(runs, name)
-        result = {"config": name}
-        for key, column in (("double", 1), ("bittrue", 2)):
-            points = [(cn, t[column] / t[0], t[column]) for cn, t in table.items() if t[0]]
-            result[key] = crossing(points)
-        rows.append((result, table))
-    return rows
-
-
-def needed(runs, name, grid, chunk):
-    """Runs still wanted at each C/N: until both receivers have MIN_ERRORS or
-    the point is far below the target."""
-    table = totals(runs, name)
+def needed(runs, name, receiver_name):
+    """C/N points of a receiver's grid that still want runs: every point once,
+    then a point near the target BER until it has MIN_ERRORS, up to
+    MAX_BITS."""
+    table = totals(runs, name, receiver_name)
     wanted = []
-    for cn in grid:
-        bits, dp, bt = table.get(cn, [0, 0, 0])
-        low = min(dp, bt)
-        if low >= MIN_ERRORS:
-            continue
-        # a point whose lower BER is far below the target is not a bracket
-        if bits and low / bits < TARGET / 6 and bits > 4 * MIN_ERRORS / TARGET:
-            continue
-        wanted.append(cn)
+    for cn in GRID[name][receiver_name != "double"]:
+        bits, errors = table.get(cn, [0, 0])
+        if not bits or (bits < MAX_BITS and errors < MIN_ERRORS
+                        and TARGET / BRACKET <= errors / bits <= TARGET * BRACKET):
+            wanted.append(cn)
     return wanted
+
+
+def range_lines(runs, crossings):
+    """DR-01 figures of the bit-true chain at its grid point nearest the
+    target C/N (the double-precision crossing plus MARGIN_DB). The
+    specification states no allowance for cells at the 8-bit limit or for
+    LLRs at 0 or 7, so these are figures, not a check."""
+    lines = ["bit-true cell and LLR range nearest the double-precision crossing + 0.5 dB",
+             "configuration  C/N dB   cells  at +-127  cell RMS  CSI (most common)  "
+             "LLR 0    LLR +-7"]
+    for name in CONFIGS:
+        cn = crossings.get((name, "double"))
+        points = sorted({r["cn_db"] for r in runs if r["config"] == name and "ranges" in r})
+        if cn is None or not points:
+            lines.append(f"{name:<14} not measured")
+            continue
+        near = min(points, key=lambda c: abs(c - cn - MARGIN_DB))
+        picked = [r["ranges"] for r in runs if r["config"] == name and r["cn_db"] == near
+                  and "ranges" in r]
+        if not picked:
+            lines.append(f"{name:<14} no bit-true run at {near} dB")
+            continue
+        cells = sum(r["cells"] for r in picked)
+        at_limit = sum(r["at_limit"] for r in picked)
+        rms = np.sqrt(sum(r["rms"] ** 2 * r["cells"] for r in picked) / cells)
+        csi = np.sum([r["csi"] for r in picked], axis=0)
+        llr = np.sum([r["llr"] for r in picked], axis=0)
+        lines.append(f"{name:<14} {near:6.2f}  {cells:>7}  {at_limit / (2 * cells):8.2%}  "
+                     f"{rms:8.1f}  {int(np.argmax(csi)):>2} ({csi.max() / cells:.0%})           "
+                     f"{llr[7] / llr.sum():6.1%}  {(llr[0] + llr[14]) / llr.sum():6.1%}")
+    return lines
 
 
 def report(runs):
     lines = ["configuration  receiver        crossing C/N  bracket (C/N dB, errors)"]
     crossings = {}
-    for result, table in summary(runs):
-        name = result["config"]
-        for key in ("double", "bittrue"):
-            found = result[key]
+    estimates = {}
+    for name in CONFIGS:
+        for key in RECEIVERS:
+            table = totals(runs, name, key)
+            found = crossing([(cn, e / b, e) for cn, (b, e) in table.items()])
             if found is None:
                 lines.append(f"{name:<14} {key:<15} not bracketed")
-                continue
-            cn, low, high = found
-            crossings[(name, key)] = cn
-            lines.append(f"{name:<14} {key:<15} {cn:6.2f} dB     {low[0]} ({low[1]}), "
-                         f"{high[0]} ({high[1]})")
-        for cn in sorted(table):
-            bits, dp, bt = table[cn]
-            lines.append(f"    {cn:6.2f} dB  {bits:>10} bits  double {dp:>6} ({dp / bits:.2e})  "
-                         f"bit-true {bt:>6} ({bt / bits:.2e})")
+            else:
+                cn, low, high = found
+                # the two points of the bracket must each hold MIN_ERRORS
+                enough = min(low[1], high[1]) >= MIN_ERRORS
+                crossings[(name, key)] = cn if enough else None
+                estimates[(name, key)] = cn
+                lines.append(f"{name:<14} {key:<15} {cn:6.2f} dB     {low[0]} ({low[1]}), "
+                             f"{high[0]} ({high[1]}){'' if enough else ', too few errors'}")
+            for cn in sorted(table):
+                bits, errors = table[cn]
+                lines.append(f"    {cn:6.2f} dB  {bits:>10} bits  {errors:>7} errors  "
+                             f"BER {errors / bits:.2e}")
+    lines += range_lines(runs, estimates)
     verdict = True
     for name in CONFIGS:
         double, bittrue = crossings.get((name, "double")), crossings.get((name, "bittrue"))
@@ -278,11 +322,10 @@ def report(runs):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", default="build/ber")
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--config", action="append", choices=sorted(CONFIGS))
-    parser.add_argument("--rounds", type=int, default=8,
+    parser.add_argument("--rounds", type=int, default=16,
                         help="passes over the points that still lack errors")
-    parser.add_argument("--symbols", type=int, default=600)
     args = parser.parse_args()
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
@@ -294,11 +337,12 @@ def main():
     for _ in range(args.rounds):
         jobs = []
         for name in names:
-            for cn in needed(runs, name, GRID[name], args.symbols):
-                done = sum(1 for r in runs if r["config"] == name and r["cn_db"] == cn)
-                for k in range(args.jobs):
-                    jobs.append((name, cn, 100000 + round(cn * 100) * 100 + done + k,
-                                 args.symbols))
+            for key, bittrue, symbols in (("double", False, DOUBLE_SYMBOLS),
+                                          ("bittrue", True, BITTRUE_SYMBOLS)):
+                for cn in needed(runs, name, key):
+                    done = sum(1 for r in runs if r["config"] == name and r["cn_db"] == cn)
+                    jobs.append((name, cn, 100000 + round(cn * 100) * 100 + done, symbols,
+                                 bittrue))
         if not jobs:
             break
         with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:

@@ -15,6 +15,7 @@ CASES = ROOT / "dv" / "tests" / "cases"
 sys.path.insert(0, str(MODEL))
 
 from zkmodel import files  # noqa: E402
+import gen_mod  # noqa: E402
 
 SLOT_MAP_WINDOW = 0x280
 SMALL_DECIMATION = 8
@@ -34,6 +35,7 @@ TESTS = {
     "main_qpsk23_offsets": ("mode1_qpsk23_offsets", 180, 460),
     "small_apb_regs": None,
     "small_rst_traffic": ("mode1_qpsk12_awgn", 180, 110),
+    **gen_mod.MOD_TESTS,
 }
 
 # the multiplex frame that a chain test compares, 1 unless listed
@@ -125,6 +127,7 @@ def main():
     case_path = out / f"{name}.json"
     case_path.write_text(json.dumps(case, indent=1))
     run([MODEL / "make_case.py", "--case", case_path, "--out", out])
+    gen_mod.prepare(out, case_path)
     run([MODEL / "write_tables.py", "--out", out / "tables_model.txt", "--case", case_path])
     summary = json.loads((out / "case.json").read_text())
     load = strip_load_file(out / "tables_model.txt", out / "tables.apb")
@@ -134,7 +137,7 @@ def main():
     slots = summary["slots_per_frame"]
     assert len(slot_map) == slots
 
-    symbol_samples = 2048 + 2048 // 8
+    symbol_samples = 2048 + 2048 // (4 << case["gi"])
     if small:
         # layer A keeps the center segment only, every other slot carries a null
         small_samples(out / "samples.txt")
@@ -182,6 +185,7 @@ def main():
     values = [first, symbol_samples, meta["samples"], case["mode"], case["gi"], slots,
               check_packets, known_packets]
     (out / "stim.txt").write_text(" ".join(str(v) for v in values) + "\n")
+    gen_mod.finish(args.test, out)
     print(f"{args.test}: {name}, symbols {first} to {first + symbols}, "
           f"{meta['samples']} samples, expected frames {frames}, "
           f"{check_packets} packets compared, {len(load)} table writes")

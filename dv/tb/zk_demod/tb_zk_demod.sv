@@ -503,6 +503,7 @@ module tb_zk_demod;
     word = 32'h1;
     if (test_name == "main_qpsk23_offsets") word[6:4] = 3'd1;
     word[15:12] = 4'(SEGMENTS);
+    void'($value$plusargs("layer_a=%h", word));
     return word;
   endfunction
 
@@ -1278,6 +1279,8 @@ module tb_zk_demod;
     check_caught_up("after ready 5%");
   endtask
 
+  `include "dv/tb/zk_demod/zk_demod_mod_tests.svh"
+
   // what the registers show of the chain, for a failure report
   task automatic chain_summary(input string when);
     logic [31:0] data;
@@ -1314,7 +1317,8 @@ module tb_zk_demod;
     content_check = 1'b1;
     if (expected.size() == 0) $fatal(1, "no expected packets for %s", test_name);
     sink.ready_percent = 80;
-    bring_up(1'b1, 1'b1, 16);
+    if (acquire) acquire_up();
+    else bring_up(1'b1, 1'b1, 16);
     limit = first_symbol + int'((budget - 200000) / (longint'(symbol_samples) * spacing));
     if (limit > first_symbol + sample_count / symbol_samples - 1)
       limit = first_symbol + sample_count / symbol_samples - 1;
@@ -1333,7 +1337,7 @@ module tb_zk_demod;
     end
     chain_summary("compared packets out");
     check_caught_up("end of the compared packets");
-    if (compare_any) begin
+    if (compare_any && !acquire) begin
       int prior;
       // DP_RESET with the sink stalled inside a decoded packet: the scoreboard
       // goes on comparing, so the packet must finish with its real bytes
@@ -1403,8 +1407,11 @@ module tb_zk_demod;
       "dp_reset_ts_stall_decoded": test_dp_reset_ts_stall_decoded();
       "ts_backpressure": test_ts_backpressure();
       "main_qpsk12", "main_qpsk23_offsets", "main_qpsk12_first": test_main();
+      "main_16qam34", "main_64qam78", "acquire_dqpsk13", "acquire_dqpsk_a", "throughput_64qam78":
+      test_main();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
+    mod_checks();
 
     repeat (10) @(negedge clk);
     while (sink.done.size() != 0) @(negedge clk);
