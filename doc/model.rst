@@ -644,8 +644,6 @@ The chain differs from the RTL, or cannot be made exact, in these places.
   first frame whose interpolation needs them are open (doc/chest.rst). The
   chain passes them on as I = Q = CSI = 0, marks them ``x``, and marks every
   step, block and codeword that depends on them as undefined.
-* zk_demap is built for QPSK only, so a layer of another modulation delivers
-  nothing unless ``demap_built`` names it.
 * Layer interleaving in front of zk_rs and at its output depends on the
   clock, so ``rs_in.txt`` and ``rs_out.txt`` hold one stream per layer.
   ``ts.txt`` holds frame contents only: the pacing by the recovered sample

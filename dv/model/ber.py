@@ -57,9 +57,6 @@ BITTRUE_SYMBOLS = 800
 BRACKET = 8.0
 MAX_BITS = 8e6
 
-BUILT = (bt_demap.MOD_QPSK, bt_demap.MOD_16QAM, bt_demap.MOD_64QAM)
-
-
 # cells of this many symbols are kept for the range figures
 RANGE_SYMBOLS = 24
 
@@ -174,7 +171,7 @@ def bittrue_errors(out, spec, cfg, sent, first_frame, per_symbol, dp_lo, dp_hi):
     # before that frame's place in the sent stream.
     chain.Writer = NoFile
     with tempfile.TemporaryDirectory() as folder:
-        result = chain.run(spec, folder, demap_built=BUILT)
+        result = chain.run(spec, folder)
     data, tags, defined = result["decoded"][0]
     if not tags[0].frame_start:
         raise RuntimeError("the bit-true stream does not start on a frame tag")

@@ -194,11 +194,12 @@ class RsLayer:
         self.word = None
 
 
-def run(case, out, build="large", demap_built=(bt_demap.MOD_QPSK,)):
+def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_QPSK,
+                                               bt_demap.MOD_16QAM, bt_demap.MOD_64QAM)):
     """Run the chain on a case (dict, name or path) and write the boundary
     files into the folder `out`. Returns the summary, the decoded bytes,
-    codewords and TS frames. demap_built lists the modulations zk_demap is
-    built for (QPSK only, as doc/demap.rst says)."""
+    codewords and TS frames. demap_built lists the modulations zk_demap may
+    start, all four as doc/demap.rst says."""
     if build != "large":
         raise ValueError("the chain is assembled for the large build only")
     spec = load_case(case)

@@ -22,6 +22,8 @@ SEGMENT_CELLS = (96, 192, 384)
 AXIS = {MOD_QPSK: (64, (1,)), MOD_DQPSK: (64, (1,)), MOD_16QAM: (32, (1, 3)),
         MOD_64QAM: (16, (1, 3, 5, 7))}
 BITS = {MOD_QPSK: 2, MOD_DQPSK: 2, MOD_16QAM: 4, MOD_64QAM: 6}
+# LLR shift R, with 2^R proportional to the grid step squared
+SHIFT = {MOD_QPSK: 20, MOD_DQPSK: 20, MOD_16QAM: 18, MOD_64QAM: 16}
 
 # transmitted order of a puncture period per rate code
 PUNCTURE = {0: "X1 Y1", 1: "X1 Y1 Y2", 2: "X1 Y1 Y2 X3", 3: "X1 Y1 Y2 X3 Y4 X5",
@@ -51,18 +53,19 @@ def delta(value, bit, modulation):
     return best[1] - best[0]
 
 
-def scale(d, csi):
+def scale(d, csi, modulation):
     """LLR of a distance difference d at weight csi."""
     if csi == 0:
         return 0
-    m = min(LLR_MAX, (abs(d) * (1 << csi) + (1 << 19)) >> 20)
+    shift = SHIFT[modulation]
+    m = min(LLR_MAX, (abs(d) * (1 << csi) + (1 << (shift - 1))) >> shift)
     return m if d > 0 else -m if d < 0 else 0
 
 
 def llr(value, bit, modulation, csi, valid):
     if not valid:
         return 0
-    return scale(delta(value, bit, modulation), csi)
+    return scale(delta(value, bit, modulation), csi, modulation)
 
 
 def dqpsk_differences(i, q, prev_i, prev_q, phase_map):
@@ -185,7 +188,7 @@ class Demap:
             ctx.primed = True
         ctx.position = (ctx.position + 1) % ctx.size
         d0, d1 = dqpsk_differences(i, q, prev_i, prev_q, self.dqpsk)
-        return [scale(d0, weight), scale(d1, weight)]
+        return [scale(d0, weight, MOD_DQPSK), scale(d1, weight, MOD_DQPSK)]
 
     def cell(self, layer, frame_start, epoch, valid, i, q, csi):
         if layer >= self.layers:
@@ -287,6 +290,8 @@ def replay_bench(commands, layers=3):
             responses.append(model.table(op[1], op[2], op[3], op[4]))
         elif kind == 6:
             model.full_reset()
+        elif kind == 7:
+            model.mode = op[1]
         elif kind != 5:
             raise ValueError(f"unknown command {op}")
     return steps, responses
