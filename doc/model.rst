@@ -430,6 +430,36 @@ a switch, the new map in the other bank.
    * - ``sdr_*``
      - the three profiles, static and at 39.5 Hz, mode 1, GI 1/4, 20 dB
        (64 symbols each)
+   * - ``mode1_16qam34_awgn``, ``mode1_64qam78_awgn``
+     - mode 1, GI 1/8, 13 segments of 16QAM 3/4 at 20 dB and of 64QAM 7/8 at
+       26 dB
+   * - ``mode1_64qam78_gi32``
+     - 13 segments of 64QAM 7/8 at GI 1/32 and 26 dB, the throughput case
+   * - ``mode1_dqpsk13_awgn``
+     - 13 segments of DQPSK 2/3 at 20 dB, a signal without SP
+   * - ``mode1_dqpsk_a_qpsk_b``
+     - partial reception with a DQPSK 1/2 center segment and 12 segments of
+       QPSK 2/3 at 20 dB
+
+BER after Viterbi
+~~~~~~~~~~~~~~~~~
+
+``python3 dv/model/ber.py`` (``make ber``) measures the BER after Viterbi
+against C/N for 13 segments of QPSK 1/2, 16QAM 3/4 and 64QAM 7/8 in mode 1,
+GI 1/8 and AWGN, without time interleaving. Each run transmits one case and
+scores three receivers on the same transmitted bits: the double-precision
+receiver with the path-selected estimator on the channel output, the same
+receiver with the ``sinc8`` estimator, and the bit-true chain on the 12-bit
+samples. The double-precision runs are 600 symbols long. The bit-true runs
+are 1,400 symbols long and are scored from the second frame boundary, where
+the chain's decoding starts, to the end. The C/N grid of each receiver was
+placed around its crossing by a coarse scan. Points near the target BER are
+run again until they hold 500 bit errors or 8 million bits. The crossing is
+interpolated in log BER between the two grid points around 2e-4, and it
+counts only when both points hold 500 errors. One short bit-true run at the
+target C/N (double-precision crossing plus 0.5 dB) gives the DR-01 figures:
+cells at the 8-bit limit, cell RMS, CSI and LLR histograms. Results are kept
+in ``build/ber/runs.jsonl`` and summarized in ``build/ber/ber.txt``.
 
 Self-tests
 ----------

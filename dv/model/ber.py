@@ -45,13 +45,17 @@ CONFIGS = {
 # C/N points in dB around the crossings of the double-precision receiver and
 # of the bit-true chain, placed from a coarse scan
 GRID = {
-    "qpsk12": ((3.5, 3.75, 4.0), (4.25, 5.0, 5.25, 5.5)),
-    "16qam34": ((12.75, 13.0, 13.25), (13.5, 14.0, 14.25, 14.5)),
-    "64qam78": ((20.25, 20.5, 20.75), (21.0, 23.0, 30.0)),
+    "qpsk12": ((3.5, 3.75, 4.0), (5.0, 5.25)),
+    "16qam34": ((12.75, 13.0, 13.25), (14.0, 14.5)),
+    "64qam78": ((20.25, 20.5, 20.75), (21.5, 22.5)),
 }
+# the target C/N (double-precision crossing plus MARGIN_DB), where one short
+# bit-true run gives the DR-01 range figures
+RANGE_POINT = {"qpsk12": 4.25, "16qam34": 13.5, "64qam78": 21.0}
 # run lengths in symbols, from FIRST_SYMBOL
 DOUBLE_SYMBOLS = 600
-BITTRUE_SYMBOLS = 800
+BITTRUE_SYMBOLS = 1400
+RANGE_SYMBOLS_RUN = 300
 # a point counts as a possible bracket within this factor of the target, and
 # runs stop there at this many bits
 BRACKET = 8.0
@@ -151,7 +155,12 @@ def run_one(name, cn_db, seed, symbols, bittrue):
     hi = dp_shift + dp.size - EDGE_SYMBOLS * per_symbol
     out = dict(config=name, cn_db=cn_db, seed=seed, symbols=symbols, bits=0, dp_errors=0,
                sinc8_errors=0, bt_bits=0, bt_errors=0)
-    if bittrue:
+    if bittrue == "range":
+        chain.Writer = NoFile
+        with tempfile.TemporaryDirectory() as folder:
+            chain.run(spec, folder)
+        out["ranges"] = ranges(NoFile.kept, cfg.layers[0].modulation)
+    elif bittrue:
         lo, hi = bittrue_errors(out, spec, cfg, sent, first_frame, per_symbol, lo, hi)
     if hi - lo < per_symbol * 20:
         raise RuntimeError(f"{name} {cn_db} dB seed {seed}: common span of {hi - lo} bits")
@@ -248,10 +257,10 @@ def needed(runs, name, receiver_name):
 
 
 def range_lines(runs, crossings):
-    """DR-01 figures of the bit-true chain at its grid point nearest the
-    target C/N (the double-precision crossing plus MARGIN_DB). The
-    specification states no allowance for cells at the 8-bit limit or for
-    LLRs at 0 or 7, so these are figures, not a check."""
+    """DR-01 figures of the bit-true chain at its run nearest the target C/N
+    (the double-precision crossing plus MARGIN_DB). The specification states
+    no allowance for cells at the 8-bit limit or for LLRs at 0 or 7, so these
+    are figures, not a check."""
     lines = ["bit-true cell and LLR range nearest the double-precision crossing + 0.5 dB",
              "configuration  C/N dB   cells  at +-127  cell RMS  CSI (most common)  "
              "LLR 0    LLR +-7"]
@@ -323,6 +332,8 @@ def main():
     parser.add_argument("--config", action="append", choices=sorted(CONFIGS))
     parser.add_argument("--rounds", type=int, default=16,
                         help="passes over the points that still lack errors")
+    parser.add_argument("--runs", choices=("all", "double", "bittrue"), default="all",
+                        help="which crossings get runs, for two processes side by side")
     args = parser.parse_args()
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
@@ -334,12 +345,19 @@ def main():
     for _ in range(args.rounds):
         jobs = []
         for name in names:
-            for key, bittrue, symbols in (("double", False, DOUBLE_SYMBOLS),
-                                          ("bittrue", True, BITTRUE_SYMBOLS)):
+            kinds = (("double", False, DOUBLE_SYMBOLS), ("bittrue", True, BITTRUE_SYMBOLS))
+            for key, bittrue, symbols in kinds:
+                if args.runs not in ("all", key):
+                    continue
                 for cn in needed(runs, name, key):
                     done = sum(1 for r in runs if r["config"] == name and r["cn_db"] == cn)
                     jobs.append((name, cn, 100000 + round(cn * 100) * 100 + done, symbols,
                                  bittrue))
+            cn = RANGE_POINT[name]
+            if args.runs != "double" and not any(r["config"] == name and r["cn_db"] == cn
+                                                and "ranges" in r for r in runs):
+                jobs.append((name, cn, 100000 + round(cn * 100) * 100, RANGE_SYMBOLS_RUN,
+                             "range"))
         if not jobs:
             break
         with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
