@@ -333,7 +333,9 @@ def main():
     parser.add_argument("--rounds", type=int, default=16,
                         help="passes over the points that still lack errors")
     parser.add_argument("--runs", choices=("all", "double", "bittrue"), default="all",
-                        help="which crossings get runs, for two processes side by side")
+                        help="which crossings get runs")
+    parser.add_argument("--seed-base", type=int, default=100000,
+                        help="a different base for a second process on the same folder")
     args = parser.parse_args()
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
@@ -351,12 +353,12 @@ def main():
                     continue
                 for cn in needed(runs, name, key):
                     done = sum(1 for r in runs if r["config"] == name and r["cn_db"] == cn)
-                    jobs.append((name, cn, 100000 + round(cn * 100) * 100 + done, symbols,
-                                 bittrue))
+                    jobs.append((name, cn, args.seed_base + round(cn * 100) * 100 + done,
+                                 symbols, bittrue))
             cn = RANGE_POINT[name]
             if args.runs != "double" and not any(r["config"] == name and r["cn_db"] == cn
                                                 and "ranges" in r for r in runs):
-                jobs.append((name, cn, 100000 + round(cn * 100) * 100, RANGE_SYMBOLS_RUN,
+                jobs.append((name, cn, args.seed_base + round(cn * 100) * 100, RANGE_SYMBOLS_RUN,
                              "range"))
         if not jobs:
             break
