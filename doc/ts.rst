@@ -33,10 +33,9 @@ port                     dir  type or width      meaning
 ``i_pkt_data``           in   8
 ``i_pkt_tag``            in   ``zk_pkt_tag_t``
 ``i_sample_strobe``      in   1                  one recovered sample (from zk_sync)
-``i_frame_start``        in   1                  with a strobe, first sample of symbol 0 of a
-                                                 received frame
+``i_frame_start``        in   1                  pulse, the strobe with it or the next one is
+                                                 the first sample of a received frame
 ``i_frame``              in   ``zk_frame_t``     number of that frame, with ``i_frame_start``
-``i_symbol_samples``     in   14                 samples per symbol including the guard
 ``i_mode``               in   ``zk_mode_e``      transmission mode
 ``i_gi``                 in   ``zk_gi_e``        guard interval
 ``i_output_delay``       in   8                  output delay in symbols, 0 to 203 (register)
@@ -72,10 +71,13 @@ Queue pool
 The packets of every layer are held in one pool of ``TS_QUEUE_PACKETS`` x
 ``LAYERS`` places (192 in the large build, 16 in the small build). The places
 are in one ``zk_spram`` of 16-bit words, two bytes to a word and 94 words to a
-place, so place p starts at word 94 x p. A free list holds the numbers of the
-free places, and each layer has a list of the places it holds, oldest first.
-Both kinds of list are circular buffers in flops, one entry per place, and a
-layer list entry also carries the packet's frame-start and error flags.
+place, so place p starts at word 94 x p. A free list holds the free places, and each
+layer has a list of the places it holds, oldest first. The lists are linked
+lists. Every place is in exactly one list, so one link per place (the next
+place of its list) serves them all, and each list is kept as a head, a tail and
+a count. Beside the link, each place holds its packet's flags: the error flag,
+the frame number and the skip count. Links and flags are 192 x 8 and 192 x 7
+bits of flops in the large build, both below the 4,096-bit limit for flops.
 
 A packet's first byte takes the place at the head of the free list and appends
 it to its layer's list. A place returns to the tail of the free list when the
@@ -83,7 +85,10 @@ last word of its packet has been read for the output, or when the sender
 discards it as late. A packet counts as present for its layer once its last
 word has been written, and only whole packets are read. Every place is thus
 either free or held by exactly one layer, and the free count plus the places
-held by all layers is always the pool size.
+held by all layers is always the pool size. A place taken and a place
+released in the same clock write two different links, those of the layer's
+tail and of the free list's tail. A reset or DP reset links every place in
+order into the free list, leaving out the place of a packet in flight.
 
 The input accepts a byte in every cycle, except the second byte of a word
 while the word before it still waits for the RAM port. The output's reads have
@@ -118,12 +123,16 @@ not have is dropped the same way. Nothing else drops a packet at the input.
 Slot timer
 ----------
 
-The output frame starts ``i_output_delay`` symbols after each received frame
-boundary (``i_frame_start``), counted in strobes of ``i_sample_strobe`` and
-``i_symbol_samples``. The delay must cover the latency of the slowest layer,
-so every layer's first packet of the frame has arrived when the frame starts.
-The output frame takes the number ``i_frame`` of the received frame whose
-boundary started its delay. Slot 0 falls due at the strobe that starts the output frame, and each further
+A received frame starts at the first strobe of ``i_sample_strobe`` at or after
+an ``i_frame_start`` pulse.
+At the top, the pulse is the frame-start carrier leaving zk_pilot. The output
+frame starts ``i_output_delay`` symbols after each received frame start,
+counted in strobes, with a symbol of N + N x GI samples for the FFT size N of
+``i_mode`` in the build and the guard fraction of ``i_gi``. The delay must
+cover the latency of the slowest layer, so every layer's first packet of the
+frame has arrived when the frame starts. The output frame takes the number
+``i_frame`` of the received frame whose start began its delay. Slot 0 falls
+due at the strobe that starts the output frame, and each further
 slot ``SLOT_SAMPLES`` strobes after the one before (408 in the large build, 51
 in the small build), up to the number of slots in a multiplex frame.
 

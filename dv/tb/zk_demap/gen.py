@@ -11,7 +11,7 @@ doc/demap.rst, and are compared with the bit-true model where it covers the
 test.
 
 input.txt holds one command per line, nine integers each:
-  0 layer frame_start epoch valid i q csi 0     cell
+  0 layer frame_start epoch valid i q csi frame cell
   1 layer 0 ...                                 restart pulse
   2 cycles 0 ...                                datapath reset
   3 slot layer modulation rate segments 0 ...   published parameter set entry
@@ -20,7 +20,7 @@ input.txt holds one command per line, nine integers each:
   6 cycles 0 ...                                full reset
   7 mode 0 ...                                  i_mode
 expect.txt holds one step per line:
-  layer frame_start epoch g1 g2 optional hard x y
+  layer frame_start epoch g1 g2 optional hard x y frame
 """
 
 import argparse
@@ -47,6 +47,7 @@ LINE_DEPTH = 360
 BITS = {MOD_DQPSK: 2, MOD_QPSK: 2, MOD_16QAM: 4, MOD_64QAM: 6}
 GRID = {MOD_QPSK: 64, MOD_16QAM: 32, MOD_64QAM: 16}
 LEVELS = {MOD_QPSK: (1,), MOD_16QAM: (1, 3), MOD_64QAM: (1, 3, 5, 7)}
+LLR_SHIFT = {MOD_QPSK: 21, MOD_16QAM: 19, MOD_64QAM: 17, MOD_DQPSK: 20}
 DQPSK_AMPLITUDE = 90.5
 QAM64_DELAYS = list(tables.QAM64_DELAYS)
 DQPSK_MAP = [step % 8 for step in tables.DQPSK_STEPS]
@@ -79,7 +80,8 @@ def data_carriers(mode):
 class LayerTx:
     """Transmitted cells of one layer with its frame starts."""
 
-    def __init__(self, rng, modulation, rate, cells, sigma, csi_pick, invalid_prob, symbol_cells):
+    def __init__(self, rng, modulation, rate, cells, sigma, csi_pick, invalid_prob, symbol_cells,
+                 qam64):
         self.modulation, self.rate = modulation, rate
         m = BITS[modulation]
         pbits = len(ORDER[rate])
@@ -87,8 +89,8 @@ class LayerTx:
         info = rng.integers(0, 2, info_steps).astype(np.uint8)
         self.x, self.y = coding.conv_encode(info)
         coded = coding.puncture(self.x, self.y, rate)[:m * cells].reshape(-1, m)
-        bits = mapping.delay_columns(coded, transmit_delays(modulation, QAM64_DELAYS), fill=0)
-        for b, d in enumerate(transmit_delays(modulation, QAM64_DELAYS)):
+        bits = mapping.delay_columns(coded, transmit_delays(modulation, qam64), fill=0)
+        for b, d in enumerate(transmit_delays(modulation, qam64)):
             bits[:min(d, cells), b] = rng.integers(0, 2, min(d, cells))
         noise_i = rng.normal(0.0, sigma, cells)
         noise_q = rng.normal(0.0, sigma, cells)
@@ -122,10 +124,10 @@ class LayerTx:
         return int(self.x[t]), int(self.y[t])
 
 
-def weigh(delta, csi):
+def weigh(delta, csi, shift):
     if csi == 0:
         return 0
-    m = min(7, (abs(delta) * (1 << csi) + (1 << 19)) >> 20)
+    m = min(7, (abs(delta) * (1 << csi) + (1 << (shift - 1))) >> shift)
     return m if delta > 0 else -m if delta < 0 else 0
 
 
@@ -149,7 +151,7 @@ def qam_llrs(i, q, csi, modulation):
         dist = {0: [], 1: []}
         for level in levels:
             dist[axis_label(level, modulation)[b // 2]].append((v - level * grid) ** 2)
-        out.append(weigh(min(dist[1]) - min(dist[0]), csi))
+        out.append(weigh(min(dist[1]) - min(dist[0]), csi, LLR_SHIFT[modulation]))
     return out
 
 
@@ -162,7 +164,7 @@ def dqpsk_llrs(cell, prev, csi, phase_map):
     u = [(a, -b, -a, b)[(entry >> 1) & 3] for entry in phase_map]
     d0 = max(u[0], u[1]) - max(u[2], u[3])
     d1 = max(u[0], u[2]) - max(u[1], u[3])
-    return [weigh(d0, csi), weigh(d1, csi)]
+    return [weigh(d0, csi, LLR_SHIFT[MOD_DQPSK]), weigh(d1, csi, LLR_SHIFT[MOD_DQPSK])]
 
 
 class Context:
@@ -223,7 +225,7 @@ class Model:
             return span_ok
         return mod in (MOD_QPSK, MOD_16QAM)
 
-    def cell(self, layer, fs, epoch, valid, i, q, csi, tx, cell_index, hard):
+    def cell(self, layer, fs, epoch, valid, i, q, csi, tx, cell_index, hard, frame=0):
         if layer >= self.layers:
             return
         c = self.ctx[layer]
@@ -303,7 +305,7 @@ class Model:
                     x, y = tx.step_bits(c.start_cell, c.steps)
                 made.append(len(self.expect))
                 self.expect.append([layer, int(frame_pending), epoch, g1, g2, 0, int(step_hard),
-                                    x, y])
+                                    x, y, frame])
                 frame_pending = False
                 c.steps += 1
             c.phase = (phase + 1) % len(order)
@@ -358,10 +360,10 @@ def interleave_runs(rng, lengths):
 
 
 def test(layers, cells=3000, sigma=6.0, csi=(7, 9), zero=0.0, invalid=0.0, mode=0,
-         segments=None, segments_max=13, **extra):
+         segments=None, segments_max=13, qam64=None, **extra):
     return dict(layers=layers, cells=cells, sigma=sigma, csi=csi, zero=zero, invalid=invalid,
                 mode=mode, segments=segments or [1] * len(layers), segments_max=segments_max,
-                extra=extra)
+                qam64=qam64 or QAM64_DELAYS, extra=extra)
 
 
 # high-C/N noise per modulation, small enough for error-free hard decisions
@@ -404,6 +406,12 @@ TESTS.update({
     "throughput_16qam": test([("16qam", "3/4")], 2000, 4.0),
     "throughput_64qam": test([("64qam", "7/8")], 2000, 2.5),
     "throughput_dqpsk": test([("dqpsk", "1/2")], 2000, 5.0),
+    # six delayed 64QAM branches of 60 cells each, and a table whose lines exceed 360
+    "64qam_six_lines": test([("64qam", "5/6")], 1600, 2.5, qam64=[60] * 6),
+    "throughput_64qam_six": test([("64qam", "7/8")], 2000, 2.5, qam64=[60] * 6),
+    "64qam_oversize": test([("qpsk", "1/2"), ("64qam", "1/2")], 1200, 2.5,
+                           qam64=[0, 0, 0, 0, 0, 24]),
+    "table_streaming": test([("64qam", "7/8")], 2000, 2.5),
     "table": test([("64qam", "1/2"), ("dqpsk", "1/2")], 1200, 2.5, table=True),
     # one layer, for the small build
     "single_restart": test([("qpsk", "3/4")], 3000, 20.0, (3, 11), 0.02, 0.02, restarts=4),
@@ -428,8 +436,8 @@ def table_ops(rng, model, ops, count):
         ops.append([4, write, table, index, data, err, rdata, 0, 0])
 
 
-def load_tables(model, ops):
-    for index, delay in enumerate(QAM64_DELAYS):
+def load_tables(model, ops, qam64):
+    for index, delay in enumerate(qam64):
         err, _ = model.table(1, TABLE_QAM64_DELAY, index, delay)
         ops.append([4, 1, TABLE_QAM64_DELAY, index, delay, err, 0, 0, 0])
     for index, step in enumerate(DQPSK_MAP):
@@ -453,7 +461,7 @@ def build(name, seed):
     tx = []
     for k, (mod, rate) in enumerate(spec["layers"]):
         tx.append(LayerTx(rng, MODS[mod], rate, spec["cells"], spec["sigma"], pick,
-                          spec["invalid"], nc * spec["segments"][k]))
+                          spec["invalid"], nc * spec["segments"][k], spec["qam64"]))
     model = Model(3, spec["segments_max"])
     ops = []
     uses_dqpsk = (any(mod == "dqpsk" for mod, _ in spec["layers"]) or extra.get("table")
@@ -461,7 +469,7 @@ def build(name, seed):
     if uses_dqpsk:
         model.mode = spec["mode"]
         ops.append([7, spec["mode"], 0, 0, 0, 0, 0, 0, 0])
-    load_tables(model, ops)
+    load_tables(model, ops, spec["qam64"])
 
     # published sets: both slots equal, unused layers without modulation
     for slot in range(2):
@@ -475,7 +483,7 @@ def build(name, seed):
 
     if extra.get("table"):
         table_ops(rng, model, ops, 40)
-        load_tables(model, ops)
+        load_tables(model, ops, spec["qam64"])
 
     order = interleave_runs(rng, [spec["cells"]] * layers)
     events = {}
@@ -496,6 +504,7 @@ def build(name, seed):
     param_back = 2 * len(order) // 3 if extra.get("params") else -1
 
     epoch = 0
+    frame_number = [0] * layers
     hard_layers = [hard] * layers
     since_frame = [10 ** 6] * layers
     for at, (layer, n) in enumerate(order):
@@ -514,11 +523,11 @@ def build(name, seed):
                 if kind == "full":
                     model.clear_tables()
                     if not extra.get("table"):
-                        load_tables(model, ops)
+                        load_tables(model, ops, spec["qam64"])
             elif kind == "tables":
                 table_ops(rng, model, ops, 12)
             elif kind == "load":
-                load_tables(model, ops)
+                load_tables(model, ops, spec["qam64"])
         if at == param_at or at == param_back:
             # next epoch: B changes rate, C leaves QPSK for 64QAM and then for DQPSK
             epoch = (epoch + 1) & 15
@@ -536,10 +545,14 @@ def build(name, seed):
         t = tx[layer]
         fs = int(t.frame[n])
         since_frame[layer] = 0 if fs else since_frame[layer] + 1
-        cell = [0, layer, fs, epoch, int(t.valid[n]), int(t.i[n]), int(t.q[n]), int(t.csi[n]), 0]
+        # the frame number travels with each step as the epoch does
+        if fs:
+            frame_number[layer] = int(rng.integers(0, 4))
+        cell = [0, layer, fs, epoch, int(t.valid[n]), int(t.i[n]), int(t.q[n]), int(t.csi[n]),
+                frame_number[layer]]
         ops.append(cell)
         model.cell(layer, fs, epoch, int(t.valid[n]), int(t.i[n]), int(t.q[n]), int(t.csi[n]), t,
-                   n, hard_layers[layer])
+                   n, hard_layers[layer], frame_number[layer])
     return ops, model.expect, uses_dqpsk
 
 
@@ -556,8 +569,14 @@ def main():
     ops, expect, uses_dqpsk = build(name, seed)
 
     # expected steps recomputed by the bit-true model, where it has every feature the test uses
+    scale_probe = [(v, mod) for mod in (MOD_QPSK, MOD_16QAM, MOD_64QAM) for v in (16, 48, 64, 96)]
+    old_scale = any(bittrue_demap.llr(v, 0, mod, 9, 1) != qam_llrs(v, v, 9, mod)[0]
+                    for v, mod in scale_probe)
     if uses_dqpsk and MOD_DQPSK not in bittrue_demap.Demap(3).built:
         print("bit-true model: no DQPSK detection yet, steps compared with this file's model only")
+    elif old_scale:
+        print("bit-true model: LLR divisors of an earlier doc/demap.rst, "
+              "steps compared with this file's model only")
     else:
         problems = bittrue_demap.compare_bench(ops, expect)
         for line in problems[:10]:
