@@ -30,12 +30,16 @@ def soft_rules(ck):
     for v in range(-128, 128):
         for c in range(16):
             general = demap.llr(v, 0, demap.MOD_QPSK, c, 1)
-            m = min(7, (abs(v) * (1 << c) + (1 << 11)) >> 12)
+            m = min(7, (abs(v) * (1 << c) + (1 << 12)) >> 13)
             short = m if v > 0 else -m if v < 0 else 0
             bad += general != short
     ck.check(bad == 0, f"QPSK closed form differs from the general rule in {bad} cases")
-    ck.check([demap.llr(64, 0, demap.MOD_QPSK, c, 1) for c in (7, 8, 9)] == [2, 4, 7],
-             "noiseless QPSK LLR at CSI 7, 8, 9")
+    ck.check([demap.llr(64, 0, demap.MOD_QPSK, c, 1) for c in (8, 9, 10)] == [2, 4, 7],
+             "noiseless QPSK LLR at CSI 8, 9, 10")
+    # every coherent nearest-neighbour decision gives 4 at CSI 9
+    ck.check([demap.llr(v, 0, mod, 9, 1) for v, mod in ((64, demap.MOD_QPSK),
+              (32, demap.MOD_16QAM), (16, demap.MOD_64QAM))] == [4, 4, 4],
+             "noiseless nearest-neighbour LLR at CSI 9")
     ck.check(demap.llr(100, 0, demap.MOD_QPSK, 15, 0) == 0, "LLR of an invalid cell")
     for mod in (demap.MOD_16QAM, demap.MOD_64QAM):
         step, mags = demap.AXIS[mod]
@@ -202,13 +206,13 @@ def contexts(ck, rng):
     model.restart(2)
     model.set_param(0, 0, demap.MOD_QPSK, 2)
     out = model.cell(0, 1, 0, 1, 64, 64, 8)
-    ck.check(out == [(0, 1, 0, 0, 4)], f"first cell of a layer: {out}")
+    ck.check(out == [(0, 1, 0, 0, 2)], f"first cell of a layer: {out}")
     # b0 is still an erasure from the line, so Y2 is 0 and X3 carries b1
     out = model.cell(0, 0, 0, 1, 64, -64, 8)
-    ck.check(out == [(0, 0, 0, 0, 0), (0, 0, 0, -4, 0)], f"second cell at rate 3/4: {out}")
+    ck.check(out == [(0, 0, 0, 0, 0), (0, 0, 0, -2, 0)], f"second cell at rate 3/4: {out}")
     # a frame start with a new rate restarts the layer, the held bit dropped
     out = model.cell(0, 1, 1, 1, 64, 64, 8)
-    ck.check(out == [(0, 1, 1, 0, 4)] and model.ctx[0].rate == 4 and model.ctx[0].count == 1,
+    ck.check(out == [(0, 1, 1, 0, 2)] and model.ctx[0].rate == 4 and model.ctx[0].count == 1,
              f"restart at a rate change: {out}")
     model.set_param(0, 0, demap.MOD_64QAM, 4)
     ck.check(model.cell(0, 1, 0, 1, 64, 64, 8) == [] and not model.ctx[0].running,

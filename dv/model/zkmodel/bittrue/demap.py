@@ -22,8 +22,8 @@ SEGMENT_CELLS = (96, 192, 384)
 AXIS = {MOD_QPSK: (64, (1,)), MOD_DQPSK: (64, (1,)), MOD_16QAM: (32, (1, 3)),
         MOD_64QAM: (16, (1, 3, 5, 7))}
 BITS = {MOD_QPSK: 2, MOD_DQPSK: 2, MOD_16QAM: 4, MOD_64QAM: 6}
-# LLR shift R, with 2^R proportional to the grid step squared
-SHIFT = {MOD_QPSK: 20, MOD_DQPSK: 20, MOD_16QAM: 18, MOD_64QAM: 16}
+# LLR shift R; for the coherent modulations 2^R follows the grid step squared
+SHIFT = {MOD_QPSK: 21, MOD_DQPSK: 20, MOD_16QAM: 19, MOD_64QAM: 17}
 
 # transmitted order of a puncture period per rate code
 PUNCTURE = {0: "X1 Y1", 1: "X1 Y1 Y2", 2: "X1 Y1 Y2 X3", 3: "X1 Y1 Y2 X3 Y4 X5",
