@@ -453,13 +453,16 @@ receiver with the ``sinc8`` estimator, and the bit-true chain on the 12-bit
 samples. The double-precision runs are 600 symbols long. The bit-true runs
 are 1,400 symbols long and are scored from the second frame boundary, where
 the chain's decoding starts, to the end. The C/N grid of each receiver was
-placed around its crossing by a coarse scan. Points near the target BER are
-run again until they hold 500 bit errors or 8 million bits. The crossing is
-interpolated in log BER between the two grid points around 2e-4, and it
-counts only when both points hold 500 errors. One short bit-true run at the
-target C/N (double-precision crossing plus 0.5 dB) gives the DR-01 figures:
-cells at the 8-bit limit, cell RMS, CSI and LLR histograms. Results are kept
-in ``build/ber/runs.jsonl`` and summarized in ``build/ber/ber.txt``.
+placed around its crossing by a coarse scan. The two points around a
+crossing are run again until each holds 500 bit errors or 8 million bits.
+The crossing is interpolated in log BER between them, and it counts only
+when both hold 500 errors. Bit-true runs of 600 symbols at the target C/N
+(the measured double-precision crossing plus 0.5 dB, rounded down) give the
+bit-true BER there and the DR-01 figures: cells at the 8-bit limit, cell RMS,
+CSI and LLR histograms. Every run records the LLR shift of the bit-true
+model, and bit-true results made with another shift than the model's are
+left out of the summary. Results are kept in ``build/ber/runs.jsonl`` and
+summarized in ``build/ber/ber.txt``.
 
 Self-tests
 ----------

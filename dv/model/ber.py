@@ -49,13 +49,13 @@ GRID = {
     "16qam34": ((12.75, 13.0, 13.25), (14.0, 14.5)),
     "64qam78": ((20.25, 20.5, 20.75), (21.5, 22.5)),
 }
-# the target C/N (double-precision crossing plus MARGIN_DB), where one short
-# bit-true run gives the DR-01 range figures
-RANGE_POINT = {"qpsk12": 4.25, "16qam34": 13.5, "64qam78": 21.0}
+# the target C/N (measured double-precision crossing plus MARGIN_DB, rounded
+# down), where bit-true runs give the BER at the target and the DR-01 figures
+TARGET_POINT = {"qpsk12": 4.2, "16qam34": 13.3, "64qam78": 20.9}
 # run lengths in symbols, from FIRST_SYMBOL
 DOUBLE_SYMBOLS = 600
 BITTRUE_SYMBOLS = 1400
-RANGE_SYMBOLS_RUN = 300
+TARGET_SYMBOLS = 600
 # a point counts as a possible bracket within this factor of the target, and
 # runs stop there at this many bits
 BRACKET = 8.0
@@ -85,12 +85,16 @@ class NoFile:
         pass
 
 
+def modulation_code(modulation):
+    return {"qpsk": bt_demap.MOD_QPSK, "16qam": bt_demap.MOD_16QAM,
+            "64qam": bt_demap.MOD_64QAM}[modulation]
+
+
 def ranges(cells, modulation):
     """Use of the cell and LLR ranges (DR-01): cells at the 8-bit limit,
     cell RMS, CSI counts and LLR counts from -7 to 7 over every coded bit."""
     cells = np.asarray(cells, np.int64)
-    code = bt_demap.MOD_16QAM if modulation == "16qam" else \
-        bt_demap.MOD_64QAM if modulation == "64qam" else bt_demap.MOD_QPSK
+    code = modulation_code(modulation)
     llrs = np.zeros(15, np.int64)
     for i, q, csi in cells:
         for value in bt_demap.cell_llrs(int(i), int(q), int(csi), 1, code):
@@ -154,13 +158,9 @@ def run_one(name, cn_db, seed, symbols, bittrue):
     lo = dp_shift + EDGE_SYMBOLS * per_symbol
     hi = dp_shift + dp.size - EDGE_SYMBOLS * per_symbol
     out = dict(config=name, cn_db=cn_db, seed=seed, symbols=symbols, bits=0, dp_errors=0,
-               sinc8_errors=0, bt_bits=0, bt_errors=0)
-    if bittrue == "range":
-        chain.Writer = NoFile
-        with tempfile.TemporaryDirectory() as folder:
-            chain.run(spec, folder)
-        out["ranges"] = ranges(NoFile.kept, cfg.layers[0].modulation)
-    elif bittrue:
+               sinc8_errors=0, bt_bits=0, bt_errors=0,
+               llr_shift=bt_demap.SHIFT[modulation_code(CONFIGS[name][0])])
+    if bittrue:
         lo, hi = bittrue_errors(out, spec, cfg, sent, first_frame, per_symbol, lo, hi)
     if hi - lo < per_symbol * 20:
         raise RuntimeError(f"{name} {cn_db} dB seed {seed}: common span of {hi - lo} bits")
@@ -216,12 +216,19 @@ RECEIVERS = {"double": ("bits", "dp_errors"), "sinc8": ("bits", "sinc8_errors"),
              "bittrue": ("bt_bits", "bt_errors")}
 
 
+def current(run):
+    """A bit-true result counts only if it was made with the LLR shift the
+    model has now, because the chapter's shifts have changed."""
+    return run.get("llr_shift") == bt_demap.SHIFT[modulation_code(CONFIGS[run["config"]][0])]
+
+
 def totals(runs, name, receiver_name):
     """{C/N: [bits, errors]} of one receiver."""
     bits_key, errors_key = RECEIVERS[receiver_name]
     out = {}
     for r in runs:
-        if r["config"] == name and r.get(bits_key, 0):
+        if r["config"] == name and r.get(bits_key, 0) and \
+                (receiver_name != "bittrue" or current(r)):
             t = out.setdefault(r["cn_db"], [0, 0])
             t[0] += r[bits_key]
             t[1] += r[errors_key]
@@ -244,14 +251,17 @@ def crossing(points):
 
 def needed(runs, name, receiver_name):
     """C/N points of a receiver's grid that still want runs: every point once,
-    then a point near the target BER until it has MIN_ERRORS, up to
-    MAX_BITS."""
+    then the two points around the crossing (or, before there is one, every
+    point near the target BER) until each has MIN_ERRORS, up to MAX_BITS."""
     table = totals(runs, name, receiver_name)
+    found = crossing([(cn, e / b, e) for cn, (b, e) in table.items()])
+    bracket = (found[1][0], found[2][0]) if found else None
     wanted = []
     for cn in GRID[name][receiver_name != "double"]:
         bits, errors = table.get(cn, [0, 0])
+        near = TARGET / BRACKET <= errors / bits <= TARGET * BRACKET if bits else False
         if not bits or (bits < MAX_BITS and errors < MIN_ERRORS
-                        and TARGET / BRACKET <= errors / bits <= TARGET * BRACKET):
+                        and (cn in bracket if bracket else near)):
             wanted.append(cn)
     return wanted
 
@@ -266,13 +276,14 @@ def range_lines(runs, crossings):
              "LLR 0    LLR +-7"]
     for name in CONFIGS:
         cn = crossings.get((name, "double"))
-        points = sorted({r["cn_db"] for r in runs if r["config"] == name and "ranges" in r})
+        points = sorted({r["cn_db"] for r in runs
+                         if r["config"] == name and "ranges" in r and current(r)})
         if cn is None or not points:
             lines.append(f"{name:<14} not measured")
             continue
-        near = min(points, key=lambda c: abs(c - cn - MARGIN_DB))
+        near = min(points, key=lambda c: abs(c - TARGET_POINT[name]))
         picked = [r["ranges"] for r in runs if r["config"] == name and r["cn_db"] == near
-                  and "ranges" in r]
+                  and "ranges" in r and current(r)]
         if not picked:
             lines.append(f"{name:<14} no bit-true run at {near} dB")
             continue
@@ -310,6 +321,14 @@ def report(runs):
                 lines.append(f"    {cn:6.2f} dB  {bits:>10} bits  {errors:>7} errors  "
                              f"BER {errors / bits:.2e}")
     lines += range_lines(runs, estimates)
+    for name, cn in TARGET_POINT.items():
+        bits, errors = totals(runs, name, "bittrue").get(cn, [0, 0])
+        if bits:
+            lines.append(f"{name}: bit-true BER at the target C/N {cn} dB: {errors} errors in "
+                         f"{bits} bits ({errors / bits:.2e}), "
+                         f"{'below' if errors / bits < TARGET else 'above'} {TARGET}")
+        else:
+            lines.append(f"{name}: no bit-true run at the target C/N {cn} dB")
     verdict = True
     for name in CONFIGS:
         double, bittrue = crossings.get((name, "double")), crossings.get((name, "bittrue"))
@@ -332,7 +351,7 @@ def main():
     parser.add_argument("--config", action="append", choices=sorted(CONFIGS))
     parser.add_argument("--rounds", type=int, default=16,
                         help="passes over the points that still lack errors")
-    parser.add_argument("--runs", choices=("all", "double", "bittrue"), default="all",
+    parser.add_argument("--runs", choices=("all", "double", "bittrue", "target"), default="all",
                         help="which crossings get runs")
     parser.add_argument("--seed-base", type=int, default=100000,
                         help="a different base for a second process on the same folder")
@@ -355,11 +374,11 @@ def main():
                     done = sum(1 for r in runs if r["config"] == name and r["cn_db"] == cn)
                     jobs.append((name, cn, args.seed_base + round(cn * 100) * 100 + done,
                                  symbols, bittrue))
-            cn = RANGE_POINT[name]
-            if args.runs != "double" and not any(r["config"] == name and r["cn_db"] == cn
-                                                and "ranges" in r for r in runs):
-                jobs.append((name, cn, args.seed_base + round(cn * 100) * 100, RANGE_SYMBOLS_RUN,
-                             "range"))
+            cn = TARGET_POINT[name]
+            if args.runs in ("all", "target") and not any(
+                    r["config"] == name and r["cn_db"] == cn and current(r) for r in runs):
+                jobs.append((name, cn, args.seed_base + round(cn * 100) * 100, TARGET_SYMBOLS,
+                             True))
         if not jobs:
             break
         with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
