@@ -62,7 +62,7 @@ synth:
 	syn/synth.sh $(UNITS)
 
 # BER crossings of the double-precision receiver and the bit-true chain, and
-# the DR-01 range figures; model only, outside CI (about 2 hours on 3 cores)
+# the DR-01 range figures; model only and outside CI, since it needs hours of CPU
 .PHONY: ber
 ber:
 	python3 dv/model/ber.py --out build/ber
