@@ -441,6 +441,39 @@ a switch, the new map in the other bank.
    * - ``sdr_*``
      - the three profiles, static and at 39.5 Hz, mode 1, GI 1/4, 20 dB
        (64 symbols each)
+   * - ``mode1_16qam34_awgn``, ``mode1_64qam78_awgn``
+     - mode 1, GI 1/8, 13 segments of 16QAM 3/4 at 20 dB and of 64QAM 7/8 at
+       26 dB
+   * - ``mode1_64qam78_gi32``
+     - 13 segments of 64QAM 7/8 at GI 1/32 and 26 dB, the throughput case
+   * - ``mode1_dqpsk13_awgn``
+     - 13 segments of DQPSK 2/3 at 20 dB, a signal without SP
+   * - ``mode1_dqpsk_a_qpsk_b``
+     - partial reception with a DQPSK 1/2 center segment and 12 segments of
+       QPSK 2/3 at 20 dB
+
+BER after Viterbi
+~~~~~~~~~~~~~~~~~
+
+``python3 dv/model/ber.py`` (``make ber``) measures the BER after Viterbi
+against C/N for 13 segments of QPSK 1/2, 16QAM 3/4 and 64QAM 7/8 in mode 1,
+GI 1/8 and AWGN, without time interleaving. Each run transmits one case and
+scores three receivers on the same transmitted bits: the double-precision
+receiver with the path-selected estimator on the channel output, the same
+receiver with the ``sinc8`` estimator, and the bit-true chain on the 12-bit
+samples. The double-precision runs are 600 symbols long. The bit-true runs
+are 1,400 symbols long and are scored from the second frame boundary, where
+the chain's decoding starts, to the end. The C/N grid of each receiver was
+placed around its crossing by a coarse scan. The two points around a
+crossing are run again until each holds 500 bit errors or 8 million bits.
+The crossing is interpolated in log BER between them, and it counts only
+when both hold 500 errors. Bit-true runs of 600 symbols at the target C/N
+(the measured double-precision crossing plus 0.5 dB, rounded down) give the
+bit-true BER there and the DR-01 figures: cells at the 8-bit limit, cell RMS,
+CSI and LLR histograms. Every run records the LLR shift of the bit-true
+model, and bit-true results made with another shift than the model's are
+left out of the summary. Results are kept in ``build/ber/runs.jsonl`` and
+summarized in ``build/ber/ber.txt``.
 
 Self-tests
 ----------
@@ -656,8 +689,6 @@ The chain differs from the RTL, or cannot be made exact, in these places.
   first frame whose interpolation needs them are open (doc/chest.rst). The
   chain passes them on as I = Q = CSI = 0, marks them ``x``, and marks every
   step, block and codeword that depends on them as undefined.
-* zk_demap is built for QPSK only, so a layer of another modulation delivers
-  nothing unless ``demap_built`` names it.
 * Layer interleaving in front of zk_rs and at its output depends on the
   clock, so ``rs_in.txt`` and ``rs_out.txt`` hold one stream per layer.
   ``ts.txt`` holds frame contents only: the pacing by the recovered sample

@@ -196,14 +196,15 @@ class RsLayer:
         self.word = None
 
 
-def run(case, out, build="large", demap_built=(bt_demap.MOD_QPSK,), cfo_words=0, sfo_words=0,
-        path_reports=(), lock_hysteresis=1):
+def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_QPSK,
+                                               bt_demap.MOD_16QAM, bt_demap.MOD_64QAM),
+        cfo_words=0, sfo_words=0, path_reports=(), lock_hysteresis=1):
     """Run the chain on a case (dict, name or path) and write the boundary
     files into the folder `out`. Returns the summary, the decoded bytes,
-    codewords and TS frames. demap_built lists the modulations zk_demap is
-    built for (QPSK only, as doc/demap.rst says). The loop words, path
-    reports and hysteresis go to zk_sync, so that a bench can replay what the
-    RTL's loops did (doc/sync.rst, Loop filters)."""
+    codewords and TS frames. demap_built lists the modulations zk_demap may
+    start, all four as doc/demap.rst says. The loop words, path reports and
+    hysteresis go to zk_sync, so that a bench can replay what the RTL's loops
+    did (doc/sync.rst, Loop filters)."""
     if build != "large":
         raise ValueError("the chain is assembled for the large build only")
     spec = load_case(case)
@@ -267,13 +268,13 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_QPSK,), cfo_words=0,
     for index, data in table["TABLE_TDI_DELAY"]:
         tdi.table_access(True, index, data)
     tdi_sets = [EMPTY_SET, pset]
-    demap = bt_demap.Demap(3, built=tuple(demap_built))
+    demap = bt_demap.Demap(3, built=tuple(demap_built), mode=mode - 1)
     for index, data in table["TABLE_QAM64_DELAY"]:
         demap.table(True, bt_demap.TABLE_QAM64_DELAY, index, data)
     for index, data in table["TABLE_DQPSK_MAP"]:
         demap.table(True, bt_demap.TABLE_DQPSK_MAP, index, data)
-    for layer, (modulation, rate, _, _) in enumerate(pset[1]):
-        demap.set_param(1, layer, modulation, rate)
+    for layer, (modulation, rate, _, segments) in enumerate(pset[1]):
+        demap.set_param(1, layer, modulation, rate, segments)
 
     pilot_writer = Writer(out, "pilot.txt", "symbol carrier re im kind segment layer frame_start "
                                             "impulse exp epoch")
