@@ -41,6 +41,70 @@ def tables(ck):
             ck.check(abs(got - exact) < 0.03, f"MER register {got:.3f} dB, exact {exact:.3f} dB")
 
 
+def shifted_filter(ck):
+    # q = 0 is the prototype, every tap fits 14 bits, and every shift passes a
+    # delay within 200 samples of its centre q / 32 of N / 3 (mode 1)
+    worst = 0.0
+    for q in range(chest.SHIFTS):
+        for v in range(4):
+            for p in range(3):
+                taps = chest.SHIFTED[(v, p, q)]
+                if q == 0:
+                    ck.check(taps == [(f, 0) for f in chest.TAPS[(v, p)]], f"q = 0 taps v={v} p={p}")
+                ck.check(all(-8192 <= a < 8192 and -8192 <= b < 8192 for a, b in taps),
+                         f"tap outside 14 bits v={v} p={p} q={q}")
+        for p in (1, 2):
+            taps = chest.SHIFTED[(0, p, q)]
+            for offset in range(-200, 201, 25):
+                delay = q * 2048 / 96 + offset
+                gain = sum(complex(a, b) * np.exp(2j * np.pi * (p - 3 * (k - 3)) * delay / 2048)
+                           for k, (a, b) in enumerate(taps)) / SCALE
+                worst = max(worst, abs(gain - 1))
+    ck.check(20 * math.log10(worst) < -35, f"shifted filter error {20 * math.log10(worst):.1f} dB")
+    ck.check(chest.SHIFTED[(0, 1, 8)][3] == (2915, -1683), f"q=8 p=1 tap 3 {chest.SHIFTED[(0, 1, 8)][3]}")
+
+
+def profile(size, peaks):
+    """IFFT result with the given (bin, amplitude) peaks."""
+    re = np.zeros(size, np.int64)
+    im = np.zeros(size, np.int64)
+    for b, a in peaks:
+        re[b] = a
+    return re, im
+
+
+def selection(ck):
+    # rule cases worked by hand, mode 1 whole band (M = 512)
+    ck.check(chest.path_select(*profile(512, []), 2048, 0, 3285) is None, "Pmax = 0 makes a report")
+    r = chest.path_select(*profile(512, [(30, 1000), (405, 900)]), 2048, 0, 3285)
+    ck.check((r["f"], r["s"], r["first"], r["last"], r["q"]) == (30, 375, 40, 540, 14),
+             f"0/500 echo around r: {r}")
+    # r on a path: the shorter span through r wins, as the chapter warns
+    r = chest.path_select(*profile(512, [(48, 1000), (423, 900)]), 2048, 0, 3285)
+    ck.check((r["f"], r["s"]) == (-89, 137), f"0/500 echo with r on a path: {r}")
+    # a span containing r beats the shorter one beside it
+    r = chest.path_select(*profile(512, [(40, 1000), (60, 1000), (300, 1000)]), 2048, 0, 3285)
+    ck.check((r["f"], r["s"]) == (40, 260), f"three paths: {r}")
+    # single bin: only the wrap gap, placed among its aliases nearest r
+    for b, f in ((100, 100), (300, 300), (560 % 512, 48)):
+        r = chest.path_select(*profile(512, [(b, 5)]), 2048, 0, 3285)
+        ck.check((r["f"], r["s"]) == (f, 0), f"single bin {b}: {r}")
+    # a tie goes to the lowest gap, so r at a bin of two opposite ones is the last path
+    r = chest.path_select(*profile(512, [(48, 7), (304, 7)]), 2048, 0, 3285)
+    ck.check((r["f"], r["s"], r["last"]) == (-208, 256, 64), f"tie: {r}")
+    # threshold: -13 dB keeps 0.0502 and drops 0.0500 of Pmax, h = 0 keeps every bin
+    r = chest.path_select(*profile(512, [(48, 10000), (60, 2241), (70, 2236)]), 2048, 3, 3285)
+    ck.check(r["bins"] == [48, 60], f"threshold bins {r['bins']}")
+    r = chest.path_select(*profile(64, [(6, 1)]), 2048, 0, 0)
+    ck.check(len(r["bins"]) == 64, "h = 0 leaves bins out")
+    # report rounding, 4/3 and 32/3 samples per bin
+    for f, first in ((1, 1), (2, 3), (-1, -1), (-2, -3), (-212, -283)):
+        ck.check(chest.nearest(f * 2048, 3 * 512) == first, f"report of bin {f}")
+    r = chest.path_select(*profile(64, [(5, 9), (20, 9)]), 2048, 0, 3285)
+    ck.check((r["f"], r["s"], r["first"], r["last"], r["q"]) == (5, 15, 53, 213, 6),
+             f"pruned job {r}")
+
+
 def stimulus(rng, mode, layers, nsym, channel, exps=None, impulse=(), noise=0.0):
     """Carriers per symbol for a frequency-domain channel, a list of dicts per symbol."""
     S, nc, mu = chest.geometry(mode)
@@ -163,6 +227,68 @@ def fades_and_dqpsk(ck, rng):
         ck.check(all(c.csi <= 15 for c in coh), "CSI above 15")
 
 
+def point_errors(cells, symbols, truth, d, edge=0):
+    """I or Q distances of symbol d's cells from the sent grid points, without
+    the `edge` outermost carriers of the band."""
+    by_index = {}
+    for c in symbols[d]:
+        if c["kind"] == chest.KIND_DATA:
+            by_index.setdefault(c["segment"], []).append(c["c"])
+    top = symbols[d][-1]["c"]
+    errors = []
+    for cell in cells:
+        c = by_index[cell.segment][cell.carrier % 96]
+        if edge <= c <= top - edge:
+            gi, gq = truth[d][c]
+            errors.append(max(abs(cell.i - gi), abs(cell.q - gq)))
+    return np.array(errors)
+
+
+def long_echo(ck, rng):
+    # 1:0.5 echo at 40 and 540 samples, GI 1/4: the unshifted filter aliases the
+    # echo, the first report moves the pass band onto both paths
+    def channel(c):
+        return np.exp(-2j * np.pi * c * 40 / 2048) + 0.5 * np.exp(0.5j - 2j * np.pi * c * 540 / 2048)
+
+    layers = [(chest.MOD_QPSK, 13)]
+    symbols, sets, exps, truth = stimulus(rng, 1, layers, 14, channel, noise=1e-3)
+    for lag in (1, 2):
+        model = chest.Chest(1, sets, gi=0, report_lag=lag)
+        out = [model.symbol(carriers, e) for carriers, e in zip(symbols, exps)]
+        arrivals = [job["arrival"] for job in model.jobs]
+        ck.check(arrivals == list(range(6, 14, lag)), f"lag {lag}: jobs at arrivals {arrivals}")
+        ck.check([r["arrival"] for r in model.reports] == list(range(6 + lag, 14, lag)),
+                 f"lag {lag}: reports at arrivals {[r['arrival'] for r in model.reports]}")
+        for report in model.reports:
+            ck.check((report["first"], report["last"], report["q"]) in ((40, 540, 14), (40, 539, 14)),
+                     f"lag {lag}: report {report}")
+        # the band edges extrapolate and are left out
+        first_shifted = 6 + lag
+        before = [np.median(point_errors(out[m], symbols, truth, m - 3, 12))
+                  for m in range(6, first_shifted)]
+        after = [np.percentile(point_errors(out[m], symbols, truth, m - 3, 12), 99)
+                 for m in range(first_shifted, 14)]
+        ck.check(min(before) > 30 and max(after) <= 24,
+                 f"lag {lag}: median point error {before} with q = 0, 99th percentile {after} after "
+                 "the report")
+
+
+def compact_off_centre(ck, rng):
+    # the chapter's rule misreads a path two bins wide far from r; printed,
+    # not failed, because the model follows the chapter (known weakness)
+    for gi, delay in ((3, 47), (3, 48), (0, 7), (0, 8)):
+        def channel(c):
+            return np.exp(-2j * np.pi * c * delay / 2048)
+        symbols, sets, exps, _ = stimulus(rng, 1, [(chest.MOD_QPSK, 13)], 8, channel, noise=1e-3)
+        model = chest.Chest(1, sets, gi=gi)
+        for carriers, e in zip(symbols, exps):
+            model.symbol(carriers, e)
+        report = model.jobs[0]["report"]
+        read = abs(report["first"] - delay) <= 1 and report["last"] - report["first"] <= 2
+        print(f"single path at {delay} samples, GI code {gi}: first {report['first']}, "
+              f"last {report['last']}, q {report['q']}{'' if read else ', misread'}")
+
+
 def cross_check(ck, name):
     folder = ck.out / "bench" / name
     run = subprocess.run([sys.executable, str(BENCH_GEN), "--test", name, "--out", str(folder)],
@@ -188,7 +314,8 @@ def cross_check(ck, name):
             exps.append(f[12])
         current.append(car)
     symbols.append(current)
-    model = chest.Chest(mode, {0: params[:3], 1: params[:3]})
+    # these expected files were made with the fixed filter
+    model = chest.Chest(mode, {0: params[:3], 1: params[:3]}, path_selection=False)
     got = []
     for carriers, e in zip(symbols, exps):
         got += model.symbol(carriers, e)
@@ -222,8 +349,12 @@ def main():
     ck = Checker("test_bittrue_chest")
     rng = np.random.default_rng(7)
     tables(ck)
+    shifted_filter(ck)
+    selection(ck)
     noiseless(ck, rng)
     fades_and_dqpsk(ck, rng)
+    long_echo(ck, rng)
+    compact_off_centre(ck, rng)
     for name in CROSS_TESTS:
         cross_check(ck, name)
     ck.finish()

@@ -3,10 +3,19 @@
 Symbols go in one at a time with their carriers, tags and block exponent. Each
 symbol m releases the cells of symbol d = m - 3. A cell field that the chapter
 leaves open is None, and a comparison must skip it.
+
+Path selection is exact from the job to the report. The clock of a report is
+not modelled: a job taken at the start of arrival m reports before the start
+of arrival m + report_lag, so its filter shift serves from the output symbol
+of that arrival on.
 """
 
 import math
 from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import fft as bt_fft
 
 LAG = 3
 SEG_ORDER = [11, 9, 7, 5, 3, 1, 0, 2, 4, 6, 8, 10, 12]
@@ -23,6 +32,9 @@ GRID = {MOD_QPSK: (64, 1, 8192, math.sqrt(2)),
 
 MER_CELLS = 4096
 MER_DB_STEP = 771
+PATH_THRESHOLD_RESET = 3285
+SHIFTS = 32
+PHASES = 96
 
 
 def floor_log2(value):
@@ -71,7 +83,28 @@ def filter_taps(variant, p):
     return taps
 
 
+def shifted_taps(taps, p, q):
+    """Complex taps G(v, p, k, q) as (re, im) pairs."""
+    out = []
+    for k, f in enumerate(taps):
+        m = ((p - 3 * (k - 3)) * q) % PHASES
+        out.append((round_scaled(f, m, 0), round_scaled(f, m, 1)))
+    return out
+
+
+def round_scaled(f, m, part):
+    angle = 2 * math.pi * m / PHASES
+    value = math.cos(angle) if part == 0 else -math.sin(angle)
+    # cosines and sines of 0, 1/2 and 1 are taken exactly
+    for exact in (0.0, 0.5, -0.5, 1.0, -1.0):
+        if abs(value - exact) < 1e-9:
+            value = exact
+    return round_away(f * value)
+
+
 TAPS = {(v, p): filter_taps(v, p) for v in range(4) for p in range(3)}
+SHIFTED = {(v, p, q): shifted_taps(TAPS[(v, p)], p, q)
+           for v in range(4) for p in range(3) for q in range(SHIFTS)}
 RECIP = [round_away(65536 / (1 + (f + 0.5) / 128)) for f in range(128)]
 LOG_MANT = [round_away(256 * math.log2(1 + (f + 0.5) / 64)) for f in range(64)]
 KQ = {m: round_away(64 * 8 * g[3] * g[0] / 3) for m, g in GRID.items()}
@@ -159,11 +192,19 @@ class Held:
 
 
 class Chest:
-    def __init__(self, mode, param_sets):
-        """param_sets[epoch & 1] is the list of the three layers' modulation codes."""
+    def __init__(self, mode, param_sets, gi=0, threshold=PATH_THRESHOLD_RESET, small=False,
+                 report_lag=1, path_selection=True):
+        """param_sets[epoch & 1] is the list of the three layers' modulation codes.
+        gi is the zk_gi_e code on i_gi and threshold the PATH_THRESHOLD value."""
         self.mode = mode
         self.S, self.nc, self.mu = geometry(mode)
         self.param_sets = param_sets
+        self.gi = gi
+        self.threshold = threshold
+        self.small = small
+        self.size = 1 << ((8 if small else 11) + mode - 1)
+        self.report_lag = report_lag
+        self.path_selection = path_selection
         self.reset()
 
     def reset(self):
@@ -172,6 +213,11 @@ class Chest:
         self.mer_sum = [0, 0, 0]
         self.mer_count = [0, 0, 0]
         self.mer = [0, 0, 0]
+        self.q = 0
+        self.due = None
+        self.pending = None
+        self.jobs = []
+        self.reports = []
 
     def carrier_range(self, c0):
         return (c0, 13 * self.S) if c0 == 0 else (c0, 13 * self.S - 1 - c0)
@@ -206,9 +252,50 @@ class Chest:
         self.arrived += 1
         if len(self.held) > 8:
             self.held.pop(0)
+
+        # a report due by this start sets q before the job and the cells
+        arrival = self.arrived - 1
+        if self.due is not None and arrival >= self.due:
+            if self.pending is not None:
+                self.q = self.pending["q"]
+                self.pending["arrival"] = arrival
+                self.reports.append(self.pending)
+            self.due = self.pending = None
         if self.arrived <= LAG:
             return []
+        d_sym = self.past(LAG)
+        if self.path_selection and self.due is None and d_sym.valid and self.arrived > 2 * LAG:
+            self.take_job(arrival)
         return self.output()
+
+    def present(self, j, newest):
+        return newest.c0 <= 3 * j <= newest.c1 and newest.coherent.get(3 * j, False)
+
+    def job_points(self):
+        """Job of output symbol d while d + 3 is the newest: (M, re, im)."""
+        d_sym, newest = self.past(LAG), self.past(0)
+        if self.small:
+            size, first, count = self.size // 4, 2 * self.S, self.S // 3
+        elif newest.c0 == 0:
+            size, first, count = self.size // 4, 0, 13 * self.S // 3 + 1
+        else:
+            size, first, count = self.size // 32, 2 * self.S, self.S // 3
+        re = np.zeros(size, np.int64)
+        im = np.zeros(size, np.int64)
+        for k in range(min(count, size)):
+            if self.present(first + k, newest):
+                t = self.column_value(first + k, d_sym, newest)
+                re[k], im[k] = t
+        return size, re, im
+
+    def take_job(self, arrival):
+        size, re, im = self.job_points()
+        z_re, z_im, exponent = bt_fft.ifft_job(re, im)
+        report = path_select(z_re, z_im, self.size, self.gi, self.threshold)
+        self.jobs.append(dict(arrival=arrival, symbol=self.past(LAG).symbol, size=size, re=re,
+                              im=im, z_re=z_re, z_im=z_im, exp=exponent, report=report))
+        self.due = arrival + self.report_lag
+        self.pending = None if report is None else dict(report, job=arrival)
 
     def past(self, back):
         """Symbol `back` arrivals before the newest, or None before the reset."""
@@ -246,7 +333,7 @@ class Chest:
 
         # columns present for d: inside the range of d + 3 and coherent there
         def present(j):
-            return newest.c0 <= 3 * j <= newest.c1 and newest.coherent.get(3 * j, False)
+            return self.present(j, newest)
 
         # segments complete in the range of d
         complete = set()
@@ -286,11 +373,12 @@ class Chest:
                     variant = 2
                 else:
                     variant = 3
-                taps = TAPS[(variant, p)]
+                taps = SHIFTED[(variant, p, self.q)]
                 acc = [0, 0]
                 known = True
                 for k in range(8):
-                    if taps[k] == 0:
+                    g_re, g_im = taps[k]
+                    if g_re == 0 and g_im == 0:
                         continue
                     # an absent column under a non-zero tap contributes 0
                     if not pres[k]:
@@ -299,8 +387,8 @@ class Chest:
                     if t is None:
                         known = False
                         break
-                    acc[0] += taps[k] * t[0]
-                    acc[1] += taps[k] * t[1]
+                    acc[0] += g_re * t[0] - g_im * t[1]
+                    acc[1] += g_re * t[1] + g_im * t[0]
                 if known:
                     h_re = sat((acc[0] + (1 << 13)) >> 14, 15)
                     h_im = sat((acc[1] + (1 << 13)) >> 14, 15)
@@ -343,3 +431,46 @@ class Chest:
         h = floor_log2(total) + 2 * (exp - d_sym.exp) - self.mu - 6
         t = clamp((h >> 1) - 6, -7, 10)
         return differential(yr, t), differential(yi, t)
+
+
+def path_select(z_re, z_im, size, gi, threshold):
+    """Report of one IFFT result of M points for an FFT of `size` points:
+    first and last path in samples, q, and the bins f and s. None when
+    Pmax = 0."""
+    z_re = [int(v) for v in z_re]
+    z_im = [int(v) for v in z_im]
+    points = len(z_re)
+    power = [a * a + b * b for a, b in zip(z_re, z_im)]
+    peak = max(power)
+    if peak == 0:
+        return None
+    limit = (threshold * peak + 65535) >> 16
+    bins = [n for n, v in enumerate(power) if v >= limit]
+    centre = (3 * points) >> (gi + 5)
+
+    # gap i lies between bins i and i + 1, the wrap gap comes last
+    candidates = [(bins[i + 1], (bins[i] - bins[i + 1]) % points) for i in range(len(bins) - 1)]
+    candidates.append((bins[0], bins[-1] - bins[0]))
+    best = None
+    for first_bin, span in candidates:
+        o = (centre - first_bin) % points
+        if o <= span:
+            f, d = centre - o, 0
+        elif o - span <= points - o:
+            f, d = centre - o, o - span
+        else:
+            f, d = centre - o + points, points - o
+        score = 64 * d + span
+        if best is None or score < best[0]:
+            best = (score, f, span)
+    _, f, span = best
+    last = f + span
+    shift = points.bit_length() - 1 - 4
+    q = ((2 * f + span + points // 32) >> shift) % SHIFTS
+    return dict(first=nearest(f * size, 3 * points), last=nearest(last * size, 3 * points), q=q,
+                f=f, s=span, bins=bins, pmax=peak)
+
+
+def nearest(numerator, denominator):
+    """numerator / denominator rounded to the nearest integer (no ties)."""
+    return (2 * numerator + denominator) // (2 * denominator)
