@@ -79,6 +79,11 @@ def apply_channel(case, cfg, samples, rng):
             fading = channel.Fading(spec["doppler_hz"], len(powers), rng)
         x = channel.multipath(x, gains, delays, fading)
         response = channel.symbol_response(cfg, gains, delays, fading, case["symbols"])
+    if "handover" in spec:
+        step = spec["handover"]
+        length = P.symbol_samples(cfg.mode, cfg.gi)
+        x = channel.delay_step(x, (step["symbol"] - case.get("first_symbol", 0)) * length,
+                               step["delay"])
     if spec.get("ppm", 0):
         x = channel.resample(x, spec["ppm"])
     if spec.get("cfo_hz", 0):

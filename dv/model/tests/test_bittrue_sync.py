@@ -163,6 +163,40 @@ moves = result.move[result.move != 0].tolist()
 c.check(moves == [6, -16], f"moves {moves}")
 starts_ok(result, mode_code, gi_code, first_guard, "moves")
 
+# placement: G/8 before the first path, later for a long last path, clamped
+# to the guard interval, and no move within the margin
+reports = [(lock + 1 * length + 5, 40, 0),
+           (lock + 3 * length + 5, 3, 300),
+           (lock + 5 * length + 5, 5, 282),
+           (lock + 7 * length + 5, -400, -400)]
+result = zs.Sync(force_mode=0, force_gi=1).run(i, q, path_reports=reports)
+moves = result.move[result.move != 0].tolist()
+want = [8, 24, -6, -250]
+c.check(moves == want, f"placement moves {moves}, expected {want}")
+
+# handover at GI 1/32: the paths jump 40 samples late; one failed block is
+# absorbed by a hysteresis of 4, and the reports after the jump move the
+# window once by the clamp G/8
+mode_code, gi_code = 0, 3
+size, guard, length, _, _ = zs.sizes(mode_code, gi_code)
+i, q, first_guard = ofdm(mode_code, gi_code, 24)
+jump = first_guard + 12 * length
+i = np.concatenate((i[:jump], i[jump - 40:]))
+q = np.concatenate((q[:jump], q[jump - 40:]))
+hold = zs.Sync(force_mode=0, force_gi=3, lock_hysteresis=4)
+
+
+def handover(start, impulse, move):
+    first = (guard >> 3) + (40 if start + 2 > jump else 0)
+    return [(start + size + length // 2, first, first)]
+
+
+result = hold.run(i, q, window_done=handover)
+moves = result.move[result.move != 0].tolist()
+c.check(not result.losses and moves == [guard >> 3], f"handover: losses {result.losses}, moves {moves}")
+strict = zs.Sync(force_mode=0, force_gi=3, lock_hysteresis=1).run(i, q)
+c.check(len(strict.losses) == 1, f"handover with a hysteresis of 1: losses {strict.losses}")
+
 # impulse: 20 dB burst inside one window
 i, q, first_guard = ofdm(0, 1, 14)
 result = zs.Sync(force_mode=0, force_gi=1).run(i, q)

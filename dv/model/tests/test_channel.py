@@ -143,6 +143,12 @@ def main():
         print(f"impulse, layer {'AB'[index]}: {len(dec)} packets, {wrong} wrong, "
               f"{fixed} with RS corrections")
         chk.check(len(dec) >= 10 and wrong == 0, f"impulse layer {'AB'[index]}")
+
+    # handover: from the step on, every sample is the one sent 40 earlier
+    x = np.arange(1000) + 0j
+    y = channel.delay_step(x, 600, 40)
+    chk.check(y.size == x.size and np.array_equal(y[:600], x[:600]) and
+              np.array_equal(y[600:], x[560:960]), "delay step")
     chk.finish()
 
 

@@ -76,6 +76,16 @@ def frequency_response(gains, delays, mode, fading_gains=None):
     return (g * phase[None, :, :]).sum(axis=1)
 
 
+def delay_step(samples, start, delay):
+    """Handover to a farther transmitter: from sample `start` on, the signal
+    arrives `delay` samples later, so the `delay` samples before `start` are
+    received again."""
+    x = np.asarray(samples)
+    if not 0 < delay <= start < x.size:
+        raise ValueError("the step must fall inside the signal, after `delay` samples")
+    return np.concatenate((x[:start], x[start - delay:x.size - delay]))
+
+
 def carrier_offset(samples, offset_hz, fs=P.SAMPLE_RATE_HZ, first_sample=0):
     n = first_sample + np.arange(len(samples))
     return np.asarray(samples) * np.exp(2j * np.pi * offset_hz * n / fs)

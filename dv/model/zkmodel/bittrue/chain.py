@@ -2,8 +2,10 @@
 chain).
 
 Mode, GI, frame timing and parameters are forced as the registers force
-them, the loop words stay at zero and no path report is made, so the window
-stays where the search put it.
+them and the loop words stay at zero. zk_chest's path reports place the
+window: the report of the job taken with window m reaches zk_sync half a
+symbol after that window ends, so a move shows on window m + 2, and its
+filter choice serves from window m + 1 on.
 """
 
 import json
@@ -24,6 +26,7 @@ from .. import apb, coding, files, rs, tables, transmitter
 from .. import params as P
 
 MODEL_DIR = pathlib.Path(__file__).resolve().parents[2]
+LOCK_HYSTERESIS_RESET = 4
 CASE_DIR = MODEL_DIR.parent / "tests" / "cases"
 MOD_NONE = 7
 RATE_NONE = 7
@@ -194,7 +197,7 @@ class RsLayer:
         self.word = None
 
 
-def run(case, out, build="large", demap_built=(bt_demap.MOD_QPSK,)):
+def run(case, out, build="large", demap_built=(bt_demap.MOD_QPSK,), path_selection=True):
     """Run the chain on a case (dict, name or path) and write the boundary
     files into the folder `out`. Returns the summary, the decoded bytes,
     codewords and TS frames. demap_built lists the modulations zk_demap is
@@ -216,27 +219,11 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_QPSK,)):
                                                          "symbols": spec["symbols"]},
                         reference_power=power)
 
-    # sync
-    sync = bt_sync.Sync(force_mode=mode - 1, force_gi=gi)
-    recovered = sync.run(i_in, q_in)
-    if not recovered.locks:
-        raise RuntimeError("zk_sync model found no lock")
-    summary["sync_lock"] = recovered.locks[0]
-    td_writer = Writer(out, "sync.txt", "sample input_sample i q symbol_start impulse move")
-    locked = np.nonzero(recovered.lock)[0]
-    for s in locked:
-        td_writer.row(s, recovered.input_index[s], recovered.i[s], recovered.q[s],
-                      int(recovered.symbol_start[s]), int(recovered.impulse[s]), recovered.move[s])
-    td_writer.close()
-
-    # fft windows and their symbol numbers
-    starts = locked[recovered.symbol_start[locked]]
+    # sync, driven window by window so that path reports reach it
+    sync = bt_sync.Sync(force_mode=mode - 1, force_gi=gi, lock_hysteresis=LOCK_HYSTERESIS_RESET)
+    recovered = bt_sync.Result()
+    recovered.i, recovered.q, recovered.input_index, recovered.slip = bt_sync.datapath(i_in, q_in)
     windows = []
-    for s in starts:
-        if s + size > recovered.i.size or not recovered.lock[s:s + size].all():
-            break
-        position = int(recovered.input_index[s]) - 2
-        windows.append((first + position // length, s))
     fft_writer = Writer(out, "fft.txt", "symbol carrier re im exp impulse move")
 
     # units
@@ -251,7 +238,8 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_QPSK,)):
     pilot.param_sets = [EMPTY_SET, pset]
     # the committed set takes effect at the first frame boundary of the forced timing
     pilot.epoch = 1
-    chest = bt_chest.Chest(mode, [[m for m, _, _, _ in EMPTY_SET[1]], [m for m, _, _, _ in pset[1]]])
+    chest = bt_chest.Chest(mode, [[m for m, _, _, _ in EMPTY_SET[1]], [m for m, _, _, _ in pset[1]]],
+                           gi=gi, path_selection=path_selection)
     fdi = bt_fdi.Fdi()
     for index, data in table["TABLE_CARRIER_RAND"]:
         fdi.table_request(True, index, data)
@@ -279,11 +267,9 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_QPSK,)):
     tdi_writer = Writer(out, "tdi.txt", "symbol cell layer frame_start epoch valid i q csi")
     llr_writer = Writer(out, "llr.txt", "layer step frame_start epoch g1 g2 defined")
     steps = [[] for _ in range(3)]
-    frame_list = [symbol // P.SYMBOLS_PER_FRAME for symbol, _ in windows
-                  if symbol % P.SYMBOLS_PER_FRAME == 0]
+    frame_list = []
     tdi_frames = []
-    first_symbol_index = windows[0][0] % P.SYMBOLS_PER_FRAME if windows else 0
-    pilot.force(first_symbol_index)
+    reports = []
 
     def to_tdi(cells):
         for data, tag in cells:
@@ -308,11 +294,15 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_QPSK,)):
                                      tdi_frames[-1] if fs else None))
                 llr_writer.row(layer, len(steps[layer]) - 1, int(fs), epoch, g1, g2, int(known))
 
-    for symbol, s in windows:
+    def window_done(s, impulse, move):
+        symbol = first + (int(recovered.input_index[s]) - 2) // length
+        if not windows:
+            pilot.force(symbol % P.SYMBOLS_PER_FRAME)
+        windows.append((symbol, s))
+        if symbol % P.SYMBOLS_PER_FRAME == 0:
+            frame_list.append(symbol // P.SYMBOLS_PER_FRAME)
         wi = recovered.i[s:s + size]
         wq = recovered.q[s:s + size]
-        impulse = bool(recovered.impulse[s:s + size].any())
-        move = int(recovered.move[s])
         carriers, re, im, exp = bt_fft.symbol(wi, wq, mode)
         for c, a, b in zip(carriers, re, im):
             fft_writer.row(symbol, c, a, b, exp, int(impulse), move)
@@ -323,6 +313,7 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_QPSK,)):
             pilot_writer.row(index, c, o_re, o_im, kind, seg, layer, fs, imp, e, epoch)
             items.append(dict(c=c, re=o_re, im=o_im, kind=kind, segment=seg, layer=layer,
                               symbol=index, frame_start=fs, epoch=epoch, impulse=imp, valid=1))
+        jobs = len(chest.jobs)
         cells = chest.symbol(items, exp)
         for cell in cells:
             chest_writer.row(cell.symbol, cell.carrier, cell.segment, cell.layer, cell.frame_start,
@@ -333,8 +324,28 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_QPSK,)):
                     cell.csi if defined else 0, defined)
             to_tdi(fdi.cell(data, cell.symbol_start, cell.frame_start, cell.symbol,
                             cell.carrier, cell.epoch, cell.impulse, cell.valid))
+        if len(chest.jobs) == jobs or chest.jobs[-1]["report"] is None:
+            return []
+        report = chest.jobs[-1]["report"]
+        reports.append(dict(symbol=symbol, sample=s + size + length // 2, first=report["first"],
+                            last=report["last"], q=report["q"]))
+        return [(s + size + length // 2, report["first"], report["last"])]
+
+    sync.track(recovered, window_done=window_done)
     if fdi.filling is not None:
         to_tdi(fdi.close())
+    if not recovered.locks:
+        raise RuntimeError("zk_sync model found no lock")
+    summary["sync_lock"] = recovered.locks[0]
+    summary["sync_losses"] = recovered.losses
+    summary["path_reports"] = reports
+    summary["window_moves"] = [(windows[k][0], int(recovered.move[s])) for k, (_, s) in enumerate(windows)
+                               if recovered.move[s]]
+    td_writer = Writer(out, "sync.txt", "sample input_sample i q symbol_start impulse move")
+    for s in np.nonzero(recovered.lock)[0]:
+        td_writer.row(s, recovered.input_index[s], recovered.i[s], recovered.q[s],
+                      int(recovered.symbol_start[s]), int(recovered.impulse[s]), recovered.move[s])
+    td_writer.close()
     for w in (fft_writer, pilot_writer, chest_writer, fdi_writer, tdi_writer, llr_writer):
         w.close()
 

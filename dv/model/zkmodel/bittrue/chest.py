@@ -285,11 +285,20 @@ class Chest:
         for k in range(min(count, size)):
             if self.present(first + k, newest):
                 t = self.column_value(first + k, d_sym, newest)
+                if t is None:
+                    return size, None, None
                 re[k], im[k] = t
         return size, re, im
 
     def take_job(self, arrival):
         size, re, im = self.job_points()
+        if re is None:
+            # a pilot the unit never stored makes the report, and q after it, open
+            self.jobs.append(dict(arrival=arrival, symbol=self.past(LAG).symbol, size=size,
+                                  report=None, open=True))
+            self.due = arrival + self.report_lag
+            self.pending = dict(q=None, first=None, last=None, job=arrival)
+            return
         z_re, z_im, exponent = bt_fft.ifft_job(re, im)
         report = path_select(z_re, z_im, self.size, self.gi, self.threshold)
         self.jobs.append(dict(arrival=arrival, symbol=self.past(LAG).symbol, size=size, re=re,
@@ -373,10 +382,10 @@ class Chest:
                     variant = 2
                 else:
                     variant = 3
-                taps = SHIFTED[(variant, p, self.q)]
+                taps = SHIFTED[(variant, p, self.q or 0)]
                 acc = [0, 0]
-                known = True
-                for k in range(8):
+                known = self.q is not None
+                for k in range(8 if known else 0):
                     g_re, g_im = taps[k]
                     if g_re == 0 and g_im == 0:
                         continue

@@ -5,7 +5,8 @@ ratio words at each input strobe. The correlator, power average, search, lock
 monitor and window generation follow the chapter sample by sample on the
 recovered stream. The clock at which a loop word or a path report takes
 effect is not modelled: the caller gives the words per input sample and the
-reports per recovered sample.
+reports per recovered sample, or adds reports from a callback at the end of
+each window.
 """
 
 from dataclasses import dataclass, field
@@ -235,15 +236,17 @@ class Sync:
         gis = [self.force_gi] if self.force_gi is not None else list(SEARCH_GI_ORDER)
         return [(m, g) for m in modes for g in gis]
 
-    def run(self, i, q, cfo_words=0, sfo_words=0, path_reports=()):
+    def run(self, i, q, cfo_words=0, sfo_words=0, path_reports=(), window_done=None):
         """Run from a reset. path_reports holds (recovered sample, first,
-        last) and is taken while locked."""
+        last) and is taken while locked. window_done(start, impulse, move) is
+        called at the last sample of every window and returns more reports,
+        each for a later sample."""
         out = Result()
         out.i, out.q, out.input_index, out.slip = datapath(i, q, cfo_words, sfo_words)
-        self.track(out, path_reports)
+        self.track(out, path_reports, window_done)
         return out
 
-    def track(self, out, path_reports=()):
+    def track(self, out, path_reports=(), window_done=None):
         count = out.i.size
         q_i, q_q = quantize(out.i), quantize(out.q)
         avg_after, _, flagged = block_average(q_i, q_q, self.impulse_threshold, self.build)
@@ -349,6 +352,8 @@ class Sync:
             held = bool(np.any(ended * BLOCK + BLOCK - 1 >= hold_from))
             failures = 0
             in_window = 0
+            window_start = None
+            previous_peak = pk
             pending_move = None
             s = first
             period_first = first
@@ -367,6 +372,7 @@ class Sync:
                 if pc == (t0 + w0 + offset) % length:
                     start[s] = True
                     in_window = size
+                    window_start = s
                     if pending_move is not None:
                         move[s] = pending_move
                         pending_move = None
@@ -381,6 +387,13 @@ class Sync:
                         held = True
                 if in_window > 0:
                     in_window -= 1
+                    if in_window == 0 and window_done is not None:
+                        added = window_done(window_start, bool(impulse[window_start:s + 1].any()),
+                                            int(move[window_start])) or ()
+                        for when, a, b in added:
+                            if when <= s:
+                                raise ValueError("a report added for a past sample")
+                            reports[int(when)] = (int(a), int(b))
                 s += 1
 
                 # lock monitor at the end of each period
@@ -388,10 +401,11 @@ class Sync:
                     result = period(period_first)
                     period_first += length
                     pk, passed, _ = result
-                    if passed and near(pk, t0 - 1):
+                    if passed and near(pk, previous_peak):
                         failures = 0
                     else:
                         failures += 1
+                    previous_peak = pk
                     if failures >= self.lock_hysteresis:
                         out.losses.append(s - 1)
                         hold_from = s
