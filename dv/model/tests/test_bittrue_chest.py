@@ -74,23 +74,24 @@ def profile(size, peaks):
 
 
 def selection(ck):
-    # rule cases worked by hand, mode 1 whole band (M = 512)
+    # rule cases worked by hand, mode 1 whole band (M = 512, r = 48 at GI 1/4)
     ck.check(chest.path_select(*profile(512, []), 2048, 0, 3285) is None, "Pmax = 0 makes a report")
+    # a long echo takes the reading whose centroid lies nearer r: 0/500 samples
+    # with r 24 samples after the first path reads as -143/40
     r = chest.path_select(*profile(512, [(30, 1000), (405, 900)]), 2048, 0, 3285)
-    ck.check((r["f"], r["s"], r["first"], r["last"], r["q"]) == (30, 375, 40, 540, 14),
+    ck.check((r["f"], r["s"], r["first"], r["last"], r["q"]) == (-107, 137, -143, 40, 30),
+             f"0/500 echo with r near the first path: {r}")
+    r = chest.path_select(*profile(512, [(-140 % 512, 1000), (235, 900)]), 2048, 0, 3285)
+    ck.check((r["f"], r["s"], r["first"], r["last"], r["q"]) == (-140, 375, -187, 313, 3),
              f"0/500 echo around r: {r}")
-    # r on a path: the shorter span through r wins, as the chapter warns
-    r = chest.path_select(*profile(512, [(48, 1000), (423, 900)]), 2048, 0, 3285)
-    ck.check((r["f"], r["s"]) == (-89, 137), f"0/500 echo with r on a path: {r}")
-    # a span containing r beats the shorter one beside it
     r = chest.path_select(*profile(512, [(40, 1000), (60, 1000), (300, 1000)]), 2048, 0, 3285)
     ck.check((r["f"], r["s"]) == (40, 260), f"three paths: {r}")
-    # single bin: only the wrap gap, placed among its aliases nearest r
-    for b, f in ((100, 100), (300, 300), (560 % 512, 48)):
-        r = chest.path_select(*profile(512, [(b, 5)]), 2048, 0, 3285)
+    # single bin: only the wrap gap, at the alias nearest r
+    for b, f in ((100, 100), (300, 300), (400, -112), (48, 48)):
+        r = chest.path_select(*profile(512, [(b, 1000)]), 2048, 0, 3285)
         ck.check((r["f"], r["s"]) == (f, 0), f"single bin {b}: {r}")
-    # a tie goes to the lowest gap, so r at a bin of two opposite ones is the last path
-    r = chest.path_select(*profile(512, [(48, 7), (304, 7)]), 2048, 0, 3285)
+    # a tie goes to the lowest gap before the wrap gap
+    r = chest.path_select(*profile(512, [(48, 1000), (304, 1000)]), 2048, 0, 3285)
     ck.check((r["f"], r["s"], r["last"]) == (-208, 256, 64), f"tie: {r}")
     # threshold: -13 dB keeps 0.0502 and drops 0.0500 of Pmax, h = 0 keeps every bin
     r = chest.path_select(*profile(512, [(48, 10000), (60, 2241), (70, 2236)]), 2048, 3, 3285)
@@ -100,7 +101,7 @@ def selection(ck):
     # report rounding, 4/3 and 32/3 samples per bin
     for f, first in ((1, 1), (2, 3), (-1, -1), (-2, -3), (-212, -283)):
         ck.check(chest.nearest(f * 2048, 3 * 512) == first, f"report of bin {f}")
-    r = chest.path_select(*profile(64, [(5, 9), (20, 9)]), 2048, 0, 3285)
+    r = chest.path_select(*profile(64, [(5, 1000), (20, 1000)]), 2048, 0, 3285)
     ck.check((r["f"], r["s"], r["first"], r["last"], r["q"]) == (5, 15, 53, 213, 6),
              f"pruned job {r}")
 
@@ -245,10 +246,11 @@ def point_errors(cells, symbols, truth, d, edge=0):
 
 
 def long_echo(ck, rng):
-    # 1:0.5 echo at 40 and 540 samples, GI 1/4: the unshifted filter aliases the
-    # echo, the first report moves the pass band onto both paths
+    # 1:0.5 echo at -184 and 316 samples around r (64 samples at GI 1/4): the
+    # unshifted filter aliases the echo, the first report moves the pass band
+    # onto both paths
     def channel(c):
-        return np.exp(-2j * np.pi * c * 40 / 2048) + 0.5 * np.exp(0.5j - 2j * np.pi * c * 540 / 2048)
+        return np.exp(2j * np.pi * c * 184 / 2048) + 0.5 * np.exp(0.5j - 2j * np.pi * c * 316 / 2048)
 
     layers = [(chest.MOD_QPSK, 13)]
     symbols, sets, exps, truth = stimulus(rng, 1, layers, 14, channel, noise=1e-3)
@@ -260,7 +262,7 @@ def long_echo(ck, rng):
         ck.check([r["arrival"] for r in model.reports] == list(range(6 + lag, 14, lag)),
                  f"lag {lag}: reports at arrivals {[r['arrival'] for r in model.reports]}")
         for report in model.reports:
-            ck.check((report["first"], report["last"], report["q"]) in ((40, 540, 14), (40, 539, 14)),
+            ck.check((report["first"], report["last"], report["q"]) == (-184, 316, 3),
                      f"lag {lag}: report {report}")
         # the band edges extrapolate and are left out
         first_shifted = 6 + lag
@@ -268,15 +270,14 @@ def long_echo(ck, rng):
                   for m in range(6, first_shifted)]
         after = [np.percentile(point_errors(out[m], symbols, truth, m - 3, 12), 99)
                  for m in range(first_shifted, 14)]
-        ck.check(min(before) > 30 and max(after) <= 24,
+        ck.check(min(before) > 15 and max(after) <= 12,
                  f"lag {lag}: median point error {before} with q = 0, 99th percentile {after} after "
                  "the report")
 
 
 def compact_off_centre(ck, rng):
-    # the chapter's rule misreads a path two bins wide far from r; printed,
-    # not failed, because the model follows the chapter (known weakness)
-    for gi, delay in ((3, 47), (3, 48), (0, 7), (0, 8)):
+    # one path, on a whole bin or between two, far from r
+    for gi, delay in ((3, 47), (3, 48), (0, 7), (0, 8), (0, 130)):
         def channel(c):
             return np.exp(-2j * np.pi * c * delay / 2048)
         symbols, sets, exps, _ = stimulus(rng, 1, [(chest.MOD_QPSK, 13)], 8, channel, noise=1e-3)
@@ -284,9 +285,9 @@ def compact_off_centre(ck, rng):
         for carriers, e in zip(symbols, exps):
             model.symbol(carriers, e)
         report = model.jobs[0]["report"]
-        read = abs(report["first"] - delay) <= 1 and report["last"] - report["first"] <= 2
-        print(f"single path at {delay} samples, GI code {gi}: first {report['first']}, "
-              f"last {report['last']}, q {report['q']}{'' if read else ', misread'}")
+        # a path between bins leaves up to four bins above the threshold
+        ck.check(abs(report["first"] - delay) <= 3 and 0 <= report["last"] - report["first"] <= 5,
+                 f"single path at {delay} samples, GI code {gi}: report {report}")
 
 
 def cross_check(ck, name):
