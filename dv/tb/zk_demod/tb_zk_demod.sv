@@ -233,6 +233,8 @@ module tb_zk_demod;
            out_index, slot);
   endtask
 
+  `include "zk_demod_path_tests.svh"
+
   task automatic check_packet(input packet_t p);
     expected_t got;
     int slot;
@@ -500,6 +502,7 @@ module tb_zk_demod;
   function automatic logic [31:0] layer_a_word();
     // QPSK, case rate, interleaving 0, all segments of the build
     logic [31:0] word;
+    if (path_word != 0) return path_word;
     word = 32'h1;
     if (test_name == "main_qpsk23_offsets") word[6:4] = 3'd1;
     word[15:12] = 4'(SEGMENTS);
@@ -1403,6 +1406,7 @@ module tb_zk_demod;
       "dp_reset_ts_stall_decoded": test_dp_reset_ts_stall_decoded();
       "ts_backpressure": test_ts_backpressure();
       "main_qpsk12", "main_qpsk23_offsets", "main_qpsk12_first": test_main();
+      "path_echo500", "path_handover", "path_echo813": test_path();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
