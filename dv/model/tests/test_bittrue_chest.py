@@ -14,6 +14,7 @@ from zkmodel.bittrue import chest  # noqa: E402
 ROOT = Path(__file__).resolve().parents[3]
 BENCH_GEN = ROOT / "dv" / "tb" / "zk_chest" / "gen.py"
 CROSS_TESTS = ["impulse", "dqpsk", "exponent", "pruned_dqpsk"]
+PATH_TESTS = ["echo_mode3", "path_cross", "threshold", "echo_pruned", "sdr_11_500_static"]
 
 SINC_ROWS = {1: [-85, 268, -710, 3366, 1628, -510, 190, -51],
              2: [-51, 190, -510, 1628, 3366, -710, 268, -85]}
@@ -290,6 +291,37 @@ def compact_off_centre(ck, rng):
                  f"single path at {delay} samples, GI code {gi}: report {report}")
 
 
+def compare_jobs(ck, name, folder, model):
+    lines = (folder / "jobs.txt").read_text().split("\n")
+    count = int(lines[0])
+    row = 1
+    theirs = []
+    for _ in range(count):
+        head = [int(v) for v in lines[row].split()]
+        size = head[1]
+        points = np.array([[int(v) for v in lines[row + 1 + k].split()] for k in range(size)])
+        theirs.append((head, points))
+        row += 1 + size
+    ck.check(len(theirs) == len(model.jobs), f"{name}: {len(theirs)} jobs in gen.py, {len(model.jobs)} "
+             "in the model")
+    differ = []
+    for (head, points), job in zip(theirs, model.jobs):
+        report = job["report"]
+        narrow = int(not model.small and job["size"] == model.size // 32)
+        mine = [job["arrival"], job["size"], narrow, int(report is not None)]
+        mine += [report["first"], report["last"], report["q"]] if report else [0, 0, 0]
+        mine.append(job["exp"])
+        same_x = np.array_equal(points[:, 0], job["re"]) and np.array_equal(points[:, 1], job["im"])
+        same_z = np.array_equal(points[:, 2], job["z_re"]) and np.array_equal(points[:, 3], job["z_im"])
+        if mine != head or not same_x or not same_z:
+            differ.append((head, mine + [f"input {'same' if same_x else 'differs'}",
+                                         f"result {'same' if same_z else 'differs'}"]))
+    for head, mine in differ[:5]:
+        print(f"  {name} job: gen {head}, model {mine}")
+    ck.check(not differ, f"{name}: {len(differ)} jobs differ between gen.py and the model")
+    print(f"{name}: {len(model.jobs)} jobs compared, reports {sorted({(r['first'], r['last'], r['q']) for r in model.reports})}")
+
+
 def cross_check(ck, name):
     folder = ck.out / "bench" / name
     run = subprocess.run([sys.executable, str(BENCH_GEN), "--test", name, "--out", str(folder)],
@@ -315,11 +347,18 @@ def cross_check(ck, name):
             exps.append(f[12])
         current.append(car)
     symbols.append(current)
-    # these expected files were made with the fixed filter
-    model = chest.Chest(mode, {0: params[:3], 1: params[:3]}, path_selection=False)
+    # the fixed-filter tests are compared without path selection
+    path = name in PATH_TESTS
+    model = chest.Chest(mode, {0: params[:3], 1: params[:3]}, gi=params[4] if path else 0,
+                        path_selection=path)
+    thresholds = [int(v) for v in (folder / "threshold.txt").read_text().split()] if path else []
     got = []
-    for carriers, e in zip(symbols, exps):
+    for n, (carriers, e) in enumerate(zip(symbols, exps)):
+        if path:
+            model.threshold = thresholds[n]
         got += model.symbol(carriers, e)
+    if path:
+        compare_jobs(ck, name, folder, model)
 
     rows = (folder / "expected.txt").read_text().split("\n")
     head = [int(v) for v in rows[0].split()]
@@ -356,7 +395,7 @@ def main():
     fades_and_dqpsk(ck, rng)
     long_echo(ck, rng)
     compact_off_centre(ck, rng)
-    for name in CROSS_TESTS:
+    for name in CROSS_TESTS + PATH_TESTS:
         cross_check(ck, name)
     ck.finish()
 

@@ -405,7 +405,8 @@ class Sync:
                         failures = 0
                     else:
                         failures += 1
-                    previous_peak = pk
+                    if passed:
+                        previous_peak = pk
                     if failures >= self.lock_hysteresis:
                         out.losses.append(s - 1)
                         hold_from = s
