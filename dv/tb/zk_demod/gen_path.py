@@ -14,13 +14,14 @@ from zkmodel.bittrue import chain  # noqa: E402
 
 # case, first symbol and symbols of the run, the multiplex frame compared, the
 # symbol from which packets are compared (0: from the first one out), and the
-# symbols the bit-true chain runs for its window moves
+# symbols the bit-true chain runs for its window moves. Decoding starts at
+# symbol 204, and frame 1 is the first that zk_rs delivers (DR-23).
 TESTS = {
-    "path_echo500": dict(case="mode1_gi4_echo500_qpsk", first=180, symbols=250, frame=0,
+    "path_echo500": dict(case="mode1_gi4_echo500_qpsk", first=180, symbols=432, frame=1,
                          compare_from=0, chain_symbols=40),
-    "path_handover": dict(case="mode1_gi32_handover", first=180, symbols=250, frame=0,
-                          compare_from=254, chain_symbols=60),
-    "path_echo813": dict(case="mode3_gi8_echo813", first=188, symbols=224, frame=0,
+    "path_handover": dict(case="mode1_gi32_handover", first=180, symbols=432, frame=1,
+                          compare_from=466, chain_symbols=280),
+    "path_echo813": dict(case="mode3_gi8_echo813", first=188, symbols=424, frame=1,
                          compare_from=0, chain_symbols=30),
 }
 
