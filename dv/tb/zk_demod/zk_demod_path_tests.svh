@@ -16,7 +16,11 @@
   int          path_moves_after = 0;
   int          path_offset = 0;
 
+  int          path_first = 0;
+  int          path_last = 0;
+
   always @(posedge clk) begin
+    int first, last, move;
     if (!rst_n || !dut.dp_rst_n) begin
       path_locked = 1'b0;
     end else if (path_watch) begin
@@ -27,18 +31,23 @@
         path_losses++;
         $display("GI lock lost at symbol %0d, cycle %0d", symbol_now(), cycle);
       end
+      // reports are listed where they change
       if (dut.path_valid) begin
+        first = int'($signed(dut.first_path));
+        last = int'($signed(dut.last_path));
         path_reports++;
-        if (path_reports <= 4)
+        if (path_reports == 1 || first != path_first || last != path_last)
           $display("path report %0d at symbol %0d: first %0d, last %0d", path_reports,
-                   symbol_now(), $signed(dut.first_path), $signed(dut.last_path));
+                   symbol_now(), first, last);
+        path_first = first;
+        path_last  = last;
       end
       if (dut.td_valid && dut.td_tag.window_move != 0) begin
+        move = int'($signed(dut.td_tag.window_move));
         path_moves++;
-        path_offset += int'($signed(dut.td_tag.window_move));
+        path_offset += move;
         if (path_handover >= 0 && symbol_now() >= path_handover) path_moves_after++;
-        $display("window move %0d at symbol %0d, offset now %0d", $signed(dut.td_tag.window_move),
-                 symbol_now(), path_offset);
+        $display("window move %0d at symbol %0d, offset now %0d", move, symbol_now(), path_offset);
       end
     end
   end
