@@ -18,6 +18,7 @@ rtl/fft/zk_fft_pkg.sv
 rtl/fft/zk_fft_twiddle_rom.sv
 rtl/fft/zk_fft_twiddle.sv
 rtl/fft/zk_fft_butterfly.sv
+rtl/fft/zk_fft_order.sv
 rtl/fft/zk_fft_engine.sv
 rtl/fft/zk_fft_collect.sv
 rtl/fft/zk_fft_readout.sv
@@ -86,5 +87,4 @@ rtl/tmcc/zk_tmcc_frame.sv
 rtl/tmcc/zk_tmcc_params.sv
 rtl/tmcc/zk_tmcc.sv
 rtl/top/zk_demod_control.sv
-rtl/top/zk_demod_ts_timing.sv
 rtl/zk_demod.sv

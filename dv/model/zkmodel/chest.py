@@ -64,31 +64,29 @@ def frequency_linear(cols, h, ncar):
 SHIFTS = 32
 
 
-def path_span(weight, survive, ref_bin):
+def path_span(survive, ref_bin):
     """First bin and span of the channel in the circle of surviving bins.
 
     Every gap between survivors is a candidate outside of the channel. The
-    channel it leaves is placed so that its weighted centroid lies nearest to
-    ref_bin, where the GI correlation put the paths, and scored by that
-    distance plus a quarter of its span, both times the total weight. The
-    lowest score wins (ties: the lowest gap, the wrap gap last)."""
+    first bin of the channel it leaves is placed at its alias nearest to
+    ref_bin, where the GI correlation's leading edge puts the first path, and
+    scored 8 d + s (d that distance, s the span). The lowest score wins (ties:
+    the lowest gap, the wrap gap last)."""
     size = survive.size
-    w = [weight[n] if survive[n] else 0 for n in range(size)]
-    bins = [n for n in range(size) if survive[n]]
-    total = sum(w)
-    moment = sum(n * w[n] for n in range(size))
-    prefix = np.cumsum(w)
-    gaps = [(bins[i + 1], bins[i], prefix[bins[i]]) for i in range(len(bins) - 1)]
-    gaps.append((bins[0], bins[-1], 0))
+    bins = [int(b) for b in np.nonzero(survive)[0]]
+    gaps = [(bins[i + 1], bins[i]) for i in range(len(bins) - 1)] + [(bins[0], bins[-1])]
     best = None
-    for first, last, before in gaps:
-        x = moment + size * before - ref_bin * total
-        alias = 0 if 2 * x < size * total else (1 if 2 * x < 3 * size * total else 2)
+    for first, last in gaps:
         span = (last - first) % size
-        score = abs(x - alias * size * total) + (span * total) // 4
+        offset = (ref_bin - first) % size
+        if offset > size // 2:
+            pos, dist = ref_bin - offset + size, size - offset
+        else:
+            pos, dist = ref_bin - offset, offset
+        score = 8 * dist + span
         if best is None or score < best[0]:
-            best = (score, first - alias * size, span)
-    return int(best[1]), int(best[2])
+            best = (score, pos, span)
+    return best[1], best[2]
 
 
 def reference_bin(size, gi):
@@ -112,7 +110,7 @@ def select_shift(x, threshold, ref_bin):
     peak = power.max()
     if peak == 0:
         return None
-    first, span = path_span(power, power >= threshold * peak, ref_bin)
+    first, span = path_span(power >= threshold * peak, ref_bin)
     return first, span, shift_of(first, span, size)
 
 
@@ -164,33 +162,38 @@ def frequency_sinc8(cols, h, ncar, shifts=None):
     return out
 
 
-def profile_shifts(cols, h, geometry, threshold, gi=0):
+def profile_shifts(cols, h, geometry, threshold, first_path):
     """Filter shift of every symbol: each symbol's profile chooses the shift of
-    the next one, and the first symbol keeps the fixed filter."""
+    the next one, and the first symbol takes its own. first_path is where the
+    receiver's window puts the first path, in samples."""
     ncol = (geometry.ncar - 1) // 3 + 1
     size = geometry.nfft // 4
-    shifts = np.zeros(h.shape[0], int)
-    q = 0
+    ref_bin = int(round(3 * first_path * size / geometry.nfft))
+    chosen = []
     for row in range(h.shape[0]):
-        shifts[row] = q
         x = np.zeros(max(size, ncol), np.complex128)
         x[cols // 3] = h[row]
-        chosen = select_shift(x[:size], threshold, reference_bin(size, gi))
-        if chosen is not None:
-            q = chosen[2]
+        chosen.append(select_shift(x[:size], threshold, ref_bin))
+    shifts = np.zeros(h.shape[0], int)
+    q = next((c[2] for c in chosen if c is not None), 0)
+    for row in range(h.shape[0]):
+        shifts[row] = q
+        if chosen[row] is not None:
+            q = chosen[row][2]
     return shifts
 
 
-def estimate(y, geometry, first_symbol, method="paths", threshold_db=-13.0, skip=None):
+def estimate(y, geometry, first_symbol, method="paths", threshold_db=-13.0, skip=None,
+             first_path=0):
     """Channel estimate for every carrier of every symbol. Methods: paths
     (profile-selected filter shift), sinc8 (the fixed filter of doc/chest.rst)
-    and linear."""
+    and linear. first_path is where the window puts the first path."""
     cols, h = time_interpolate(y, geometry, first_symbol, skip)
     if method == "linear":
         return frequency_linear(cols, h, geometry.ncar)
     if method == "sinc8":
         return frequency_sinc8(cols, h, geometry.ncar)
-    shifts = profile_shifts(cols, h, geometry, 10 ** (threshold_db / 10))
+    shifts = profile_shifts(cols, h, geometry, 10 ** (threshold_db / 10), first_path)
     return frequency_sinc8(cols, h, geometry.ncar, shifts)
 
 
