@@ -456,24 +456,19 @@ def path_select(z_re, z_im, size, gi, threshold):
     limit = (threshold * peak + 65535) >> 16
     bins = [n for n, v in enumerate(power) if v >= limit]
     centre = (3 * points) >> (gi + 5)
-    weight = {n: power[n] >> 16 for n in bins}
-    total = sum(weight.values())
-    moment = sum(n * w for n, w in weight.items())
-
-    # gap i lies between bins i and i + 1, the wrap gap comes last; the bins up
-    # to bin i count M later
-    candidates = []
-    for i in range(len(bins) - 1):
-        below = sum(weight[n] for n in bins[:i + 1])
-        candidates.append((bins[i + 1], (bins[i] - bins[i + 1]) % points, below))
-    candidates.append((bins[0], bins[-1] - bins[0], 0))
+    # gap i lies between bins i and i + 1, the wrap gap comes last
+    candidates = [(bins[i + 1], (bins[i] - bins[i + 1]) % points) for i in range(len(bins) - 1)]
+    candidates.append((bins[0], bins[-1] - bins[0]))
     best = None
-    for first_bin, span, below in candidates:
-        x = moment + points * below - centre * total
-        k = 0 if 2 * x < points * total else 1 if 2 * x < 3 * points * total else 2
-        score = abs(x - k * points * total) + ((span * total) >> 2)
+    for first_bin, span in candidates:
+        o = (centre - first_bin) % points
+        if o <= points // 2:
+            f, d = centre - o, o
+        else:
+            f, d = centre - o + points, points - o
+        score = 8 * d + span
         if best is None or score < best[0]:
-            best = (score, first_bin - k * points, span)
+            best = (score, f, span)
     _, f, span = best
     last = f + span
     shift = points.bit_length() - 1 - 4
