@@ -95,32 +95,46 @@ module zk_demap_table
     assign o_dqpsk_quadrant[index] = dqpsk_r[index][DQPSK_STEP_W-1:1];
   end
 
-  // 64qam line layout, loaded with the write that changes it
+  // 64qam line layout, updated by the difference of the written entry so that a write
+  // costs one add per branch instead of a chain of six
+  typedef logic signed [QAM64_DELAY_W:0] change_t;
+
+  logic [TOTAL_W-1:0] total_r;
+  logic [QAM64_DELAY_W-1:0] written_old;
+  logic [QAM64_DELAY_W-1:0] written_new;
+  change_t change;
+  logic [TOTAL_W-1:0] total_nxt;
   zk_line_layout_t layout_nxt;
-  logic [TOTAL_W-1:0] total;
+
+  assign written_old = entry[QAM64_DELAY_W-1:0];
+  assign written_new = i_tbus_req.wdata[QAM64_DELAY_W-1:0];
+  assign change = change_t'(written_old) - change_t'(written_new);
+  assign total_nxt = total_r + unsigned'(TOTAL_W'(change));
 
   always_comb begin
-    logic [QAM64_DELAY_W-1:0] delay;
-    total = '0;
+    layout_nxt = layout_r;
     for (int branch = 0; branch < QAM64_BRANCHES; branch++) begin
-      delay = qam64_r[branch];
       if (int'(i_tbus_req.index) == branch) begin
-        delay = i_tbus_req.wdata[QAM64_DELAY_W-1:0];
+        layout_nxt[branch].length = LINE_LENGTH - written_new;
+      end else if (int'(i_tbus_req.index) < branch) begin
+        layout_nxt[branch].base = layout_r[branch].base + unsigned'(LINE_ADDR_W'(change));
       end
-      layout_nxt[branch].length = LINE_LENGTH - delay;
-      layout_nxt[branch].base   = total[LINE_ADDR_W-1:0];
-      total                     = total + TOTAL_W'(layout_nxt[branch].length);
     end
   end
 
   // a cleared table has every delay 0 and lines of 720 entries, so 64qam cannot start
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      layout_r <= '0;
-      fits_r   <= 1'b0;
+      for (int branch = 0; branch < QAM64_BRANCHES; branch++) begin
+        layout_r[branch].length <= LINE_LENGTH;
+        layout_r[branch].base   <= LINE_ADDR_W'(unsigned'(branch * LINE_FULL));
+      end
+      total_r <= TOTAL_W'(QAM64_BRANCHES * LINE_FULL);
+      fits_r  <= 1'b0;
     end else if (qam64_write) begin
       layout_r <= layout_nxt;
-      fits_r   <= (int'(total) <= LINE_DEPTH);
+      total_r  <= total_nxt;
+      fits_r   <= (int'(total_nxt) <= LINE_DEPTH);
     end
   end
 
@@ -148,8 +162,23 @@ module zk_demap_table
   assign o_tbus_rsp.rdata = ack_r ? rdata_r : '0;
 
 `ifndef SYNTHESIS
+  zk_line_layout_t layout_check;
+  logic [TOTAL_W-1:0] total_check;
+
+  always_comb begin
+    total_check = '0;
+    for (int branch = 0; branch < QAM64_BRANCHES; branch++) begin
+      layout_check[branch].length = LINE_LENGTH - qam64_r[branch];
+      layout_check[branch].base   = total_check[LINE_ADDR_W-1:0];
+      total_check                 = total_check + TOTAL_W'(layout_check[branch].length);
+    end
+  end
+
   a_ack_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_r |=> !ack_r);
+  a_layout_matches_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      layout_r == layout_check && total_r == total_check);
   a_no_write_in_use :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(qam64_write && i_qam64_in_use) && !(dqpsk_write && i_dqpsk_in_use));
