@@ -144,6 +144,7 @@ module zk_demap_soft
   end
 
   // qam axis terms: delta = 4 g k (w - t g) with w = |v| and k, t from the region of w
+  // the magnitude of w - t g is taken in the next stage to keep the region select short
   typedef struct packed {
     logic [AXIS_BITS_MAX-1:0][2:0]        k;
     logic [AXIS_BITS_MAX-1:0][TERM_W-1:0] term;
@@ -202,7 +203,7 @@ module zk_demap_soft
     end
     for (int bit_index = 0; bit_index < AXIS_BITS_MAX; bit_index++) begin
       e = signed'(TERM_W'(w)) - signed'(TERM_W'(AXIS_W'(t[bit_index]) * grid));
-      result.term[bit_index] = e[TERM_W-1] ? unsigned'(-e) : unsigned'(e);
+      result.term[bit_index] = unsigned'(e);
       result.negative[bit_index] = e[TERM_W-1] ^ k_negative[bit_index];
     end
     // the first bit's delta is odd in v
@@ -285,6 +286,10 @@ module zk_demap_soft
   delta_t [CELL_BITS_MAX-1:0] mag_r;
   logic   [CELL_BITS_MAX-1:0] negative_r;
 
+  function automatic logic [TERM_W-1:0] term_magnitude(input logic [TERM_W-1:0] term);
+    return term[TERM_W-1] ? -term : term;
+  endfunction
+
   always_ff @(posedge i_clk) begin
     logic signed [CORR_W:0] difference;
     logic [TERM_W+2:0] scaled;
@@ -299,7 +304,7 @@ module zk_demap_soft
         end
       end else begin
         for (int bit_index = 0; bit_index < CELL_BITS_MAX; bit_index++) begin
-          scaled = (TERM_W + 3)'(terms_r[bit_index%2].term[bit_index/2]) *
+          scaled = (TERM_W + 3)'(term_magnitude(terms_r[bit_index%2].term[bit_index/2])) *
               (TERM_W + 3)'(terms_r[bit_index%2].k[bit_index/2]);
           case (item_r[ST_MAX].modulation)
             MOD_64QAM: mag_r[bit_index] <= DELTA_W'(scaled) << 9;
