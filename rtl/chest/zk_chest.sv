@@ -323,22 +323,39 @@ module zk_chest
   assign dq_exp = (use_load && out_seg_in_build) ?
       seg_exp_r[SEG_IDX_W'(step_q[4].out_segment)] : use_exp_r;
 
-  logic signed [10:0] dq_exp_diff;
-  logic signed [10:0] dq_h;
-  logic signed [10:0] dq_t;
+  // the leading one and the exponent offset are registered with the token, and the shift
+  // is formed from them on the way into the equalizer
+  localparam int DQ_W = 11;
+  localparam logic [5:0] DQ_SHIFT_EMPTY = 6'd31;
+
+  logic signed [DQ_W-1:0] dq_exp_diff;
+  logic signed [DQ_W-1:0] dq_offset;
+  logic [LZ_W-1:0] dq_log_r;
+  logic signed [DQ_W-1:0] dq_offset_r;
+  logic dq_empty_r;
+  logic signed [DQ_W-1:0] dq_h;
+  logic signed [DQ_W-1:0] dq_t;
   logic [5:0] dq_shift;
-  assign dq_exp_diff = 11'(dq_exp) - 11'(step_q[4].out_exp);
-  assign dq_h = $signed(
-      11'(msb_index(32'(dq_sum)))
-  ) + (dq_exp_diff <<< 1) - $signed(
-      11'(mode_shift)
-  ) - 11'sd6;
-  assign dq_t = (dq_h >>> 1) - 11'sd6;
-  assign dq_shift = (dq_t > 11'sd10) ? 6'd10 : (dq_t < -11'sd7) ? 6'b111001 : 6'(unsigned'(dq_t));
+  assign dq_exp_diff = DQ_W'(dq_exp) - DQ_W'(step_q[4].out_exp);
+  assign dq_offset   = (dq_exp_diff <<< 1) - $signed(DQ_W'(mode_shift));
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[4]) begin
+      dq_log_r    <= msb_index(32'(dq_sum));
+      dq_offset_r <= dq_offset;
+      dq_empty_r  <= (dq_sum == '0);
+    end
+  end
+
+  assign dq_h = $signed(DQ_W'(dq_log_r)) + dq_offset_r - DQ_W'(6);
+  assign dq_t = (dq_h >>> 1) - DQ_W'(6);
+  assign dq_shift = (dq_t > DQ_W'(10)) ? 6'd10 : (dq_t < -DQ_W'(7)) ? 6'b111001 :
+      6'(unsigned'(dq_t));
 
   // equalizer input, registered in stage 5 beside the window and taps
   zk_chest_meta_t meta;
   zk_chest_meta_t meta_r;
+  zk_chest_meta_t eq_meta_in;
   zk_chest_y_t y_r;
   always_comb begin
     meta = '0;
@@ -346,7 +363,6 @@ module zk_chest
     meta.coherent = out_coherent;
     meta.erase = step_q[4].out_impulse || !step_q[4].out_valid;
     meta.modulation = out_mod;
-    meta.dq_shift = (dq_sum == '0) ? 6'd31 : dq_shift;
     meta.tag.symbol_start = sym_pending_r;
     meta.tag.frame_start = sym_pending_r && step_q[4].out_frame;
     meta.tag.frame = step_q[4].out_frame_number;
@@ -367,6 +383,11 @@ module zk_chest
     end
   end
 
+  always_comb begin
+    eq_meta_in = meta_r;
+    eq_meta_in.dq_shift = dq_empty_r ? DQ_SHIFT_EMPTY : dq_shift;
+  end
+
   logic eq_valid;
   zk_cell_t eq_cell;
   // the arithmetic fields of the metadata end in the equalizer
@@ -381,7 +402,7 @@ module zk_chest
       .i_columns(window),
       .i_taps   (taps),
       .i_y      (y_r),
-      .i_meta   (meta_r),
+      .i_meta   (eq_meta_in),
       .o_valid  (eq_valid),
       .o_cell   (eq_cell),
       .o_meta   (eq_meta)
