@@ -234,25 +234,42 @@ module zk_chest_equalize
     return CELL_IQ_W'(value);
   endfunction
 
-  // differential cells
-  function automatic logic signed [CELL_IQ_W-1:0] dq_cell(input logic signed [Y_W-1:0] value,
-                                                          input logic [5:0] shift);
-    logic signed [31:0] wide;
-    logic signed [ 5:0] amount;
+  // differential cells, rounded and shifted in stage 13 and saturated in stage 14
+  localparam int DQ_WIDE_W = Y_W + 8;
+
+  function automatic logic signed [DQ_WIDE_W-1:0] dq_scaled(input logic signed [Y_W-1:0] value,
+                                                            input logic [5:0] shift);
+    logic signed [DQ_WIDE_W-1:0] wide;
+    logic signed [5:0] amount;
+    wide   = DQ_WIDE_W'(value);
     amount = $signed(shift);
-    if (amount > 0) wide = (32'(value) + (32'sd1 <<< (amount - 6'sd1))) >>> amount;
-    else wide = 32'(value) <<< (-amount);
-    if (wide > 32'sd127) return CELL_IQ_W'(CELL_MAX);
-    if (wide < -32'sd127) return CELL_IQ_W'(-CELL_MAX);
-    return CELL_IQ_W'(wide);
+    // a shift of Y_W or more rounds every value to 0, the empty-segment shift of 31 among them
+    if (amount >= 6'(Y_W)) return '0;
+    if (amount > 0) return (wide + (DQ_WIDE_W'(1) <<< (amount - 6'sd1))) >>> amount;
+    return wide <<< (-amount);
   endfunction
+
+  function automatic logic signed [CELL_IQ_W-1:0] dq_cell(input logic signed [DQ_WIDE_W-1:0] value);
+    if (value > DQ_WIDE_W'(CELL_MAX)) return CELL_IQ_W'(CELL_MAX);
+    if (value < -DQ_WIDE_W'(CELL_MAX)) return CELL_IQ_W'(-CELL_MAX);
+    return CELL_IQ_W'(value);
+  endfunction
+
+  logic signed [DQ_WIDE_W-1:0] dq_re_r;
+  logic signed [DQ_WIDE_W-1:0] dq_im_r;
+  always_ff @(posedge i_clk) begin
+    if (valid_r[13] && !meta_r[13].coherent) begin
+      dq_re_r <= dq_scaled(y_r[13].re, meta_r[13].dq_shift);
+      dq_im_r <= dq_scaled(y_r[13].im, meta_r[13].dq_shift);
+    end
+  end
 
   zk_cell_t cell_r;
   always_ff @(posedge i_clk) begin
     if (valid_r[14]) begin
       if (!meta_r[14].coherent) begin
-        cell_r.i   <= dq_cell(y_r[14].re, meta_r[14].dq_shift);
-        cell_r.q   <= dq_cell(y_r[14].im, meta_r[14].dq_shift);
+        cell_r.i   <= dq_cell(dq_re_r);
+        cell_r.q   <= dq_cell(dq_im_r);
         cell_r.csi <= meta_r[14].erase ? '0 : CELL_CSI_W'(DQPSK_CSI);
       end else if (zero_r[6]) begin
         cell_r <= '0;
