@@ -51,6 +51,14 @@ module zk_chest_profile
   localparam int DIV_OFFSET = 24576;
   localparam int DIV_RECIP = 43691;
 
+  // job geometry in mode 1, shifted left by the mode
+  localparam int JOB_LOG2_WHOLE = 9;
+  localparam int JOB_LOG2_PRUNED = 6;
+  localparam int JOB_COLUMNS_WHOLE = SEGMENTS_MAX * SEG_CARRIERS_MODE1 / 3;
+  localparam int JOB_COLUMNS_PRUNED = SEG_CARRIERS_MODE1 / 3;
+  localparam int JOB_FIRST_PRUNED = 2 * SEG_CARRIERS_MODE1;
+  localparam int GI_SHIFT_BASE = 5;
+
   typedef enum logic [3:0] {
     PROF_IDLE,
     PROF_CAPTURE,
@@ -77,12 +85,13 @@ module zk_chest_profile
 
   always_ff @(posedge i_clk) begin
     if (i_capture) begin
-      log2_r <= pruned_job ? 4'd6 + 4'(i_mode_shift) : 4'd9 + 4'(i_mode_shift);
-      size_r <= pruned_job ? BIN_W'(unsigned'(64)) << i_mode_shift :
-          BIN_W'(unsigned'(512)) << i_mode_shift;
-      first_col_r <= pruned_job ? COLUMN_W'(unsigned'(216)) << i_mode_shift : '0;
-      count_r <= pruned_job ? COLUMN_W'(unsigned'(36)) << i_mode_shift :
-          (COLUMN_W'(unsigned'(468)) << i_mode_shift) + COLUMN_W'(1'b1);
+      log2_r <= pruned_job ? 4'(unsigned'(JOB_LOG2_PRUNED)) + 4'(i_mode_shift) :
+          4'(unsigned'(JOB_LOG2_WHOLE)) + 4'(i_mode_shift);
+      size_r <= pruned_job ? BIN_W'(unsigned'(1 << JOB_LOG2_PRUNED)) << i_mode_shift :
+          BIN_W'(unsigned'(1 << JOB_LOG2_WHOLE)) << i_mode_shift;
+      first_col_r <= pruned_job ? COLUMN_W'(unsigned'(JOB_FIRST_PRUNED)) << i_mode_shift : '0;
+      count_r <= pruned_job ? COLUMN_W'(unsigned'(JOB_COLUMNS_PRUNED)) << i_mode_shift :
+          (COLUMN_W'(unsigned'(JOB_COLUMNS_WHOLE)) << i_mode_shift) + COLUMN_W'(1'b1);
     end
   end
 
@@ -160,7 +169,7 @@ module zk_chest_profile
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == PROF_CAPTURE) send_k_r <= '0;
+    if (!i_rst_n || state_r == PROF_CAPTURE) send_k_r <= '0;
     else if (send_read) send_k_r <= send_k_r + 1'b1;
     if (send_read) read_zero_r <= (32'(send_k_r) >= 32'(count_r));
     if (buf_push) buf_data_r[buf_wr_r] <= read_point;
@@ -181,7 +190,7 @@ module zk_chest_profile
   assign recv_zero_end = recv_take && i_prof_last && !nonzero_r && (i_prof_data == '0);
 
   always_ff @(posedge i_clk) begin
-    if (state_r == PROF_SEND) begin
+    if (!i_rst_n || state_r == PROF_SEND) begin
       recv_n_r  <= '0;
       nonzero_r <= 1'b0;
     end else if (recv_take) begin
@@ -196,7 +205,7 @@ module zk_chest_profile
   assign scan_read = (state_r == PROF_SCAN) && (scan_n_r != size_r);
 
   always_ff @(posedge i_clk) begin
-    if (state_r == PROF_LIMIT) scan_n_r <= '0;
+    if (!i_rst_n || state_r == PROF_LIMIT) scan_n_r <= '0;
     else if (scan_read) scan_n_r <= scan_n_r + 1'b1;
   end
 
@@ -290,7 +299,7 @@ module zk_chest_profile
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r != PROF_LIMIT) limit_step_r <= '0;
+    if (!i_rst_n || state_r != PROF_LIMIT) limit_step_r <= '0;
     else limit_step_r <= limit_step_r + 1'b1;
   end
 
@@ -324,8 +333,9 @@ module zk_chest_profile
 
   always_ff @(posedge i_clk) begin
     if (i_capture) begin
-      ref_bin_r <= BIN_W'(((pruned_job ? 32'd192 : 32'd1536) << i_mode_shift) >>
-                          ({2'b00, i_gi} + 4'd5));
+      ref_bin_r <= BIN_W'(((pruned_job ? unsigned'(3 << JOB_LOG2_PRUNED) :
+          unsigned'(3 << JOB_LOG2_WHOLE)) << i_mode_shift) >>
+                          ({2'b00, i_gi} + 4'(unsigned'(GI_SHIFT_BASE))));
     end
   end
 
@@ -365,7 +375,7 @@ module zk_chest_profile
   assign scale_log2 = narrow_r ? 3'd5 : 3'd2;
 
   always_ff @(posedge i_clk) begin
-    if (state_r != PROF_SPAN) span_step_r <= '0;
+    if (!i_rst_n || state_r != PROF_SPAN) span_step_r <= '0;
     else span_step_r <= span_step_r + 1'b1;
   end
 
