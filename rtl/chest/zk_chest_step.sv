@@ -391,6 +391,15 @@ module zk_chest_step
   assign o_busy = (state_r != ST_IDLE);
 
 `ifndef SYNTHESIS
+  a_in_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_fd_valid && !o_fd_ready) |=> (i_fd_valid && $stable(
+      i_fd_data
+  ) && $stable(
+      i_fd_tag
+  ) && $stable(
+      i_fd_exp
+  )));
   a_carrier_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       step && state_r == ST_RUN |-> in_tag_r.carrier == step_r[12:0]);
