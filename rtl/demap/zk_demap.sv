@@ -37,11 +37,9 @@ module zk_demap
 
   typedef logic [PREV_ADDR_W-1:0] prev_addr_t;
 
-  logic run;
   logic dp_rst_n;
 
-  assign run = i_rst_n && i_dp_rst_n;
-  assign dp_rst_n = run;
+  assign dp_rst_n = i_rst_n && i_dp_rst_n;
 
   // published entry of the cell's layer and its dqpsk span
   zk_mod_e published_mod;
@@ -92,7 +90,7 @@ module zk_demap
   logic in_done;
 
   // ready comes from flops only, so the input takes at most a cell every other clock
-  assign in_take = run && !in_valid_r;
+  assign in_take = dp_rst_n && !in_valid_r;
   assign o_cell_ready = in_take;
 
   always_ff @(posedge i_clk) begin
@@ -304,7 +302,7 @@ module zk_demap
       .WIDTH($bits(zk_cell_t))
   ) u_prev (
       .i_clk  (i_clk),
-      .i_ce   (run && (prev_read || hold_r)),
+      .i_ce   (dp_rst_n && (prev_read || hold_r)),
       .i_we   (hold_r),
       .i_addr (hold_r ? prev_addr_r : position),
       .i_wdata(prev_wdata),
@@ -452,7 +450,7 @@ module zk_demap
       prev_read |-> (position >= front_nxt.first && position <= front_nxt.last &&
                      int'(front_nxt.last) < PREV_DEPTH));
   a_no_ports_in_reset :
-  assert property (@(posedge i_clk) !run |-> (!o_cell_ready && !o_llr_valid));
+  assert property (@(posedge i_clk) !dp_rst_n |-> (!o_cell_ready && !o_llr_valid));
 `endif
 
 endmodule
