@@ -324,8 +324,10 @@ module zk_chest
       seg_exp_r[SEG_IDX_W'(step_q[4].out_segment)] : use_exp_r;
 
   // the leading one and the exponent offset are registered with the token, and the shift
-  // is formed from them on the way into the equalizer
+  // is formed from them on the way into the equalizer. t = floor(h / 2) - 6 is taken as
+  // floor((h - 12) / 2), so the offset holds the constants of both h and t.
   localparam int DQ_W = 11;
+  localparam int DQ_CONSTANT = 6 + 12;
   localparam logic [5:0] DQ_SHIFT_EMPTY = 6'd31;
 
   logic signed [DQ_W-1:0] dq_exp_diff;
@@ -333,11 +335,10 @@ module zk_chest
   logic [LZ_W-1:0] dq_log_r;
   logic signed [DQ_W-1:0] dq_offset_r;
   logic dq_empty_r;
-  logic signed [DQ_W-1:0] dq_h;
   logic signed [DQ_W-1:0] dq_t;
   logic [5:0] dq_shift;
   assign dq_exp_diff = DQ_W'(dq_exp) - DQ_W'(step_q[4].out_exp);
-  assign dq_offset   = (dq_exp_diff <<< 1) - $signed(DQ_W'(mode_shift));
+  assign dq_offset   = (dq_exp_diff <<< 1) - $signed(DQ_W'(mode_shift)) - DQ_W'(DQ_CONSTANT);
 
   always_ff @(posedge i_clk) begin
     if (valid_r[4]) begin
@@ -347,8 +348,7 @@ module zk_chest
     end
   end
 
-  assign dq_h = $signed(DQ_W'(dq_log_r)) + dq_offset_r - DQ_W'(6);
-  assign dq_t = (dq_h >>> 1) - DQ_W'(6);
+  assign dq_t = ($signed(DQ_W'(dq_log_r)) + dq_offset_r) >>> 1;
   assign dq_shift = (dq_t > DQ_W'(10)) ? 6'd10 : (dq_t < -DQ_W'(7)) ? 6'b111001 :
       6'(unsigned'(dq_t));
 
