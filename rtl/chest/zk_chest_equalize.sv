@@ -21,6 +21,7 @@ module zk_chest_equalize
   localparam int PROD_W = T_W + TAP_W;
   localparam int ACC_W = PROD_W + 4;
   localparam int PZ_W = Z_W + 17;
+  localparam int H_SHIFT = 14;
   localparam int CELL_MAX = 127;
 
   logic valid_r[STAGES];
@@ -65,7 +66,7 @@ module zk_chest_equalize
     end
   end
 
-  // adder tree
+  // adder tree, the rounding half of H added at the last level
   logic signed [ACC_W-1:0] sum8_re_r[8];
   logic signed [ACC_W-1:0] sum8_im_r[8];
   logic signed [ACC_W-1:0] sum4_re_r[4];
@@ -94,15 +95,15 @@ module zk_chest_equalize
       end
     end
     if (valid_r[3]) begin
-      sum_re_r <= sum2_re_r[0] + sum2_re_r[1];
-      sum_im_r <= sum2_im_r[0] + sum2_im_r[1];
+      sum_re_r <= sum2_re_r[0] + sum2_re_r[1] + ACC_W'(1 << (H_SHIFT - 1));
+      sum_im_r <= sum2_im_r[0] + sum2_im_r[1] + ACC_W'(1 << (H_SHIFT - 1));
     end
   end
 
-  // round to the channel estimate
+  // shift and saturate to the channel estimate
   function automatic logic signed [H_W-1:0] round_h(input logic signed [ACC_W-1:0] value);
     logic signed [ACC_W-1:0] shifted;
-    shifted = (value + ACC_W'(1 << 13)) >>> 14;
+    shifted = value >>> H_SHIFT;
     if (shifted > ACC_W'((1 << (H_W - 1)) - 1)) return H_W'((1 << (H_W - 1)) - 1);
     if (shifted < -ACC_W'(1 << (H_W - 1))) return H_W'(-(1 << (H_W - 1)));
     return H_W'(shifted);
