@@ -22,6 +22,8 @@ module zk_chest_equalize
   localparam int ACC_W = PROD_W + 4;
   localparam int PZ_W = Z_W + 17;
   localparam int H_SHIFT = 14;
+  // n + 7 reaches 36, so the output shift amounts are one bit wider than n
+  localparam int OUT_SHIFT_W = LZ_W + 1;
   localparam int CELL_MAX = 127;
 
   logic valid_r[STAGES];
@@ -221,7 +223,7 @@ module zk_chest_equalize
   logic signed [PZ_W-1:0] rounded_re_r;
   logic signed [PZ_W-1:0] rounded_im_r;
   logic signed [PZ_W-1:0] half;
-  assign half = PZ_W'(1) <<< (n_r[5] + 5'd6);
+  assign half = PZ_W'(1) <<< (OUT_SHIFT_W'(n_r[5]) + OUT_SHIFT_W'(unsigned'(6)));
   always_ff @(posedge i_clk) begin
     if (valid_r[13]) begin
       rounded_re_r <= PZ_W'(low_re_r) + (PZ_W'(high_re_r) <<< 8) + half;
@@ -275,8 +277,8 @@ module zk_chest_equalize
       end else if (zero_r[6]) begin
         cell_r <= '0;
       end else begin
-        cell_r.i <= sat_cell(rounded_re_r >>> (n_r[6] + 5'd7));
-        cell_r.q <= sat_cell(rounded_im_r >>> (n_r[6] + 5'd7));
+        cell_r.i <= sat_cell(rounded_re_r >>> (OUT_SHIFT_W'(n_r[6]) + OUT_SHIFT_W'(unsigned'(7))));
+        cell_r.q <= sat_cell(rounded_im_r >>> (OUT_SHIFT_W'(n_r[6]) + OUT_SHIFT_W'(unsigned'(7))));
         if (meta_r[14].erase || n_r[6] < 5'(unsigned'(CSI_OFFSET))) cell_r.csi <= '0;
         else if (n_r[6] >= 5'(unsigned'(CSI_OFFSET + 15))) cell_r.csi <= 4'd15;
         else cell_r.csi <= CELL_CSI_W'(n_r[6] - 5'(unsigned'(CSI_OFFSET)));
