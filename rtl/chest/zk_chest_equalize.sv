@@ -21,6 +21,9 @@ module zk_chest_equalize
   localparam int PROD_W = T_W + TAP_W;
   localparam int ACC_W = PROD_W + 4;
   localparam int PZ_W = Z_W + 17;
+  localparam int H_SHIFT = 14;
+  // n + 7 reaches 36, so the output shift amounts are one bit wider than n
+  localparam int OUT_SHIFT_W = LZ_W + 1;
   localparam int CELL_MAX = 127;
 
   logic valid_r[STAGES];
@@ -65,7 +68,7 @@ module zk_chest_equalize
     end
   end
 
-  // adder tree
+  // adder tree, the rounding half of H added at the last level
   logic signed [ACC_W-1:0] sum8_re_r[8];
   logic signed [ACC_W-1:0] sum8_im_r[8];
   logic signed [ACC_W-1:0] sum4_re_r[4];
@@ -94,15 +97,15 @@ module zk_chest_equalize
       end
     end
     if (valid_r[3]) begin
-      sum_re_r <= sum2_re_r[0] + sum2_re_r[1];
-      sum_im_r <= sum2_im_r[0] + sum2_im_r[1];
+      sum_re_r <= sum2_re_r[0] + sum2_re_r[1] + ACC_W'(1 << (H_SHIFT - 1));
+      sum_im_r <= sum2_im_r[0] + sum2_im_r[1] + ACC_W'(1 << (H_SHIFT - 1));
     end
   end
 
-  // round to the channel estimate
+  // shift and saturate to the channel estimate
   function automatic logic signed [H_W-1:0] round_h(input logic signed [ACC_W-1:0] value);
     logic signed [ACC_W-1:0] shifted;
-    shifted = (value + ACC_W'(1 << 13)) >>> 14;
+    shifted = value >>> H_SHIFT;
     if (shifted > ACC_W'((1 << (H_W - 1)) - 1)) return H_W'((1 << (H_W - 1)) - 1);
     if (shifted < -ACC_W'(1 << (H_W - 1))) return H_W'(-(1 << (H_W - 1)));
     return H_W'(shifted);
@@ -220,7 +223,7 @@ module zk_chest_equalize
   logic signed [PZ_W-1:0] rounded_re_r;
   logic signed [PZ_W-1:0] rounded_im_r;
   logic signed [PZ_W-1:0] half;
-  assign half = PZ_W'(1) <<< (n_r[5] + 5'd6);
+  assign half = PZ_W'(1) <<< (OUT_SHIFT_W'(n_r[5]) + OUT_SHIFT_W'(unsigned'(6)));
   always_ff @(posedge i_clk) begin
     if (valid_r[13]) begin
       rounded_re_r <= PZ_W'(low_re_r) + (PZ_W'(high_re_r) <<< 8) + half;
@@ -234,31 +237,48 @@ module zk_chest_equalize
     return CELL_IQ_W'(value);
   endfunction
 
-  // differential cells
-  function automatic logic signed [CELL_IQ_W-1:0] dq_cell(input logic signed [Y_W-1:0] value,
-                                                          input logic [5:0] shift);
-    logic signed [31:0] wide;
-    logic signed [ 5:0] amount;
+  // differential cells, rounded and shifted in stage 13 and saturated in stage 14
+  localparam int DQ_WIDE_W = Y_W + 8;
+
+  function automatic logic signed [DQ_WIDE_W-1:0] dq_scaled(input logic signed [Y_W-1:0] value,
+                                                            input logic [5:0] shift);
+    logic signed [DQ_WIDE_W-1:0] wide;
+    logic signed [5:0] amount;
+    wide   = DQ_WIDE_W'(value);
     amount = $signed(shift);
-    if (amount > 0) wide = (32'(value) + (32'sd1 <<< (amount - 6'sd1))) >>> amount;
-    else wide = 32'(value) <<< (-amount);
-    if (wide > 32'sd127) return CELL_IQ_W'(CELL_MAX);
-    if (wide < -32'sd127) return CELL_IQ_W'(-CELL_MAX);
-    return CELL_IQ_W'(wide);
+    // a shift of Y_W or more rounds every value to 0, the empty-segment shift of 31 among them
+    if (amount >= 6'(Y_W)) return '0;
+    if (amount > 0) return (wide + (DQ_WIDE_W'(1) <<< (amount - 6'sd1))) >>> amount;
+    return wide <<< (-amount);
   endfunction
+
+  function automatic logic signed [CELL_IQ_W-1:0] dq_cell(input logic signed [DQ_WIDE_W-1:0] value);
+    if (value > DQ_WIDE_W'(CELL_MAX)) return CELL_IQ_W'(CELL_MAX);
+    if (value < -DQ_WIDE_W'(CELL_MAX)) return CELL_IQ_W'(-CELL_MAX);
+    return CELL_IQ_W'(value);
+  endfunction
+
+  logic signed [DQ_WIDE_W-1:0] dq_re_r;
+  logic signed [DQ_WIDE_W-1:0] dq_im_r;
+  always_ff @(posedge i_clk) begin
+    if (valid_r[13] && !meta_r[13].coherent) begin
+      dq_re_r <= dq_scaled(y_r[13].re, meta_r[13].dq_shift);
+      dq_im_r <= dq_scaled(y_r[13].im, meta_r[13].dq_shift);
+    end
+  end
 
   zk_cell_t cell_r;
   always_ff @(posedge i_clk) begin
     if (valid_r[14]) begin
       if (!meta_r[14].coherent) begin
-        cell_r.i   <= dq_cell(y_r[14].re, meta_r[14].dq_shift);
-        cell_r.q   <= dq_cell(y_r[14].im, meta_r[14].dq_shift);
+        cell_r.i   <= dq_cell(dq_re_r);
+        cell_r.q   <= dq_cell(dq_im_r);
         cell_r.csi <= meta_r[14].erase ? '0 : CELL_CSI_W'(DQPSK_CSI);
       end else if (zero_r[6]) begin
         cell_r <= '0;
       end else begin
-        cell_r.i <= sat_cell(rounded_re_r >>> (n_r[6] + 5'd7));
-        cell_r.q <= sat_cell(rounded_im_r >>> (n_r[6] + 5'd7));
+        cell_r.i <= sat_cell(rounded_re_r >>> (OUT_SHIFT_W'(n_r[6]) + OUT_SHIFT_W'(unsigned'(7))));
+        cell_r.q <= sat_cell(rounded_im_r >>> (OUT_SHIFT_W'(n_r[6]) + OUT_SHIFT_W'(unsigned'(7))));
         if (meta_r[14].erase || n_r[6] < 5'(unsigned'(CSI_OFFSET))) cell_r.csi <= '0;
         else if (n_r[6] >= 5'(unsigned'(CSI_OFFSET + 15))) cell_r.csi <= 4'd15;
         else cell_r.csi <= CELL_CSI_W'(n_r[6] - 5'(unsigned'(CSI_OFFSET)));
