@@ -13,6 +13,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[3]
 MODEL = ROOT / "dv" / "model"
 CASES = ROOT / "dv" / "tests" / "cases"
 sys.path.insert(0, str(MODEL))
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 from zkmodel import files  # noqa: E402
 import gen_mod  # noqa: E402
@@ -42,7 +43,6 @@ TESTS = {
 # the multiplex frame that a chain test compares, 1 unless listed
 CHECK_FRAME = {"main_qpsk12_first": 0}
 
-sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import gen_topa  # noqa: E402
 
 TESTS.update(gen_topa.TESTS)

@@ -1,7 +1,4 @@
-  // interrupt bits and counter kinds of doc/interface.rst
-  localparam int IRQ_BIT_LOCK_LOST = 1;
-  localparam int IRQ_BIT_SYMBOL_OVERRUN = 4;
-  localparam int IRQ_BIT_TS_DROP = 7;
+  // counter kinds of doc/interface.rst, interrupt bits in zk_demod_mod_tests.svh
   localparam int COUNT_TS_DROPPED = 2;
   localparam int COUNT_TS_LATE = 3;
 
