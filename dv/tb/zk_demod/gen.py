@@ -15,6 +15,7 @@ CASES = ROOT / "dv" / "tests" / "cases"
 sys.path.insert(0, str(MODEL))
 
 from zkmodel import files  # noqa: E402
+import gen_hier  # noqa: E402
 
 SLOT_MAP_WINDOW = 0x280
 SMALL_DECIMATION = 8
@@ -110,6 +111,8 @@ def main():
     args = parser.parse_args()
     out = pathlib.Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
+    if args.test in gen_hier.TESTS:
+        return gen_hier.generate(args.test, out, sys.modules[__name__])
     if args.test not in TESTS:
         raise SystemExit(f"unknown test {args.test}")
     small = args.test.startswith("small_")

@@ -233,6 +233,8 @@ module tb_zk_demod;
            out_index, slot);
   endtask
 
+  `include "zk_demod_hier_tests.svh"
+
   task automatic check_packet(input packet_t p);
     expected_t got;
     int slot;
@@ -339,6 +341,7 @@ module tb_zk_demod;
                  compared - 1);
       end
     end
+    hier_compare(got);
     out_index++;
   endtask
 
@@ -511,7 +514,8 @@ module tb_zk_demod;
     word = '0;
     word[FORCE_MODE_EN] = 1'b1;
     word[FORCE_GI_EN] = 1'b1;
-    word[FORCE_PARAMS_EN] = 1'b1;
+    word[FORCE_PARAMS_EN] = !hier_tmcc_params;
+    word[FORCE_PARTIAL_FLAG] = hier_partial;
     word[FORCE_MODE_LSB+:2] = 2'(case_mode - 1);
     word[FORCE_GI_LSB+:2] = 2'(case_gi);
     word[FORCE_FRAME_EN] = frame;
@@ -1403,6 +1407,9 @@ module tb_zk_demod;
       "dp_reset_ts_stall_decoded": test_dp_reset_ts_stall_decoded();
       "ts_backpressure": test_ts_backpressure();
       "main_qpsk12", "main_qpsk23_offsets", "main_qpsk12_first": test_main();
+      "hier_three_layers", "hier_acquire", "hier_ppm100", "hier_switch_b", "hier_switch_b_erased",
+          "hier_mode2_ti", "hier_mode3_ti", "hier_impulse_i4":
+      test_hier();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -4,4 +4,5 @@ dv/tb/zk_demod/zk_demod_tb_pkg.sv
 dv/tb/zk_demod/zk_apb_if.sv
 dv/tb/zk_demod/zk_bb_player.sv
 dv/tb/zk_demod/zk_axis_sink.sv
++incdir+dv/tb/zk_demod
 dv/tb/zk_demod/tb_zk_demod.sv

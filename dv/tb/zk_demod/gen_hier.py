@@ -1,0 +1,166 @@
+"""Inputs and expected outputs of the hierarchical zk_demod tests."""
+
+import json
+import pathlib
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[3]
+MODEL = ROOT / "dv" / "model"
+CASES = ROOT / "dv" / "tests" / "cases"
+
+# case, first symbol and symbols of the run, the first multiplex frame taken
+# into the expected TS, the frames in it, and options:
+#   packets          packets compared from the first frame taken, all if absent
+#   erase_countdown  the countdown field of the frame before the switch reads
+#                    1111 instead of 0000
+TESTS = {
+    "hier_three_layers": dict(case="mode1_three_layers_qpsk", first=180, symbols=470,
+                              from_frame=1, frames=1),
+    "hier_ppm100": dict(case="mode1_ppm100", first=180, symbols=460, from_frame=1, frames=1),
+    "hier_acquire": dict(case="mode1_three_layers_qpsk", first=184, symbols=1065,
+                         from_frame=4, frames=1),
+    "hier_switch_b": dict(case="mode1_switch_b_qpsk", first=184, symbols=1465,
+                          from_frame=3, frames=4, packets=3 * 1056 + 300),
+    "hier_switch_b_erased": dict(case="mode1_switch_b_qpsk", first=184, symbols=1465,
+                                 from_frame=3, frames=4, packets=3 * 1056 + 300,
+                                 erase_countdown=True),
+    "hier_mode2_ti": dict(case="mode2_three_layers_ti", first=186, symbols=650,
+                          from_frame=1, frames=1, packets=400),
+    "hier_mode3_ti": dict(case="mode3_three_layers_ti", first=190, symbols=640,
+                          from_frame=1, frames=1, packets=400),
+    "hier_impulse_i4": dict(case="mode1_impulse_i4_qpsk", first=180, symbols=870,
+                            from_frame=1, frames=1),
+}
+
+MOD_CODE = {"dqpsk": 0, "qpsk": 1, "16qam": 2, "64qam": 3}
+RATE_CODE = {"1/2": 0, "2/3": 1, "3/4": 2, "5/6": 3, "7/8": 4}
+UNUSED_LAYER = 0x77
+BANK_CELLS = 65536
+REGION_CELLS = 72960
+SEGMENTS = 13
+TDI_BANKS = 16
+
+
+def layer_words(layers):
+    """FORCE_LAYER and TMCC_CURRENT words of a set, unused layers last."""
+    words = []
+    for layer in layers:
+        words.append(MOD_CODE[layer["modulation"]] | RATE_CODE[layer["rate"]] << 4
+                     | layer.get("interleave", 0) << 8 | layer["segments"] << 12)
+    return words + [UNUSED_LAYER] * (3 - len(words))
+
+
+def bank_sleep(case, tdi_factors):
+    """Sleep mask of the zk_tdi banks (doc/tdi.rst): a bank is awake when an
+    active segment uses cells of it."""
+    mode = case["mode"]
+    factor_sum = sum(k for index, k in tdi_factors.items() if index // 512 == mode - 1)
+    awake = set()
+    segment = 0
+    for layer in case["layers"]:
+        length = (0, 1, 2, 4)[layer.get("interleave", 0)] * (8 >> mode) * factor_sum
+        for s in range(segment, segment + layer["segments"]):
+            if length:
+                base = s * REGION_CELLS
+                awake.update(range(base // BANK_CELLS, (base + length - 1) // BANK_CELLS + 1))
+        segment += layer["segments"]
+    return sum(1 << b for b in range(TDI_BANKS) if b not in awake)
+
+
+def make_case(case_path, out, erase_frame):
+    """make_case.py, with the countdown of one frame sent as 1111 when
+    erase_frame is given."""
+    if erase_frame is None:
+        subprocess.run([sys.executable, str(MODEL / "make_case.py"), "--case", str(case_path),
+                        "--out", str(out)], cwd=ROOT, check=True)
+        return
+    code = f"""
+import sys
+sys.path.insert(0, {str(MODEL)!r})
+sys.argv = ["make_case.py", "--case", {str(case_path)!r}, "--out", {str(out)!r}]
+import make_case
+from zkmodel import tmcc, transmitter
+countdown_tmcc = transmitter.countdown_tmcc
+def erased(old, new, switch_frame):
+    bits = countdown_tmcc(old, new, switch_frame)
+    def frame_bits(frame, coherent):
+        if frame == {erase_frame}:
+            return tmcc.frame_bits(old, frame, coherent, next_cfg=new, countdown=15)
+        return bits(frame, coherent)
+    return frame_bits
+transmitter.countdown_tmcc = erased
+make_case.main()
+"""
+    subprocess.run([sys.executable, "-c", code], cwd=ROOT, check=True)
+
+
+def generate(test, out, helpers):
+    spec = TESTS[test]
+    case = json.loads((CASES / f"{spec['case']}.json").read_text())
+    case["first_symbol"] = spec["first"]
+    case["symbols"] = spec["symbols"]
+    case_path = out / f"{spec['case']}.json"
+    case_path.write_text(json.dumps(case, indent=1))
+    switch = case.get("switch")
+    erase_frame = switch["frame"] - 1 if spec.get("erase_countdown") else None
+    make_case(case_path, out, erase_frame)
+    subprocess.run([sys.executable, str(MODEL / "write_tables.py"), "--out",
+                    str(out / "tables_model.txt"), "--case", str(case_path)], cwd=ROOT, check=True)
+    summary = json.loads((out / "case.json").read_text())
+    load = helpers.strip_load_file(out / "tables_model.txt", out / "tables.apb")
+
+    entries = [line.split() for line in (out / "tables.txt").read_text().splitlines()]
+    maps = {0: [], 1: []}
+    tdi_factors = {}
+    for name, index, data in entries:
+        index, data = int(index, 16), int(data, 16)
+        if name == "TABLE_SLOT_MAP":
+            maps[index // 8192].append(data)
+        elif name == "TABLE_TDI_DELAY":
+            tdi_factors[index] = data
+    slots = summary["slots_per_frame"]
+    assert len(maps[0]) == slots
+    (out / "slotmap.txt").write_text("".join(f"{v}\n" for v in maps[0]))
+    with open(out / "readback.txt", "w") as f:
+        for window, index, data in helpers.readback_sample(helpers.table_entries(load), 96):
+            f.write(f"{window:04x} {index:04x} {data:08x}\n")
+
+    # expected TS of every frame up to the last one taken, with the packets of
+    # layers still refilling after a switch marked as free
+    frames = summary["expected_frames"]
+    taken = [f for f in frames if f >= spec["from_frame"]][:spec["frames"]]
+    if len(taken) != spec["frames"]:
+        raise SystemExit(f"{test}: the model expects frames {frames}, "
+                         f"{spec['frames']} wanted from frame {spec['from_frame']}")
+    rows = (out / "expected.ts").read_text().splitlines()
+    listed = frames[:frames.index(taken[-1]) + 1]
+    ts = rows[:len(listed) * slots * 188]
+    care = []
+    for position, f in enumerate(listed):
+        free = summary["unchecked_layers"].get(str(f), [])
+        for k in range(slots):
+            user = int(rows[(position * slots + k) * 188].split()[1], 16)
+            care.append(0 if user in free else 1)
+    (out / "hier.ts").write_text("\n".join(ts) + "\n")
+    (out / "hier_care.txt").write_text("".join(f"{c}\n" for c in care))
+    must_from = listed.index(taken[0]) * slots
+
+    words = layer_words(case["layers"])
+    new_words = layer_words(switch["layers"]) if switch else words
+    switch_frame = switch["frame"] if switch else -1
+    limit = must_from + spec["packets"] if "packets" in spec else len(care)
+    assert limit <= len(care)
+    settings = [int(case.get("partial", False)), *words, *new_words, switch_frame, must_from,
+                limit, bank_sleep(case, tdi_factors)]
+    (out / "hier.txt").write_text(" ".join(str(v) for v in settings) + "\n")
+
+    meta = json.loads((out / "samples.txt.json").read_text())
+    mode = case["mode"]
+    symbol_samples = (1024 << mode) + (1024 << mode) // (4 << case["gi"])
+    values = [spec["first"], symbol_samples, meta["samples"], mode, case["gi"], slots, 0, 0]
+    (out / "stim.txt").write_text(" ".join(str(v) for v in values) + "\n")
+    print(f"{test}: {spec['case']}, symbols {spec['first']} to {spec['first'] + spec['symbols']}, "
+          f"{meta['samples']} samples, expected frames {frames}, frames {taken} compared "
+          f"({limit - must_from} packets from {must_from}), layer words "
+          f"{' '.join(f'{w:04x}' for w in words)}, bank sleep {settings[-1]:04x}")

@@ -1,0 +1,470 @@
+  // settings of the hierarchical tests, from hier.txt
+  bit          hier_partial = 1'b0;
+  bit          hier_tmcc_params = 1'b0;
+  logic [31:0] hier_words          [3];
+  logic [31:0] hier_new_words      [3];
+  int          hier_switch_frame;
+  int          hier_must_from;
+  int          hier_limit;
+  logic [15:0] hier_sleep;
+
+  // expected TS: every packet from the first expected frame on, and whether
+  // it is compared (0 for a layer refilling after a switch)
+  expected_t   hier_expected       [$];
+  bit          hier_care           [$];
+  bit          hier_check = 1'b0;
+  bit          hier_done = 1'b0;
+  int          hier_next = -1;
+  int          hier_aligned_at = -1;
+  int          hier_free = 0;
+  int          hier_skipped = 0;
+
+  // window slips of zk_sync
+  int          hier_slips_insert = 0;
+  int          hier_slips_skip = 0;
+  always @(posedge clk) begin
+    if (dut.sync_slip_insert) hier_slips_insert++;
+    if (dut.sync_slip_skip) hier_slips_skip++;
+  end
+
+  task automatic hier_read();
+    int fd, n, value;
+    logic [31:0] words[7];
+    fd = $fopen("hier.txt", "r");
+    if (fd == 0) $fatal(1, "cannot open hier.txt");
+    n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d", words[0], words[1], words[2], words[3],
+                words[4], words[5], words[6], hier_switch_frame, hier_must_from, hier_limit,
+                hier_sleep);
+    if (n != 11) $fatal(1, "hier.txt: %0d fields", n);
+    $fclose(fd);
+    hier_partial = words[0][0];
+    for (int l = 0; l < 3; l++) begin
+      hier_words[l] = words[1+l];
+      hier_new_words[l] = words[4+l];
+    end
+    fd = $fopen("hier_care.txt", "r");
+    if (fd == 0) $fatal(1, "cannot open hier_care.txt");
+    while ($fscanf(fd, "%d\n", value) == 1) hier_care.push_back(value != 0);
+    $fclose(fd);
+    read_ts("hier.ts", hier_expected, hier_care.size());
+    if (hier_limit > hier_care.size()) $fatal(1, "hier.txt: limit past the expected packets");
+    $display("expected TS: %0d packets, compared whole from packet %0d to %0d", hier_care.size(),
+             hier_must_from, hier_limit - 1);
+  endtask
+
+  // the TS from the first error-free data packet that the model sent, then
+  // every packet in order; a packet of a refilling layer may be any packet of
+  // its slot's layer or a null
+  task automatic hier_compare(input expected_t got);
+    int slot;
+    if (!hier_check || hier_done) return;
+    slot = out_index % slots;
+    if (hier_next < 0) begin
+      if (got.user[2] || got.user[1:0] == 2'd3) begin
+        hier_skipped++;
+        return;
+      end
+      foreach (hier_expected[k])
+      if (hier_next < 0 && hier_care[k] && same(got, hier_expected[k])) begin
+        if (k % slots != slot)
+          $fatal(1, "scoreboard: packet %0d of the expected TS left in slot %0d", k, slot);
+        if (k > hier_must_from)
+          $fatal(1, "scoreboard: output begins at expected packet %0d, past packet %0d", k,
+                 hier_must_from);
+        hier_next = k + 1;
+        hier_aligned_at = k;
+        $display("scoreboard: output packet %0d is expected packet %0d (cycle %0d)", out_index, k,
+                 cycle);
+      end
+      if (hier_next < 0) begin
+        report_mismatch(slot, got, hier_expected[slot]);
+        $fatal(1, "scoreboard: error-free data packet %0d (slot %0d) was not sent", out_index, slot);
+      end
+    end else begin
+      if (hier_care[hier_next]) begin
+        if (!same(got, hier_expected[hier_next])) begin
+          report_mismatch(hier_next, got, hier_expected[hier_next]);
+          $fatal(1, "scoreboard: TS differs from the model at expected packet %0d", hier_next);
+        end
+      end else begin
+        if (got.user[1:0] != 2'd3 && got.user[1:0] != hier_expected[hier_next].user[1:0])
+          $fatal(1, "scoreboard: expected packet %0d of layer %0d left with tuser %0d", hier_next,
+                 hier_expected[hier_next].user[1:0], got.user);
+        hier_free++;
+      end
+      hier_next++;
+    end
+    if (hier_next == hier_limit) begin
+      hier_done = 1'b1;
+      $display("scoreboard: expected packets %0d to %0d equal to the model, %0d refilling", hier_aligned_at,
+               hier_limit - 1, hier_free);
+    end
+  endtask
+
+  // zk_vit service: a block of a layer is complete when its ring holds the
+  // block's last tail step, and it leaves as 128 bytes of that layer in a row
+  localparam int VIT_BLOCK_STEPS = 1024;
+  localparam int VIT_FIRST_BLOCK_STEPS = 1088;
+  localparam int VIT_BLOCK_BYTES = 128;
+
+  typedef struct {
+    int     layer;
+    longint complete;
+    longint first_byte;
+  } vit_block_t;
+
+  bit         vit_watch = 1'b0;
+  int         vit_steps         [3];
+  longint     vit_complete      [3] [$];
+  int         vit_bytes         [3];
+  bit         vit_leftover      [3];
+  int         vit_run_layer = -1;
+  vit_block_t vit_served        [$];
+  int         vit_blocks = 0;
+  int         vit_most_after = 0;
+  int         vit_most_between = 0;
+  longint     vit_longest_wait = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || !dut.dp_rst_n) begin
+      for (int l = 0; l < 3; l++) begin
+        vit_steps[l] = 0;
+        vit_complete[l] = {};
+        vit_bytes[l] = 0;
+        vit_leftover[l] = 1'b0;
+      end
+      vit_run_layer = -1;
+    end else if (vit_watch) begin
+      for (int l = 0; l < LAYERS; l++) begin
+        if (dut.layer_restart[l]) begin
+          vit_steps[l] = 0;
+          vit_complete[l] = {};
+          vit_bytes[l] = 0;
+          vit_leftover[l] = dut.byte_valid && !dut.byte_ready && int'(dut.byte_tag.layer) == l;
+          if (vit_run_layer == l) vit_run_layer = -1;
+        end
+      end
+
+      // steps accepted, invalid ones take no step number
+      if (dut.llr_valid && dut.llr_ready && dut.llr_tag.valid) begin
+        int l;
+        l = int'(dut.llr_tag.layer);
+        if (l >= LAYERS) $fatal(1, "zk_vit: step of layer %0d", l);
+        if (!dut.layer_restart[l]) begin
+          vit_steps[l]++;
+          if (vit_steps[l] >= VIT_FIRST_BLOCK_STEPS &&
+              (vit_steps[l] - VIT_FIRST_BLOCK_STEPS) % VIT_BLOCK_STEPS == 0)
+            vit_complete[l].push_back(cycle);
+        end
+      end
+
+      if (dut.byte_valid && dut.byte_ready) vit_byte(int'(dut.byte_tag.layer));
+    end
+  end
+
+  task automatic vit_byte(input int l);
+    vit_block_t block;
+    int after, between;
+    if (vit_leftover[l]) begin
+      vit_leftover[l] = 1'b0;
+      return;
+    end
+    if (vit_run_layer >= 0 && vit_run_layer != l)
+      $fatal(1, "zk_vit: byte of layer %0d inside a block of layer %0d at cycle %0d", l,
+             vit_run_layer, cycle);
+    if (vit_bytes[l] % VIT_BLOCK_BYTES == 0) begin
+      if (vit_complete[l].size() == 0)
+        $fatal(1, "zk_vit: block %0d of layer %0d left before its steps were in the ring",
+               vit_bytes[l] / VIT_BLOCK_BYTES, l);
+      block.layer = l;
+      block.complete = vit_complete[l].pop_front();
+      block.first_byte = cycle;
+
+      // blocks of other layers served while this one was complete; those
+      // completed after it certainly started after it
+      after   = 0;
+      between = 0;
+      foreach (vit_served[k])
+      if (vit_served[k].layer != l && vit_served[k].first_byte > block.complete) begin
+        between++;
+        if (vit_served[k].complete > block.complete) after++;
+      end
+      if (after > 2)
+        $fatal(1, "zk_vit: layer %0d waited for %0d blocks of other layers begun after its block was complete",
+               l, after);
+      if (after > vit_most_after) vit_most_after = after;
+      if (between > vit_most_between) vit_most_between = between;
+      if (cycle - block.complete > vit_longest_wait) vit_longest_wait = cycle - block.complete;
+      vit_served.push_back(block);
+      if (vit_served.size() > 16) void'(vit_served.pop_front());
+      vit_blocks++;
+      vit_run_layer = l;
+    end
+    vit_bytes[l]++;
+    if (vit_bytes[l] % VIT_BLOCK_BYTES == 0) vit_run_layer = -1;
+  endtask
+
+  // firmware
+
+  task automatic hier_release(input bit forced);
+    int refused;
+    reset_block(10);
+    repeat (3) @(negedge clk);
+    load_tables(refused);
+    for (int l = 0; l < 3; l++) apb.write_ok(ADDR_FORCE_LAYER_A + 16'(4 * l), hier_words[l]);
+    apb.write_ok(ADDR_TS_START_DELAY, 32'd16);
+    ts_delay_set = 16;
+    apb.write_ok(ADDR_IRQ_ENABLE, 32'hFFF);
+    if (forced) begin
+      apb.write_ok(ADDR_FORCE_CTRL, force_word(1'b0, 0));
+      apb.write_ok(ADDR_CTRL, 32'h2);
+    end else begin
+      apb.write_ok(ADDR_CTRL, 32'h0);
+    end
+    player.start(spacing);
+    $display("released at symbol %0d with %s", symbol_now(),
+             forced ? (hier_tmcc_params ? "mode and GI forced" : "mode, GI and parameters forced")
+             : "nothing forced");
+  endtask
+
+  task automatic hier_expect_layers(input logic [15:0] base, input logic [31:0] words[3],
+                                    input string what);
+    logic [31:0] data;
+    for (int l = 0; l < 3; l++) begin
+      apb.read_ok(base + 16'(4 * l), data);
+      if (data[15:0] != words[l][15:0])
+        $fatal(1, "%s of layer %0d reads 0x%04h, the model sent 0x%04h", what, l, data[15:0],
+               words[l][15:0]);
+    end
+  endtask
+
+  // interrupt status, cleared once read
+  task automatic hier_irq(output logic [31:0] status);
+    apb.read_ok(ADDR_IRQ_STATUS, status);
+    if (status != 0) apb.write_ok(ADDR_IRQ_STATUS, status);
+    if (status[IRQ_LOCK_LOST] || status[IRQ_PARAM_MISMATCH] || status[IRQ_SYMBOL_OVERRUN] ||
+        status[IRQ_TS_DROP] || status[IRQ_CFG_TMCC_CODE] || status[IRQ_CFG_TDI_REGION])
+      $fatal(1, "IRQ_STATUS 0x%03h at symbol %0d", status, symbol_now());
+  endtask
+
+  // frame boundary of a parameter switch: its interrupt comes in the last
+  // symbol of a frame or the first few of the next
+  task automatic hier_expect_boundary(input string what);
+    int index;
+    index = symbol_now() % FRAME_SYMBOLS;
+    if (index > 3 && index < FRAME_SYMBOLS - 2)
+      $fatal(1, "%s at symbol %0d, index %0d of its frame", what, symbol_now(), index);
+  endtask
+
+  // TS and zk_vit checks until the expected packets are out
+  task automatic hier_stream(input int slip_expected);
+    logic [31:0] status, irq_status;
+    int limit, next_summary, slips_insert, slips_skip;
+    longint slips_from;
+    limit = first_symbol + int'((budget - 200000) / (longint'(symbol_samples) * spacing));
+    if (limit > first_symbol + sample_count / symbol_samples - 1)
+      limit = first_symbol + sample_count / symbol_samples - 1;
+    next_summary = symbol_now() + 16;
+    slips_insert = 0;
+    slips_skip = 0;
+    slips_from = -1;
+    while (!hier_done) begin
+      repeat (20000) @(negedge clk);
+      poll_status(status);
+      if (hier_switch_frame < 0) hier_irq(irq_status);
+      if (hier_next >= 0) begin
+        if (slips_from < 0) begin
+          slips_from = player.played;
+          slips_insert = hier_slips_insert;
+          slips_skip = hier_slips_skip;
+        end
+        if (dut.tdi_bank_sleep != TDI_BANKS'(hier_sleep))
+          $fatal(1, "zk_tdi banks asleep 0x%04h, expected 0x%04h for the layers' delays",
+                 dut.tdi_bank_sleep, hier_sleep);
+      end
+      if (symbol_now() >= next_summary) begin
+        chain_summary("progress");
+        next_summary += 16;
+      end
+      if (symbol_now() >= limit) begin
+        chain_summary("at the last symbol of the run");
+        $fatal(1, "the expected packets did not come out (next %0d of %0d)", hier_next,
+               hier_limit);
+      end
+    end
+    chain_summary("expected packets out");
+    check_caught_up("end of the compared packets");
+    $display("zk_vit: %0d blocks served, at most %0d blocks of other layers begun after a complete block, %0d served between, longest wait %0d clocks",
+             vit_blocks, vit_most_after, vit_most_between, vit_longest_wait);
+    if (vit_blocks == 0) $fatal(1, "zk_vit: no block served");
+    if (slip_expected > 0) begin
+      int inserted, skipped;
+      inserted = hier_slips_insert - slips_insert;
+      skipped  = hier_slips_skip - slips_skip;
+      $display("window slips over %0d samples: %0d inserted, %0d skipped, %0d expected",
+               player.played - slips_from, inserted, skipped,
+               (player.played - slips_from) / slip_expected);
+      if (inserted != 0 && skipped != 0) $fatal(1, "window slips in both directions");
+      if ((inserted + skipped) * 10 < 9 * ((player.played - slips_from) / slip_expected) ||
+          (inserted + skipped) * 10 > 11 * ((player.played - slips_from) / slip_expected) + 20)
+        $fatal(1, "window slips %0d off the sampling offset", inserted + skipped);
+    end
+  endtask
+
+  // forced mode, GI, parameters and frame timing
+  task automatic test_hier_forced(input int slip_expected);
+    slot_check = 1'b1;
+    sink.ready_percent = 80;
+    hier_release(1'b1);
+    wait_locks(40);
+    commit_frame(1'b1);
+    hier_stream(slip_expected);
+  endtask
+
+  // nothing forced: locks, PARAM_SWITCH and the set from the TMCC
+  task automatic test_hier_acquire();
+    logic [31:0] status, irq_status, data;
+    logic [3:0] seen;
+    bit locked, switched;
+    slot_check = 1'b1;
+    sink.ready_percent = 80;
+    hier_release(1'b0);
+    seen = '0;
+    locked = 1'b0;
+    switched = 1'b0;
+    while (!switched) begin
+      repeat (1000) @(negedge clk);
+      poll_status(status);
+      hier_irq(irq_status);
+      for (int b = 0; b < 4; b++) begin
+        if (status[b] && !seen[b]) begin
+          seen[b] = 1'b1;
+          $display("STATUS bit %0d set at symbol %0d", b, symbol_now());
+        end
+        if (seen[b] && !status[b]) $fatal(1, "STATUS bit %0d fell at symbol %0d", b, symbol_now());
+      end
+      if (status[STATUS_OFFSET_LOCK] && !status[STATUS_GI_LOCK])
+        $fatal(1, "offset lock without GI lock");
+      if (status[STATUS_FRAME_LOCK] && !status[STATUS_OFFSET_LOCK])
+        $fatal(1, "frame lock without offset lock");
+      if (status[STATUS_GI_LOCK] &&
+          (status[5:4] != 2'(case_mode - 1) || status[7:6] != 2'(case_gi)))
+        $fatal(1, "STATUS shows mode %0d GI %0d, the case is mode %0d GI %0d", status[5:4] + 1,
+               status[7:6], case_mode, case_gi);
+      if (irq_status[IRQ_FRAME_LOCK]) begin
+        if (!status[STATUS_FRAME_LOCK]) $fatal(1, "FRAME_LOCK interrupt without STATUS.FRAME_LOCK");
+        if (!irq) $fatal(1, "o_irq low with FRAME_LOCK set and enabled");
+        // the lock comes with the second sync word, at index 16
+        if (symbol_now() % FRAME_SYMBOLS < 16 || symbol_now() % FRAME_SYMBOLS > 19)
+          $fatal(1, "FRAME_LOCK at symbol %0d, index %0d", symbol_now(),
+                 symbol_now() % FRAME_SYMBOLS);
+        locked = 1'b1;
+        $display("FRAME_LOCK interrupt at symbol %0d", symbol_now());
+      end
+      if (irq_status[IRQ_PARAM_SWITCH]) begin
+        if (!locked) $fatal(1, "PARAM_SWITCH before FRAME_LOCK");
+        hier_expect_boundary("PARAM_SWITCH of the acquired set");
+        hier_expect_layers(ADDR_TMCC_CURRENT_A, hier_words, "TMCC_CURRENT");
+        apb.read_ok(ADDR_TMCC_INFO, data);
+        if (data[3:0] != 4'hF || data[5] != hier_partial || data[15:12] != 4'd1)
+          $fatal(1, "TMCC_INFO 0x%04h after the acquisition", data);
+        switched = 1'b1;
+        $display("PARAM_SWITCH at symbol %0d, TMCC_CURRENT and TMCC_INFO 0x%04h as sent",
+                 symbol_now(), data);
+      end
+      if (symbol_now() > first_symbol + 3 * FRAME_SYMBOLS)
+        $fatal(1, "no parameters by symbol %0d (STATUS 0x%03h)", symbol_now(), status);
+    end
+    if (seen != 4'hF) $fatal(1, "locks seen 0x%01h at the switch", seen);
+    hier_stream(0);
+  endtask
+
+  // countdown switch with the mode, GI and frame timing forced and the
+  // parameters from the TMCC
+  task automatic test_hier_switch();
+    logic [31:0] status, irq_status, data;
+    int prior_epoch, marked_epoch;
+    bit marked, switched, banked;
+    slot_check = 1'b0;
+    sink.ready_percent = 80;
+    hier_tmcc_params = 1'b1;
+    hier_release(1'b1);
+    wait_locks(40);
+    commit_frame(1'b1);
+    marked = 1'b0;
+    marked_epoch = -1;
+    switched = 1'b0;
+    banked = 1'b0;
+    prior_epoch = -1;
+    while (!hier_done) begin
+      repeat (20000) @(negedge clk);
+      poll_status(status);
+      hier_irq(irq_status);
+      apb.read_ok(ADDR_TMCC_INFO, data);
+      if (int'(data[15:12]) != prior_epoch) begin
+        $display("epoch %0d at symbol %0d, countdown %0d", data[15:12], symbol_now(), data[3:0]);
+        prior_epoch = int'(data[15:12]);
+      end
+      // the bank for the countdown, once the acquired set streams
+      if (!marked && count_data != 0) begin
+        hier_expect_layers(ADDR_TMCC_CURRENT_A, hier_words, "TMCC_CURRENT");
+        apb.write_ok(ADDR_SLOT_BANK, 32'h100);
+        apb.expect_read(ADDR_SLOT_BANK, 32'h100);
+        marked = 1'b1;
+        marked_epoch = prior_epoch;
+        $display("bank 1 marked ready for the countdown at symbol %0d", symbol_now());
+      end else if (marked && !switched) begin
+        if (irq_status[IRQ_CFG_SLOT_BANK])
+          $fatal(1, "CFG_SLOT_BANK at symbol %0d with bank 1 ready", symbol_now());
+        if (symbol_now() / FRAME_SYMBOLS == hier_switch_frame - 1 &&
+            symbol_now() % FRAME_SYMBOLS > 40)
+          hier_expect_layers(ADDR_TMCC_NEXT_A, hier_new_words, "TMCC_NEXT before the switch");
+        if (irq_status[IRQ_PARAM_SWITCH]) begin
+          hier_expect_boundary("PARAM_SWITCH of the countdown");
+          if (symbol_now() / FRAME_SYMBOLS != hier_switch_frame &&
+              symbol_now() + 2 < hier_switch_frame * FRAME_SYMBOLS)
+            $fatal(1, "PARAM_SWITCH at symbol %0d, the switch is at frame %0d", symbol_now(),
+                   hier_switch_frame);
+          hier_expect_layers(ADDR_TMCC_CURRENT_A, hier_new_words, "TMCC_CURRENT after the switch");
+          apb.read_ok(ADDR_TMCC_INFO, data);
+          if (int'(data[15:12]) != (marked_epoch + 1) % 16 || data[3:0] != 4'hF)
+            $fatal(1, "TMCC_INFO 0x%04h after the switch, epoch %0d before it", data, marked_epoch);
+          switched = 1'b1;
+          $display("countdown PARAM_SWITCH at symbol %0d, TMCC_CURRENT as sent", symbol_now());
+        end else if (symbol_now() > hier_switch_frame * FRAME_SYMBOLS + 3) begin
+          $fatal(1, "no PARAM_SWITCH by symbol %0d", symbol_now());
+        end
+      end else if (switched && !banked) begin
+        if (irq_status[IRQ_CFG_SLOT_BANK]) $fatal(1, "CFG_SLOT_BANK at the countdown switch");
+        if (irq_status[IRQ_SLOT_SWITCH]) begin
+          apb.expect_read(ADDR_SLOT_BANK, 32'h001, 32'h111);
+          banked = 1'b1;
+          $display("SLOT_SWITCH at symbol %0d, bank 1 active", symbol_now());
+        end
+      end
+      if (symbol_now() >= first_symbol + sample_count / symbol_samples - 1) begin
+        chain_summary("at the last symbol of the run");
+        $fatal(1, "the expected packets did not come out (next %0d of %0d)", hier_next,
+               hier_limit);
+      end
+    end
+    if (!banked) $fatal(1, "no SLOT_SWITCH before the last compared packet");
+    chain_summary("expected packets out");
+    $display("zk_vit: %0d blocks served, at most %0d blocks of other layers begun after a complete block, %0d served between, longest wait %0d clocks",
+             vit_blocks, vit_most_after, vit_most_between, vit_longest_wait);
+  endtask
+
+  task automatic test_hier();
+    hier_read();
+    hier_check = 1'b1;
+    vit_watch  = 1'b1;
+    case (test_name)
+      "hier_acquire": test_hier_acquire();
+      "hier_switch_b", "hier_switch_b_erased": test_hier_switch();
+      // +100 ppm: one slip every 10,000 samples
+      "hier_ppm100": test_hier_forced(10000);
+      default: test_hier_forced(0);
+    endcase
+    if (hier_aligned_at > hier_must_from)
+      $fatal(1, "compared from expected packet %0d, not %0d", hier_aligned_at, hier_must_from);
+  endtask
