@@ -1,9 +1,11 @@
 """Inputs and expected outputs of the hierarchical zk_demod tests."""
 
 import json
+import math
 import pathlib
 import subprocess
 import sys
+from fractions import Fraction
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 MODEL = ROOT / "dv" / "model"
@@ -17,8 +19,10 @@ CASES = ROOT / "dv" / "tests" / "cases"
 TESTS = {
     "hier_three_layers": dict(case="mode1_three_layers_qpsk", first=180, symbols=470,
                               from_frame=1, frames=1),
+    "hier_three_layers_full": dict(case="mode1_three_layers_full_qpsk", first=180, symbols=470,
+                                   from_frame=1, frames=1),
     "hier_ppm100": dict(case="mode1_ppm100", first=180, symbols=460, from_frame=1, frames=1),
-    "hier_acquire": dict(case="mode1_three_layers_qpsk", first=184, symbols=1065,
+    "hier_acquire": dict(case="mode1_three_layers_full_qpsk", first=184, symbols=1080,
                          from_frame=4, frames=1),
     "hier_switch_b": dict(case="mode1_switch_b_qpsk", first=184, symbols=1465,
                           from_frame=3, frames=4, packets=3 * 1056 + 300),
@@ -29,7 +33,7 @@ TESTS = {
                           from_frame=1, frames=1, packets=400),
     "hier_mode3_ti": dict(case="mode3_three_layers_ti", first=190, symbols=640,
                           from_frame=1, frames=1, packets=400),
-    "hier_impulse_i4": dict(case="mode1_impulse_i4_qpsk", first=180, symbols=870,
+    "hier_impulse_i4": dict(case="mode1_impulse_i4_qpsk", first=180, symbols=890,
                             from_frame=1, frames=1),
 }
 
@@ -49,6 +53,21 @@ def layer_words(layers):
         words.append(MOD_CODE[layer["modulation"]] | RATE_CODE[layer["rate"]] << 4
                      | layer.get("interleave", 0) << 8 | layer["segments"] << 12)
     return words + [UNUSED_LAYER] * (3 - len(words))
+
+
+def output_delay(case):
+    """TS_START_DELAY that covers the slowest layer: its first packet of a
+    frame is whole one packet of decoded bits after the frame start, and a
+    Viterbi block fill later it has left zk_vit. Four symbols are added for
+    zk_rs and scheduling."""
+    carriers = 96 << (case["mode"] - 1)
+    bits = {"dqpsk": 2, "qpsk": 2, "16qam": 4, "64qam": 6}
+    latency = 0
+    for layer in case["layers"]:
+        steps = (carriers * layer["segments"] * bits[layer["modulation"]]
+                 * Fraction(layer["rate"]))
+        latency = max(latency, Fraction(204 * 8 + 1088, 1) / steps)
+    return max(16, math.ceil(latency) + 4)
 
 
 def bank_sleep(case, tdi_factors):
@@ -144,15 +163,19 @@ def generate(test, out, helpers):
             care.append(0 if user in free else 1)
     (out / "hier.ts").write_text("\n".join(ts) + "\n")
     (out / "hier_care.txt").write_text("".join(f"{c}\n" for c in care))
+    # the first data packet of the first frame taken must be the output's
+    # first or come after it
     must_from = listed.index(taken[0]) * slots
+    while not care[must_from] or int(ts[must_from * 188].split()[1], 16) == 3:
+        must_from += 1
 
     words = layer_words(case["layers"])
     new_words = layer_words(switch["layers"]) if switch else words
     switch_frame = switch["frame"] if switch else -1
-    limit = must_from + spec["packets"] if "packets" in spec else len(care)
+    limit = listed.index(taken[0]) * slots + spec.get("packets", len(taken) * slots)
     assert limit <= len(care)
     settings = [int(case.get("partial", False)), *words, *new_words, switch_frame, must_from,
-                limit, bank_sleep(case, tdi_factors)]
+                limit, bank_sleep(case, tdi_factors), output_delay(case)]
     (out / "hier.txt").write_text(" ".join(str(v) for v in settings) + "\n")
 
     meta = json.loads((out / "samples.txt.json").read_text())
@@ -163,4 +186,4 @@ def generate(test, out, helpers):
     print(f"{test}: {spec['case']}, symbols {spec['first']} to {spec['first'] + spec['symbols']}, "
           f"{meta['samples']} samples, expected frames {frames}, frames {taken} compared "
           f"({limit - must_from} packets from {must_from}), layer words "
-          f"{' '.join(f'{w:04x}' for w in words)}, bank sleep {settings[-1]:04x}")
+          f"{' '.join(f'{w:04x}' for w in words)}, bank sleep {settings[-2]:04x}, output delay {settings[-1]}")

@@ -89,6 +89,9 @@ module tb_zk_demod;
   longint budget = 1000000;
   longint cycle = 0;
   int     spacing = SMALL_BUILD ? 48 : 24;
+  // slots are timed on the recovered samples, which run ahead of the input
+  // strobes by the case's sampling offset
+  int     pacing_ppm = 50;
 
   // stimulus description written by gen.py
   int first_symbol, symbol_samples, sample_count, case_mode, case_gi, slots;
@@ -310,7 +313,7 @@ module tb_zk_demod;
     if (sample_at(
             p.first_cycle
         ) - out_first_sample <
-            longint'(out_index) * SLOT_SAMPLES - 2 - (longint'(out_index) * SLOT_SAMPLES) / 20000)
+            longint'(out_index) * SLOT_SAMPLES - 2 - (longint'(out_index) * SLOT_SAMPLES) * pacing_ppm / 1000000)
       $fatal(
           1,
           "scoreboard: packet %0d left at sample %0d, before its slot fell due",
@@ -1369,6 +1372,7 @@ module tb_zk_demod;
     void'($value$plusargs("spacing=%d", spacing));
     void'($value$plusargs("compare_packets=%d", compare_limit));
     void'($value$plusargs("known_first_frame=%d", known_first_frame));
+    void'($value$plusargs("pacing_ppm=%d", pacing_ppm));
     compare_any = $test$plusargs("compare_any");
     read_stim();
     if (sample_count != 0) begin
@@ -1407,7 +1411,7 @@ module tb_zk_demod;
       "dp_reset_ts_stall_decoded": test_dp_reset_ts_stall_decoded();
       "ts_backpressure": test_ts_backpressure();
       "main_qpsk12", "main_qpsk23_offsets", "main_qpsk12_first": test_main();
-      "hier_three_layers", "hier_acquire", "hier_ppm100", "hier_switch_b", "hier_switch_b_erased",
+      "hier_three_layers", "hier_three_layers_full", "hier_acquire", "hier_ppm100", "hier_switch_b", "hier_switch_b_erased",
           "hier_mode2_ti", "hier_mode3_ti", "hier_impulse_i4":
       test_hier();
       default: $fatal(1, "unknown test %s", test_name);

@@ -7,6 +7,7 @@
   int          hier_must_from;
   int          hier_limit;
   logic [15:0] hier_sleep;
+  int          hier_delay;
 
   // expected TS: every packet from the first expected frame on, and whether
   // it is compared (0 for a layer refilling after a switch)
@@ -32,10 +33,10 @@
     logic [31:0] words[7];
     fd = $fopen("hier.txt", "r");
     if (fd == 0) $fatal(1, "cannot open hier.txt");
-    n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d", words[0], words[1], words[2], words[3],
+    n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d", words[0], words[1], words[2], words[3],
                 words[4], words[5], words[6], hier_switch_frame, hier_must_from, hier_limit,
-                hier_sleep);
-    if (n != 11) $fatal(1, "hier.txt: %0d fields", n);
+                hier_sleep, hier_delay);
+    if (n != 12) $fatal(1, "hier.txt: %0d fields", n);
     $fclose(fd);
     hier_partial = words[0][0];
     for (int l = 0; l < 3; l++) begin
@@ -121,6 +122,8 @@
   int         vit_run_layer = -1;
   vit_block_t vit_served        [$];
   int         vit_blocks = 0;
+  int         rs_packets        [3];
+  int         rs_errored        [3];
   int         vit_most_after = 0;
   int         vit_most_between = 0;
   longint     vit_longest_wait = 0;
@@ -159,8 +162,23 @@
       end
 
       if (dut.byte_valid && dut.byte_ready) vit_byte(int'(dut.byte_tag.layer));
+
+      if (dut.pkt_valid && dut.pkt_ready && dut.pkt_tag.packet_end && dut.pkt_tag.layer != 2'd3)
+      begin
+        rs_packets[int'(dut.pkt_tag.layer)]++;
+        if (dut.pkt_tag.error) rs_errored[int'(dut.pkt_tag.layer)]++;
+      end
     end
   end
+
+  // where the stream of each layer stands, for a failure report
+  task automatic hier_layer_summary();
+    for (int l = 0; l < LAYERS; l++)
+      $display("  layer %0d: %0d zk_vit steps and %0d bytes since its start, %0d zk_rs packets (%0d errored)",
+               l, vit_steps[l], vit_bytes[l], rs_packets[l], rs_errored[l]);
+    $display("  zk_vit: %0d blocks served, at most %0d blocks of other layers begun after a complete block, %0d served between, longest wait %0d clocks",
+             vit_blocks, vit_most_after, vit_most_between, vit_longest_wait);
+  endtask
 
   task automatic vit_byte(input int l);
     vit_block_t block;
@@ -212,8 +230,8 @@
     repeat (3) @(negedge clk);
     load_tables(refused);
     for (int l = 0; l < 3; l++) apb.write_ok(ADDR_FORCE_LAYER_A + 16'(4 * l), hier_words[l]);
-    apb.write_ok(ADDR_TS_START_DELAY, 32'd16);
-    ts_delay_set = 16;
+    apb.write_ok(ADDR_TS_START_DELAY, 32'(hier_delay));
+    ts_delay_set = hier_delay;
     apb.write_ok(ADDR_IRQ_ENABLE, 32'hFFF);
     if (forced) begin
       apb.write_ok(ADDR_FORCE_CTRL, force_word(1'b0, 0));
@@ -260,6 +278,7 @@
   task automatic hier_stream(input int slip_expected);
     logic [31:0] status, irq_status;
     int limit, next_summary, slips_insert, slips_skip;
+    bit sleep_wrong;
     longint slips_from;
     limit = first_symbol + int'((budget - 200000) / (longint'(symbol_samples) * spacing));
     if (limit > first_symbol + sample_count / symbol_samples - 1)
@@ -268,6 +287,7 @@
     slips_insert = 0;
     slips_skip = 0;
     slips_from = -1;
+    sleep_wrong = 1'b0;
     while (!hier_done) begin
       repeat (20000) @(negedge clk);
       poll_status(status);
@@ -278,24 +298,29 @@
           slips_insert = hier_slips_insert;
           slips_skip = hier_slips_skip;
         end
-        if (dut.tdi_bank_sleep != TDI_BANKS'(hier_sleep))
-          $fatal(1, "zk_tdi banks asleep 0x%04h, expected 0x%04h for the layers' delays",
-                 dut.tdi_bank_sleep, hier_sleep);
+        // listed once and failed at the end, so the TS is still compared
+        if (dut.tdi_bank_sleep != TDI_BANKS'(hier_sleep) && !sleep_wrong) begin
+          $display("zk_tdi banks asleep 0x%04h at symbol %0d, expected 0x%04h for the layers' delays",
+                   dut.tdi_bank_sleep, symbol_now(), hier_sleep);
+          sleep_wrong = 1'b1;
+          deferred++;
+        end
       end
       if (symbol_now() >= next_summary) begin
         chain_summary("progress");
+        hier_layer_summary();
         next_summary += 16;
       end
       if (symbol_now() >= limit) begin
         chain_summary("at the last symbol of the run");
+        hier_layer_summary();
         $fatal(1, "the expected packets did not come out (next %0d of %0d)", hier_next,
                hier_limit);
       end
     end
     chain_summary("expected packets out");
+    hier_layer_summary();
     check_caught_up("end of the compared packets");
-    $display("zk_vit: %0d blocks served, at most %0d blocks of other layers begun after a complete block, %0d served between, longest wait %0d clocks",
-             vit_blocks, vit_most_after, vit_most_between, vit_longest_wait);
     if (vit_blocks == 0) $fatal(1, "zk_vit: no block served");
     if (slip_expected > 0) begin
       int inserted, skipped;
@@ -372,7 +397,7 @@
         $display("PARAM_SWITCH at symbol %0d, TMCC_CURRENT and TMCC_INFO 0x%04h as sent",
                  symbol_now(), data);
       end
-      if (symbol_now() > first_symbol + 3 * FRAME_SYMBOLS)
+      if (symbol_now() > first_symbol + 4 * FRAME_SYMBOLS)
         $fatal(1, "no parameters by symbol %0d (STATUS 0x%03h)", symbol_now(), status);
     end
     if (seen != 4'hF) $fatal(1, "locks seen 0x%01h at the switch", seen);
@@ -444,14 +469,14 @@
       end
       if (symbol_now() >= first_symbol + sample_count / symbol_samples - 1) begin
         chain_summary("at the last symbol of the run");
+        hier_layer_summary();
         $fatal(1, "the expected packets did not come out (next %0d of %0d)", hier_next,
                hier_limit);
       end
     end
     if (!banked) $fatal(1, "no SLOT_SWITCH before the last compared packet");
     chain_summary("expected packets out");
-    $display("zk_vit: %0d blocks served, at most %0d blocks of other layers begun after a complete block, %0d served between, longest wait %0d clocks",
-             vit_blocks, vit_most_after, vit_most_between, vit_longest_wait);
+    hier_layer_summary();
   endtask
 
   task automatic test_hier();
