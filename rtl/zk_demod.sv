@@ -179,6 +179,7 @@ module zk_demod
   // zk_ts
   logic                                           pilot_frame_start;
   logic                                           ts_frame_start;
+  zk_frame_t                                      ts_frame;
   logic             [TS_SAMPLES_W-1:0]            symbol_samples;
   logic                                           bank_switch;
   logic                                           bank_new;
@@ -334,6 +335,7 @@ module zk_demod
       .i_job_valid   (job_valid),
       .o_job_ready   (job_ready),
       .i_job_data    (job_data),
+      .i_job_narrow  (1'b0),
       .o_prof_valid  (prof_valid),
       .i_prof_ready  (prof_ready),
       .o_prof_data   (prof_data),
@@ -512,6 +514,7 @@ module zk_demod
       .o_llr_data     (llr_data),
       .o_llr_tag      (llr_tag),
       .i_param_sets   (param_sets_packed),
+      .i_mode         (mode),
       .i_layer_restart(layer_restart[LAYERS-1:0]),
       .i_tbus_req     (tbus_req),
       .o_tbus_rsp     (demap_tbus_rsp),
@@ -567,6 +570,7 @@ module zk_demod
       .i_pkt_tag       (pkt_tag),
       .i_sample_strobe (sample_strobe),
       .i_frame_start   (ts_frame_start),
+      .i_frame         (ts_frame),
       .i_symbol_samples(symbol_samples),
       .i_mode          (mode),
       .i_gi            (gi),
@@ -617,10 +621,12 @@ module zk_demod
       .i_rst_n         (i_rst_n),
       .i_dp_rst_n      (dp_rst_n),
       .i_frame_start   (pilot_frame_start),
+      .i_frame         (pilot_tag.frame),
       .i_sample_strobe (sample_strobe),
       .i_mode          (mode),
       .i_gi            (gi),
       .o_frame_start   (ts_frame_start),
+      .o_frame         (ts_frame),
       .o_symbol_samples(symbol_samples)
   );
 

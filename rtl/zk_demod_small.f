@@ -18,6 +18,7 @@ rtl/fft/zk_fft_pkg.sv
 rtl/fft/zk_fft_twiddle_rom.sv
 rtl/fft/zk_fft_twiddle.sv
 rtl/fft/zk_fft_butterfly.sv
+rtl/fft/zk_fft_order.sv
 rtl/fft/zk_fft_engine.sv
 rtl/fft/zk_fft_collect.sv
 rtl/fft/zk_fft_readout.sv
@@ -55,7 +56,8 @@ rtl/chest/zk_chest_step.sv
 rtl/chest/zk_chest_column.sv
 rtl/chest/zk_chest.sv
 rtl/demap/zk_demap_pkg.sv
-rtl/demap/zk_demap_llr.sv
+rtl/demap/zk_demap_soft.sv
+rtl/demap/zk_demap_line.sv
 rtl/demap/zk_demap_punct.sv
 rtl/demap/zk_demap_table.sv
 rtl/demap/zk_demap.sv

@@ -53,6 +53,8 @@ package zk_rs_pkg;
   // what travels with a codeword from its sync byte to the output
   typedef struct packed {
     logic      frame_first;
+    zk_frame_t frame;
+    zk_skip_t  skip;
     zk_epoch_t epoch;
   } cw_meta_t;
 
@@ -60,6 +62,7 @@ package zk_rs_pkg;
   typedef struct packed {
     logic [1:0] layer;
     logic       run;
+    logic       advance;
     logic       first;
     logic       last;
     logic       store;

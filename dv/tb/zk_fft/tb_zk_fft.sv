@@ -10,6 +10,8 @@ module tb_zk_fft;
   localparam int MAX_JOBS = 10;
   localparam int MAX_JOB_N = MAX_N / 4;
   localparam real SQNR_MIN_DB = 55.0;
+  // a pruned symbol may not lose precision against the whole transform on the same carriers
+  localparam real PRUNE_LOSS_MAX_DB = 0.5;
 
   // 20% of a GI 1/32 symbol for the symbol, 25% for the symbol and one job
   function automatic int symbol_clocks(int mode);
@@ -42,6 +44,7 @@ module tb_zk_fft;
   logic job_valid;
   logic job_ready;
   zk_cplx_t job_data;
+  logic job_narrow;
   logic prof_valid;
   logic prof_ready;
   zk_cplx_t prof_data;
@@ -70,6 +73,7 @@ module tb_zk_fft;
       .i_job_valid   (job_valid),
       .o_job_ready   (job_ready),
       .i_job_data    (job_data),
+      .i_job_narrow  (job_narrow),
       .o_prof_valid  (prof_valid),
       .i_prof_ready  (prof_ready),
       .o_prof_data   (prof_data),
@@ -86,6 +90,9 @@ module tb_zk_fft;
   int ready_pct;
   int prune;
   int margin;
+  int scramble_prune;
+  int idle_check;
+  int job_after_readout;
   int check_busy;
   int stall_symbol;
   int stall_clocks;
@@ -94,6 +101,7 @@ module tb_zk_fft;
   int reset_len;
   int reset_kind;
   int jobs;
+  int narrow_jobs;
   int job_valid_pct;
   int prof_ready_pct;
   int equal_windows;
@@ -103,11 +111,13 @@ module tb_zk_fft;
   int win_mode[MAX_WINDOWS];
   int win_impulse[MAX_WINDOWS];
   int win_move[MAX_WINDOWS];
+  int win_prune[MAX_WINDOWS];
   int win_size[MAX_WINDOWS];
   int win_i[MAX_WINDOWS][MAX_N];
   int win_q[MAX_WINDOWS][MAX_N];
   int exp_first[MAX_WINDOWS];
   int exp_count[MAX_WINDOWS];
+  real exp_whole_sqnr[MAX_WINDOWS];
   real exp_re[MAX_WINDOWS][CARRIERS_MAX];
   real exp_im[MAX_WINDOWS][CARRIERS_MAX];
   int bit_exp[MAX_WINDOWS];
@@ -118,6 +128,7 @@ module tb_zk_fft;
   int jbit_im[MAX_JOBS][MAX_JOB_N];
   int job_mode[MAX_JOBS];
   int job_size[MAX_JOBS];
+  int job_is_narrow[MAX_JOBS];
   int job_re[MAX_JOBS][MAX_JOB_N];
   int job_im[MAX_JOBS][MAX_JOB_N];
   real jexp_re[MAX_JOBS][MAX_JOB_N];
@@ -144,6 +155,9 @@ module tb_zk_fft;
         "ready_pct": ready_pct = value;
         "prune": prune = value;
         "margin": margin = value;
+        "scramble_prune": scramble_prune = value;
+        "idle_check": idle_check = value;
+        "job_after_readout": job_after_readout = value;
         "check_busy": check_busy = value;
         "stall_symbol": stall_symbol = value;
         "stall_clocks": stall_clocks = value;
@@ -152,6 +166,7 @@ module tb_zk_fft;
         "reset_len": reset_len = value;
         "reset_kind": reset_kind = value;
         "jobs": jobs = value;
+        "job_narrow": narrow_jobs = value;
         "job_valid_pct": job_valid_pct = value;
         "prof_ready_pct": prof_ready_pct = value;
         "equal_windows": equal_windows = value;
@@ -166,7 +181,7 @@ module tb_zk_fft;
 
     open_file(fd, "windows.txt");
     for (int w = 0; w < windows; w++) begin
-      if ($fscanf(fd, "%d %d %d\n", win_mode[w], win_impulse[w], win_move[w]) != 3)
+      if ($fscanf(fd, "%d %d %d %d\n", win_mode[w], win_impulse[w], win_move[w], win_prune[w]) != 4)
         $fatal(1, "windows.txt: header %0d", w);
       win_size[w] = 1 << (FFT_LOG2_MIN - 1 + win_mode[w]);
       for (int n = 0; n < win_size[w]; n++) begin
@@ -178,7 +193,8 @@ module tb_zk_fft;
 
     open_file(fd, "expect.txt");
     for (int w = 0; w < windows; w++) begin
-      if ($fscanf(fd, "%d %d\n", exp_first[w], exp_count[w]) != 2) $fatal(1, "expect.txt: header");
+      if ($fscanf(fd, "%d %d %f\n", exp_first[w], exp_count[w], exp_whole_sqnr[w]) != 3)
+        $fatal(1, "expect.txt: header");
       for (int c = 0; c < exp_count[w]; c++) begin
         if ($fscanf(fd, "%f %f\n", exp_re[w][c], exp_im[w][c]) != 2) $fatal(1, "expect.txt: value");
       end
@@ -197,7 +213,8 @@ module tb_zk_fft;
 
     open_file(fd, "jobs.txt");
     for (int j = 0; j < jobs; j++) begin
-      if ($fscanf(fd, "%d %d\n", job_mode[j], job_size[j]) != 2) $fatal(1, "jobs.txt: header");
+      if ($fscanf(fd, "%d %d %d\n", job_mode[j], job_size[j], job_is_narrow[j]) != 3)
+        $fatal(1, "jobs.txt: header");
       for (int n = 0; n < job_size[j]; n++) begin
         if ($fscanf(fd, "%d %d\n", job_re[j][n], job_im[j][n]) != 2) $fatal(1, "jobs.txt: value");
       end
@@ -266,6 +283,11 @@ module tb_zk_fft;
       td_tag.window_move <= (n == 0) ? (SAMPLE_W + 1)'(win_move[w]) : (SAMPLE_W + 1)'($urandom);
       @(posedge clk);
       drive_idle();
+      // the prune setting counts only at the first sample
+      if (n == 0 && scramble_prune != 0) begin
+        prune_cfg  <= 1'($urandom);
+        margin_cfg <= FFT_MARGIN_W'($urandom);
+      end
       if (n == win_size[w] - 1) begin
         completed = 1;
         completed_last = w;
@@ -279,18 +301,24 @@ module tb_zk_fft;
     end
   endtask
 
-  // guard samples carry no window start and must be ignored
-  task automatic send_guard(input int pace);
-    for (int n = 0; n < gap; n++) begin
+  // random samples, with a window start every start_every samples when that is not zero
+  task automatic send_samples(input int count, input int pace, input int start_every);
+    for (int n = 0; n < count; n++) begin
       if (in_reset) return;
       td_valid <= 1'b1;
       td_data.i <= SAMPLE_W'($urandom);
       td_data.q <= SAMPLE_W'($urandom);
       td_tag <= '0;
+      td_tag.symbol_start <= (start_every != 0) && (n % start_every == 0);
       @(posedge clk);
       drive_idle();
       repeat (pace - 1) @(posedge clk);
     end
+  endtask
+
+  // guard samples carry no window start and must be ignored
+  task automatic send_guard(input int pace);
+    send_samples(gap, pace, 0);
   endtask
 
   initial begin
@@ -300,7 +328,7 @@ module tb_zk_fft;
     rst_n = 1'b0;
     dp_rst_n = 1'b0;
     enable = 1'b1;
-    prune_cfg = prune != 0;
+    prune_cfg = 1'b0;
     margin_cfg = FFT_MARGIN_W'(margin);
     mode = zk_mode_e'(win_mode[0] - 1);
     td_valid = 1'b0;
@@ -313,6 +341,8 @@ module tb_zk_fft;
     for (int w = 0; w < windows; w++) begin
       pace = (equal_windows != 0) ? spacing * MAX_N / win_size[w] : spacing;
       mode <= zk_mode_e'(win_mode[w] - 1);
+      prune_cfg <= win_prune[w] != 0;
+      margin_cfg <= FFT_MARGIN_W'(margin);
       if (in_reset) begin
         wait (!in_reset);
         // the next window starts in the first cycle after the reset
@@ -390,6 +420,7 @@ module tb_zk_fft;
   int last_symbol_mode = 0;
   int max_busy[4] = '{0, 0, 0, 0};
   int max_busy_job[4] = '{0, 0, 0, 0};
+  int max_busy_job_alone[4] = '{0, 0, 0, 0};
   bit symbol_in_run = 0;
   bit job_in_run = 0;
   int last_job_mode = 0;
@@ -419,13 +450,7 @@ module tb_zk_fft;
             end
           join_none
         end
-        if (jobs_started < jobs) begin
-          fork
-            automatic int job_index = jobs_started;
-            drive_job(job_index);
-          join_none
-          jobs_started++;
-        end
+        if (job_after_readout == 0) start_job();
       end
       w = current;
       if (fd_tag.carrier != zk_carrier_t'(exp_first[w] + carrier_count))
@@ -471,8 +496,16 @@ module tb_zk_fft;
                  symbol_exp, carrier_count, sqnr);
         if (sqnr < SQNR_MIN_DB)
           $fatal(1, "window %0d: SQNR %0.2f dB below %0.1f dB", w, sqnr, SQNR_MIN_DB);
+        if (win_prune[w] != 0 || SMALL_BUILD) begin
+          $display(
+              "symbol %0d pruned: SQNR %0.2f dB, whole transform on the same carriers %0.2f dB", w,
+              sqnr, exp_whole_sqnr[w]);
+          if (sqnr < exp_whole_sqnr[w] - PRUNE_LOSS_MAX_DB)
+            $fatal(1, "window %0d: pruning lost %0.2f dB", w, exp_whole_sqnr[w] - sqnr);
+        end
         if (sqnr < min_sqnr[win_mode[w]]) min_sqnr[win_mode[w]] = sqnr;
         void'(pending.pop_front());
+        if (job_after_readout != 0) start_job();
         symbols_done++;
         last_symbol_mode = win_mode[w];
         symbol_in_run = 1;
@@ -485,6 +518,17 @@ module tb_zk_fft;
   int job_expected [$];
   bit job_busy = 0;
 
+  // one job per symbol, offered with its first carrier or after its last
+  task automatic start_job();
+    if (jobs_started < jobs) begin
+      fork
+        automatic int job_index = jobs_started;
+        drive_job(job_index);
+      join_none
+      jobs_started++;
+    end
+  endtask
+
   task automatic drive_job(input int j);
     int n = 0;
     bit take;
@@ -496,6 +540,8 @@ module tb_zk_fft;
     job_expected.push_back(j);
     while (n < job_size[j]) begin
       job_valid   <= $urandom_range(0, 99) < job_valid_pct;
+      // only the first point's narrow flag counts
+      job_narrow  <= (n == 0) ? (job_is_narrow[j] != 0) : 1'($urandom);
       job_data.re <= 16'(job_re[j][n]);
       job_data.im <= 16'(job_im[j][n]);
       @(negedge clk);
@@ -563,27 +609,36 @@ module tb_zk_fft;
     end
   end
 
-  // busy clocks per run of o_busy
+  // busy clocks and buffer accesses per run of o_busy
   int busy_run = 0;
+  int run_accesses = 0;
+  int max_accesses[4] = '{0, 0, 0, 0};
   always @(negedge clk) begin
     if (in_reset) begin
       busy_run = 0;
+      run_accesses = 0;
       symbol_in_run = 0;
       job_in_run = 0;
     end else if (busy) begin
       busy_run++;
+      // the collection of the next window is not the symbol's work
+      run_accesses += $countones(u_dut.ram_ce) - int'(u_dut.collect_wr_en);
     end else if (busy_run > 0) begin
       if (symbol_in_run && !job_in_run) begin
-        $display("busy run of %0d clocks for one mode-%0d symbol (limit %0d)", busy_run,
-                 last_symbol_mode, limit_clocks(last_symbol_mode, 20));
+        $display(
+            "busy run of %0d clocks and %0d buffer accesses for one mode-%0d symbol (limit %0d)",
+            busy_run, run_accesses, last_symbol_mode, limit_clocks(last_symbol_mode, 20));
         if (busy_run > max_busy[last_symbol_mode]) max_busy[last_symbol_mode] = busy_run;
+        if (run_accesses > max_accesses[last_symbol_mode])
+          max_accesses[last_symbol_mode] = run_accesses;
         if (check_busy != 0 && busy_run > limit_clocks(last_symbol_mode, 20))
           $fatal(
               1, "mode %0d: %0d busy clocks exceed 20%% of the symbol", last_symbol_mode, busy_run
           );
       end else if (symbol_in_run && job_in_run && last_job_mode == last_symbol_mode) begin
-        $display("busy run of %0d clocks for a mode-%0d symbol and its job (limit %0d)", busy_run,
-                 last_symbol_mode, limit_clocks(last_symbol_mode, 25));
+        $display("busy run of %0d clocks for a mode-%0d symbol and its %s job (limit %0d)",
+                 busy_run, last_symbol_mode, (narrow_jobs != 0) ? "narrow" : "N/4", limit_clocks(
+                 last_symbol_mode, 25));
         if (busy_run > max_busy_job[last_symbol_mode]) max_busy_job[last_symbol_mode] = busy_run;
         if (check_busy != 0 && busy_run > limit_clocks(last_symbol_mode, 25))
           $fatal(
@@ -592,20 +647,78 @@ module tb_zk_fft;
               last_symbol_mode,
               busy_run
           );
+      end else if (job_in_run && !symbol_in_run) begin
+        $display("busy run of %0d clocks for one mode-%0d %s job", busy_run, last_job_mode,
+                 (narrow_jobs != 0) ? "narrow" : "N/4");
+        if (busy_run > max_busy_job_alone[last_job_mode])
+          max_busy_job_alone[last_job_mode] = busy_run;
       end else begin
         $display("busy run of %0d clocks (symbol %0d, job %0d)", busy_run, symbol_in_run,
                  job_in_run);
       end
       busy_run = 0;
+      run_accesses = 0;
       symbol_in_run = 0;
       job_in_run = 0;
     end
   end
 
+  // every flop-group enable and RAM chip enable of the unit
+  localparam int ENABLES = 16;
+  logic [ENABLES-1:0] unit_enables;
+  bit idle_expected = 0;
+
+  assign unit_enables = {
+    u_dut.u_collect.window_en,
+    u_dut.u_collect.sample_en,
+    u_dut.collect_complete,
+    u_dut.symbol_start,
+    u_dut.symbol_out_start,
+    u_dut.job_alloc,
+    u_dut.job_take,
+    u_dut.job_wr_en_r,
+    u_dut.engine_done,
+    u_dut.overrun_r,
+    u_dut.u_engine.active || u_dut.u_engine.i_start,
+    u_dut.u_engine.u_butterfly.o_busy,
+    u_dut.u_engine.twiddle_en,
+    u_dut.u_symbol_out.o_busy || u_dut.u_symbol_out.i_start,
+    u_dut.u_job_out.o_busy || u_dut.u_job_out.i_start,
+    u_dut.ram_ce != '0
+  };
+
+  always @(negedge clk) begin
+    if (idle_expected && unit_enables != '0)
+      $fatal(
+          1,
+          "idle unit at cycle %0d: enables %016b, see unit_enables for the order",
+          cycle,
+          unit_enables
+      );
+  end
+
+  // no input, samples outside any window, then window starts and job requests with i_enable low
+  localparam int IDLE_CLOCKS = 2000;
+
+  task automatic idle_phases();
+    idle_expected = 1;
+    repeat (IDLE_CLOCKS) @(posedge clk);
+    send_samples(IDLE_CLOCKS / 4, 4, 0);
+    enable <= 1'b0;
+    job_valid <= 1'b1;
+    send_samples(IDLE_CLOCKS / 4, 4, 64);
+    job_valid <= 1'b0;
+    @(posedge clk);
+    idle_expected = 0;
+    enable <= 1'b1;
+    $display("no flop-group or RAM enable over %0d idle clocks", 3 * IDLE_CLOCKS);
+  endtask
+
   // end of test
   initial begin
-    job_valid = 1'b0;
-    job_data  = '0;
+    job_valid  = 1'b0;
+    job_data   = '0;
+    job_narrow = 1'b0;
     wait (driver_done);
     wait (symbols_done == symbols_expected && jobs_done == jobs_started && !busy);
     repeat (20) @(negedge clk);
@@ -614,16 +727,18 @@ module tb_zk_fft;
       $fatal(1, "%0d overruns, expected %0d", overruns, expect_overruns);
     if (jobs_done != jobs) $fatal(1, "%0d of %0d jobs done", jobs_done, jobs);
     if (symbols_done == 0) $fatal(1, "no symbol checked");
+    if (idle_check != 0) idle_phases();
     for (int m = 1; m <= 3; m++) begin
       if (min_sqnr[m] < 1000.0) $display("mode %0d: lowest symbol SQNR %0.2f dB", m, min_sqnr[m]);
       if (max_busy[m] > 0)
         $display(
-            "mode %0d: most busy clocks per symbol %0d of limit %0d",
+            "mode %0d: most busy clocks per symbol %0d of limit %0d, most buffer accesses %0d",
             m,
             max_busy[m],
             limit_clocks(
                 m, 20
-            )
+            ),
+            max_accesses[m]
         );
       if (max_busy_job[m] > 0)
         $display(
@@ -634,6 +749,15 @@ module tb_zk_fft;
                 m, 25
             )
         );
+    end
+    // a job that runs after its symbol's readout adds its own run to the symbol's
+    for (int m = 1; m <= 3; m++) begin
+      if (max_busy[m] > 0 && max_busy_job_alone[m] > 0) begin
+        $display("mode %0d: most busy clocks per symbol plus its job run alone %0d of limit %0d",
+                 m, max_busy[m] + max_busy_job_alone[m], limit_clocks(m, 25));
+        if (check_busy != 0 && max_busy[m] + max_busy_job_alone[m] > limit_clocks(m, 25))
+          $fatal(1, "mode %0d: symbol and job exceed 25%% of the symbol", m);
+      end
     end
     if (jobs > 0) $display("lowest job SQNR %0.2f dB", min_job_sqnr);
     $display("%0d symbols, %0d jobs, %0d overruns, %0d resets checked", symbols_done, jobs_done,
