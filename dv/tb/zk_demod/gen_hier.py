@@ -10,6 +10,9 @@ from fractions import Fraction
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 MODEL = ROOT / "dv" / "model"
 CASES = ROOT / "dv" / "tests" / "cases"
+sys.path.insert(0, str(MODEL))
+
+from zkmodel import transmitter  # noqa: E402
 
 # case, first symbol and symbols of the run, the first multiplex frame taken
 # into the expected TS, the frames in it, and options:
@@ -21,6 +24,8 @@ TESTS = {
                               from_frame=1, frames=1),
     "hier_three_layers_full": dict(case="mode1_three_layers_full_qpsk", first=180, symbols=470,
                                    from_frame=1, frames=1),
+    "hier_three_layers_mixed": dict(case="mode1_three_layers_mixed", first=180, symbols=470,
+                                    from_frame=1, frames=1),
     "hier_ppm100": dict(case="mode1_ppm100", first=180, symbols=460, from_frame=1, frames=1),
     "hier_acquire": dict(case="mode1_three_layers_full_qpsk", first=184, symbols=1080,
                          from_frame=4, frames=1),
@@ -29,6 +34,8 @@ TESTS = {
     "hier_switch_b_erased": dict(case="mode1_switch_b_qpsk", first=184, symbols=1465,
                                  from_frame=3, frames=4, packets=3 * 1056 + 300,
                                  erase_countdown=True),
+    "hier_switch_b_mixed": dict(case="mode1_switch_b_mixed", first=184, symbols=1465,
+                                from_frame=3, frames=4, packets=3 * 1056 + 300),
     "hier_mode2_ti": dict(case="mode2_three_layers_ti", first=186, symbols=650,
                           from_frame=1, frames=1, packets=400),
     "hier_mode3_ti": dict(case="mode3_three_layers_ti", first=190, symbols=640,
@@ -161,6 +168,17 @@ def generate(test, out, helpers):
         for k in range(slots):
             user = int(rows[(position * slots + k) * 188].split()[1], 16)
             care.append(0 if user in free else 1)
+
+    # the frame before the first whole one, which zk_rs delivers from its
+    # deinterleaver fill on, with every packet free
+    if frames[0] > 0:
+        sent = transmitter.multiplex_frame(case.get("seed", 1), maps[0], frames[0] - 1)
+        prefix = []
+        for pkt, user in zip(sent, maps[0]):
+            prefix += [f"{b:02x} {user:x} {int(k == 187):x}" for k, b in enumerate(pkt)]
+        ts = prefix + ts
+        care = [0] * slots + care
+        listed = [frames[0] - 1] + listed
     (out / "hier.ts").write_text("\n".join(ts) + "\n")
     (out / "hier_care.txt").write_text("".join(f"{c}\n" for c in care))
     # the first data packet of the first frame taken must be the output's

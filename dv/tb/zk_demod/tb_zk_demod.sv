@@ -1411,10 +1411,9 @@ module tb_zk_demod;
       "dp_reset_ts_stall_decoded": test_dp_reset_ts_stall_decoded();
       "ts_backpressure": test_ts_backpressure();
       "main_qpsk12", "main_qpsk23_offsets", "main_qpsk12_first": test_main();
-      "hier_three_layers", "hier_three_layers_full", "hier_acquire", "hier_ppm100", "hier_switch_b", "hier_switch_b_erased",
-          "hier_mode2_ti", "hier_mode3_ti", "hier_impulse_i4":
-      test_hier();
-      default: $fatal(1, "unknown test %s", test_name);
+      default:
+      if (test_name.substr(0, 4) == "hier_") test_hier();
+      else $fatal(1, "unknown test %s", test_name);
     endcase
 
     repeat (10) @(negedge clk);

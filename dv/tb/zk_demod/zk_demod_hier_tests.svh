@@ -54,8 +54,8 @@
   endtask
 
   // the TS from the first error-free data packet that the model sent, then
-  // every packet in order; a packet of a refilling layer may be any packet of
-  // its slot's layer or a null
+  // every packet in order; in a free slot a null, an errored packet of the
+  // slot's layer or the sent packet itself is taken
   task automatic hier_compare(input expected_t got);
     int slot;
     if (!hier_check || hier_done) return;
@@ -66,7 +66,7 @@
         return;
       end
       foreach (hier_expected[k])
-      if (hier_next < 0 && hier_care[k] && same(got, hier_expected[k])) begin
+      if (hier_next < 0 && same(got, hier_expected[k])) begin
         if (k % slots != slot)
           $fatal(1, "scoreboard: packet %0d of the expected TS left in slot %0d", k, slot);
         if (k > hier_must_from)
@@ -82,7 +82,7 @@
         $fatal(1, "scoreboard: error-free data packet %0d (slot %0d) was not sent", out_index, slot);
       end
     end else begin
-      if (hier_care[hier_next]) begin
+      if (hier_care[hier_next] || (!got.user[2] && got.user[1:0] != 2'd3)) begin
         if (!same(got, hier_expected[hier_next])) begin
           report_mismatch(hier_next, got, hier_expected[hier_next]);
           $fatal(1, "scoreboard: TS differs from the model at expected packet %0d", hier_next);
@@ -97,8 +97,8 @@
     end
     if (hier_next == hier_limit) begin
       hier_done = 1'b1;
-      $display("scoreboard: expected packets %0d to %0d equal to the model, %0d refilling", hier_aligned_at,
-               hier_limit - 1, hier_free);
+      $display("scoreboard: expected packets %0d to %0d equal to the model, %0d free slots without the sent packet",
+               hier_aligned_at, hier_limit - 1, hier_free);
     end
   endtask
 
@@ -485,7 +485,7 @@
     vit_watch  = 1'b1;
     case (test_name)
       "hier_acquire": test_hier_acquire();
-      "hier_switch_b", "hier_switch_b_erased": test_hier_switch();
+      "hier_switch_b", "hier_switch_b_erased", "hier_switch_b_mixed": test_hier_switch();
       // +100 ppm: one slip every 10,000 samples
       "hier_ppm100": test_hier_forced(10000);
       default: test_hier_forced(0);
