@@ -256,9 +256,10 @@
     end
   endtask
 
-  // interrupt status, cleared once read
+  // interrupt status, cleared once read; every bit is enabled
   task automatic hier_irq(output logic [31:0] status);
     apb.read_ok(ADDR_IRQ_STATUS, status);
+    if (status != 0 && !irq) $fatal(1, "o_irq low with IRQ_STATUS 0x%03h enabled", status);
     if (status != 0) apb.write_ok(ADDR_IRQ_STATUS, status);
     if (status[IRQ_LOCK_LOST] || status[IRQ_PARAM_MISMATCH] || status[IRQ_SYMBOL_OVERRUN] ||
         status[IRQ_TS_DROP] || status[IRQ_CFG_TMCC_CODE] || status[IRQ_CFG_TDI_REGION])
@@ -378,7 +379,6 @@
                status[7:6], case_mode, case_gi);
       if (irq_status[IRQ_FRAME_LOCK]) begin
         if (!status[STATUS_FRAME_LOCK]) $fatal(1, "FRAME_LOCK interrupt without STATUS.FRAME_LOCK");
-        if (!irq) $fatal(1, "o_irq low with FRAME_LOCK set and enabled");
         // the lock comes with the second sync word, at index 16
         if (symbol_now() % FRAME_SYMBOLS < 16 || symbol_now() % FRAME_SYMBOLS > 19)
           $fatal(1, "FRAME_LOCK at symbol %0d, index %0d", symbol_now(),
