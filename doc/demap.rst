@@ -68,8 +68,8 @@ third bit of a 64QAM axis is 0 for \|l\| in {1, 7}. For the axis value v
        - min over levels with bit k = 0 of (v - l G)²
 
 which is an exact integer. With the cell's CSI c (0 to 15) and the shift R
-of the modulation (20 for QPSK and DQPSK, 18 for 16QAM, 16 for 64QAM) the LLR
-is
+of the modulation (21 for QPSK, 19 for 16QAM, 17 for 64QAM and 20 for DQPSK)
+the LLR is
 
 .. code-block:: text
 
@@ -84,16 +84,16 @@ For QPSK (G = 64) Δ = 256 v, and the rule becomes
 
 .. code-block:: text
 
-    m = min(7, (|v| × 2^c + 2^11) >> 12)
+    m = min(7, (|v| × 2^c + 2^12) >> 13)
 
-A noiseless point (\|v\| = 64) gives 4 at CSI 8, 2 at CSI 7 and saturates at
-CSI 9. The weight 2^c follows \|H\|², which sets the noise variance of the
-equalized cell, and the divisor puts the usual CSI of 7 or 8 in the middle of
-the LLR range. The divisor shrinks with the grid step (2^R is proportional to
-G²), so a noiseless point next to a decision threshold gives 4 at CSI 8 in
-every coherent modulation. A single divisor of 2^20 would leave two thirds of
-the bits of a noiseless 64QAM cell at 0 for CSI 8, and 64QAM 7/8 would not
-decode at the C/N of the BER target.
+A noiseless point (\|v\| = 64) gives 4 at CSI 9, 2 at CSI 8 and saturates at
+CSI 10. The weight 2^c follows \|H\|², which sets the noise variance of the
+equalized cell. The divisor shrinks with the grid step (2^R is proportional
+to G²), so a noiseless point next to a decision threshold gives 4 at CSI 9 in
+every coherent modulation and the cells' usual CSI of 8 to 10 stays inside
+the LLR range. A single divisor for all modulations would leave most bits of
+a noiseless 64QAM cell at 0, and 64QAM 7/8 would not decode at the C/N of its
+BER target.
 
 For 16QAM and 64QAM, Δ is piecewise linear in v. With w = \|v\| and a and b
 the nearest levels carrying a 1 and a 0, Δ = (b - a) G (2 v - (a + b) G),
@@ -139,14 +139,13 @@ and each LLR follows the rule of `Soft demapping`_ with Δk replaced by Dk and
 the weight c = min(c, cp), the smaller CSI of the two cells. With the map
 (1, 7, 3, 5) for (00, 01, 10, 11), D0 = 2 zI and D1 = 2 zQ. A cell on the
 differential grid of doc/chest.rst (RMS amplitude about 90.5, CSI 8) and its
-reference give \|Dk\| of about 11,585 and an LLR of 3.
+reference give \|Dk\| of about 11,585 and an LLR of 3 (R = 20).
 
 The weight is 0, so every LLR of the cell is 0, when the cell's tag has
 ``valid`` low, when either CSI is 0, and for every cell of a start up to
 and including its first cell at position N - 1, whose RAM entries belong to
 no earlier symbol of this start. In a correct stream those are the first N
-cells.
-A restart therefore restarts the differential reference with the delay
+cells. A restart therefore restarts the differential reference with the delay
 lines. The RAM is never cleared.
 
 Bit deinterleaving
@@ -253,21 +252,27 @@ Output tag
 ----------
 
 Every step carries the tag of the cell whose bit completed it (layer,
-``frame``, ``epoch``) with ``valid`` high. ``frame_start`` is high on the first step emitted from a
-cell with ``frame_start``, which is the step completed by its b1 and holds
-the first two bits of that cell's deinterleaved stream, and low on every
-other step. The epoch of a layer's steps therefore changes on its frame
+``frame``, ``epoch``) with ``valid`` high. ``frame_start`` is high on the
+first step emitted from a cell with ``frame_start``, which is the step
+completed by its b1 and holds the first two bits of that cell's
+deinterleaved stream, and low on every other step. The epoch of a layer's steps therefore changes on its frame
 start step, as zk_vit expects.
 
 Tables
 ------
 
 Both tables are held in flops. A request is answered in the cycle after it
-is seen, except that a write to a table waits while a cell that may start a
-layer with that table's modulation, or a cell of such a layer, is inside the
-unit ahead of the stage that reads the table. A write therefore acts between
-two cells: the cells taken before it have made their start decisions and used
-the old table, and the later ones see the new table.
+is seen, with two exceptions for writes. A write waits while the input
+register holds a cell whose layer has, or may start with, the table's
+modulation, so it follows that cell's start decision. A write to a table
+that is not in use also waits for cells of that modulation still on their
+way to the stage that reads the table, while a write to a table in use is
+refused without waiting for them. A write therefore acts between two cells:
+the cells taken before it have made their start decisions and used the old
+table, and the later ones see the new table. The input register is empty
+for at least one clock in every cell interval unless zk_vit stalls the
+output, so a streaming layer never holds a write for longer than its cell
+interval plus the drain of the cells of a layer that has just stopped.
 
 =====================  =====  ============================================================
 table                  index  entry
@@ -376,11 +381,13 @@ filled step equals the coded bit and that punctured places are 0.
 
 The generator also replays every test through the bit-true model
 (``dv/model/zkmodel/bittrue/demap.py``) and stops on any difference, but
-only where the model covers the test. The model has no DQPSK detection and
-still uses the single divisor 2^20 for 16QAM and 64QAM, so tests with those
-modulations are checked against the generator's implementation alone, and
-the generator says so in its output. The comparison turns on by itself once
-the model follows this chapter.
+only where the model covers the test. The model has no DQPSK detection yet
+and still divides every coherent LLR by 2^20, so at present every test is
+checked against the generator's implementation alone, and the generator says
+so in its output. The comparison turns on by itself once the model follows
+this chapter. With the earlier divisor of 2^20 for every modulation, each
+test without DQPSK, a table test or an epoch change matched the model step
+for step.
 
 The runner starts every flop and RAM from random contents. The bench
 ``dv/tb/zk_demap`` runs the large build with three layer contexts and
@@ -397,6 +404,9 @@ dqpsk_r12 to dqpsk_r78
 dqpsk_mode3,            DQPSK in mode 3 (N = 384) and on layer B behind a two-segment layer A in
 dqpsk_mode2_b           mode 2 (base 384)
 dqpsk_oversize          a DQPSK layer whose segments pass 13 never starts, while A streams
+64qam_six_lines         64QAM with every branch delay at 60, six delayed lines of 60 entries
+64qam_oversize          a 64QAM layer whose delay table needs lines of 696 entries never starts,
+                        while A streams
 layers3_high,           three QPSK layers in random runs, random valid and ready, at high C/N and
 layers3_random          with noise, CSI 0 to 15 with 5 % at 0 and 3 % of cells with ``valid`` low
 mixed3_high,            three layers of mixed modulation (16QAM, 64QAM, QPSK, and QPSK, DQPSK,
@@ -410,12 +420,15 @@ param_change            new epochs change B from 16QAM 3/4 to 16QAM 1/2 and C fr
                         and then to DQPSK, while A streams on
 out_stall               sink ready in 5 % of clocks, backpressure reaches the input
 throughput_1,           valid and ready held high, clocks per accepted cell of running layers
-throughput_3,           for QPSK (one and three layers), 16QAM, 64QAM and DQPSK
-throughput_16qam,
+throughput_3,           for QPSK (one and three layers), 16QAM, 64QAM (five and six delayed
+throughput_16qam,       branches) and DQPSK
 throughput_64qam,
+throughput_64qam_six,
 throughput_dqpsk
 table                   reads, writes and refused requests of both tables, writes refused while a
                         64QAM and a DQPSK layer run, the tables cleared by a full reset
+table_streaming         64QAM table writes while a 64QAM layer streams at full rate, each refused
+                        within 16 clocks
 ======================  ==========================================================================
 
 The small-build bench runs QPSK at three rates, 16QAM, 64QAM, DQPSK in mode
@@ -433,12 +446,13 @@ figure                          value           source
 clocks per QPSK cell            2.00            ``zk_demap`` ``throughput_1``
 clocks per 16QAM cell           5.98            ``zk_demap`` ``throughput_16qam``
 clocks per 64QAM cell           9.97            ``zk_demap`` ``throughput_64qam``
+64QAM, six delayed branches     11.96           ``zk_demap`` ``throughput_64qam_six``
 clocks per DQPSK cell           2.00            ``zk_demap`` ``throughput_dqpsk``
 clocks per 64QAM cell, small    9.97            ``zk_demap_small`` ``throughput_64qam``
 specification, 64QAM cell       at most 12
 ==============================  ==============  =====================================
 
 The figures come from ``python3 dv/run_tests.py zk_demap zk_demap_small``
-(``make test BENCH=zk_demap``), where all 39 and 12 tests pass. The clocks per
+(``make test BENCH=zk_demap``), where all 43 and 12 tests pass. The clocks per
 cell are measured from the first accepted cell of a running layer to the last
 and are a little under the interval because the pipeline fills at the start.

@@ -358,8 +358,8 @@ and IFFT jobs of complex Gaussian points at three levels. Every output value
 and exponent is compared for equality with the bit-true model
 (``dv/model/zkmodel/bittrue/fft.py``), and the SQNR of every symbol and job is
 measured against a double-precision NumPy FFT of the same integer inputs. The
-SQNR of a pruned symbol must also be within 0.5 dB of that of the unpruned
-bit-true transform on the same carriers. The benches also check the carrier
+SQNR of a pruned symbol must also not fall more than 0.5 dB below that of
+the unpruned bit-true transform on the same carriers. The benches also check the carrier
 order and range, the tags, the window move, the job's last flag, random
 backpressure on both outputs, an overrun provoked by stalling the output (the
 dropped window is the newly completed one), both resets in the middle of a
@@ -368,6 +368,14 @@ cycle after the reset, ``i_enable`` dropped in the middle of a window, mode
 switches between windows, narrow jobs, and pruning switched on and off from
 window to window with ``i_prune`` and ``i_prune_margin`` changed at random
 after each window's first sample.
+
+``formal/fft/order.sby`` checks the pass order of ``zk_fft_order`` with
+SymbiYosys, bounded at depth 36, which holds every pass of a 16-point and of a
+32-point transform. For every pass, first kept bin and even W it shows that
+each address, kept flag and last flag equals the rule under Pruning worked out
+with plain integer arithmetic, that no address is visited twice in a pass, and
+that an unpruned pass visits every address. Larger sizes are covered by the
+benches only.
 
 =================  =============================================================
 test               what it adds
@@ -378,6 +386,8 @@ job                unpruned symbols, each followed by an N/4 job, against 25%
 job_narrow         pruned symbols (g = 32), each followed by a narrow job, against 25%
 small_job_busy     the same on the small build (g = 32, jobs of N/4)
 prune              pruned symbols (g = 37) under backpressure
+prune_narrowest    pruned symbols of every mode with g = 0
+prune_widest       pruned symbols of every mode with g = 63
 prune_switch       pruning on every other window, settings scrambled within windows
 prune_dp_reset     ``i_dp_rst_n`` during a pruned pass of a mode-1 symbol
 prune_rst_reset    ``i_rst_n`` during the pruned pass of a mode-2 symbol
@@ -434,9 +444,9 @@ size       accesses per         accesses per
 size       lowest SQNR (dB),     lowest SQNR (dB),     lowest job SQNR
            whole band            pruned range          (dB)
 =========  ====================  ====================  ====================
-2,048      66.2 (30 symbols)     62.2 (13 symbols)     65.4 (N/4, 512)
-4,096      66.4 (14 symbols)     62.5 (9 symbols)      64.8 (N/4, 1,024)
-8,192      67.0 (11 symbols)     61.3 (6 symbols)      62.8 (N/4, 2,048)
+2,048      66.2 (30 symbols)     62.2 (15 symbols)     65.4 (N/4, 512)
+4,096      66.4 (14 symbols)     62.2 (11 symbols)     64.8 (N/4, 1,024)
+8,192      67.0 (11 symbols)     60.6 (8 symbols)      62.8 (N/4, 2,048)
 256        --                    67.0 (10 symbols)     67.9 (narrow, 64), 68.6
 512        --                    67.1 (15 symbols)     66.2 (narrow, 128), 69.6
 1,024      --                    65.3 (12 symbols)     67.2 (narrow, 256), 66.5
