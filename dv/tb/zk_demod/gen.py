@@ -18,6 +18,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 from zkmodel import files  # noqa: E402
 import gen_mod  # noqa: E402
 import gen_path  # noqa: E402
+import gen_hier  # noqa: E402
 
 SLOT_MAP_WINDOW = 0x280
 SMALL_DECIMATION = 8
@@ -121,6 +122,8 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     if args.test in gen_path.TESTS:
         return gen_path.generate(args.test, out, sys.modules[__name__])
+    if args.test in gen_hier.TESTS:
+        return gen_hier.generate(args.test, out, sys.modules[__name__])
     if args.test not in TESTS:
         raise SystemExit(f"unknown test {args.test}")
     small = args.test.startswith("small_")

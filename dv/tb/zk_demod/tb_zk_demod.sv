@@ -89,6 +89,9 @@ module tb_zk_demod;
   longint budget = 1000000;
   longint cycle = 0;
   int     spacing = SMALL_BUILD ? 48 : 24;
+  // slots are timed on the recovered samples, which run ahead of the input
+  // strobes by the case's sampling offset
+  int     pacing_ppm = 50;
 
   // stimulus description written by gen.py
   int first_symbol, symbol_samples, sample_count, case_mode, case_gi, slots;
@@ -234,6 +237,7 @@ module tb_zk_demod;
   endtask
 
   `include "zk_demod_path_tests.svh"
+  `include "zk_demod_hier_tests.svh"
 
   task automatic check_packet(input packet_t p);
     expected_t got;
@@ -310,7 +314,7 @@ module tb_zk_demod;
     if (sample_at(
             p.first_cycle
         ) - out_first_sample <
-            longint'(out_index) * SLOT_SAMPLES - 2 - (longint'(out_index) * SLOT_SAMPLES) / 20000)
+            longint'(out_index) * SLOT_SAMPLES - 2 - (longint'(out_index) * SLOT_SAMPLES) * pacing_ppm / 1000000)
       $fatal(
           1,
           "scoreboard: packet %0d left at sample %0d, before its slot fell due",
@@ -342,6 +346,7 @@ module tb_zk_demod;
       end
     end
     order_packet(got);
+    hier_compare(got);
     out_index++;
   endtask
 
@@ -516,7 +521,8 @@ module tb_zk_demod;
     word = '0;
     word[FORCE_MODE_EN] = 1'b1;
     word[FORCE_GI_EN] = 1'b1;
-    word[FORCE_PARAMS_EN] = 1'b1;
+    word[FORCE_PARAMS_EN] = !hier_tmcc_params;
+    word[FORCE_PARTIAL_FLAG] = hier_partial;
     word[FORCE_MODE_LSB+:2] = 2'(case_mode - 1);
     word[FORCE_GI_LSB+:2] = 2'(case_gi);
     word[FORCE_FRAME_EN] = frame;
@@ -1377,6 +1383,7 @@ module tb_zk_demod;
     void'($value$plusargs("spacing=%d", spacing));
     void'($value$plusargs("compare_packets=%d", compare_limit));
     void'($value$plusargs("known_first_frame=%d", known_first_frame));
+    void'($value$plusargs("pacing_ppm=%d", pacing_ppm));
     compare_any = $test$plusargs("compare_any");
     read_stim();
     if (sample_count != 0) begin
@@ -1421,7 +1428,9 @@ module tb_zk_demod;
       "main_16qam34", "main_64qam78", "acquire_dqpsk13", "acquire_dqpsk_a", "throughput_64qam78":
       test_main();
       "path_echo500", "path_handover", "path_echo813": test_path();
-      default: $fatal(1, "unknown test %s", test_name);
+      default:
+      if (test_name.substr(0, 4) == "hier_") test_hier();
+      else $fatal(1, "unknown test %s", test_name);
     endcase
     mod_checks();
 
