@@ -1,3 +1,4 @@
++incdir+dv/tb/zk_demod
 -f rtl/zk_demod_large.f
 -f rtl/sim_macros.f
 dv/tb/zk_demod/zk_demod_tb_pkg.sv

@@ -89,6 +89,7 @@ module tb_zk_demod;
   longint budget = 1000000;
   longint cycle = 0;
   int     spacing = SMALL_BUILD ? 48 : 24;
+  bit     partial_rx = 1'b0;
 
   // stimulus description written by gen.py
   int first_symbol, symbol_samples, sample_count, case_mode, case_gi, slots;
@@ -516,6 +517,8 @@ module tb_zk_demod;
     word[FORCE_GI_LSB+:2] = 2'(case_gi);
     word[FORCE_FRAME_EN] = frame;
     word[FORCE_FRAME_SYMBOL_LSB+:8] = 8'(symbol);
+    word[FORCE_PARTIAL_FLAG] = partial_rx;
+    word[FORCE_PARTIAL_RX] = partial_rx;
     return word;
   endfunction
 
@@ -1358,6 +1361,7 @@ module tb_zk_demod;
     end
   endtask
 
+`include "tb_zk_demod_partial.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test");
@@ -1403,6 +1407,8 @@ module tb_zk_demod;
       "dp_reset_ts_stall_decoded": test_dp_reset_ts_stall_decoded();
       "ts_backpressure": test_ts_backpressure();
       "main_qpsk12", "main_qpsk23_offsets", "main_qpsk12_first": test_main();
+      "small_main_mode1", "small_main_mode2", "small_main_mode3": test_partial_main();
+      "small_acquire_mode1": test_partial_acquire();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
