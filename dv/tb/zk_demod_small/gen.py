@@ -13,7 +13,7 @@ SHARED = pathlib.Path(__file__).resolve().parent.parent / "zk_demod" / "gen.py"
 # case, first symbol, symbols; the model lists only frames received whole, so
 # the samples run past the frame that a test compares in part
 PARTIAL_TESTS = {
-    "small_main_mode1": ("small_mode1_partial", 160, 490),
+    "small_main_mode1": ("small_mode1_partial", 160, 510),
     "small_main_mode2": ("small_mode2_partial", 160, 460),
     "small_main_mode3": ("small_mode3_partial", 160, 460),
     "small_acquire_mode1": ("small_mode1_offset_m20", 140, 1300),
