@@ -193,7 +193,9 @@ left of the frame when the layer's first slot of the next frame comes is
 discarded and counted. This holds for the frame's first packet too, so a late
 frame-start packet delays its own frame by one slot and never moves the layer
 to the next output frame. Every frame starts aligned again at its layer's first
-slot. A frame whose packets were dropped leaves late nulls in their slots.
+slot. Packets dropped at the input leave nothing in the pool, so the later
+packets of their frame take the slots of the dropped ones and leave early,
+until the layer is aligned again at the next frame.
 The output delay must still cover the slowest layer's latency, or every frame
 of that layer starts late.
 
@@ -440,5 +442,7 @@ four consecutive packets of a layer, one more than a layer can hold. So the
 reordered within a layer. The word check needs an invariant over the RAM
 contents that abc pdr did not find in 15 minutes, so it is bounded. The
 writer needs four steps per packet after the two reset steps, so twenty steps
-reach a full pool and a released place taken again. The proof does not cover the sender's slot rules or the input's
-drop decision, which the bench covers.
+reach a full pool and a released place taken again. The proof does not cover
+the sender's slot rules or the input's drop decision, which the bench covers.
+With the linked lists of the pool, the ``lists`` task took 12 minutes and the
+``words`` task 24 minutes of process time on a shared machine.

@@ -84,6 +84,7 @@ module zk_demod
   logic                                           job_valid;
   logic                                           job_ready;
   zk_cplx_t                                       job_data;
+  logic                                           job_narrow;
   logic                                           prof_valid;
   logic                                           prof_ready;
   zk_cplx_t                                       prof_data;
@@ -331,7 +332,7 @@ module zk_demod
       .i_job_valid   (job_valid),
       .o_job_ready   (job_ready),
       .i_job_data    (job_data),
-      .i_job_narrow  (1'b0),
+      .i_job_narrow  (job_narrow),
       .o_prof_valid  (prof_valid),
       .i_prof_ready  (prof_ready),
       .o_prof_data   (prof_data),
@@ -428,6 +429,7 @@ module zk_demod
       .i_rst_n         (i_rst_n),
       .i_dp_rst_n      (dp_rst_n),
       .i_mode          (mode),
+      .i_gi            (gi),
       .i_param_sets    (param_sets),
       .i_fd_valid      (pilot_valid),
       .o_fd_ready      (pilot_ready),
@@ -447,6 +449,7 @@ module zk_demod
       .i_prof_last     (prof_last),
       .o_job_valid     (job_valid),
       .o_job_data      (job_data),
+      .o_job_narrow    (job_narrow),
       .o_prof_ready    (prof_ready),
       .o_path_valid    (path_valid),
       .o_first_path    (first_path),

@@ -13,8 +13,11 @@ ROOT = pathlib.Path(__file__).resolve().parents[3]
 MODEL = ROOT / "dv" / "model"
 CASES = ROOT / "dv" / "tests" / "cases"
 sys.path.insert(0, str(MODEL))
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 from zkmodel import files  # noqa: E402
+import gen_mod  # noqa: E402
+import gen_path  # noqa: E402
 
 SLOT_MAP_WINDOW = 0x280
 SMALL_DECIMATION = 8
@@ -34,10 +37,16 @@ TESTS = {
     "main_qpsk23_offsets": ("mode1_qpsk23_offsets", 180, 460),
     "small_apb_regs": None,
     "small_rst_traffic": ("mode1_qpsk12_awgn", 180, 110),
+    **gen_mod.MOD_TESTS,
 }
 
 # the multiplex frame that a chain test compares, 1 unless listed
 CHECK_FRAME = {"main_qpsk12_first": 0}
+
+import gen_topa  # noqa: E402
+
+TESTS.update(gen_topa.TESTS)
+CHECK_FRAME.update(gen_topa.CHECK_FRAME)
 
 
 def run(cmd):
@@ -110,6 +119,8 @@ def main():
     args = parser.parse_args()
     out = pathlib.Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
+    if args.test in gen_path.TESTS:
+        return gen_path.generate(args.test, out, sys.modules[__name__])
     if args.test not in TESTS:
         raise SystemExit(f"unknown test {args.test}")
     small = args.test.startswith("small_")
@@ -124,7 +135,8 @@ def main():
     case["symbols"] = symbols
     case_path = out / f"{name}.json"
     case_path.write_text(json.dumps(case, indent=1))
-    run([MODEL / "make_case.py", "--case", case_path, "--out", out])
+    run([MODEL / "make_case.py", "--case", case_path, "--out", out, *gen_topa.case_flags(args.test)])
+    gen_mod.prepare(out, case_path)
     run([MODEL / "write_tables.py", "--out", out / "tables_model.txt", "--case", case_path])
     summary = json.loads((out / "case.json").read_text())
     load = strip_load_file(out / "tables_model.txt", out / "tables.apb")
@@ -134,7 +146,8 @@ def main():
     slots = summary["slots_per_frame"]
     assert len(slot_map) == slots
 
-    symbol_samples = 2048 + 2048 // 8
+    size = 1024 << case["mode"]
+    symbol_samples = size + (size >> (2 + case["gi"]))
     if small:
         # layer A keeps the center segment only, every other slot carries a null
         small_samples(out / "samples.txt")
@@ -182,6 +195,8 @@ def main():
     values = [first, symbol_samples, meta["samples"], case["mode"], case["gi"], slots,
               check_packets, known_packets]
     (out / "stim.txt").write_text(" ".join(str(v) for v in values) + "\n")
+    gen_topa.extra(args.test, out, case_path)
+    gen_mod.finish(args.test, out)
     print(f"{args.test}: {name}, symbols {first} to {first + symbols}, "
           f"{meta['samples']} samples, expected frames {frames}, "
           f"{check_packets} packets compared, {len(load)} table writes")

@@ -234,6 +234,8 @@ module tb_zk_demod;
            out_index, slot);
   endtask
 
+  `include "zk_demod_path_tests.svh"
+
   task automatic check_packet(input packet_t p);
     expected_t got;
     int slot;
@@ -340,6 +342,7 @@ module tb_zk_demod;
                  compared - 1);
       end
     end
+    order_packet(got);
     out_index++;
   endtask
 
@@ -501,9 +504,11 @@ module tb_zk_demod;
   function automatic logic [31:0] layer_a_word();
     // QPSK, case rate, interleaving 0, all segments of the build
     logic [31:0] word;
+    if (path_word != 0) return path_word;
     word = 32'h1;
     if (test_name == "main_qpsk23_offsets") word[6:4] = 3'd1;
     word[15:12] = 4'(SEGMENTS);
+    void'($value$plusargs("layer_a=%h", word));
     return word;
   endfunction
 
@@ -1281,6 +1286,8 @@ module tb_zk_demod;
     check_caught_up("after ready 5%");
   endtask
 
+  `include "dv/tb/zk_demod/zk_demod_mod_tests.svh"
+
   // what the registers show of the chain, for a failure report
   task automatic chain_summary(input string when);
     logic [31:0] data;
@@ -1317,7 +1324,8 @@ module tb_zk_demod;
     content_check = 1'b1;
     if (expected.size() == 0) $fatal(1, "no expected packets for %s", test_name);
     sink.ready_percent = 80;
-    bring_up(1'b1, 1'b1, 16);
+    if (acquire) acquire_up();
+    else bring_up(1'b1, 1'b1, 16);
     limit = first_symbol + int'((budget - 200000) / (longint'(symbol_samples) * spacing));
     if (limit > first_symbol + sample_count / symbol_samples - 1)
       limit = first_symbol + sample_count / symbol_samples - 1;
@@ -1336,11 +1344,13 @@ module tb_zk_demod;
     end
     chain_summary("compared packets out");
     check_caught_up("end of the compared packets");
-    if (compare_any) begin
+    if (compare_any && !acquire) begin
       int prior;
       // DP_RESET with the sink stalled inside a decoded packet: the scoreboard
       // goes on comparing, so the packet must finish with its real bytes
       compare_done  = 1'b0;
+      // packets that left since the comparison ended are not compared
+      compared      = int'(out_index - aligned_at);
       compare_limit = compared + slots;
       wait_mid_packet(10, 150, 0);
       sink.stall = 1'b1;
@@ -1361,7 +1371,9 @@ module tb_zk_demod;
     end
   endtask
 
-`include "tb_zk_demod_partial.svh"
+  `include "zk_demod_boundary.svh"
+  `include "zk_demod_topa_tests.svh"
+  `include "tb_zk_demod_partial.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test");
@@ -1407,10 +1419,17 @@ module tb_zk_demod;
       "dp_reset_ts_stall_decoded": test_dp_reset_ts_stall_decoded();
       "ts_backpressure": test_ts_backpressure();
       "main_qpsk12", "main_qpsk23_offsets", "main_qpsk12_first": test_main();
+      "boundary_qpsk12", "boundary_qpsk23_offsets", "ts_stall_2ms", "ts_stall_drop",
+          "rst_three_layers", "dp_reset_three_layers", "lock_loss", "overrun":
+      topa_test(test_name);
+      "main_16qam34", "main_64qam78", "acquire_dqpsk13", "acquire_dqpsk_a", "throughput_64qam78":
+      test_main();
+      "path_echo500", "path_handover", "path_echo813": test_path();
       "small_main_mode1", "small_main_mode2", "small_main_mode3": test_partial_main();
       "small_acquire_mode1": test_partial_acquire();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
+    mod_checks();
 
     repeat (10) @(negedge clk);
     while (sink.done.size() != 0) @(negedge clk);

@@ -1,0 +1,399 @@
+#!/usr/bin/env python3
+"""BER after Viterbi against C/N for the double-precision receiver and the
+bit-true chain, and the C/N at which each crosses the target BER.
+
+Every run is a case of 13 segments in mode 1, GI 1/8, AWGN, time interleaving
+off. The double-precision receiver takes the channel output before the 12-bit
+quantization, the bit-true chain takes the 12-bit samples of the same run, and
+both are scored on the same transmitted bits. Results are kept per run in the
+output folder, so a second call adds runs instead of repeating them.
+"""
+
+import argparse
+import concurrent.futures
+import json
+import os
+import pathlib
+import sys
+import tempfile
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+from zkmodel import coding, receiver, transmitter  # noqa: E402
+from zkmodel import params as P  # noqa: E402
+from zkmodel.bittrue import chain  # noqa: E402
+from zkmodel.bittrue import demap as bt_demap  # noqa: E402
+
+TARGET = 2e-4
+MARGIN_DB = 0.5
+MIN_ERRORS = 500
+FIRST_SYMBOL = 196
+# symbols left out at both ends, where the channel estimate lacks pilots
+EDGE_SYMBOLS = 12
+# the chain's first frame boundary changes the epoch and its cells are not
+# valid, so decoding starts one frame later
+DECODE_SYMBOL = 408
+
+CONFIGS = {
+    "qpsk12": ("qpsk", "1/2"),
+    "16qam34": ("16qam", "3/4"),
+    "64qam78": ("64qam", "7/8"),
+}
+
+# C/N points in dB around the crossings of the double-precision receiver and
+# of the bit-true chain, placed from a coarse scan
+GRID = {
+    "qpsk12": ((3.5, 3.75, 4.0), (5.0, 5.25)),
+    "16qam34": ((12.75, 13.0, 13.25), (14.0, 14.5)),
+    "64qam78": ((20.25, 20.5, 20.75), (21.5, 22.5)),
+}
+# the target C/N (measured double-precision crossing plus MARGIN_DB, rounded
+# down), where bit-true runs give the BER at the target and the DR-01 figures
+TARGET_POINT = {"qpsk12": 4.2, "16qam34": 13.3, "64qam78": 20.9}
+# run lengths in symbols, from FIRST_SYMBOL
+DOUBLE_SYMBOLS = 600
+BITTRUE_SYMBOLS = 1400
+TARGET_SYMBOLS = 600
+# a point counts as a possible bracket within this factor of the target, and
+# runs stop there at this many bits
+BRACKET = 8.0
+MAX_BITS = 8e6
+
+# cells of this many symbols are kept for the range figures
+RANGE_SYMBOLS = 24
+
+
+class NoFile:
+    """Stands in for the chain's boundary files. Only zk_chest's valid cells
+    are kept, for the range figures."""
+
+    kept = []
+
+    def __init__(self, folder, name, header):
+        self.keep = name == "chest.txt"
+        if self.keep:
+            NoFile.kept = []
+
+    def row(self, *values):
+        if self.keep and values[7] == 1 and values[8] != "x" \
+                and len(NoFile.kept) < RANGE_SYMBOLS * 1248:
+            NoFile.kept.append(values[8:11])
+
+    def close(self):
+        pass
+
+
+def modulation_code(modulation):
+    return {"qpsk": bt_demap.MOD_QPSK, "16qam": bt_demap.MOD_16QAM,
+            "64qam": bt_demap.MOD_64QAM}[modulation]
+
+
+def ranges(cells, modulation):
+    """Use of the cell and LLR ranges (DR-01): cells at the 8-bit limit,
+    cell RMS, CSI counts and LLR counts from -7 to 7 over every coded bit."""
+    cells = np.asarray(cells, np.int64)
+    code = modulation_code(modulation)
+    llrs = np.zeros(15, np.int64)
+    for i, q, csi in cells:
+        for value in bt_demap.cell_llrs(int(i), int(q), int(csi), 1, code):
+            llrs[value + 7] += 1
+    axes = cells[:, :2]
+    return dict(cells=int(cells.shape[0]),
+                at_limit=int(np.count_nonzero(np.abs(axes) >= 127)),
+                rms=float(np.sqrt(np.mean(axes.astype(float) ** 2))),
+                csi=np.bincount(cells[:, 2], minlength=16).tolist(),
+                llr=llrs.tolist())
+
+
+def case(name, cn_db, seed, symbols):
+    modulation, rate = CONFIGS[name]
+    return {"mode": 1, "gi": 1, "seed": seed, "first_symbol": FIRST_SYMBOL, "symbols": symbols,
+            "layers": [{"modulation": modulation, "rate": rate, "interleave": 0,
+                        "segments": 13}],
+            "channel": {"cn_db": cn_db}, "name": f"ber_{name}"}
+
+
+def offset_of(decoded, sent, required=True):
+    """Shift of a decoded bit stream in the sent one, by cross-correlation."""
+    a = 1.0 - 2.0 * decoded
+    b = 1.0 - 2.0 * sent
+    size = 1 << int(np.ceil(np.log2(a.size + b.size)))
+    corr = np.fft.irfft(np.fft.rfft(b, size) * np.conj(np.fft.rfft(a, size)), size)
+    shift = int(np.argmax(corr[:b.size]))
+    if corr[shift] < 0.3 * a.size:
+        if required:
+            raise RuntimeError("decoded stream not found in the sent stream")
+        return None
+    return shift
+
+
+def double_precision_bits(spec, cfg, samples, estimator="paths"):
+    rx = receiver.Receiver(cfg, estimator=estimator)
+    symbols = spec["symbols"]
+    y, _, z, power = rx.front_end(samples, symbols, 0, FIRST_SYMBOL)
+    cells, weights = rx.data_cells(y, z, power, FIRST_SYMBOL)
+    soft = rx.layer_soft_bits(0, cells, weights)
+    sx, sy = coding.depuncture(soft, cfg.layers[0].rate)
+    return coding.viterbi(sx, sy, overlap=receiver.VITERBI_OVERLAP).astype(np.uint8)
+
+
+def run_one(name, cn_db, seed, symbols, bittrue):
+    """Bit errors of the receivers over the same sent bits. The bit-true
+    chain is left out of runs for the double-precision crossing."""
+    spec = case(name, cn_db, seed, symbols)
+    cfg, _, samples, _, _, _ = chain.case_samples(spec)
+    tx = transmitter.Transmitter(cfg, seed=seed)
+    first_frame, last_frame, frames = tx.frame_range(symbols, FIRST_SYMBOL)
+    sent = np.unpackbits(tx.layer_bytes(0, frames, first_frame, last_frame))
+    per_symbol = int(cfg.cells_per_symbol(0) * cfg.layers[0].bits()
+                     * P.RATE_FRACTION[cfg.layers[0].rate])
+
+    # double precision, edges left out; the sinc8 estimator is the
+    # floating-point version of the filter zk_chest has now
+    dp = double_precision_bits(spec, cfg, samples)
+    dp8 = double_precision_bits(spec, cfg, samples, "sinc8")
+    dp_shift = offset_of(dp[EDGE_SYMBOLS * per_symbol:][:20000], sent) - EDGE_SYMBOLS * per_symbol
+    lo = dp_shift + EDGE_SYMBOLS * per_symbol
+    hi = dp_shift + dp.size - EDGE_SYMBOLS * per_symbol
+    out = dict(config=name, cn_db=cn_db, seed=seed, symbols=symbols, bits=0, dp_errors=0,
+               sinc8_errors=0, bt_bits=0, bt_errors=0,
+               llr_shift=bt_demap.SHIFT[modulation_code(CONFIGS[name][0])])
+    if bittrue:
+        lo, hi = bittrue_errors(out, spec, cfg, sent, first_frame, per_symbol, lo, hi)
+    if hi - lo < per_symbol * 20:
+        raise RuntimeError(f"{name} {cn_db} dB seed {seed}: common span of {hi - lo} bits")
+    reference = sent[lo:hi]
+    out["bits"] = int(hi - lo)
+    out["dp_errors"] = int(np.count_nonzero(dp[lo - dp_shift:hi - dp_shift] != reference))
+    out["sinc8_errors"] = int(np.count_nonzero(dp8[lo - dp_shift:hi - dp_shift] != reference))
+    return out
+
+
+def bittrue_errors(out, spec, cfg, sent, first_frame, per_symbol, dp_lo, dp_hi):
+    """Errors of the bit-true chain over its span shared with the
+    double-precision receiver, which is returned."""
+
+    # bit-true chain. Its first decoded byte carries the frame tag of
+    # DECODE_SYMBOL, whose bits were sent two symbols (the bit interleaver)
+    # before that frame's place in the sent stream.
+    chain.Writer = NoFile
+    with tempfile.TemporaryDirectory() as folder:
+        result = chain.run(spec, folder)
+    data, tags, defined = result["decoded"][0]
+    if not tags[0].frame_start:
+        raise RuntimeError("the bit-true stream does not start on a frame tag")
+    frame_bits = cfg.tsp_per_frame(0) * P.RS_BYTES * 8
+    bt_shift = ((DECODE_SYMBOL // P.SYMBOLS_PER_FRAME - first_frame) * frame_bits
+                - 2 * per_symbol)
+    bt = np.unpackbits(np.asarray(data, np.uint8))
+    bt_defined = np.repeat(np.asarray(defined, bool), 8)
+    known = np.nonzero(bt_defined)[0]
+    start = known[0] + 2 * per_symbol
+    found = offset_of(bt[start:start + 20000], sent, required=False)
+    if found is not None and found - start != bt_shift:
+        raise RuntimeError(f"bit-true stream found at {found - start}, its tag says {bt_shift}")
+    bt_lo = bt_shift + start
+    bt_hi = bt_shift + known[-1] - per_symbol
+
+    lo, hi = max(dp_lo, bt_lo), min(dp_hi, bt_hi)
+    if not bt_defined[lo - bt_shift:hi - bt_shift].all():
+        raise RuntimeError("undefined bit-true bits inside the scored span")
+    out["bt_bits"] = int(hi - lo)
+    out["bt_errors"] = int(np.count_nonzero(bt[lo - bt_shift:hi - bt_shift] != sent[lo:hi]))
+    out["ranges"] = ranges(NoFile.kept, cfg.layers[0].modulation)
+    return lo, hi
+
+
+def load(path):
+    if not path.exists():
+        return []
+    return [json.loads(line) for line in path.read_text().splitlines() if line.strip()]
+
+
+RECEIVERS = {"double": ("bits", "dp_errors"), "sinc8": ("bits", "sinc8_errors"),
+             "bittrue": ("bt_bits", "bt_errors")}
+
+
+def current(run):
+    """A bit-true result counts only if it was made with the LLR shift the
+    model has now, because the chapter's shifts have changed."""
+    return run.get("llr_shift") == bt_demap.SHIFT[modulation_code(CONFIGS[run["config"]][0])]
+
+
+def totals(runs, name, receiver_name):
+    """{C/N: [bits, errors]} of one receiver."""
+    bits_key, errors_key = RECEIVERS[receiver_name]
+    out = {}
+    for r in runs:
+        if r["config"] == name and r.get(bits_key, 0) and \
+                (receiver_name != "bittrue" or current(r)):
+            t = out.setdefault(r["cn_db"], [0, 0])
+            t[0] += r[bits_key]
+            t[1] += r[errors_key]
+    return out
+
+
+def crossing(points):
+    """C/N where BER falls through the target, by log-linear interpolation
+    between the last point above it and the first point below it, with the
+    error counts of both."""
+    points = sorted(points)
+    for (c0, b0, e0), (c1, b1, e1) in zip(points, points[1:]):
+        if b0 >= TARGET > b1:
+            if b1 == 0:
+                return None
+            cn = c0 + (np.log(b0) - np.log(TARGET)) / (np.log(b0) - np.log(b1)) * (c1 - c0)
+            return float(cn), (c0, e0), (c1, e1)
+    return None
+
+
+def needed(runs, name, receiver_name):
+    """C/N points of a receiver's grid that still want runs: every point once,
+    then the two points around the crossing (or, before there is one, every
+    point near the target BER) until each has MIN_ERRORS, up to MAX_BITS."""
+    table = totals(runs, name, receiver_name)
+    found = crossing([(cn, e / b, e) for cn, (b, e) in table.items()])
+    bracket = (found[1][0], found[2][0]) if found else None
+    wanted = []
+    for cn in GRID[name][receiver_name != "double"]:
+        bits, errors = table.get(cn, [0, 0])
+        near = TARGET / BRACKET <= errors / bits <= TARGET * BRACKET if bits else False
+        if not bits or (bits < MAX_BITS and errors < MIN_ERRORS
+                        and (cn in bracket if bracket else near)):
+            wanted.append(cn)
+    return wanted
+
+
+def range_lines(runs, crossings):
+    """DR-01 figures of the bit-true chain at its run nearest the target C/N
+    (the double-precision crossing plus MARGIN_DB). The specification states
+    no allowance for cells at the 8-bit limit or for LLRs at 0 or 7, so these
+    are figures, not a check."""
+    lines = ["bit-true cell and LLR range nearest the double-precision crossing + 0.5 dB",
+             "configuration  C/N dB   cells  at +-127  cell RMS  CSI (most common)  "
+             "LLR 0    LLR +-7"]
+    for name in CONFIGS:
+        cn = crossings.get((name, "double"))
+        points = sorted({r["cn_db"] for r in runs
+                         if r["config"] == name and "ranges" in r and current(r)})
+        if cn is None or not points:
+            lines.append(f"{name:<14} not measured")
+            continue
+        near = min(points, key=lambda c: abs(c - TARGET_POINT[name]))
+        picked = [r["ranges"] for r in runs if r["config"] == name and r["cn_db"] == near
+                  and "ranges" in r and current(r)]
+        if not picked:
+            lines.append(f"{name:<14} no bit-true run at {near} dB")
+            continue
+        cells = sum(r["cells"] for r in picked)
+        at_limit = sum(r["at_limit"] for r in picked)
+        rms = np.sqrt(sum(r["rms"] ** 2 * r["cells"] for r in picked) / cells)
+        csi = np.sum([r["csi"] for r in picked], axis=0)
+        llr = np.sum([r["llr"] for r in picked], axis=0)
+        lines.append(f"{name:<14} {near:6.2f}  {cells:>7}  {at_limit / (2 * cells):8.2%}  "
+                     f"{rms:8.1f}  {int(np.argmax(csi)):>2} ({csi.max() / cells:.0%})           "
+                     f"{llr[7] / llr.sum():6.1%}  {(llr[0] + llr[14]) / llr.sum():6.1%}")
+    return lines
+
+
+def report(runs):
+    lines = ["configuration  receiver        crossing C/N  bracket (C/N dB, errors)"]
+    crossings = {}
+    estimates = {}
+    for name in CONFIGS:
+        for key in RECEIVERS:
+            table = totals(runs, name, key)
+            found = crossing([(cn, e / b, e) for cn, (b, e) in table.items()])
+            if found is None:
+                lines.append(f"{name:<14} {key:<15} not bracketed")
+            else:
+                cn, low, high = found
+                # the two points of the bracket must each hold MIN_ERRORS
+                enough = min(low[1], high[1]) >= MIN_ERRORS
+                crossings[(name, key)] = cn if enough else None
+                estimates[(name, key)] = cn
+                lines.append(f"{name:<14} {key:<15} {cn:6.2f} dB     {low[0]} ({low[1]}), "
+                             f"{high[0]} ({high[1]}){'' if enough else ', too few errors'}")
+            for cn in sorted(table):
+                bits, errors = table[cn]
+                lines.append(f"    {cn:6.2f} dB  {bits:>10} bits  {errors:>7} errors  "
+                             f"BER {errors / bits:.2e}")
+    lines += range_lines(runs, estimates)
+    for name, cn in TARGET_POINT.items():
+        bits, errors = totals(runs, name, "bittrue").get(cn, [0, 0])
+        if bits:
+            lines.append(f"{name}: bit-true BER at the target C/N {cn} dB: {errors} errors in "
+                         f"{bits} bits ({errors / bits:.2e}), "
+                         f"{'below' if errors / bits < TARGET else 'above'} {TARGET}")
+        else:
+            lines.append(f"{name}: no bit-true run at the target C/N {cn} dB")
+    verdict = True
+    for name in CONFIGS:
+        double, bittrue = crossings.get((name, "double")), crossings.get((name, "bittrue"))
+        if double is None or bittrue is None:
+            lines.append(f"{name}: crossing not measured, FAIL")
+            verdict = False
+            continue
+        loss = bittrue - double
+        ok = loss <= MARGIN_DB
+        verdict &= ok
+        lines.append(f"{name}: bit-true {bittrue:.2f} dB, double {double:.2f} dB, loss "
+                     f"{loss:.2f} dB against {MARGIN_DB} dB, {'meets' if ok else 'FAILS'}")
+    return lines, verdict
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", default="build/ber")
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--config", action="append", choices=sorted(CONFIGS))
+    parser.add_argument("--rounds", type=int, default=16,
+                        help="passes over the points that still lack errors")
+    parser.add_argument("--runs", choices=("all", "double", "bittrue", "target"), default="all",
+                        help="which crossings get runs")
+    parser.add_argument("--seed-base", type=int, default=100000,
+                        help="a different base for a second process on the same folder")
+    args = parser.parse_args()
+    out = pathlib.Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    store = out / "runs.jsonl"
+    runs = load(store)
+    names = args.config or list(CONFIGS)
+    os.environ.setdefault("OMP_NUM_THREADS", "1")
+
+    for _ in range(args.rounds):
+        jobs = []
+        for name in names:
+            kinds = (("double", False, DOUBLE_SYMBOLS), ("bittrue", True, BITTRUE_SYMBOLS))
+            for key, bittrue, symbols in kinds:
+                if args.runs not in ("all", key):
+                    continue
+                for cn in needed(runs, name, key):
+                    done = sum(1 for r in runs if r["config"] == name and r["cn_db"] == cn)
+                    jobs.append((name, cn, args.seed_base + round(cn * 100) * 100 + done,
+                                 symbols, bittrue))
+            cn = TARGET_POINT[name]
+            if args.runs in ("all", "target") and not any(
+                    r["config"] == name and r["cn_db"] == cn and current(r) for r in runs):
+                jobs.append((name, cn, args.seed_base + round(cn * 100) * 100, TARGET_SYMBOLS,
+                             True))
+        if not jobs:
+            break
+        with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
+            for result in pool.map(run_one, *zip(*jobs)):
+                runs.append(result)
+                with store.open("a") as f:
+                    f.write(json.dumps(result) + "\n")
+                print(json.dumps(result), flush=True)
+
+    lines, verdict = report(runs)
+    (out / "ber.txt").write_text("\n".join(lines) + "\n")
+    print("\n".join(lines))
+    if not verdict:
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()
