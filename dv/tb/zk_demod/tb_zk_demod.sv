@@ -92,6 +92,7 @@ module tb_zk_demod;
   // slots are timed on the recovered samples, which run ahead of the input
   // strobes by the case's sampling offset
   int     pacing_ppm = 50;
+  bit     partial_rx = 1'b0;
 
   // stimulus description written by gen.py
   int first_symbol, symbol_samples, sample_count, case_mode, case_gi, slots;
@@ -527,6 +528,8 @@ module tb_zk_demod;
     word[FORCE_GI_LSB+:2] = 2'(case_gi);
     word[FORCE_FRAME_EN] = frame;
     word[FORCE_FRAME_SYMBOL_LSB+:8] = 8'(symbol);
+    word[FORCE_PARTIAL_FLAG] = partial_rx;
+    word[FORCE_PARTIAL_RX] = partial_rx;
     return word;
   endfunction
 
@@ -1376,6 +1379,7 @@ module tb_zk_demod;
 
   `include "zk_demod_boundary.svh"
   `include "zk_demod_topa_tests.svh"
+  `include "tb_zk_demod_partial.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test");
@@ -1428,6 +1432,8 @@ module tb_zk_demod;
       "main_16qam34", "main_64qam78", "acquire_dqpsk13", "acquire_dqpsk_a", "throughput_64qam78":
       test_main();
       "path_echo500", "path_handover", "path_echo813": test_path();
+      "small_main_mode1", "small_main_mode2", "small_main_mode3": test_partial_main();
+      "small_acquire_mode1": test_partial_acquire();
       default:
       if (test_name.substr(0, 4) == "hier_") test_hier();
       else $fatal(1, "unknown test %s", test_name);
