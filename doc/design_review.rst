@@ -26,8 +26,10 @@ not exist yet says so, and the test is in the test plan
      - zk_chest scales Y·conj(H) by a ROM reciprocal of \|H\|² and the cell
        holds the normalized value. The log CSI is only the LLR weight.
      - ``zk_chest`` bench: ``static_high`` and ``fade`` place 16QAM and 64QAM
-       cells on the fixed grid. The BER targets and the noiseless two-path
-       64QAM chain test are not run yet (zk_demap has QPSK only).
+       cells on the fixed grid. ``zk_demod`` ``main_16qam34`` and
+       ``main_64qam78`` decode 13 segments at 20 and 26 dB. The BER target is
+       not met (``make ber``, doc/verification.rst) and the noiseless two-path
+       64QAM chain test is not run.
    * - DR-02 first path
      - With the 0/500-sample 1:1 profile at GI 1/4 the GI correlation is flat,
        so the window sat about 250 samples late and the first path leaked into
@@ -35,8 +37,11 @@ not exist yet says so, and the test is in the test plan
      - high
      - The first and last path of the delay profile place the window. Moves
        are tagged and derotated so time interpolation never mixes positions.
-     - no test yet. The window is not placed from the profile, because
-       zk_chest's path selection is not built (doc/verification.rst).
+     - ``zk_sync`` ``echo500`` (the 0/500 echo at GI 1/4 locks on the
+       leading edge) and ``handover``, ``zk_chest`` ``sdr_11_500_*``,
+       ``sdr_532_*`` and ``echo_mode3``, and in ``tests_long`` ``zk_demod``
+       ``path_echo500``, ``path_handover`` and ``path_echo813``.
+       ``path_echo500`` fails on the model side (doc/verification.rst).
    * - DR-03 integer offset
      - A band-edge correlator sees no edge on the small build or a pruned
        large build, so a 6-carrier offset went undetected and TMCC never
@@ -109,16 +114,17 @@ not exist yet says so, and the test is in the test plan
      - Frame timing can be forced. Targets are measured from the unit boundary
        where the RTL matches the bit-true model, with a clock budget per test.
      - Viterbi occupancy is measured by ``zk_vit`` ``occupancy`` and SDR by
-       ``zk_chest`` ``static_sdr`` and ``doppler_sdr`` on the 0/50 profile.
-       BER and the power target are not measured yet.
+       the six ``zk_chest`` ``sdr_*`` tests. BER is measured by ``make ber``
+       outside CI. The power target is not measured yet.
    * - DR-11 partial power
      - Output pruning alone leaves about 72% of FFT work and zk_sync always
        runs, so the 35% partial-reception target fails.
      - medium
      - Flop-cycles are budgeted per unit, the GI search is gated after lock,
        and the IFFT covers the center segment only in partial reception.
-     - no test yet. Butterfly pruning is not built and the power
-       measurement needs the chain (doc/verification.rst).
+     - ``zk_fft`` ``busy_pruned`` and ``job_narrow`` (butterfly pruning and
+       the N/32 job). The GI-search gating and the chain-level power
+       measurement are not built (doc/verification.rst).
    * - DR-12 RAM port contracts
      - One-per-clock rates were impossible on single-port RAMs, and a ring
        overflow error could not coexist with valid/ready.
@@ -127,14 +133,17 @@ not exist yet says so, and the test is in the test plan
        the FFT readout, and ring overflow is an assertion.
      - ``zk_vit`` bench ``ring_full`` (assertion on a full ring) and
        ``occupancy``, ``zk_tdi`` (4.0 clocks a cell), ``zk_demap``
-       ``throughput_1`` (QPSK). The back-end test at 13 segments 64QAM 7/8
-       at nominal spacing needs the top level and is not run yet.
+       ``throughput_1`` to ``throughput_64qam_six`` (at most 11.96 clocks a
+       64QAM cell). The back-end test at 13 segments 64QAM 7/8 at nominal
+       spacing is ``zk_demod`` ``throughput_64qam78`` in ``tests_long`` and
+       has not run to completion.
    * - DR-13 FFT budget per mode
      - A mode-3 FFT cannot fit in 20% of the mode-1 symbol.
      - low
      - The limit is per mode, with the IFFT under 25% of the symbol.
-     - ``zk_fft`` bench ``busy`` and ``job``, and ``zk_fft_small`` ``small_busy``
-       and ``small_job``
+     - ``zk_fft`` bench ``busy``, ``busy_pruned``, ``job`` and ``job_narrow``
+       (the job offered as zk_chest offers it), and ``zk_fft_small``
+       ``small_busy`` and ``small_job_busy``
    * - DR-14 DQPSK lock
      - A signal with only differential segments never reaches SP lock, so
        TMCC detection, which waited for it, never started. A DQPSK layer A
@@ -144,8 +153,9 @@ not exist yet says so, and the test is in the test plan
        only while a received segment is coherent (doc/acquisition.rst).
      - Unit level only. zk_tmcc takes TMCC items before SP lock
        (``zk_tmcc`` bench) and zk_pilot extracts them with the segment
-       layout unknown (``zk_pilot`` ``mode1_unknown``). The DQPSK-only
-       acquisition in the test plan needs the chain and is not run yet.
+       layout unknown (``zk_pilot`` ``mode1_unknown``). The chain tests
+       ``zk_demod`` ``acquire_dqpsk13`` and ``acquire_dqpsk_a`` are in
+       ``tests_long`` and have not run to completion.
    * - DR-15 window move feedback
      - Derotation hides a window move from the delay profile, so a profile
        read as relative to the present window asked for the same move again
@@ -155,7 +165,9 @@ not exist yet says so, and the test is in the test plan
        zk_sync subtracts the accumulated window offset before a move
        (doc/acquisition.rst).
      - ``zk_sync`` bench ``window_move``: reports of +6, +6 again and -10
-       give moves of +6, none and -16. zk_chest does not report paths yet.
+       give moves of +6, none and -16. Every zk_chest report is checked on
+       the fixed grid by the ``zk_chest`` bench, and ``zk_sync`` ``handover``
+       moves once for a 40-sample late path.
    * - DR-16 slot map source
      - A register commit (such as a change to partial reception) during a
        countdown changed the epoch and took the bank prepared for the
@@ -222,9 +234,12 @@ not exist yet says so, and the test is in the test plan
        late slot of the current output frame, so that frame leaves 59 slots
        early and misaligned.
      - high
-     - zk_ts takes a frame-start packet only in its layer's first slot of the
-       frame and keeps a later one for the next frame (doc/ts.rst). zk_rs
-       still delivers nothing of the first multiplex frame, which
-       doc/verification.rst lists as open.
-     - ``zk_ts`` ``first_frame_missing``, ``zk_demod`` ``main_qpsk12`` and
-       ``main_qpsk23_offsets``; ``main_qpsk12_first`` fails
+     - zk_rs counts a frame start from the first byte of its lock and runs
+       the layer from the deinterleaver fill. Its first packet carries the
+       number of packets skipped (11 on a frame boundary). Every packet
+       carries the frame number counted by zk_pilot, which also numbers
+       zk_ts's output frames, so zk_ts sends packet k of a frame in the
+       layer's slot k (doc/rs.rst, doc/ts.rst).
+     - ``zk_rs`` ``first_frame``, ``zk_ts`` ``part_frame``,
+       ``late_frame_start`` and ``first_frame_missing``, ``zk_demod``
+       ``main_qpsk12_first`` and ``main_qpsk12``

@@ -36,6 +36,12 @@ prints one line per test and a closing ``N passed, N failed`` line. A test
 named in ``dv/known_issues.txt`` is reported on its own line and is not
 counted, and is listed below.
 
+A bench may also have a ``tests_long`` file. Its tests are top-level runs too
+long for CI (up to 100 M clocks). ``make test-long`` runs them with the CI
+tests, and ``python3 dv/run_tests.py zk_demod:<test>`` runs one of them.
+``make ber`` runs the BER measurement of the model (``dv/model/ber.py``),
+which takes hours of CPU and is not run in CI.
+
 ``make lint`` runs ``verilator --lint-only -Wall`` and slang on the top of
 each build, with the waivers in ``rtl/lint.vlt`` and the Makefile (each has its
 reason beside it). ``make elab`` reads each build into Yosys with
@@ -72,12 +78,19 @@ budget is the cycle watchdog of the bench's longest test.
      - every sample to zk_fft against a model of the NCO and resampler, mode
        and GI for all twelve combinations, coarse timing, CFO, tracking at
        +-100 ppm with window slips counted, window moves on the fixed grid,
-       forces, DP reset, lock loss and re-acquisition, impulse detector
+       window placement from the first path with its margin, a 40-sample
+       handover at GI 1/32 (one move, lock held), the 1:1 0/500 echo at GI 1/4
+       locked on the leading edge, forces, DP reset, lock loss and
+       re-acquisition, impulse detector
      - 3 M
    * - ``zk_fft``, ``zk_fft_small``
      - bit-exact against the bit-true model, SQNR against double precision per
-       size and for the IFFT job, busy clocks per mode (DR-13), pruning, mode
-       switches, overrun, both resets mid-symbol
+       size and for the IFFT job, butterfly pruning bit-exact against the
+       chapter's pruning rule and within 0.01 dB of the unpruned SQNR, busy
+       clocks and buffer accesses per mode pruned and unpruned with the N/4 and
+       the narrow N/32 job (DR-13), prune switches between symbols, mode
+       switches, overrun, both resets mid-symbol and in pruned passes, no flop
+       group or buffer enabled while idle
      - 4 M
    * - ``zk_pilot``, ``zk_pilot_small``
      - every carrier, tag, TMCC item, offset, CFO and SFO report and lock
@@ -91,11 +104,17 @@ budget is the cycle watchdog of the bench's longest test.
        reset
      - 4 M
    * - ``zk_chest``, ``zk_chest_small``
-     - every cell bit-exact against the chapter, SDR against the
-       floating-point version of the same estimator at C/N 20 dB (static 0/50
-       and 39.5 Hz Doppler), CSI 0 in deep fades of the estimate and on
-       impulse symbols, DQPSK, modes 2 and 3, pruning, both resets
-     - 0.4 M
+     - every IFFT job point, path report and cell bit-exact against the
+       chapter through profile, threshold, first and last path and filter
+       shift, with threshold changes and a path that crosses the threshold,
+       narrow jobs in pruned ranges, the 813-sample echo in mode 3, SDR against
+       the floating-point version of the same estimator at C/N 20 dB for the
+       0/50, 0/500 and 5:3:2 profiles static and at 39.5 Hz Doppler, the fixed
+       filter on the long profiles, CSI 0 in deep fades of the estimate and on
+       impulse symbols, DQPSK, modes 2 and 3, pruning, both resets. The
+       generator's expected jobs, reports and cells were compared job by job
+       with the separate bit-true model (``test_bittrue_chest``) on five tests
+     - 1.2 M
    * - ``zk_fdi``
      - every output cell and tag for one, two and three layers, partial
        reception, split coherent and differential groups, epoch and mode
@@ -109,10 +128,13 @@ budget is the cycle watchdog of the bench's longest test.
        counts, both resets, small-build sizes
      - 4 M
    * - ``zk_demap``, ``zk_demap_small``
-     - every LLR pair bit-exact for QPSK at each code rate with one and three
-       layers, restarts, parameter changes, backpressure, both resets, tables,
-       clocks per cell
-     - 2 M
+     - every LLR pair bit-exact for QPSK, 16QAM, 64QAM and DQPSK at each code
+       rate, DQPSK in modes 1 to 3 and behind another layer, one and three
+       layers of mixed modulation, restarts, epoch changes between
+       modulations, backpressure, both resets, table writes refused while in
+       use (also during full-rate streaming), frame number and epoch on every
+       step, clocks per cell for each modulation
+     - 1 M
    * - ``zk_vit``, ``zk_vit_small``
      - error-free decoding at each code rate with erasures, bit-exact against
        the bit-true model at moderate C/N, layer contexts under random
@@ -122,7 +144,8 @@ budget is the cycle watchdog of the bench's longest test.
    * - ``zk_rs``, ``zk_rs_small``
      - every byte and flag against reedsolo and the chapter with 0 to 8 and 9
        or more symbol errors, miscorrection, sync lock and its loss, byte
-       deinterleaver fill, restart, tables, both resets, backpressure, bytes
+       deinterleaver fill and the first frame delivered from it
+       (``first_frame``), restart, tables, both resets, backpressure, bytes
        per clock
      - 4 M
    * - ``zk_ts``, ``zk_ts_small``
@@ -131,7 +154,9 @@ budget is the cycle watchdog of the bench's longest test.
        held by one layer while another streams, a full pool, a longer stall
        with counted drops (DR-09),
        DP reset with the sink stalled mid-packet (DR-08, DR-18), bank switches
-       (DR-04, DR-16), late packets, both resets
+       (DR-04, DR-16), late packets, placement by frame number and skip count
+       (``late_frame_start``, ``part_frame``, ``first_frame_missing``), both
+       resets
      - per test, one frame past the last expected packet
    * - ``zk_demod_wiring``, ``zk_demod_wiring_small``
      - outputs quiet and PREADY low through reset, a register read across the
@@ -211,6 +236,10 @@ Formal
    * - ``formal/tdi/tdi.sby`` ``stall``
      - the same with free valid/ready and delays up to 4
      - 56 steps
+   * - ``formal/fft/order.sby``
+     - zk_fft's pruned pass order visits and writes exactly the blocks and
+       outputs that reach the carrier range, for 16- and 32-point transforms
+     - 36 steps
    * - ``formal/mutants/``
      - equivalence of mutant rows that no input can expose
      - see each file
