@@ -75,19 +75,19 @@ the macros.
      - largest stage (ps / fanout)
      - worst path
    * - zk_sync
-     - 41,519
-     - 21,896
+     - 42,872
+     - 22,068
      - 5
-     - 646
-     - 65 / 6
-     - ``i_impulse_threshold`` to ``u_impulse.limit_r``
+     - 485
+     - 69 / 3
+     - ``i_gi_threshold`` to ``u_search.threshold_r``
    * - zk_fft
-     - 22,873
-     - 43,052
+     - 24,511
+     - 43,264
      - 12
-     - 1,087
-     - 74 / 4
-     - ``u_engine.u_twiddle.o_im`` to ``u_engine.u_butterfly.ii_r``
+     - 987
+     - 69 / 4
+     - ``u_engine.u_butterfly.y_im_r`` to ``u_engine.u_butterfly.ir_r``
    * - zk_pilot
      - 78,608
      - 40,252
@@ -103,12 +103,12 @@ the macros.
      - 68 / 7
      - ``u_detect.s3_previous_r`` to ``u_detect.s4_real_r``
    * - zk_chest
-     - 74,756
-     - 56,568
-     - 14
-     - 959
-     - 67 / 5
-     - ``u_equalize.n_r`` to ``u_equalize.rounded_im_r``
+     - 126,856
+     - 66,223
+     - 15
+     - 581
+     - 64 / 1
+     - ``i_path_threshold`` to ``u_profile.limit_high_r``
    * - zk_fdi
      - 7,729
      - 24,567
@@ -124,12 +124,12 @@ the macros.
      - 235 / 1
      - ``word_new_r`` to ``word_new_r``
    * - zk_demap
-     - 11,128
-     - 1,546
-     - 0
-     - 971
-     - 62 / 3
-     - ``i_param_sets`` to ``o_cell_ready``
+     - 37,177
+     - 15,120
+     - 3
+     - 1,127
+     - 77 / 1
+     - ``i_tbus_req`` to ``u_table.o_qam64_fits``
    * - zk_vit
      - 22,976
      - 36,642
@@ -190,8 +190,16 @@ pool moved to linked lists (doc/ts.rst). It passes the memory check: the
 largest writable arrays left for Yosys are the pool's links
 (``u_queue.link_r``, 2,048 bits as mapped) and packet flags
 (``u_queue.flags_r``, 1,792 bits), both built from flops below the 4,096-bit
-limit. It took about 15 minutes on the loaded machine. The zk_demod row is from
-before this change and was not measured again.
+limit. It took about 15 minutes on the loaded machine.
+
+The zk_sync, zk_fft, zk_chest and zk_demap rows were measured again with
+``make synth UNITS=<unit>`` after path selection, window placement from the
+first path, butterfly pruning and the 16QAM, 64QAM and DQPSK demapper were
+added. zk_chest's shifted filter taps form a constant table of 86,016 bits,
+which maps to logic, so ``SYNTH_MEMORY_MAX_BITS`` was raised to 131,072 in
+``syn/config.mk``, and ``syn/summary.py`` still holds every writable memory
+to 4,096 bits. The zk_demod row is from before these changes and was not
+measured again.
 
 zk_sync reports one unconstrained endpoint (``u_search.tolerance_r[1]``),
 which is reached from the reset alone.

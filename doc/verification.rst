@@ -163,21 +163,143 @@ budget is the cycle watchdog of the bench's longest test.
        end of reset, one entry of each table through its window, samples
        reaching zk_sync after DP reset
      - 0.3 M
-   * - ``zk_demod``, ``zk_demod_small``
+   * - ``zk_demod``
      - written from doc/interface.rst and the model without the RTL: every
        register's reset value and access, interrupts, table loading from the
        model's load file with read-back and refused writes, i_rst_n and
        DP_RESET in mid-traffic with a sample and an access in the first cycle
        after each, DP_RESET with the sink stalled mid-packet, random tready
        and stalls, and the main path (13 segments QPSK 1/2 and 2/3, forced
-       parameters and frame timing) against the model's TS, with AXI4-Stream
-       and APB checks in the sink and driver
-     - 26 M
+       parameters and frame timing) against the model's TS from packet 11 of
+       the first multiplex frame, with AXI4-Stream and APB checks in the sink
+       and driver. ``main_qpsk12``, ``main_16qam34`` and ``main_64qam78``
+       also replay the bit-true zk_demap and zk_vit models on the cells and
+       steps each unit saw (``+unit_check``). ``ts_stall_2ms`` stalls the sink
+       for 780,200 clocks with no loss. ``hier_three_layers_mixed`` and
+       ``hier_ppm100`` are described below. In ``tests_long``: every unit
+       boundary against the bit-true chain (``boundary_*``), a stall past the
+       absorbed length, both resets under three-layer traffic, loss of lock,
+       a symbol overrun, path selection (``path_*``), DQPSK acquisition, the
+       zk_vit occupancy at nominal spacing and the longer hierarchical tests
+     - 35 M (CI), 100 M (long)
+   * - ``zk_demod_small``
+     - register map and both resets in mid-traffic, and the main path on
+       partial reception (layer A QPSK 1/2 on the center segment, B on the
+       other 12, forced parameters and frame timing) in mode 2 against the
+       model's TS. Modes 1 and 3 and acquisition with nothing forced but
+       ``PARTIAL_RX`` at a -20-carrier offset (DR-03) are in ``tests_long``
+     - 10 M (CI), 18 M (long)
    * - model self-tests
      - transmit then receive error-free for every mode, GI, modulation and
        rate, interleaver inverses, RS against reedsolo, TMCC round trip,
        channels, switching, and each bit-true model against its chapter
      - 3 minutes each
+
+Top-level hierarchical tests
+----------------------------
+
+The ``hier_*`` tests of the ``zk_demod`` bench run the hierarchical features
+through the whole chain from the model's samples (``gen_hier.py`` and
+``zk_demod_hier_tests.svh``). Samples are 24 clocks apart. Firmware loads the
+model's tables and sets ``TS_START_DELAY`` to cover the slowest layer: one
+packet of its decoded bits plus one Viterbi block fill, plus four symbols.
+Each test compares the TS with the model's from the first error-free data
+packet on, packet by packet in transmit order with the nulls of the slot
+map, and requires the first data packet of its first whole frame to be
+compared. The frame before the first whole one is compared where zk_rs
+delivers it. While a layer refills after a switch, its slots may carry a
+null or an errored packet of the layer, and an error-free packet there must
+still be the one sent.
+
+Every test also watches zk_vit at its ports in ``rtl/zk_demod.sv``. A block
+of a layer is complete when the layer's ring holds its last tail step
+(step 1,088 + 1,024 n, counted from the layer's start), and it leaves as 128
+bytes of that layer in a row. A block of another layer that leaves after a
+block was complete, and was itself completed after it, certainly began after
+it. The test fails when more than two such blocks come before the waiting
+block, when a block leaves before its steps are in the ring, or when bytes
+of two layers mix inside a block. The forced tests also compare
+``o_bank_sleep`` of zk_tdi with the banks that the layers' delays use
+(doc/tdi.rst) once the compared frame has begun.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 10 10
+
+   * - test
+     - stimulus and checks
+     - clocks
+     - run by
+   * - ``hier_three_layers``
+     - mode 1 GI 1/8, partial reception: A QPSK 2/3 on segment 0, B QPSK
+       1/2 on 6, C QPSK 3/4 on 6, I = 0, forced parameters and frame
+       timing. Multiplex frame 1 whole, the zk_vit bound.
+     - 26 M
+     - ``make test-long``
+   * - ``hier_three_layers_full``
+     - the same layers without partial reception
+     - 26 M
+     - ``make test-long``
+   * - ``hier_three_layers_mixed``
+     - A QPSK 2/3, B 16QAM 3/4 on 6 segments, C 64QAM 7/8 on 6, without
+       partial reception, 32 dB
+     - 26 M
+     - ``make test``
+   * - ``hier_ppm100``
+     - 13 segments QPSK 1/2 at GI 1/16 and +100 ppm. Frame 1 whole across
+       the window slips, whose count must be within 10% of one per 10,000
+       samples, all in one direction. Slots are timed on the recovered
+       samples, so packets may leave up to 150 ppm ahead of the input.
+     - 25 M
+     - ``make test``
+   * - ``hier_acquire``
+     - the three-layer case without partial reception and with nothing
+       forced. The locks rise in order and never fall, ``STATUS`` shows the
+       case's mode and GI, ``FRAME_LOCK`` is raised at index 16, then
+       ``PARAM_SWITCH`` at a frame boundary with ``TMCC_CURRENT`` and
+       ``TMCC_INFO`` as sent. No ``LOCK_LOST``, mismatch, overrun, drop or
+       configuration interrupt. Frame 4 whole.
+     - 62 M
+     - ``make test-long``
+   * - ``hier_switch_b``
+     - mode 1 GI 1/32, mode, GI and frame timing forced, the sets from the
+       TMCC. Countdown switch at frame 6 of B from QPSK 1/2 on 6 segments to
+       QPSK 3/4 on 8 (C from 6 to 4). Bank 1 marked for the countdown once
+       the acquired set streams. ``TMCC_NEXT`` before the switch,
+       ``PARAM_SWITCH`` at the wrap with the epoch one up, ``SLOT_SWITCH``
+       and bank 1 active, no ``CFG_SLOT_BANK``. Frames 3 to 5 and 300
+       packets of frame 6, A without loss across the switch.
+     - 67 M
+     - ``make test-long``
+   * - ``hier_switch_b_erased``
+     - the same with the last frame's countdown field sent as 1111 (DR-17)
+     - 67 M
+     - ``make test-long``
+   * - ``hier_switch_b_mixed``
+     - the same switch with B from 16QAM 3/4 to QPSK 2/3 and C 64QAM 3/4
+     - 67 M
+     - ``make test-long``
+   * - ``hier_mode2_ti``
+     - mode 2 GI 1/16: A QPSK 2/3 and C QPSK 5/6 at I = 2, B QPSK 1/2 at
+       I = 0. The first 400 packets of frame 1, bank sleep.
+     - 51 M
+     - ``make test-long``
+   * - ``hier_mode3_ti``
+     - mode 3 GI 1/32: A QPSK 2/3 and C QPSK 1/2 at I = 1, B QPSK 7/8 at
+       I = 0. The first 400 packets of frame 1, bank sleep.
+     - 97 M
+     - ``make test-long``
+   * - ``hier_impulse_i4``
+     - mode 1 I = 4, A QPSK 1/2 and B QPSK 2/3 on 12 segments, a 20 dB
+       impulse over symbols 700 and 701 (DR-05). Frame 1, which holds cells
+       of both symbols, whole and error-free.
+     - 48 M
+     - ``make test-long``
+
+The CI tests of ``zk_demod`` and ``zk_demod_small`` take 6 to 35 M clocks
+each and run in parallel with the other benches. On the 8-core machine,
+``make test`` took about 30 minutes (``.ci/run`` with lint, elab and the
+mutants).
 
 Cover points
 ------------
@@ -259,46 +381,106 @@ built yet.
 
    * - item
      - reason
-   * - delay-profile path selection not built
-     - zk_chest has the fixed frequency filter only and reports no first or
-       last path, so the 0/500 and 5:3:2 SDR cases, DR-02 and the window
-       placement from the profile are not met. The model's fixed-filter
-       figures are -0.4 dB and 3.6 dB SDR on those profiles.
-   * - 16QAM, 64QAM and DQPSK demapping not built
-     - zk_demap decodes QPSK only. Layers of other modulations never start,
-       so the BER targets for 16QAM 3/4 and 64QAM 7/8, DR-01's chain test and
-       every DQPSK case are not run.
-   * - FFT butterfly pruning not built
-     - zk_fft prunes its readout only and the IFFT job is always N/4 points,
-       so the partial-reception power target (DR-11) is expected to fail. It
-       has not been measured.
-   * - targets not measured
-     - BER after Viterbi, the partial-reception power ratio and the zk_vit
-       occupancy at nominal spacing in the whole chain are not measured. The
-       zk_vit occupancy figure is from the unit bench at the configuration's
-       input rate.
-   * - first multiplex frame (DR-23)
-     - ``zk_demod:main_qpsk12_first`` fails. zk_rs counts a frame start only
-       once its byte deinterleaver is full, so nothing of the first multiplex
-       frame after decoding starts is delivered, and the test expects that
-       frame's packets after the fill. The main-path tests from the second
-       frame on pass. Whether zk_rs should deliver the rest of the first
-       frame is open.
-   * - late frame-start packet
-     - A frame-start packet that misses its layer's first slot of its own
-       frame is held for the next frame, so that layer then runs one frame
-       late until it is restarted. A frame number in the packet tag would
-       remove the ambiguity. The output delay register must cover the
-       slowest layer's latency.
-   * - top-level run time
-     - The three main-path tests run 26 million clocks each, about 6 minutes,
-       above the 3-minute aim, because frame 1 ends near symbol 628 at the
-       minimum sample spacing of 24 clocks.
+   * - BER target missed
+     - At the double-precision receiver's crossing of 2x10^-4 plus 0.5 dB
+       (4.2, 13.3 and 20.9 dB for QPSK 1/2, 16QAM 3/4 and 64QAM 7/8, mode 1,
+       GI 1/8, AWGN) the bit-true chain has a BER of 2.7x10^-3, 1.35x10^-3
+       and 1.6x10^-3, with 1,266, 1,884 and 4,005 errors (``make ber``). The
+       bit-true crossings themselves were not found. The double-precision
+       receiver with the unshifted eight-column filter also misses the
+       target, so the channel estimate and the LLR scale (next item) are the
+       places to look.
+   * - CSI and LLR scale
+     - doc/chest.rst gives a normal CSI of 7 or 8, but the large build's
+       cells carry 9 or 10 at the BER conditions, where 48% of 64QAM LLRs
+       sit at +-7, and the small build's cells carry 5 or 6 in modes 1 and 3,
+       where QPSK LLRs are 0 or 1. ``zk_demod_small:small_main_mode1``,
+       ``small_main_mode3`` and ``small_acquire_mode1`` fail for this and
+       only mode 2 decodes on the small build.
+   * - DR-01 clipping
+     - No clipping allowance is specified. At the BER conditions 10%, 3.2%
+       and 1.2% of QPSK, 16QAM and 64QAM cell axis values sit at +-127
+       (``make ber``).
+   * - partial-reception broadcast in full reception
+     - ``zk_demod:hier_three_layers`` fails. The published parameter set
+       carries ``PARTIAL_RX`` as its partial flag, and zk_fdi groups segments
+       by it, so a broadcast with a partial-reception segment received in
+       full deinterleaves segment 0 with the coherent group and no layer
+       decodes. The set needs the transmitted flag for zk_fdi and the
+       receive choice for pruning and zk_tdi.
+   * - COUNTDOWN after a switch
+     - ``zk_demod:hier_switch_b`` fails. ``TMCC_INFO.COUNTDOWN`` reads 0
+       rather than 15 in the first poll after the countdown switch. The TS
+       and the switch itself were right.
+   * - OFFSET_LOCK after a loss
+     - ``zk_demod:lock_loss`` fails. OFFSET_LOCK stays set after GI lock is
+       lost, where doc/acquisition.rst restarts every later stage. zk_pilot
+       has no input that tells it of the loss. Forced frame timing also has
+       to be committed again after a loss, which doc/interface.rst does not
+       say.
+   * - unit boundaries on the chain
+     - ``zk_demod:boundary_qpsk12`` and ``boundary_qpsk23_offsets`` fail
+       since the window is placed from zk_chest's path reports: the replay of
+       the RTL's reports in the bit-true chain does not reproduce the RTL's
+       window moves, so every boundary from zk_sync on differs. Before path
+       selection all nine boundaries matched exactly.
+   * - path_echo500
+     - ``zk_demod:path_echo500`` fails on the model side. The bit-true
+       zk_sync model does not follow the leading-edge timing of doc/sync.rst
+       for guards of 256 samples or more, so the chain has no window offset
+       to compare. The RTL locks, places the window from a report of (-12,
+       488) and its TS matched for the compared packets.
+   * - window moves after a handover
+     - doc/acquisition.rst expects one move, but reports from jobs whose
+       pilot symbols straddle the jump can make more. The RTL moved once in
+       ``path_handover``, and the bit-true chain of an earlier rule moved
+       three times. A first path more than about 43 samples from G/8 on the
+       fixed grid can be read as its alias.
+   * - long-echo SDR
+     - The shifted eight-column filter reaches 11.7 dB (0/500) and 15.2 dB
+       (5:3:2) static at C/N 20 dB, within 1 dB of the floating-point
+       estimator as required, but low for 64QAM on such echoes.
+   * - zk_chest mode input
+     - zk_chest uses ``i_mode`` directly for RAM offsets and the cell index,
+       where doc/chest.rst samples it at each symbol start. A mode change in
+       mid-symbol would move addresses.
+   * - zk_chest large channel values
+     - The normalization shift was computed in 5 bits, so a cell with
+       \|H\|² of 2^25 or more saturated. It is fixed, but no test reaches
+       such a channel estimate.
+   * - long tests not run to completion
+     - ``ts_stall_drop`` ran into its cycle watchdog at 32 M clocks and is
+       listed as failing. ``rst_three_layers``, ``dp_reset_three_layers``,
+       ``overrun``, ``throughput_64qam78``, ``acquire_dqpsk13``,
+       ``acquire_dqpsk_a``, ``hier_switch_b_erased``, ``hier_switch_b_mixed``,
+       ``hier_mode2_ti``, ``hier_mode3_ti`` and ``hier_impulse_i4`` have not
+       run to completion, so DR-05, DR-14 and DR-17 at the chain level, time
+       interleaving in modes 2 and 3 at the top and the zk_vit occupancy at
+       nominal spacing in the chain are not shown. ``hier_three_layers_full``,
+       ``hier_acquire``, ``path_handover`` and ``path_echo813`` passed on
+       trees before the last merges and were not run again.
+   * - first frame after acquisition
+     - After acquisition with nothing forced the first multiplex frame is not
+       delivered at all, where a forced start delivers it from zk_rs's
+       deinterleaver fill.
+   * - power controls
+     - The partial-reception power target is not measured. No testbench
+       count of enabled flop-cycles exists, and the GI search is not gated
+       after lock (DR-11). zk_fft enables no flop group while idle.
+   * - FFT pruning
+     - Pruned outputs are bit-exact with the chapter's pruning rule, not with
+       the unpruned transform, because the block exponent is measured over
+       the values a pruned pass writes. The SQNR of the ten bins around DC
+       was 55.8 dB in a probe on the bit-true model, against 64 to 69 dB
+       elsewhere.
+   * - design review of this release's changes
+     - The frame number in the stream tag, the zk_ts pool in linked lists,
+       the first frame from zk_rs's fill and path selection changed the
+       architecture without an independent review.
    * - top-level control glue
-     - Layer restarts on symbol overrun and on loss of lock, FFT pruning, the
-       zk_ts frame start and the symbol length are made by glue in
-       ``rtl/top`` rather than by a unit, and none of it is exercised beyond
-       reset. The prune margin is a constant 32 carriers.
+     - Layer restarts on symbol overrun and on loss of lock, FFT pruning and
+       the region event are made by ``zk_demod_control`` in ``rtl/top``
+       rather than by a unit. The prune margin is a constant 32 carriers.
    * - zk_rs packet ring
      - The ring holds two packets per layer (374 bytes) rather than the
        architecture's 204, because three layers in bursts reached only 0.49
@@ -314,11 +496,6 @@ built yet.
    * - small-build coverage
      - zk_tdi runs its small-build sizes as a second instance under the large
        package rather than from the small file list.
-   * - zk_ts list flops
-     - The layer lists of the zk_ts packet pool are 7,680 bits of flops, over
-       the 4,096-bit limit above which an array must be a RAM behind
-       ``zk_spram``, so ``make synth`` fails its memory check
-       (doc/synthesis.rst).
    * - timing and layout
      - See doc/synthesis.rst. ``make pnr`` is not set up, and no gate-level
        simulation has been run.

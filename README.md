@@ -20,32 +20,37 @@ small one-segment build (center segment at one eighth of the rate).
 
 All twelve units exist in RTL and are wired in the top module `zk_demod`,
 which passes lint and elaboration on both builds. Each unit has its own bench
-against the bit-true or reference model. The main path runs end to end: on
-the large build, mode 1, GI 1/8, 13 segments of QPSK 1/2 (and 2/3 with a
-carrier offset and +20 ppm), with parameters and frame timing forced by
-register, the TS at `o_ts` equals the model's from the second multiplex frame
-after decoding starts (`zk_demod` `main_qpsk12`, `main_qpsk23_offsets`). The
-first multiplex frame is not delivered. The block is not complete: the
-features below are missing, and doc/verification.rst lists every known
-issue.
+against the bit-true or reference model. On the large build, mode 1, GI 1/8,
+with parameters and frame timing forced by register, 13 segments of QPSK 1/2,
+QPSK 2/3 (with a carrier offset and +20 ppm), 16QAM 3/4 and 64QAM 7/8 decode
+end to end, and the TS at `o_ts` equals the model's from packet 11 of the
+first multiplex frame after decoding starts (`zk_demod` `main_qpsk12_first`)
+and in full from the second (`main_qpsk12`, `main_qpsk23_offsets`,
+`main_16qam34`, `main_64qam78`). Three layers of QPSK, 16QAM and 64QAM share
+the one zk_vit within its service bound (`hier_three_layers_mixed`), and a
++100 ppm sampling offset passes 86 window slips without a TS error
+(`hier_ppm100`). The small build decodes its center segment in mode 2
+(`zk_demod_small` `small_main_mode2`). The block is not complete: the power
+count is not built, several targets are missed or not measured, and
+doc/verification.rst lists every known issue.
 
 | unit | what works today, in its own bench |
 |---|---|
-| zk_sync | Farrow resampler, NCO, GI search for every mode and GI on the large build, CFO, +-100 ppm tracking with window slips, window moves, impulse detector |
-| zk_fft | radix-4/2 engine with block floating point for 256 to 8,192 points, IFFT jobs, readout pruning, overrun |
-| zk_pilot | carrier classification, pilot removal, integer offset (+-32 carriers), SP phase, CPE, CFO and SFO estimates, TMCC and AC extraction |
+| zk_sync | Farrow resampler, NCO, GI search for every mode and GI on the large build, leading-edge timing for long guards, CFO, +-100 ppm tracking with window slips, window placement from the first path, impulse detector |
+| zk_fft | radix-4/2 engine with block floating point for 256 to 8,192 points, butterfly pruning to the center segment, N/4 and narrow N/32 IFFT jobs, overrun, no enable while idle |
+| zk_pilot | carrier classification, pilot removal, integer offset (+-32 carriers), SP phase, CPE, CFO and SFO estimates, TMCC and AC extraction, frame numbers |
 | zk_tmcc | DBPSK combining, sync word, frame lock, parameter sets, countdown flywheel, register commits, epochs |
-| zk_chest | SP time interpolation, fixed frequency filter, equalization with reciprocal normalization, CSI, MER |
+| zk_chest | SP time interpolation, delay profile by IFFT job, path selection with the threshold register, frequency filter shifted to the surviving paths, first and last path to zk_sync, equalization with reciprocal normalization, CSI, MER |
 | zk_fdi | layer division, inverse inter- and intra-segment interleaving |
 | zk_tdi | per-carrier delay lines in banked RAM, restarts, bank sleep |
-| zk_demap | QPSK soft demapping, bit deinterleaving, depuncturing for all rates |
+| zk_demap | QPSK, 16QAM and 64QAM soft demapping, DQPSK differential detection, bit deinterleaving with loaded 64QAM delays, depuncturing for all rates |
 | zk_vit | shared K=7 decoder with per-layer contexts |
-| zk_rs | sync lock, byte deinterleaving, energy-dispersal removal, RS(204,188) |
-| zk_ts | packet queues, slot-map recombination, null insertion, stall catch-up, bank switching |
+| zk_rs | sync lock, byte deinterleaving, first frame from the deinterleaver fill, energy-dispersal removal, RS(204,188) |
+| zk_ts | packet pool in linked lists, slot-map recombination by frame number, null insertion, stall catch-up, bank switching |
 | zk_regs | APB4 registers, interrupts, table windows, shadow commit |
 
-Not built yet: delay-profile path selection in zk_chest, 16QAM, 64QAM and
-DQPSK demapping, and FFT butterfly pruning for partial reception.
+Not built yet: the testbench count of enabled flop-cycles for the power
+target and the GI-search gating after lock.
 
 ## Layout
 
@@ -70,27 +75,40 @@ make test
 
 `make lint`, `make elab`, `make mutants` and `make formal` run the other
 checks, and `.ci/run` installs the Python packages and runs lint, elab, test
-and mutants. doc/verification.rst describes the benches and the test plan.
+and mutants. `make test-long` adds the top-level runs that are too long for
+CI, and `make ber` the BER measurement of the model. doc/verification.rst
+describes the benches, the test plan and the known issues.
 
 ## Measured results
 
 Each figure comes from the bench named, run by `make test` (or
-`make test BENCH=<bench>`). Unit benches use compressed sample spacing.
+`make test BENCH=<bench>`) unless the row names another target. Unit benches
+use compressed sample spacing.
 
 | target | requirement | measured | bench |
 |---|---|---|---|
-| FFT SQNR against double precision | at least 55 dB | 61.3 to 67.1 dB over 256 to 8,192 points, 62.8 dB or more for the IFFT | `zk_fft`, `zk_fft_small` |
-| FFT busy clocks per symbol | at most 20% of the GI 1/32 symbol | 13,786 / 27,478 / 63,069 against 20,275 / 40,550 / 81,101 | `zk_fft` `busy` |
-| FFT with the IFFT job | under 25% of the symbol | 18,586 / 37,018 / 86,196 against 25,344 / 50,688 / 101,376 | `zk_fft` `job` |
+| FFT SQNR against double precision | at least 55 dB | 66.2 to 67.1 dB over the whole band, 60.6 dB or more on pruned ranges, 62.8 dB or more for the IFFT | `zk_fft`, `zk_fft_small` |
+| FFT busy clocks per symbol, modes 1 / 2 / 3 | at most 20,275 / 40,550 / 81,101 | 13,786 / 27,478 / 63,069, pruned 10,177 / 21,973 / 46,524 | `zk_fft` `busy`, `busy_pruned` |
+| FFT with the delay-profile IFFT job | under 25,344 / 50,688 / 101,376 | 19,989 / 39,825 / 91,811 with the N/4 job, pruned 10,726 / 23,301 / 49,132 with the N/32 job | `zk_fft` `job`, `job_narrow` |
 | Viterbi occupancy, 13 segments 64QAM 7/8 GI 1/32 | at most 65% | 58.6% at the configuration's input rate | `zk_vit` `occupancy` |
-| channel-estimation SDR, 0/50 profile at C/N 20 dB | within 1 dB of the floating-point estimator | 24.68 against 24.69 dB static, 24.65 against 24.66 dB at 39.5 Hz | `zk_chest` `static_sdr`, `doppler_sdr` |
-| 2 ms sink stall without loss | no loss at the worst configuration | no loss, with a 12-segment 64QAM 7/8 layer beside a 1-segment QPSK 1/2 layer and at 13 segments 64QAM 7/8 | `zk_ts` `stall_2ms_mixed`, `stall_2ms` |
+| zk_demap rate, 64QAM | one cell per 12 clocks | 9.97 clocks a cell, 11.96 with six delayed branches | `zk_demap` `throughput_64qam`, `throughput_64qam_six` |
+| SDR, 1:1 0/50, mode 1 GI 1/4, C/N 20 dB | within 1 dB of the floating-point estimator | 24.69 against 24.70 dB static, 19.12 against 19.12 dB at 39.5 Hz | `zk_chest` `sdr_11_50_static`, `sdr_11_50_doppler` |
+| SDR, 1:1 0/500 | the same | 11.68 against 11.68 dB static, 12.06 against 12.06 dB at 39.5 Hz | `zk_chest` `sdr_11_500_static`, `sdr_11_500_doppler` |
+| SDR, 5:3:2 0/250/500 | the same | 15.18 against 15.18 dB static, 20.27 against 20.27 dB at 39.5 Hz | `zk_chest` `sdr_532_static`, `sdr_532_doppler` |
+| 2 ms sink stall without loss | no loss at the worst configuration | no loss, with a 12-segment 64QAM 7/8 layer beside a 1-segment QPSK 1/2 layer and at 13 segments 64QAM 7/8; at the top, 301 packets in order across the stall (13 segments QPSK 1/2) | `zk_ts` `stall_2ms_mixed`, `stall_2ms`; `zk_demod` `ts_stall_2ms` |
+| zk_vit service bound at the top | a ready layer waits at most two blocks | at most one block of another layer begun after a complete block, over 2,052 blocks of three layers | `zk_demod` `hier_three_layers_mixed` |
+| BER 2x10^-4 after Viterbi, mode 1 GI 1/8 AWGN | at most 0.5 dB above the double-precision model | not met: at 0.5 dB above the double-precision crossings (3.73, 12.83 and 20.40 dB for QPSK 1/2, 16QAM 3/4 and 64QAM 7/8) the bit-true chain has 2.7x10^-3, 1.35x10^-3 and 1.6x10^-3 | `make ber` (model only, hours of CPU, not in CI) |
+
+Without path selection, the unshifted filter gives -0.34 dB on the 0/500
+profile and 3.59 dB on the 5:3:2 profile (`zk_chest` `fixed_11_500_static`,
+`fixed_532_static`), which is why the filter follows the delay profile.
 
 `make synth` synthesizes each unit and the top for ASAP7 and times them at
-the slow corner before placement. The top has 427,288 cells and 460 macros
-and meets 2,563 ps with 777 ps of slack, and every unit meets it
-(doc/synthesis.rst). The zk_ts pool's layer lists fail the memory check, and
-placement and routing have not been run.
+the slow corner before placement. Every unit meets 2,563 ps, with 581 ps of
+slack for zk_chest and 1,127 ps for zk_demap after this release's changes,
+and zk_ts passes the memory check (doc/synthesis.rst). The top was last
+synthesized before these changes, and placement and routing have not been
+run.
 
-Not measured yet: BER after Viterbi, SDR on the 0/500 and 5:3:2 profiles, and
-the partial-reception power ratio.
+Not measured yet: the partial-reception power ratio, the zk_vit occupancy at
+nominal spacing in the whole chain, and the bit-true BER crossings.
