@@ -104,11 +104,12 @@ profile and 3.59 dB on the 5:3:2 profile (`zk_chest` `fixed_11_500_static`,
 `fixed_532_static`), which is why the filter follows the delay profile.
 
 `make synth` synthesizes each unit and the top for ASAP7 and times them at
-the slow corner before placement. Every unit meets 2,563 ps, with 581 ps of
-slack for zk_chest and 1,127 ps for zk_demap after this release's changes,
-and zk_ts passes the memory check (doc/synthesis.rst). The top was last
-synthesized before these changes, and placement and routing have not been
-run.
+the slow corner before placement. Every unit met 2,563 ps when it was last
+synthesized: zk_sync, zk_fft, zk_chest (581 ps of slack), zk_demap (1,127 ps)
+and zk_ts after this release's changes, the other units before the frame
+number was added to the stream tag. zk_ts now passes the memory check
+(doc/synthesis.rst). The top was last synthesized before these changes, and
+placement and routing have not been run.
 
 Not measured yet: the partial-reception power ratio, the zk_vit occupancy at
 nominal spacing in the whole chain, and the bit-true BER crossings.
