@@ -297,9 +297,10 @@ of two layers mix inside a block. The forced tests also compare
      - ``make test-long``
 
 The CI tests of ``zk_demod`` and ``zk_demod_small`` take 6 to 35 M clocks
-each and run in parallel with the other benches. On the 8-core machine,
-``make test`` took about 30 minutes (``.ci/run`` with lint, elab and the
-mutants).
+each and run in parallel with the other benches. On an otherwise idle
+8-core machine ``.ci/run`` took 34 minutes, of which ``make test`` (368
+tests) took 30 and the mutants 3. About ten of those minutes are the
+Verilator build of the top-level bench.
 
 Cover points
 ------------
