@@ -299,8 +299,8 @@ of two layers mix inside a block. The forced tests also compare
 The CI tests of ``zk_demod`` and ``zk_demod_small`` take 6 to 35 M clocks
 each and run in parallel with the other benches. On an otherwise idle
 8-core machine ``.ci/run`` took 34 minutes, of which ``make test`` (368
-tests) took 30 and the mutants 3. About ten of those minutes are the
-Verilator build of the top-level bench.
+tests) took 30 and the mutants 3. About 14 of those minutes are the
+Verilator builds of the top-level benches.
 
 Cover points
 ------------
