@@ -435,7 +435,8 @@ built yet.
      - doc/acquisition.rst expects one move, but reports from jobs whose
        pilot symbols straddle the jump can make more. The RTL moved once in
        ``path_handover``, and the bit-true chain of an earlier rule moved
-       three times. A first path more than about 43 samples from G/8 on the
+       three times (four moves in all against the RTL's two). A first path
+       more than about 43 samples from G/8 on the
        fixed grid can be read as its alias.
    * - long-echo SDR
      - The shifted eight-column filter reaches 11.7 dB (0/500) and 15.2 dB
@@ -458,8 +459,9 @@ built yet.
        run to completion, so DR-05, DR-14 and DR-17 at the chain level, time
        interleaving in modes 2 and 3 at the top and the zk_vit occupancy at
        nominal spacing in the chain are not shown. ``hier_three_layers_full``,
-       ``hier_acquire``, ``path_handover`` and ``path_echo813`` passed on
-       trees before the last merges and were not run again.
+       ``hier_acquire`` and ``path_echo813`` passed on trees before the last
+       merges and were not run again. ``path_handover`` passes on this tree
+       (one move of +12 after the handover, lock held).
    * - first frame after acquisition
      - After acquisition with nothing forced the first multiplex frame is not
        delivered at all, where a forced start delivers it from zk_rs's
