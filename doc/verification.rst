@@ -434,10 +434,10 @@ built yet.
    * - window moves after a handover
      - doc/acquisition.rst expects one move, but reports from jobs whose
        pilot symbols straddle the jump can make more. The RTL moved once in
-       ``path_handover``, and the bit-true chain of an earlier rule moved
-       three times (four moves in all against the RTL's two). A first path
-       more than about 43 samples from G/8 on the
-       fixed grid can be read as its alias.
+       ``path_handover`` (+12), where the bit-true chain of the same case
+       moves three times (+12, -11, +11) to the same offset of 8. A first
+       path more than about 43 samples from G/8 on the fixed grid can be
+       read as its alias.
    * - long-echo SDR
      - The shifted eight-column filter reaches 11.7 dB (0/500) and 15.2 dB
        (5:3:2) static at C/N 20 dB, within 1 dB of the floating-point
