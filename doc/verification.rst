@@ -451,8 +451,10 @@ built yet.
        \|H\|² of 2^25 or more saturated. It is fixed, but no test reaches
        such a channel estimate.
    * - long tests not run to completion
-     - ``ts_stall_drop`` ran into its cycle watchdog at 32 M clocks and is
-       listed as failing. ``rst_three_layers``, ``dp_reset_three_layers``,
+     - ``ts_stall_drop`` drops and counts 54 packets over a 9.5 M-clock
+       stall, then a packet of the next frame leaves in slot 815 instead of
+       its own slot 1043. Whether zk_ts's catch-up after drops or the test's
+       slot accounting is wrong has not been diagnosed. ``rst_three_layers``, ``dp_reset_three_layers``,
        ``overrun``, ``throughput_64qam78``, ``acquire_dqpsk13``,
        ``acquire_dqpsk_a``, ``hier_switch_b_erased``, ``hier_switch_b_mixed``,
        ``hier_mode2_ti``, ``hier_mode3_ti`` and ``hier_impulse_i4`` have not
