@@ -149,6 +149,41 @@ for mode_code, gi_code, forced in ((0, 1, True), (0, 0, False), (1, 3, True), (0
                    if k + size <= presented[0].size]
         c.check(windows and all(w.size == size for w in windows), f"{label}: window length")
 
+# long guards take the leading edge: a 1:1 echo 500 samples late at GI 1/4
+# puts a plateau over the echo span, and the timing stays on the first path
+mode_code, gi_code = 0, 0
+size, guard, length, _, _ = zs.sizes(mode_code, gi_code)
+i, q, first_guard = ofdm(mode_code, gi_code, 40, cn_db=30.0)
+x = (i + 1j * q).astype(complex)
+x = (x + np.concatenate((np.zeros(500), x[:-500])) * np.exp(2j)) / math.sqrt(2)
+ei = np.clip(np.round(x.real), -2048, 2047).astype(np.int64)
+eq = np.clip(np.round(x.imag), -2048, 2047).astype(np.int64)
+for hysteresis in (4, 1):
+    label = f"echo 0/500 at GI 1/4, hysteresis {hysteresis}"
+    result = zs.Sync(force_mode=0, force_gi=0, lock_hysteresis=hysteresis).run(ei, eq)
+    if starts_ok(result, mode_code, gi_code, first_guard, label) is not None:
+        c.check(not result.losses, f"{label}: losses {result.losses}")
+        c.check(len(result.hypotheses) <= 2, f"{label}: {len(result.hypotheses)} hypotheses")
+
+# without the edge the plateau's peak wanders and the search gives up
+plain = zs.Sync(force_mode=0, force_gi=0, lock_hysteresis=4)
+edge_guard = zs.EDGE_GUARD
+zs.EDGE_GUARD = 1 << 20
+peak_only = plain.run(ei, eq)
+zs.EDGE_GUARD = edge_guard
+c.check(not peak_only.locks or peak_only.losses or len(peak_only.hypotheses) > 2,
+        "echo 0/500 at GI 1/4 is locked on the peak alone, so it does not exercise the edge")
+
+# a single path at GI 1/8 (G = 256) also takes the edge, which stays near
+# the peak of the triangle
+for gi_code in (1, 2):
+    size, guard, length, _, _ = zs.sizes(0, gi_code)
+    i, q, first_guard = ofdm(0, gi_code, 30, cn_db=30.0)
+    result = zs.Sync(force_mode=0, force_gi=gi_code, lock_hysteresis=4).run(i, q)
+    label = f"single path, G = {guard}"
+    if starts_ok(result, 0, gi_code, first_guard, label) is not None:
+        c.check(not result.losses, f"{label}: losses {result.losses}")
+
 # window moves: reports +6, +6 and -10 from the nominal position
 mode_code, gi_code = 0, 1
 size, guard, length, _, _ = zs.sizes(mode_code, gi_code)

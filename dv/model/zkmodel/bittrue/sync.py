@@ -26,6 +26,7 @@ BLOCK = 64
 GOOD_PERIODS = 3
 NOISY_GUARD = 32
 NOISY_LAST_PERIOD = 8
+EDGE_GUARD = 256
 CORDIC_ANGLES = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1)
 BUILDS = {"large": (11, 13, 512), "small": (8, 10, 64)}
 # zk_gi_e codes 0 to 3 are GI 1/4, 1/8, 1/16 and 1/32
@@ -211,6 +212,7 @@ class Result:
     hypotheses: list = field(default_factory=list)
     locks: list = field(default_factory=list)
     losses: list = field(default_factory=list)
+    failed_blocks: list = field(default_factory=list)
 
     def presented(self):
         """(i, q, symbol_start, impulse, move) of the samples on o_td."""
@@ -283,7 +285,7 @@ class Sync:
             tol = (guard >> 2) + 2
             s0 = s
 
-            def period(first):
+            def period(first, edge=None):
                 last = first + length
                 if last > count:
                     return None
@@ -292,9 +294,20 @@ class Sync:
                 c_re = wrap(pre_re[idx + 1] - pre_re[low], 28)
                 c_im = wrap(pre_im[idx + 1] - pre_im[low], 28)
                 m = magnitude(c_re, c_im)
-                pk = int(np.argmax(m))
+                peak = int(np.argmax(m))
                 thr = (self.gi_threshold * average_before(last - 1)) >> (14 - g)
-                return pk, int(m[pk]) >= thr, (int(c_re[pk]), int(c_im[pk]))
+                pk = peak
+
+                # leading edge on long guards: first position at half the
+                # previous peak, searched from half a period before its pk
+                if edge is not None and guard >= EDGE_GUARD:
+                    previous_pk, previous_peak = edge
+                    order = (previous_pk - (length >> 1) + np.arange(length)) % length
+                    reached = m[order] >= previous_peak >> 1
+                    if reached.any():
+                        pk = int((order[int(np.argmax(reached))] + (guard >> 1)) % length)
+                return (pk, int(m[peak]) >= thr, (int(c_re[peak]), int(c_im[peak])),
+                        int(m[peak]))
 
             def near(a, b):
                 d = (a - b) % length
@@ -308,15 +321,17 @@ class Sync:
             good = 0
             periods = 0
             accepted = None
+            edge = None
             while True:
-                result = period(first)
+                result = period(first, edge)
                 if result is None:
                     break
-                pk, passed, c_pk = result
+                pk, passed, c_pk, peak = result
                 periods += 1
                 first += length
                 if not passed:
                     break
+                edge = (pk, peak)
                 if reference is None:
                     reference, good = pk, 0
                 elif near(pk, reference):
@@ -340,6 +355,7 @@ class Sync:
 
             # locked from the sample after the accepting one
             pk, c_pk = accepted
+            edge = (pk, peak)
             t0 = (pk + 1) % length
             w0 = guard - (guard >> 3)
             z = cordic(c_pk[0], c_pk[1])
@@ -398,13 +414,15 @@ class Sync:
 
                 # lock monitor at the end of each period
                 if s == period_first + length:
-                    result = period(period_first)
+                    result = period(period_first, edge)
                     period_first += length
-                    pk, passed, _ = result
+                    pk, passed, _, peak = result
+                    edge = (pk, peak)
                     if passed and near(pk, previous_peak):
                         failures = 0
                     else:
                         failures += 1
+                        out.failed_blocks.append(s - 1)
                     if passed:
                         previous_peak = pk
                     if failures >= self.lock_hysteresis:
