@@ -67,12 +67,10 @@ def generate(test, out, helpers):
     (out / "known.ts").write_text("\n".join(rows) + "\n")
 
     # window moves of the bit-true chain with path selection over the first
-    # symbols of the same case
-    # symbols of the same case; without a lock there the bench fails the
+    # symbols of the same samples; without a lock there the bench fails the
     # comparison rather than skipping it
-    short = dict(case, symbols=spec["chain_symbols"])
     try:
-        model = chain.run(short, out / "chain")["summary"]
+        model = chain.run(case, out / "chain", run_symbols=spec["chain_symbols"])["summary"]
         moves = model["window_moves"]
         reports = [(r["symbol"], r["first"], r["last"], r["q"]) for r in model["path_reports"][:4]]
         if model["sync_losses"]:

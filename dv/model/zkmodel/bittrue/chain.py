@@ -202,14 +202,15 @@ class RsLayer:
 def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_QPSK,
                                                bt_demap.MOD_16QAM, bt_demap.MOD_64QAM),
         path_selection=True, cfo_words=0, sfo_words=0, path_reports=None,
-        lock_hysteresis=LOCK_HYSTERESIS_RESET):
+        lock_hysteresis=LOCK_HYSTERESIS_RESET, run_symbols=None):
     """Run the chain on a case (dict, name or path) and write the boundary
     files into the folder `out`. Returns the summary, the decoded bytes,
     codewords and TS frames. demap_built lists the modulations zk_demap may
     start, all four as doc/demap.rst says. The loop words and hysteresis go to
     zk_sync, and path_reports, when given, replace zk_chest's own reports, so
     that a bench can replay what the RTL's loops did (doc/sync.rst, Loop
-    filters)."""
+    filters). run_symbols, when given, keeps only that many symbols of the
+    case's samples, which are those of the whole case, noise included."""
     if build != "large":
         raise ValueError("the chain is assembled for the large build only")
     spec = load_case(case)
@@ -219,12 +220,18 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_
     first = spec.get("first_symbol", 0)
     mode, gi = cfg.mode, cfg.gi
     length = P.symbol_samples(mode, gi)
+    symbols = spec["symbols"]
+    if run_symbols is not None and run_symbols < symbols:
+        symbols = run_symbols
+        samples = samples[:symbols * length]
+        i_in = i_in[:symbols * length]
+        q_in = q_in[:symbols * length]
     size = P.fft_size(mode)
     pset = param_set(cfg)
-    summary = {"case": spec.get("name", "dict"), "first_symbol": first, "symbols": spec["symbols"]}
+    summary = {"case": spec.get("name", "dict"), "first_symbol": first, "symbols": symbols}
     files.write_samples(out / "samples.txt", samples, {"mode": mode, "gi": gi,
                                                              "first_symbol": first,
-                                                         "symbols": spec["symbols"]},
+                                                         "symbols": symbols},
                         reference_power=power)
 
     # sync, driven window by window so that path reports reach it
