@@ -620,10 +620,14 @@ Symbol timing is still found by the zk_sync search. The frame timing gives the
 first window the index of its symbol in the case (global symbol modulo 204),
 and the forced set takes effect at the first frame boundary with epoch 1,
 as doc/tmcc.rst gives it for a commit with ``FRAME_EN`` set. Before that
-boundary every unit sees the empty set of epoch 0. The frequency word, the
-ratio word and the window offset stay at 0, because the loops and the path
-reports are not closed in the chain. The tables are those of
-``apb.all_tables``.
+boundary every unit sees the empty set of epoch 0. The frequency and ratio
+words stay at 0, because the loops are not closed in the chain. The path
+reports of the chain's own zk_chest place the window, each reaching zk_sync
+half a symbol after the window of its job ends. A bench can replace the words
+and the reports with those the RTL produced (``cfo_words``, ``sfo_words`` and
+``path_reports``). ``run_symbols`` limits the run to the first symbols of the
+case's samples, which keep the noise of the whole case. The tables are those
+of ``apb.all_tables``.
 
 .. list-table::
    :header-rows: 1
@@ -712,4 +716,8 @@ reading of doc/sync.rst, the resampler's delay at ratio 0, its error on a
 cubic and the slip counts at +-100 and 37 ppm, the CORDIC angle, lock,
 coarse timing and window spacing for forced and searched mode and GI, the
 window moves +6, none and -16 for reports of +6, +6 and -10, an impulse that
-flags only its own window, and the fractional frequency step at lock.
+flags only its own window, and the fractional frequency step at lock. The
+leading-edge timing is checked on a 1:1 echo 500 samples late at GI 1/4 in
+mode 1 (lock with the coarse timing on the first path and no loss, with a
+lock hysteresis of 4 and of 1), where timing on the peak alone loses the lock, and on a
+single path at G = 256 and 128.
