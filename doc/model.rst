@@ -719,5 +719,5 @@ window moves +6, none and -16 for reports of +6, +6 and -10, an impulse that
 flags only its own window, and the fractional frequency step at lock. The
 leading-edge timing is checked on a 1:1 echo 500 samples late at GI 1/4 in
 mode 1 (lock with the coarse timing on the first path and no loss, with a
-lock hysteresis of 4 and of 1), where timing on the peak alone loses the lock, and on a
-single path at G = 256 and 128.
+lock hysteresis of 4 and of 1), where timing on the peak alone loses the
+lock, and on a single path at G = 256 and 128.
