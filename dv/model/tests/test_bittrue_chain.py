@@ -43,7 +43,9 @@ s = sync_rows[:, 0]
 c.check(np.array_equal(sync_rows[:, 2], samples[s - 2, 0]) and
         np.array_equal(sync_rows[:, 3], samples[s - 2, 1]), "sync output is not the input delayed by 2")
 starts = s[sync_rows[:, 4] == 1]
-c.check(np.all(np.diff(starts) == length), "window starts not N + G apart")
+moves = sync_rows[sync_rows[:, 4] == 1, 6]
+c.check(np.all(np.diff(starts) == length + moves[1:]), "window starts not N + G (+ move) apart")
+c.check(not sync_rows[sync_rows[:, 4] == 0, 6].any(), "a move off a window start")
 position = (starts[0] - 2) % length
 nominal = guard - (guard >> 3)
 c.check(abs(position - nominal) <= (guard >> 2) + 2, f"window start {position} vs {nominal} in the symbol")
