@@ -15,7 +15,7 @@ BUILD = ROOT / "build"
 KNOWN = ROOT / "dv" / "known_issues.txt"
 
 VERILATOR_FLAGS = [
-    "--binary", "--assert", "--timing", "-j", "2",
+    "--binary", "--assert", "--timing",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD",
     "-O2", "--output-split", "20000",
@@ -41,6 +41,14 @@ def read_tests(bench, long=False):
     return tests
 
 
+def budget(plusargs):
+    """The test's clock budget, to start the longest tests first."""
+    for arg in plusargs:
+        if arg.startswith("+budget="):
+            return int(arg.split("=", 1)[1])
+    return 0
+
+
 def read_known():
     known = {}
     if KNOWN.exists():
@@ -53,12 +61,17 @@ def read_known():
     return known
 
 
-def build(bench):
+# the top benches compile far more C++ than the unit benches and end up on
+# the critical path, so they get more compile jobs
+HEAVY_BENCHES = ("zk_demod", "zk_demod_small")
+
+
+def build(bench, jobs=2):
     out = BUILD / bench
     out.mkdir(parents=True, exist_ok=True)
     top_file = BENCHES / bench / "top"
     top = top_file.read_text().strip() if top_file.exists() else f"tb_{bench}"
-    cmd = ["verilator", *VERILATOR_FLAGS, "--top-module", top,
+    cmd = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs), "--top-module", top,
            "--Mdir", str(out / "obj"), "-o", f"../sim_{bench}",
            "-f", str(BENCHES / bench / "bench.f")]
     extra = BENCHES / bench / "verilator.flags"
@@ -142,24 +155,30 @@ def main():
 
     known = read_known()
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        built = dict(zip(wanted, pool.map(build, wanted)))
+    heavy = max(2, args.jobs // 2)
+    order = sorted(wanted, key=lambda b: b not in HEAVY_BENCHES)
     jobs = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for bench, only in wanted.items():
-            ok, log = built[bench]
-            for name, seed, plusargs in read_tests(bench, args.long or bool(only)):
-                if only and name not in only:
-                    continue
+    # a bench's tests start as soon as its own build is done, the longest
+    # budgets first, so the unit benches run while the top benches compile
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as builds, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        if run_model:
+            for script in model_scripts:
+                full = f"model:{script.stem}"
+                jobs.append((full, pool.submit(run_model_test, script, args.timeout)))
+        pending = {builds.submit(build, b, heavy if b in HEAVY_BENCHES else 2): b for b in order}
+        for done in concurrent.futures.as_completed(pending):
+            bench = pending[done]
+            ok, log = done.result()
+            only = wanted[bench]
+            selected = [t for t in read_tests(bench, args.long or bool(only))
+                        if not only or t[0] in only]
+            for name, seed, plusargs in sorted(selected, key=lambda t: -budget(t[2])):
                 full = f"{bench}:{name}"
                 if not ok:
                     results[full] = (False, log, 0.0)
                     continue
                 jobs.append((full, pool.submit(run_one, bench, name, seed, plusargs, args.timeout)))
-        if run_model:
-            for script in model_scripts:
-                full = f"model:{script.stem}"
-                jobs.append((full, pool.submit(run_model_test, script, args.timeout)))
         for full, future in jobs:
             results[full] = future.result()
 
