@@ -149,8 +149,8 @@ for mode_code, gi_code, forced in ((0, 1, True), (0, 0, False), (1, 3, True), (0
                    if k + size <= presented[0].size]
         c.check(windows and all(w.size == size for w in windows), f"{label}: window length")
 
-# long guards take the leading edge: a 1:1 echo 500 samples late at GI 1/4
-# puts a plateau over the echo span, and the timing stays on the first path
+# leading edge on a 1:1 echo 500 samples late at GI 1/4, whose correlation
+# is a plateau over the echo span
 mode_code, gi_code = 0, 0
 size, guard, length, _, _ = zs.sizes(mode_code, gi_code)
 i, q, first_guard = ofdm(mode_code, gi_code, 40, cn_db=30.0)
@@ -165,7 +165,7 @@ for hysteresis in (4, 1):
         c.check(not result.losses, f"{label}: losses {result.losses}")
         c.check(len(result.hypotheses) <= 2, f"{label}: {len(result.hypotheses)} hypotheses")
 
-# without the edge the plateau's peak wanders and the search gives up
+# timing on the peak alone wanders over the plateau and loses the lock
 plain = zs.Sync(force_mode=0, force_gi=0, lock_hysteresis=4)
 edge_guard = zs.EDGE_GUARD
 zs.EDGE_GUARD = 1 << 20

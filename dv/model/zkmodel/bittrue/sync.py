@@ -298,8 +298,7 @@ class Sync:
                 thr = (self.gi_threshold * average_before(last - 1)) >> (14 - g)
                 pk = peak
 
-                # leading edge on long guards: first position at half the
-                # previous peak, searched from half a period before its pk
+                # leading edge on long guards
                 if edge is not None and guard >= EDGE_GUARD:
                     previous_pk, previous_peak = edge
                     order = (previous_pk - (length >> 1) + np.arange(length)) % length
