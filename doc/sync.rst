@@ -286,6 +286,7 @@ threshold, pk is taken from the leading edge of the correlation instead: among
 the positions of the last period whose S reaches Sp >> 1, Sp being the
 previous block's peak S, the first one counted cyclically from the position
 half a period (L >> 1) before the previous block's pk, plus G >> 1, modulo L.
+The previous block is the one just before, whether it passed or not.
 If no position reaches that level, pk is the peak's pc. For one path the
 correlation is a triangle and the edge lies G/2 before its peak, so pk is the
 peak. For a long echo the correlation is a plateau over the echo span, on
