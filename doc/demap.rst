@@ -88,10 +88,12 @@ For QPSK (G = 64) Δ = 256 v, and the rule becomes
 
 A noiseless point (\|v\| = 64) gives 4 at CSI 9, 2 at CSI 8 and saturates at
 CSI 10. The weight 2^c follows \|H\|², which sets the noise variance of the
-equalized cell. The divisor shrinks with the grid step (2^R is proportional
-to G²), so a noiseless point next to a decision threshold gives 4 at CSI 9 in
-every coherent modulation and the cells' usual CSI of 8 to 10 stays inside
-the LLR range. A single divisor for all modulations would leave most bits of
+equalized cell. doc/chest.rst gives a carrier at its symbol's average channel
+power CSI 9 in every build and mode, so the LLR scale does not depend on the
+input level. The divisor shrinks with the grid step (2^R is proportional to
+G²), so a noiseless point next to a decision threshold at the average power
+gives 4 in every coherent modulation, which leaves room up to 7 for carriers
+above the average and for noise. A single divisor for all modulations would leave most bits of
 a noiseless 64QAM cell at 0, and 64QAM 7/8 would not decode at the C/N of its
 BER target.
 
@@ -138,8 +140,9 @@ max-log differences of the two bits are
 and each LLR follows the rule of `Soft demapping`_ with Δk replaced by Dk and
 the weight c = min(c, cp), the smaller CSI of the two cells. With the map
 (1, 7, 3, 5) for (00, 01, 10, 11), D0 = 2 zI and D1 = 2 zQ. A cell on the
-differential grid of doc/chest.rst (RMS amplitude about 90.5, CSI 8) and its
-reference give \|Dk\| of about 11,585 and an LLR of 3 (R = 20).
+differential grid of doc/chest.rst (RMS amplitude about 90.5) and its
+reference give \|Dk\| of about 11,585. Every DQPSK cell carries CSI 8, one code
+below the coherent average, which gives an LLR of 3 (R = 20).
 
 The weight is 0, so every LLR of the cell is 0, when the cell's tag has
 ``valid`` low, when either CSI is 0, and for every cell of a start up to

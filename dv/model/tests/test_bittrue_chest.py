@@ -13,7 +13,7 @@ from zkmodel.bittrue import chest  # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[3]
 BENCH_GEN = ROOT / "dv" / "tb" / "zk_chest" / "gen.py"
-CROSS_TESTS = ["impulse", "dqpsk", "exponent", "pruned_dqpsk"]
+CROSS_TESTS = ["impulse", "dqpsk", "exponent", "pruned_dqpsk", "level_step"]
 PATH_TESTS = ["echo_mode3", "path_cross", "threshold", "echo_pruned", "sdr_11_500_static"]
 
 SINC_ROWS = {1: [-85, 268, -710, 3366, 1628, -510, 190, -51],
@@ -103,7 +103,7 @@ def selection(ck):
              f"pruned job {r}")
 
 
-def stimulus(rng, mode, layers, nsym, channel, exps=None, impulse=(), noise=0.0):
+def stimulus(rng, mode, layers, nsym, channel, exps=None, impulse=(), noise=0.0, level=1.0):
     """Carriers per symbol for a frequency-domain channel, a list of dicts per symbol."""
     S, nc, mu = chest.geometry(mode)
     K = 13 * S + 1
@@ -147,7 +147,7 @@ def stimulus(rng, mode, layers, nsym, channel, exps=None, impulse=(), noise=0.0)
             y = h * x + noise * complex(rng.standard_normal(), rng.standard_normal())
             if n in impulse:
                 y += 4.0 * complex(rng.standard_normal(), rng.standard_normal())
-            v = y * SCALE * 2.0 ** -exps[n]
+            v = y * SCALE * level * 2.0 ** -exps[n]
             carriers.append(dict(c=c, re=int(np.clip(round(v.real), -32768, 32767)),
                                  im=int(np.clip(round(v.imag), -32768, 32767)), kind=kind,
                                  segment=seg, layer=seg_layer[seg], symbol=n % 204,
@@ -201,9 +201,34 @@ def noiseless(ck, rng):
             car = by_index[cell.segment][cell.carrier % 96]
             gi, gq = truth[d][car]
             worst = max(worst, abs(cell.i - gi), abs(cell.q - gq))
-        ck.check(all(c.csi >= 4 for c in cells), f"symbol {d}: CSI of a flat channel")
+        ck.check(all(c.csi == chest.CSI_AVERAGE for c in cells), f"symbol {d}: CSI of a flat channel")
     ck.check(worst <= 2, f"noiseless flat channel: worst point error {worst} LSB")
     ck.check(model.mer == [0, 0, 0], f"MER before 4,096 cells of a layer: {model.mer}")
+
+
+def csi_scale(ck, rng):
+    # a flat channel gives the average code in every mode and at every level, and a band
+    # whose upper half is 6 dB down gives one code above and one below it
+    layers = [(chest.MOD_16QAM, 7), (chest.MOD_QPSK, 6)]
+    for mode in (1, 2, 3):
+        for level_db in (-12, 0, 12):
+            level = 10 ** (level_db / 20)
+            symbols, sets, exps, _ = stimulus(rng, mode, layers, 8, lambda c: 0.8, level=level)
+            _, out = run_model(mode, sets, symbols, exps)
+            codes = sorted({c.csi for cells in out[6:] for c in cells})
+            ck.check(codes == [chest.CSI_AVERAGE], f"mode {mode} level {level_db} dB: CSI {codes}")
+    S = 108
+    symbols, sets, exps, _ = stimulus(rng, 1, layers, 8, lambda c: 1.0 if c < 13 * S // 2 else 0.5)
+    _, out = run_model(1, sets, symbols, exps)
+    low = high = 0
+    for cells in out[6:]:
+        for cell in cells:
+            position = chest.SEG_ORDER.index(cell.segment)
+            if position <= 5:
+                low += cell.csi != chest.CSI_AVERAGE + 1
+            elif position >= 7:
+                high += cell.csi != chest.CSI_AVERAGE - 1
+    ck.check(low == 0 and high == 0, f"6 dB band step: {low} strong and {high} weak cells off their code")
 
 
 def fades_and_dqpsk(ck, rng):
@@ -218,7 +243,7 @@ def fades_and_dqpsk(ck, rng):
     for cells in out[6:]:
         diff = [c for c in cells if c.segment in (0, 1)]
         coh = [c for c in cells if c.segment not in (0, 1)]
-        ck.check(all(c.csi == 8 for c in diff), "CSI of a differential cell")
+        ck.check(all(c.csi == chest.DQPSK_CSI for c in diff), "CSI of a differential cell")
         rms = math.sqrt(np.mean([c.i ** 2 + c.q ** 2 for c in diff]))
         ck.check(52 <= rms <= 105, f"differential RMS amplitude {rms:.1f}")
         ck.check(any(c.csi == 0 for c in coh), "no CSI 0 in the channel's nulls")
@@ -388,6 +413,7 @@ def main():
     shifted_filter(ck)
     selection(ck)
     noiseless(ck, rng)
+    csi_scale(ck, rng)
     fades_and_dqpsk(ck, rng)
     long_echo(ck, rng)
     compact_off_centre(ck, rng)

@@ -35,17 +35,23 @@ KQ = {"qpsk": 15447, "16qam": 17270, "64qam": 17697}
 MER_C = {"qpsk": 6400, "16qam": 6482, "64qam": 6500}
 COHERENT_OTHER = [10, 49, 53]
 DIFF_OTHER = [0, 7, 17, 29, 38, 47, 58, 66, 79, 88, 97, 105]
-FADE_MARGIN_LOG2 = 8.5
+# CSI 0 below 8.5 bits under the reference, checked with one bit of margin
+FADE_BELOW_LOG2 = 9.5
+CSI_AVERAGE = 9
+CSI_BASE_OFFSET = 8 * CSI_AVERAGE + 4 - 16
+NEAR_MEAN_LOG2 = 0.5
 THRESHOLD_13DB = 3285
 THRESHOLD_7DB = 13045
 
 
 def test(seed, nsym, cn_db, paths, layers, tol, doppler=0.0, exps="flat", impulse=(), mode=1,
-         guard=None, reset=None, seg_gain=None, profile=None, ramp=None, thresholds=None, gi=3, offset=0, fixed=False):
+         guard=None, reset=None, seg_gain=None, profile=None, ramp=None, thresholds=None, gi=3, offset=0, fixed=False,
+         levels=None):
     return dict(seed=seed, nsym=nsym, cn_db=cn_db, paths=paths, doppler=doppler, layers=layers,
                 exps=exps, impulse=list(impulse), tol=tol, mode=mode, guard=guard, reset=reset,
                 seg_gain=seg_gain, profile=profile, ramp=ramp,
-                thresholds=thresholds or [(0, THRESHOLD_13DB)], gi=gi, offset=offset, fixed=fixed)
+                thresholds=thresholds or [(0, THRESHOLD_13DB)], gi=gi, offset=offset, fixed=fixed,
+                levels=levels or [(0, 0.0, 0)])
 
 
 TESTS = {
@@ -101,6 +107,15 @@ TESTS = {
                         guard=30),
     "reset_job": test(41, 22, 35.0, [(0, 1.0), (300, 0.8)], [("qpsk", 13)], None,
                       reset=("dp", 10.95)),
+    # input level 12 dB above and below the usual one at a fixed block exponent
+    "level_up": test(42, 14, 45.0, [(0, 1.0), (12, 0.3)], [("16qam", 7), ("qpsk", 6)], 6,
+                     levels=[(0, 12.0, 0)]),
+    "level_down": test(43, 11, 45.0, [(0, 1.0), (90, 0.5)], [("qpsk", 1), ("64qam", 12)], 6, mode=3,
+                       levels=[(0, -12.0, 0)]),
+    # a 12 dB dip of symbol 8 taken by the block exponent, so the other pilots aligned to it give
+    # |H|^2 of 2^25 and more, then a 12 dB step down at a fixed exponent
+    "level_step": test(44, 28, 45.0, [(0, 1.0), (12, 0.3)], [("16qam", 7), ("qpsk", 6)], None,
+                       levels=[(0, 12.0, 0), (8, 0.0, -2), (9, 12.0, 0), (16, 0.0, 0)]),
     "small_m1": test(21, 50, 45.0, [(0, 1.0), (12, 0.5)], [("16qam", 1), ("qpsk", 12)], 6, guard=63),
     "small_m2": test(22, 50, 45.0, [(0, 1.0), (24, 0.5)], [("64qam", 1), ("qpsk", 12)], 6, guard=20,
                      mode=2, exps="vary"),
@@ -110,6 +125,8 @@ TESTS = {
                         reset=("dp", 9.3)),
     "small_echo": test(25, 30, 35.0, [(0, 1.0), (60, 0.7)], [("qpsk", 1), ("qpsk", 12)], None,
                        guard=63),
+    "small_level": test(26, 40, 45.0, [(0, 1.0), (48, 0.5)], [("qpsk", 1), ("16qam", 12)], 6, guard=63,
+                        mode=3, levels=[(0, -12.0, 0), (20, 0.0, 2)]),
 }
 
 
@@ -146,6 +163,13 @@ def layout(layers):
 
 def floor_log2(value):
     return int(value).bit_length() - 1
+
+
+def log8(value):
+    if value <= 0:
+        return 0
+    n = floor_log2(value)
+    return 8 * n + ((value << 3 >> n) - 8)
 
 
 def sat(value, width):
@@ -232,6 +256,12 @@ def main():
         exps = np.resize(np.array([0, 0, 1, 0, -1, 0, 1, 1, 0, -1, 0, 0, 1, 0]), nsym)
     for n in cfg["impulse"]:
         exps[n] = 3
+    gain_db = np.zeros(nsym)
+    exp_offset = np.zeros(nsym, int)
+    for start, level_db, exp_step in cfg["levels"]:
+        gain_db[start:] = level_db
+        exp_offset[start:] = exp_step
+    exps = exps + exp_offset
     sigma = math.sqrt(10 ** (-cfg["cn_db"] / 10) / 2)
 
     # kinds per symbol
@@ -275,7 +305,7 @@ def main():
         y[gain_symbol, segment == gain_segment] *= gain
     for n in cfg["impulse"]:
         y[n] += 4.0 * (rng.standard_normal(K) + 1j * rng.standard_normal(K))
-    v = y * BETA * (2.0 ** -exps)[:, None]
+    v = y * BETA * (10.0 ** (gain_db / 20) * 2.0 ** -exps)[:, None]
     v_re = np.clip(np.round(v.real), -32768, 32767).astype(np.int64)
     v_im = np.clip(np.round(v.imag), -32768, 32767).astype(np.int64)
     impulse = np.zeros(nsym, bool)
@@ -420,11 +450,28 @@ def main():
         return dict(x_re=x_re, x_im=x_im, z_re=z_re, z_im=z_im, exp=int(z_exp), report=report,
                     q_float=None if chosen is None else chosen[2])
 
+    # pilot reference of the CSI per symbol: power and count of the pilot observations
+    pilot_power = np.zeros(nsym, np.int64)
+    pilot_count = np.zeros(nsym, np.int64)
+    for n in range(nsym):
+        obs = in_range & coherent_car & ((kinds[n] == KIND_SP) | (kinds[n] == KIND_CP)) & \
+            (carrier % 12 == 3 * (n % 4))
+        pilot_power[n] = int(np.sum(y_re[n, obs] ** 2 + y_im[n, obs] ** 2))
+        pilot_count[n] = int(np.sum(obs))
+
+    def reference(d):
+        """Newest symbol at or before d + 2, received whole, with the impulse flag clear and a pilot."""
+        src = max(n for n in range(d + 3) if n not in cut and not impulse[n] and pilot_count[n] > 0)
+        base = log8(int(pilot_power[src])) - log8(int(pilot_count[src])) + \
+            16 * (exps[src] - exps[d]) - CSI_BASE_OFFSET
+        mean_log2 = math.log2(4 * pilot_power[src] / pilot_count[src]) + 2 * (exps[src] - exps[d])
+        return base, mean_log2
+
     def seg_power(n, seg):
         sel = in_range & (segment == seg) & (kinds[n] == KIND_DATA)
         return int(np.sum(y_re[n, sel] ** 2 + y_im[n, sel] ** 2))
 
-    def coherent_cell(yr, yi, hr, hi, mod):
+    def coherent_cell(yr, yi, hr, hi, mod, base):
         u = hr * hr + hi * hi
         if u == 0:
             return 0, 0, 0
@@ -435,7 +482,7 @@ def main():
         w = (recip[f] * KQ[mod] + (1 << 14)) >> 15
         cr = int(np.clip((zr * w + (1 << (n + 6))) >> (n + 7), -127, 127))
         ci = int(np.clip((zi * w + (1 << (n + 6))) >> (n + 7), -127, 127))
-        return cr, ci, min(max(n - 9, 0), 15)
+        return cr, ci, min(max((log8(u) - base) >> 3, 0), 15)
 
     def dq_cell(value, t):
         if t > 0:
@@ -448,6 +495,7 @@ def main():
         mer_count = {0: 0, 1: 0, 2: 0}
         mer_reg = {0: 0, 1: 0, 2: 0}
         fades = 0
+        wide = 0
         jobs = []
         q_bit = q_float = 0
         for d in range(first_symbol, nsym - LAG_SYMBOLS):
@@ -464,7 +512,14 @@ def main():
                     q_bit = job["report"][2]
                 if job["q_float"] is not None:
                     q_float = job["q_float"]
-            unit = 4 / 3 * BETA * 2.0 ** -exps[d] / 16
+            unit = 4 / 3 * BETA * 10.0 ** (gain_db[d] / 20) * 2.0 ** -exps[d] / 16
+            if valid:
+                base, ref_log2 = reference(d)
+            # cells near the mean true channel power, on symbols whose pilots all have d's level
+            window = range(max(d - 4, 0), d + LAG_SYMBOLS + 1)
+            steady = all(gain_db[n] == gain_db[d] for n in window)
+            sel = in_range & coherent_car & (kinds[d] == KIND_DATA)
+            mean_h = float(np.mean(np.abs(h[d, sel]) ** 2)) if np.any(sel) else 0.0
             rank = {}
             first = True
             for c in range(c0, c1 + 1):
@@ -480,13 +535,17 @@ def main():
                 fade = int(abs(h[d, c]) ** 2 < 2 ** -9)
                 cell = (0, 0, 0)
                 est_fade = 0
+                near = 0
                 hf = 0j
                 if valid and mod != "dqpsk":
                     cell = coherent_cell(int(y_re[d, c]), int(y_im[d, c]), int(h_re[c]), int(h_im[c]),
-                                         mod)
+                                         mod, base)
                     hf = hest[c]
-                    est_fade = int(abs(hf) ** 2 < 2 ** FADE_MARGIN_LOG2)
+                    est_fade = int(abs(hf) ** 2 < 2 ** (ref_log2 - FADE_BELOW_LOG2))
                     fades += est_fade
+                    wide += int(int(h_re[c]) ** 2 + int(h_im[c]) ** 2 >= 1 << 25)
+                    near = int(steady and not impulse[d] and
+                               abs(math.log2(max(abs(h[d, c]) ** 2, 1e-30) / mean_h)) < NEAR_MEAN_LOG2)
                 elif valid:
                     # a reset keeps the sums, so every symbol received whole counts
                     src = max(n for n in range(d + 3) if n not in cut and not impulse[n])
@@ -515,13 +574,15 @@ def main():
                 rows.append((int(first), d, seg * NC + r, seg, layer, int(impulse[d]), int(valid),
                              int(mod != "dqpsk"), int(grid_pts[d, c].real), int(grid_pts[d, c].imag),
                              ht.real, ht.imag, hf.real, hf.imag, fade, est_fade,
-                             cell[0], cell[1], cell[2]))
+                             cell[0], cell[1], cell[2], near))
                 first = False
-        return rows, mer_reg, fades, jobs
+        return rows, mer_reg, fades, jobs, wide
 
-    rows0, mer0, fades0, jobs0 = stream_rows(0)
+    rows0, mer0, fades0, jobs0, wide0 = stream_rows(0)
+    wide = wide0
     if cfg["reset"] is not None:
-        rows1, mer1, fades1, jobs1 = stream_rows(restart)
+        rows1, mer1, fades1, jobs1, wide1 = stream_rows(restart)
+        wide += wide1
         # a job taken at or after the symbol of the reset is dropped by it
         cut_symbol = cfg["reset"][1] if cfg["reset"][0] == "dp_idle" else int(cfg["reset"][1])
         jobs = [j for j in jobs0 if j["symbol"] < cut_symbol] + jobs1
@@ -540,12 +601,13 @@ def main():
     reports = [(j["report"][0], j["report"][1]) for j in jobs if j["report"] is not None]
     mer = mer1 if cfg["reset"] is not None else mer0
     with open(out / "expected.txt", "w") as f:
-        f.write(f"{len(rows0)} {len(rows1)} {cfg['tol'] if cfg['tol'] is not None else -1}\n")
+        f.write(f"{len(rows0)} {len(rows1)} {cfg['tol'] if cfg['tol'] is not None else -1} {wide}\n")
         for r in rows0 + rows1:
             f.write(" ".join(f"{v:.6f}" if isinstance(v, float) else str(v) for v in r) + "\n")
     (out / "mer.txt").write_text(f"{mer[0]} {mer[1]} {mer[2]}\n")
     print(f"{args.test}: mode {cfg['mode']}, carriers {c0} to {c1}, {len(rows0)} + {len(rows1)} cells, "
-          f"estimate fades {fades1 if cfg['reset'] else fades0}, MER register {mer}")
+          f"estimate fades {fades1 if cfg['reset'] else fades0}, |H|^2 >= 2^25 on {wide} cells, "
+          f"MER register {mer}")
     print(f"{len(jobs)} profile jobs of {job_size} points, {len(reports)} reports, shifts {sorted(set(shifts))}, "
           f"first and last paths {sorted(set(reports))}")
 

@@ -30,6 +30,10 @@ GRID = {MOD_QPSK: (64, 1, 8192, math.sqrt(2)),
         MOD_16QAM: (32, 3, 10240, math.sqrt(10)),
         MOD_64QAM: (16, 7, 10752, math.sqrt(42))}
 
+CSI_AVERAGE = 9
+# 8 CSI_AVERAGE + 4 for rounding, less 16 for the pilot's data-RAM scale (y = P / 2)
+CSI_BASE_OFFSET = 8 * CSI_AVERAGE + 4 - 16
+DQPSK_CSI = 8
 MER_CELLS = 4096
 MER_DB_STEP = 771
 PATH_THRESHOLD_RESET = 3285
@@ -39,6 +43,20 @@ PHASES = 96
 
 def floor_log2(value):
     return int(value).bit_length() - 1
+
+
+def log8(value):
+    """8 log2(value) from the leading one and the three bits below it, 0 for 0."""
+    if value <= 0:
+        return 0
+    n = floor_log2(value)
+    return 8 * n + shift(value, 3 - n) - 8
+
+
+def csi_base(reference, exp):
+    """CSI base of a data symbol of exponent exp from a pilot reference (power, count, exponent)."""
+    power, count, ref_exp = reference
+    return log8(power) - log8(count) + 16 * (ref_exp - exp) - CSI_BASE_OFFSET
 
 
 def sat(value, width):
@@ -116,8 +134,9 @@ def geometry(mode):
     return 108 << mu, 96 << mu, mu
 
 
-def equalize(y_re, y_im, h_re, h_im, modulation):
-    """Coherent cell (i, q, csi) before the impulse and valid rules."""
+def equalize(y_re, y_im, h_re, h_im, modulation, base):
+    """Coherent cell (i, q, csi) before the impulse and valid rules. base is the symbol's CSI
+    base, None when no pilot reference exists."""
     u = h_re * h_re + h_im * h_im
     if u == 0:
         return 0, 0, 0
@@ -128,7 +147,8 @@ def equalize(y_re, y_im, h_re, h_im, modulation):
     w = (RECIP[f] * KQ[modulation] + (1 << 14)) >> 15
     i = clamp((z_re * w + (1 << (n + 6))) >> (n + 7), -127, 127)
     q = clamp((z_im * w + (1 << (n + 6))) >> (n + 7), -127, 127)
-    return i, q, clamp(n - 9, 0, 15)
+    csi = None if base is None else clamp((log8(u) - base) >> 3, 0, 15)
+    return i, q, csi
 
 
 def differential(value, t):
@@ -189,6 +209,7 @@ class Held:
     coherent: dict = field(default_factory=dict)
     power: dict = field(default_factory=dict)
     clear: object = None
+    reference: object = None
 
 
 class Chest:
@@ -247,6 +268,12 @@ class Chest:
         # newest segment powers of a symbol without the impulse flag
         previous = self.held[-1].clear if self.held else None
         sym.clear = previous if sym.impulse else (sym.power, sym.exp)
+
+        # pilot reference of the CSI: power of the pilot observations in the data-RAM scale
+        pilot_power = sum(sym.y[3 * j][0] ** 2 + sym.y[3 * j][1] ** 2 for j in sym.pilot)
+        previous = self.held[-1].reference if self.held else None
+        fresh = not sym.impulse and sym.pilot
+        sym.reference = (pilot_power, len(sym.pilot), sym.exp) if fresh else previous
 
         self.held.append(sym)
         self.arrived += 1
@@ -353,6 +380,8 @@ class Chest:
             complete &= {0}
 
         column_cache = {}
+        reference = self.past(1).reference
+        base = None if reference is None else csi_base(reference, d_sym.exp)
 
         def column(j):
             if j not in column_cache:
@@ -401,10 +430,10 @@ class Chest:
                 if known:
                     h_re = sat((acc[0] + (1 << 13)) >> 14, 15)
                     h_im = sat((acc[1] + (1 << 13)) >> 14, 15)
-                    i, q, csi = equalize(yr, yi, h_re, h_im, mod)
+                    i, q, csi = equalize(yr, yi, h_re, h_im, mod, base)
             else:
                 i, q = self.differential_cell(car.segment, yr, yi, d_sym)
-                csi = 8
+                csi = DQPSK_CSI
             if d_sym.impulse or not valid:
                 csi = 0
 
