@@ -80,7 +80,7 @@ module zk_chest
   logic col_re;
   logic [COL_AW-1:0] col_addr;
   logic [2*P_W-1:0] col_wdata;
-  logic [1:0] mode_shift;
+  logic [1:0] capture_mode_shift;
   logic step_busy;
   logic profile_idle;
   logic [SHIFT_W-1:0] filter_shift;
@@ -118,7 +118,7 @@ module zk_chest
       .o_col_re        (col_re),
       .o_col_addr      (col_addr),
       .o_col_wdata     (col_wdata),
-      .o_mode_shift    (mode_shift),
+      .o_capture_mode_shift(capture_mode_shift),
       .o_busy          (step_busy)
   );
 
@@ -220,7 +220,7 @@ module zk_chest
   assign out_coherent = (out_mod == MOD_QPSK) || (out_mod == MOD_16QAM) || (out_mod == MOD_64QAM);
   assign out_cell = valid_r[4] && step_q[4].has_out && step_q[4].out_whole && word_q[2][WORD_W-1];
   assign rank = (sym_pending_r || rank_segment_r != step_q[4].out_segment) ? '0 : rank_r + 1'b1;
-  assign cell_index = ((13'(step_q[4].out_segment) * 13'd96) << mode_shift) + 13'(rank);
+  assign cell_index = ((13'(step_q[4].out_segment) * 13'd96) << step_q[4].mode_shift) + 13'(rank);
 
   always_ff @(posedge i_clk) begin
     if (!dp_rst_n) begin
@@ -255,10 +255,8 @@ module zk_chest
 
   always_ff @(posedge i_clk) begin
     if (valid_r[0] && step_q[0].has_in) begin
-      square_re_r <= step_q[0].in_data ?
-          unsigned'(22'(step_q[0].in_y.re) * 22'(step_q[0].in_y.re)) : '0;
-      square_im_r <= step_q[0].in_data ?
-          unsigned'(22'(step_q[0].in_y.im) * 22'(step_q[0].in_y.im)) : '0;
+      square_re_r <= unsigned'(22'(step_q[0].in_y.re) * 22'(step_q[0].in_y.re));
+      square_im_r <= unsigned'(22'(step_q[0].in_y.im) * 22'(step_q[0].in_y.im));
     end
     if (valid_r[1] && step_q[1].has_in) begin
       power_r <= SUM_W'(square_re_r) + SUM_W'(square_im_r);
@@ -269,7 +267,7 @@ module zk_chest
   logic [SUM_W-1:0] acc_sum;
   assign acc_restart = step_q[2].col.first || !acc_active_r ||
       (step_q[2].in_segment != acc_segment_r);
-  assign acc_sum = (acc_restart ? '0 : acc_r) + power_r;
+  assign acc_sum = (acc_restart ? '0 : acc_r) + (step_q[2].in_data ? power_r : '0);
 
   always_ff @(posedge i_clk) begin
     if (!dp_rst_n) begin
@@ -299,6 +297,58 @@ module zk_chest
         seg_sum_r[SEG_IDX_W'(step_q[2].in_segment)] <= acc_sum;
         seg_exp_r[SEG_IDX_W'(step_q[2].in_segment)] <= step_q[2].in_exp;
       end
+    end
+  end
+
+  // pilot reference of the CSI, committed at the end of a whole symbol
+  logic [PILOT_SUM_W-1:0] pilot_acc_r;
+  logic [PILOT_COUNT_W-1:0] pilot_count_r;
+  logic [PILOT_SUM_W-1:0] pilot_sum;
+  logic [PILOT_COUNT_W-1:0] pilot_count;
+  logic ref_commit;
+  logic ref_commit_r;
+  logic [PILOT_SUM_W-1:0] ref_sum_r;
+  logic [PILOT_COUNT_W-1:0] ref_count_r;
+  logic signed [EXP_W-1:0] ref_exp_r;
+  logic [LOG8_W-1:0] ref_log_sum_r;
+  logic [LOG8_W-1:0] ref_log_count_r;
+  logic signed [CSI_BASE_W-1:0] csi_base_r;
+
+  assign pilot_sum = (step_q[2].col.first ? '0 : pilot_acc_r) +
+      (step_q[2].in_pilot ? PILOT_SUM_W'(power_r) : '0);
+  assign pilot_count = (step_q[2].col.first ? '0 : pilot_count_r) +
+      PILOT_COUNT_W'(step_q[2].in_pilot);
+  assign ref_commit = valid_r[2] && step_q[2].has_in && step_q[2].in_last &&
+      !step_q[2].in_impulse && (pilot_count != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!dp_rst_n) ref_commit_r <= 1'b0;
+    else ref_commit_r <= ref_commit;
+  end
+
+  // the reference is kept across resets, like the segment powers
+  always_ff @(posedge i_clk) begin
+    if (valid_r[2] && step_q[2].has_in) begin
+      pilot_acc_r   <= pilot_sum;
+      pilot_count_r <= pilot_count;
+    end
+    if (ref_commit) begin
+      ref_sum_r   <= pilot_sum;
+      ref_count_r <= pilot_count;
+      ref_exp_r   <= step_q[2].in_exp;
+    end
+    if (ref_commit_r) begin
+      ref_log_sum_r   <= log8(32'(ref_sum_r));
+      ref_log_count_r <= log8(32'(ref_count_r));
+    end
+  end
+
+  // CSI base of the output symbol, formed at its first step
+  always_ff @(posedge i_clk) begin
+    if (valid_r[4] && step_q[4].col.first) begin
+      csi_base_r <= $signed(CSI_BASE_W'(ref_log_sum_r)) - $signed(CSI_BASE_W'(ref_log_count_r)) +
+          ((CSI_BASE_W'(ref_exp_r) - CSI_BASE_W'(step_q[4].out_exp)) <<< 4) -
+          CSI_BASE_W'(CSI_BASE_OFFSET);
     end
   end
 
@@ -338,7 +388,8 @@ module zk_chest
   logic signed [DQ_W-1:0] dq_t;
   logic [5:0] dq_shift;
   assign dq_exp_diff = DQ_W'(dq_exp) - DQ_W'(step_q[4].out_exp);
-  assign dq_offset   = (dq_exp_diff <<< 1) - $signed(DQ_W'(mode_shift)) - DQ_W'(DQ_CONSTANT);
+  assign dq_offset   = (dq_exp_diff <<< 1) - $signed(DQ_W'(step_q[4].mode_shift)) -
+      DQ_W'(DQ_CONSTANT);
 
   always_ff @(posedge i_clk) begin
     if (valid_r[4]) begin
@@ -360,6 +411,7 @@ module zk_chest
   always_comb begin
     meta = '0;
     meta.out = out_cell;
+    meta.first = step_q[4].col.first;
     meta.coherent = out_coherent;
     meta.erase = step_q[4].out_impulse || !step_q[4].out_valid;
     meta.modulation = out_mod;
@@ -403,6 +455,7 @@ module zk_chest
       .i_taps   (taps),
       .i_y      (y_r),
       .i_meta   (eq_meta_in),
+      .i_csi_base(csi_base_r),
       .o_valid  (eq_valid),
       .o_cell   (eq_cell),
       .o_meta   (eq_meta)
@@ -473,7 +526,7 @@ module zk_chest
   ) u_profile (
       .i_clk           (i_clk),
       .i_rst_n         (dp_rst_n),
-      .i_mode_shift    (mode_shift),
+      .i_mode_shift    (capture_mode_shift),
       .i_gi            (i_gi),
       .i_threshold     (i_path_threshold),
       .i_capture       (capture),

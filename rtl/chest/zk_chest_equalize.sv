@@ -11,6 +11,9 @@ module zk_chest_equalize
     input zk_chest_tap_t  i_taps   [TAPS],
     input zk_chest_y_t    i_y,
     input zk_chest_meta_t i_meta,
+    // loaded by a symbol's first token at stage 9, which follows the load of i_csi_base by
+    // ten clocks, while the next symbol's first token comes at least 18 steps later
+    input logic signed [CSI_BASE_W-1:0] i_csi_base,
 
     output logic           o_valid,
     output zk_cell_t       o_cell,
@@ -182,6 +185,24 @@ module zk_chest_equalize
     if (valid_r[8]) mantissa_r <= normalized[U_W-2-:7];
   end
 
+  // CSI against the symbol's base
+  logic signed [CSI_BASE_W-1:0] csi_base_r;
+  logic signed [CSI_BASE_W:0] csi_level;
+  logic [CELL_CSI_W-1:0] csi_r[5];
+  assign csi_level = $signed({1'b0, CSI_BASE_W'({n_r[1], mantissa_r[6:4]})}) -
+      (CSI_BASE_W + 1)'(csi_base_r);
+  always_ff @(posedge i_clk) begin
+    if (valid_r[9] && meta_r[9].first) csi_base_r <= i_csi_base;
+    if (valid_r[9]) begin
+      if (csi_level < (CSI_BASE_W + 1)'(8)) csi_r[0] <= '0;
+      else if (csi_level >= (CSI_BASE_W + 1)'(8 * 15)) csi_r[0] <= CELL_CSI_W'(15);
+      else csi_r[0] <= CELL_CSI_W'(unsigned'(csi_level >>> 3));
+    end
+    for (int stage = 1; stage < 5; stage++) begin
+      if (valid_r[9+stage]) csi_r[stage] <= csi_r[stage-1];
+    end
+  end
+
   logic [RECIP_W-1:0] recip_r;
   always_ff @(posedge i_clk) begin
     if (valid_r[9]) recip_r <= RECIP[mantissa_r];
@@ -279,9 +300,7 @@ module zk_chest_equalize
       end else begin
         cell_r.i <= sat_cell(rounded_re_r >>> (OUT_SHIFT_W'(n_r[6]) + OUT_SHIFT_W'(unsigned'(7))));
         cell_r.q <= sat_cell(rounded_im_r >>> (OUT_SHIFT_W'(n_r[6]) + OUT_SHIFT_W'(unsigned'(7))));
-        if (meta_r[14].erase || n_r[6] < 5'(unsigned'(CSI_OFFSET))) cell_r.csi <= '0;
-        else if (n_r[6] >= 5'(unsigned'(CSI_OFFSET + 15))) cell_r.csi <= 4'd15;
-        else cell_r.csi <= CELL_CSI_W'(n_r[6] - 5'(unsigned'(CSI_OFFSET)));
+        cell_r.csi <= meta_r[14].erase ? '0 : csi_r[4];
       end
     end
   end

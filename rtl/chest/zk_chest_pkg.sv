@@ -29,8 +29,14 @@ package zk_chest_pkg;
   // output carrier trails the input carrier by this many steps
   localparam int LAG = 16;
 
-  localparam int CSI_OFFSET = 9;
+  // CSI of a carrier at the pilot reference, and the offset of the CSI base
+  localparam int CSI_AVERAGE = 9;
+  localparam int CSI_BASE_OFFSET = 8 * CSI_AVERAGE + 4 - 16;
+  localparam int CSI_BASE_W = 14;
   localparam int DQPSK_CSI = 8;
+  localparam int PILOT_SUM_W = 30;
+  localparam int PILOT_COUNT_W = 9;
+  localparam int LOG8_W = LZ_W + 3;
   localparam int MER_CELLS_LOG2 = 12;
   localparam int FIFO_DEPTH = 32;
 
@@ -87,6 +93,8 @@ package zk_chest_pkg;
     logic                    has_in;
     logic                    in_last;
     logic                    in_data;
+    logic                    in_pilot;
+    logic [1:0]              mode_shift;
     zk_segment_t             in_segment;
     zk_chest_y_t             in_y;
     logic                    in_impulse;
@@ -108,6 +116,7 @@ package zk_chest_pkg;
   // what an output carrier needs besides its arithmetic
   typedef struct packed {
     logic       out;
+    logic       first;
     logic       coherent;
     logic       erase;
     zk_mod_e    modulation;
@@ -122,6 +131,18 @@ package zk_chest_pkg;
       if (value[bit_pos]) index = LZ_W'(unsigned'(bit_pos));
     end
     return index;
+  endfunction
+
+  // 8 log2 from the leading one and the three bits below it, 0 for 0
+  function automatic logic [LOG8_W-1:0] log8(input logic [31:0] value);
+    logic [LZ_W-1:0] index;
+    // only the three bits below the leading one are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [31:0] normalized;
+    /* verilator lint_on UNUSEDSIGNAL */
+    index = msb_index(value);
+    normalized = value << (LZ_W'(unsigned'(31)) - index);
+    return {index, normalized[30:28]};
   endfunction
 
 endpackage

@@ -46,7 +46,7 @@ module zk_chest_step
     output logic [COL_AW-1:0] o_col_addr,
     output logic [ 2*P_W-1:0] o_col_wdata,
 
-    output logic [1:0] o_mode_shift,
+    output logic [1:0] o_capture_mode_shift,
     output logic       o_busy
 );
 
@@ -62,35 +62,26 @@ module zk_chest_step
     ST_DRAIN
   } state_e;
 
-  // mode geometry
+  // mode geometry, i_mode taken as a symbol's first carrier is accepted
+  logic [1:0] start_mode_shift;
+  logic [1:0] accept_mode_shift_r;
+  logic [1:0] mode_shift_r;
   logic [12:0] band_last;
   logic [12:0] addr_base;
   logic [J_W-1:0] col_base;
-  logic [1:0] mode_shift;
   always_comb begin
     case (i_mode)
-      MODE_1: begin
-        band_last  = 13'd1404;
-        mode_shift = 2'd0;
-      end
-      MODE_2: begin
-        band_last  = 13'd2808;
-        mode_shift = 2'd1;
-      end
-      MODE_3: begin
-        band_last  = 13'd5616;
-        mode_shift = 2'd2;
-      end
-      default: begin
-        band_last  = 13'd5616;
-        mode_shift = 2'd2;
-      end
+      MODE_1:  start_mode_shift = 2'd0;
+      MODE_2:  start_mode_shift = 2'd1;
+      MODE_3:  start_mode_shift = 2'd2;
+      default: start_mode_shift = 2'd2;
     endcase
+    band_last = 13'd1404 << accept_mode_shift_r;
     // six segments of 108 << mode, less the largest margin
-    addr_base = SMALL ? (13'd648 << mode_shift) - 13'd63 : '0;
-    col_base  = SMALL ? (12'd216 << mode_shift) - 12'd21 : '0;
+    addr_base = SMALL ? (13'd648 << mode_shift_r) - 13'd63 : '0;
+    col_base  = SMALL ? (12'd216 << mode_shift_r) - 12'd21 : '0;
   end
-  assign o_mode_shift = mode_shift;
+  assign o_capture_mode_shift = start_mode_shift;
 
   // input register
   logic in_valid_r;
@@ -240,18 +231,22 @@ module zk_chest_step
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      accept_capture_r <= 1'b0;
-      accept_shift_r   <= '0;
-      run_capture_r    <= 1'b0;
-      run_shift_r      <= '0;
+      accept_capture_r    <= 1'b0;
+      accept_shift_r      <= '0;
+      accept_mode_shift_r <= '0;
+      run_capture_r       <= 1'b0;
+      run_shift_r         <= '0;
+      mode_shift_r        <= '0;
     end else begin
       if (accept_start) begin
-        accept_capture_r <= o_capture;
-        accept_shift_r   <= i_shift;
+        accept_capture_r    <= o_capture;
+        accept_shift_r      <= i_shift;
+        accept_mode_shift_r <= start_mode_shift;
       end
       if (state_r == ST_PREP2) begin
         run_capture_r <= accept_capture_r;
         run_shift_r   <= accept_shift_r;
+        mode_shift_r  <= accept_mode_shift_r;
       end
     end
   end
@@ -328,6 +323,8 @@ module zk_chest_step
     step_nxt.has_in = (state_r == ST_RUN);
     step_nxt.in_last = (state_r == ST_RUN) && (step_r[12:0] == sym_last_r);
     step_nxt.in_data = (in_tag_r.kind == KIND_DATA);
+    step_nxt.in_pilot = pilot_write;
+    step_nxt.mode_shift = mode_shift_r;
     step_nxt.in_segment = in_tag_r.segment;
     step_nxt.in_y.re = round_data(in_data_r.re);
     step_nxt.in_y.im = round_data(in_data_r.im);

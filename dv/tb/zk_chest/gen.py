@@ -125,7 +125,7 @@ TESTS = {
                         reset=("dp", 9.3)),
     "small_echo": test(25, 30, 35.0, [(0, 1.0), (60, 0.7)], [("qpsk", 1), ("qpsk", 12)], None,
                        guard=63),
-    "small_level": test(26, 40, 45.0, [(0, 1.0), (48, 0.5)], [("qpsk", 1), ("16qam", 12)], 6, guard=63,
+    "small_level": test(26, 40, 45.0, [(0, 1.0), (48, 0.5)], [("qpsk", 1), ("16qam", 12)], None, guard=63,
                         mode=3, levels=[(0, -12.0, 0), (20, 0.0, 2)]),
 }
 
@@ -461,7 +461,10 @@ def main():
 
     def reference(d):
         """Newest symbol at or before d + 2, received whole, with the impulse flag clear and a pilot."""
-        src = max(n for n in range(d + 3) if n not in cut and not impulse[n] and pilot_count[n] > 0)
+        sources = [n for n in range(d + 3) if n not in cut and not impulse[n] and pilot_count[n] > 0]
+        if not sources:
+            return None, None
+        src = max(sources)
         base = log8(int(pilot_power[src])) - log8(int(pilot_count[src])) + \
             16 * (exps[src] - exps[d]) - CSI_BASE_OFFSET
         mean_log2 = math.log2(4 * pilot_power[src] / pilot_count[src]) + 2 * (exps[src] - exps[d])

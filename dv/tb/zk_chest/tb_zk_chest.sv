@@ -3,6 +3,10 @@ module tb_zk_chest;
   import zk_chest_pkg::*;
 
   localparam int RESET_CYCLES = 7;
+  localparam int CSI_AVERAGE = 9;
+  localparam int MIN_NEAR_CELLS = 200;
+  // points are checked where the true |H|^2 in the units of the estimate is 2^12 or more
+  localparam real POINT_MIN_POWER = 4096.0;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -10,6 +14,10 @@ module tb_zk_chest;
   always #1 clk = ~clk;
 
   zk_mode_e mode;
+  zk_mode_e dut_mode;
+  logic [1:0] mode_noise;
+  int mode_scramble;
+  int csi_scale;
   zk_gi_e gi;
   logic [15:0] threshold;
   zk_param_set_t param_sets[2];
@@ -41,7 +49,7 @@ module tb_zk_chest;
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_dp_rst_n      (dp_rst_n),
-      .i_mode          (mode),
+      .i_mode          (dut_mode),
       .i_gi            (gi),
       .i_param_sets    (param_sets),
       .i_fd_valid      (fd_valid),
@@ -98,6 +106,9 @@ module tb_zk_chest;
   int exp_cell_i[];
   int exp_cell_q[];
   int exp_csi[];
+  int exp_near[];
+  int wide_cells;
+  int min_wide;
   int exp_mer[3];
   int reset_kind;
   int reset_at;
@@ -227,8 +238,8 @@ module tb_zk_chest;
     $fclose(fd);
     fd = $fopen("expected.txt", "r");
     if (fd == 0) $fatal(1, "expected.txt missing");
-    code = $fscanf(fd, "%d %d %d", count_before, count_after, tolerance);
-    if (code != 3) $fatal(1, "expected.txt header unparsed");
+    code = $fscanf(fd, "%d %d %d %d", count_before, count_after, tolerance, wide_cells);
+    if (code != 4) $fatal(1, "expected.txt header unparsed");
     out_total = count_before + count_after;
     exp_first = new[out_total];
     exp_symbol = new[out_total];
@@ -249,10 +260,11 @@ module tb_zk_chest;
     exp_cell_i = new[out_total];
     exp_cell_q = new[out_total];
     exp_csi = new[out_total];
+    exp_near = new[out_total];
     for (int n = 0; n < out_total; n++) begin
       code = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d %f %f %f %f %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %f %f %f %f %d %d %d %d %d %d",
           exp_first[n],
           exp_symbol[n],
           exp_index[n],
@@ -271,9 +283,10 @@ module tb_zk_chest;
           exp_est_fade[n],
           exp_cell_i[n],
           exp_cell_q[n],
-          exp_csi[n]
+          exp_csi[n],
+          exp_near[n]
       );
-      if (code != 19) $fatal(1, "expected.txt line %0d unparsed", n);
+      if (code != 20) $fatal(1, "expected.txt line %0d unparsed", n);
     end
     $fclose(fd);
   endtask
@@ -361,6 +374,11 @@ module tb_zk_chest;
   end
 
   always_ff @(posedge clk) cell_ready <= ($urandom_range(99) < ready_pct);
+
+  // with +mode_scramble i_mode is right only while a symbol's first carrier is offered
+  always_ff @(posedge clk) mode_noise <= 2'($urandom_range(3));
+  assign dut_mode = (mode_scramble == 0 || (fd_valid && fd_tag.symbol_start)) ? mode :
+      zk_mode_e'(mode_noise);
 
   // A symbol whose start takes a job is followed by the next symbol only after the report, so
   // every job reports before the next start and its shift applies from the next output symbol.
@@ -510,6 +528,10 @@ module tb_zk_chest;
   int csi_zero_est_fade;
   int csi_zero_impulse;
   int cells_before_reset;
+  longint csi_sum;
+  int csi_cells;
+  longint near_csi_sum;
+  int near_cells;
   always_ff @(posedge clk) begin
     if (!bench_rst_n) begin
       out_pos <= 0;
@@ -521,6 +543,10 @@ module tb_zk_chest;
       csi_zero_est_fade <= 0;
       csi_zero_impulse <= 0;
       cells_before_reset <= 0;
+      csi_sum <= 0;
+      csi_cells <= 0;
+      near_csi_sum <= 0;
+      near_cells <= 0;
     end else if (in_reset) begin
       if (!reset_done && out_pos < count_before) cells_before_reset <= out_pos;
       out_pos <= count_before;
@@ -560,6 +586,16 @@ module tb_zk_chest;
         if (exp_coherent[out_pos] == 0) dqpsk_cells <= dqpsk_cells + 1;
       end
 
+      // CSI scale of coherent cells, and of those near the mean true channel power
+      if (exp_valid[out_pos] != 0 && exp_impulse[out_pos] == 0 && exp_coherent[out_pos] != 0) begin
+        csi_sum <= csi_sum + longint'(cell_data.csi);
+        csi_cells <= csi_cells + 1;
+        if (exp_near[out_pos] != 0) begin
+          near_csi_sum <= near_csi_sum + longint'(cell_data.csi);
+          near_cells <= near_cells + 1;
+        end
+      end
+
       // deep fade of the double-precision estimate
       if (exp_valid[out_pos] != 0 && exp_coherent[out_pos] != 0 && exp_est_fade[out_pos] != 0) begin
         if (cell_data.csi != '0) begin
@@ -583,7 +619,8 @@ module tb_zk_chest;
           automatic int da = di < 0 ? -di : di;
           automatic int db = dq < 0 ? -dq : dq;
           automatic int d = da > db ? da : db;
-          if (d > tolerance && cell_data.csi > 4'd2) begin
+          if (d > tolerance && exp_ht_re[out_pos] * exp_ht_re[out_pos] +
+              exp_ht_im[out_pos] * exp_ht_im[out_pos] >= POINT_MIN_POWER) begin
             $fatal(1, "cell %0d: (%0d, %0d) csi %0d, transmitted (%0d, %0d)", out_pos,
                    int'(cell_data.i), int'(cell_data.q), int'(cell_data.csi), exp_i[out_pos],
                    exp_q[out_pos]);
@@ -603,6 +640,9 @@ module tb_zk_chest;
     if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 80;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 400000;
     if (!$value$plusargs("min_est_fades=%d", min_est_fades)) min_est_fades = 0;
+    if (!$value$plusargs("min_wide=%d", min_wide)) min_wide = 0;
+    mode_scramble = $test$plusargs("mode_scramble");
+    csi_scale = !$test$plusargs("no_csi_scale");
     sdr_target = $test$plusargs("sdr_target");
     load_files();
     for (int j = 0; j < job_count; j++) capture_symbol[job_symbol[j]] = 1'b1;
@@ -644,6 +684,28 @@ module tb_zk_chest;
       $fatal(1, "only %0d cells with a faded estimate, %0d wanted", csi_zero_est_fade,
              min_est_fades);
     end
+    if (wide_cells < min_wide) begin
+      $fatal(1, "%0d cells with |H|^2 of 2^25 or more, %0d wanted", wide_cells, min_wide);
+    end
+    if (csi_cells > 0) begin
+      automatic real mean_all = real'(csi_sum) / real'(csi_cells);
+      automatic real mean_near = near_cells > 0 ? real'(near_csi_sum) / real'(near_cells) : 0.0;
+      $display("mean CSI of %0d coherent cells %0.2f, of %0d cells near the mean channel power %0.2f",
+               csi_cells, mean_all, near_cells, mean_near);
+      // a coherent test without cells near the mean cannot show the scale, so it fails
+      if (csi_scale == 0) begin
+        $display("CSI scale not checked: the unshifted filter drops the far echo from the estimate");
+      end else begin
+        if (near_cells < MIN_NEAR_CELLS) begin
+          $fatal(1, "only %0d cells near the mean channel power", near_cells);
+        end
+        if (mean_near < real'(CSI_AVERAGE) - 0.5 || mean_near > real'(CSI_AVERAGE) + 0.5) begin
+          $fatal(1, "mean CSI %0.2f near the mean channel power, %0d wanted", mean_near,
+                 CSI_AVERAGE);
+        end
+      end
+    end
+    if (wide_cells > 0) $display("cells with |H|^2 of 2^25 or more: %0d", wide_cells);
     for (int layer = 0; layer < 3; layer++) begin
       if (32'(mer[layer]) != exp_mer[layer]) begin
         $fatal(1, "MER of layer %0d is %0d, the chapter's rule gives %0d", layer, mer[layer],
