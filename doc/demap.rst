@@ -67,33 +67,37 @@ third bit of a 64QAM axis is 0 for \|l\| in {1, 7}. For the axis value v
     Δk = min over levels with bit k = 1 of (v - l G)²
        - min over levels with bit k = 0 of (v - l G)²
 
-which is an exact integer. With the cell's CSI c (0 to 15) and the shift R
-of the modulation (21 for QPSK, 19 for 16QAM, 17 for 64QAM and 20 for DQPSK)
-the LLR is
+which is an exact integer. The grid step G is 32 for QPSK and 16QAM and 16 for
+64QAM. The CSI c (0 to 15) counts steps of 1.5 dB, so the weight of a cell is
+2^(c/2), formed as 2^(c >> 1) times a factor f of 128 for an even c and 181
+(128 sqrt(2) rounded) for an odd c. With the shift R of the modulation (17 for
+QPSK and 16QAM, 15 for 64QAM and 18 for DQPSK) the LLR is
 
 .. code-block:: text
 
-    m   = min(7, (|Δk| × 2^c + 2^(R-1)) >> R)
+    m   = min(7, (|Δk| × f × 2^(c >> 1) + 2^(R+6)) >> (R + 7))
     LLR = m for Δk > 0,  -m for Δk < 0,  0 for Δk = 0
 
 so a positive LLR means the bit is more likely 0. CSI 0 gives LLR 0 for every
 bit, and so does a cell whose tag has ``valid`` low. The rounding is
 symmetric, so the LLR of -v is minus the LLR of v, and -8 never occurs.
 
-For QPSK (G = 64) Δ = 256 v, and the rule becomes
+For QPSK (G = 32) Δ = 128 v, and the rule becomes
 
 .. code-block:: text
 
-    m = min(7, (|v| × 2^c + 2^12) >> 13)
+    m = min(7, (|v| × f × 2^(c >> 1) + 2^16) >> 17)
 
-A noiseless point (\|v\| = 64) gives 4 at CSI 9, 2 at CSI 8 and saturates at
-CSI 10. The weight 2^c follows \|H\|², which sets the noise variance of the
-equalized cell. doc/chest.rst gives a carrier at its symbol's average channel
-power CSI 9 in every build and mode, so the LLR scale does not depend on the
-input level. The divisor shrinks with the grid step (2^R is proportional to
-G²), so a noiseless point next to a decision threshold at the average power
-gives 4 in every coherent modulation, which leaves room up to 7 for carriers
-above the average and for noise. A single divisor for all modulations would leave most bits of
+A noiseless point (\|v\| = 32) gives 4 at CSI 14, 3 at CSI 13, 2 at CSI 12
+and 6 at CSI 15. The weight follows \|H\|², which sets the noise variance of
+the equalized cell. doc/chest.rst gives a carrier at its symbol's average
+channel power CSI 14 in every build and mode, so the LLR scale does not depend
+on the input level. The divisor shrinks with the grid step (2^R is
+proportional to G²), so a noiseless point next to a decision threshold at the
+average power gives 4 in every coherent modulation, which leaves room up to 7
+for noise. The hardware multiplies the magnitude 2^(18 - R) \|Δk\| by f in a
+stage of its own and shifts the product right by 24 - (c >> 1) in the next,
+which gives the same LLR. A single divisor for all modulations would leave most bits of
 a noiseless 64QAM cell at 0, and 64QAM 7/8 would not decode at the C/N of its
 BER target.
 
@@ -141,8 +145,8 @@ and each LLR follows the rule of `Soft demapping`_ with Δk replaced by Dk and
 the weight c = min(c, cp), the smaller CSI of the two cells. With the map
 (1, 7, 3, 5) for (00, 01, 10, 11), D0 = 2 zI and D1 = 2 zQ. A cell on the
 differential grid of doc/chest.rst (RMS amplitude about 90.5) and its
-reference give \|Dk\| of about 11,585. Every DQPSK cell carries CSI 8, one code
-below the coherent average, which gives an LLR of 3 (R = 20).
+reference give \|Dk\| of about 11,585. Every DQPSK cell carries CSI 12, 3 dB
+below the coherent average, which gives an LLR of 3 (R = 18).
 
 The weight is 0, so every LLR of the cell is 0, when the cell's tag has
 ``valid`` low, when either CSI is 0, and for every cell of a start up to

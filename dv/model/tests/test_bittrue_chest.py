@@ -13,8 +13,8 @@ from zkmodel.bittrue import chest  # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[3]
 BENCH_GEN = ROOT / "dv" / "tb" / "zk_chest" / "gen.py"
-CROSS_TESTS = ["impulse", "dqpsk", "exponent", "pruned_dqpsk", "level_step"]
-PATH_TESTS = ["echo_mode3", "path_cross", "threshold", "echo_pruned", "sdr_11_500_static"]
+CROSS_TESTS = ["impulse", "dqpsk", "exponent", "pruned_dqpsk"]
+PATH_TESTS = ["echo_mode3", "path_cross", "threshold", "echo_pruned", "sdr_11_500_static", "level_step"]
 
 SINC_ROWS = {1: [-85, 268, -710, 3366, 1628, -510, 190, -51],
              2: [-51, 190, -510, 1628, 3366, -710, 268, -85]}
@@ -30,8 +30,8 @@ def tables(ck):
     ck.check(chest.TAPS[(1, 1)][3:5] == [2731, 1365], "linear taps p=1")
     ck.check(chest.TAPS[(2, 2)][2:4] == [-2731, 6827], "extrapolation taps p=2")
     ck.check(chest.RECIP[0] == 65281 and chest.RECIP[127] == 32832, "reciprocal ROM ends")
-    ck.check(chest.KQ == {1: 15447, 2: 17270, 3: 17697}, f"KQ {chest.KQ}")
-    ck.check(chest.MER_C == {1: 6400, 2: 6482, 3: 6500}, f"MER C {chest.MER_C}")
+    ck.check(chest.KQ == {1: 7723, 2: 17270, 3: 17697}, f"KQ {chest.KQ}")
+    ck.check(chest.MER_C == {1: 5888, 2: 6482, 3: 6500}, f"MER C {chest.MER_C}")
     ck.check(chest.mer_register(0, 1) == 65535, "MER of a zero error sum")
     for mod in (1, 2, 3):
         for mer_db in (12.0, 20.5, 31.0):
@@ -208,7 +208,7 @@ def noiseless(ck, rng):
 
 def csi_scale(ck, rng):
     # a flat channel gives the average code in every mode and at every level, and a band
-    # whose upper half is 6 dB down gives one code above and one below it
+    # whose upper half is 6 dB down gives codes four apart
     layers = [(chest.MOD_16QAM, 7), (chest.MOD_QPSK, 6)]
     for mode in (1, 2, 3):
         for level_db in (-12, 0, 12):
@@ -220,15 +220,18 @@ def csi_scale(ck, rng):
     S = 108
     symbols, sets, exps, _ = stimulus(rng, 1, layers, 8, lambda c: 1.0 if c < 13 * S // 2 else 0.5)
     _, out = run_model(1, sets, symbols, exps)
-    low = high = 0
+    strong, weak = set(), set()
     for cells in out[6:]:
         for cell in cells:
             position = chest.SEG_ORDER.index(cell.segment)
             if position <= 5:
-                low += cell.csi != chest.CSI_AVERAGE + 1
+                strong.add(cell.csi)
             elif position >= 7:
-                high += cell.csi != chest.CSI_AVERAGE - 1
-    ck.check(low == 0 and high == 0, f"6 dB band step: {low} strong and {high} weak cells off their code")
+                weak.add(cell.csi)
+    # four codes for the 6 dB between the halves, the strong one 1.4 codes above the mean
+    ck.check(len(strong) == 1 and len(weak) == 1 and min(strong) - min(weak) == 4
+             and min(strong) in (chest.CSI_AVERAGE, chest.CSI_AVERAGE + 1),
+             f"6 dB band step: strong codes {sorted(strong)}, weak codes {sorted(weak)}")
 
 
 def fades_and_dqpsk(ck, rng):

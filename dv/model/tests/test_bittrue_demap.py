@@ -30,16 +30,17 @@ def soft_rules(ck):
     for v in range(-128, 128):
         for c in range(16):
             general = demap.llr(v, 0, demap.MOD_QPSK, c, 1)
-            m = min(7, (abs(v) * (1 << c) + (1 << 12)) >> 13)
+            factor = (181 if c & 1 else 128) << (c >> 1)
+            m = min(7, (abs(v) * factor + (1 << 16)) >> 17)
             short = m if v > 0 else -m if v < 0 else 0
             bad += general != short
     ck.check(bad == 0, f"QPSK closed form differs from the general rule in {bad} cases")
-    ck.check([demap.llr(64, 0, demap.MOD_QPSK, c, 1) for c in (8, 9, 10)] == [2, 4, 7],
-             "noiseless QPSK LLR at CSI 8, 9, 10")
-    # every coherent nearest-neighbour decision gives 4 at CSI 9
-    ck.check([demap.llr(v, 0, mod, 9, 1) for v, mod in ((64, demap.MOD_QPSK),
+    ck.check([demap.llr(32, 0, demap.MOD_QPSK, c, 1) for c in (12, 13, 14, 15)] == [2, 3, 4, 6],
+             "noiseless QPSK LLR at CSI 12 to 15")
+    # every coherent nearest-neighbour decision gives 4 at CSI 14
+    ck.check([demap.llr(v, 0, mod, 14, 1) for v, mod in ((32, demap.MOD_QPSK),
               (32, demap.MOD_16QAM), (16, demap.MOD_64QAM))] == [4, 4, 4],
-             "noiseless nearest-neighbour LLR at CSI 9")
+             "noiseless nearest-neighbour LLR at CSI 14")
     ck.check(demap.llr(100, 0, demap.MOD_QPSK, 15, 0) == 0, "LLR of an invalid cell")
     for mod in (demap.MOD_16QAM, demap.MOD_64QAM):
         step, mags = demap.AXIS[mod]
@@ -164,10 +165,11 @@ def chain(ck, rng, modulation, rate, qam64_delays=None):
     got = flat[fill + skip:]
     for t, (g1, g2) in enumerate(got, skip):
         k = t % len(mx)
-        want1 = (7 if x[t] == 0 else -7) if mx[k] == "1" else 0
-        want2 = (7 if y[t] == 0 else -7) if my[k] == "1" else 0
-        wrong += (g1, g2) != (want1, want2)
-    ck.check(all(v in (0, 7, -7) for s in flat for v in s), "LLR values")
+        want1 = (1 if x[t] == 0 else -1) if mx[k] == "1" else 0
+        want2 = (1 if y[t] == 0 else -1) if my[k] == "1" else 0
+        wrong += (np.sign(g1), np.sign(g2)) != (want1, want2)
+    # CSI 15 is 1.5 dB above the average, where a noiseless point gives 6 or more
+    ck.check(all(v == 0 or 6 <= abs(v) <= 7 for s in flat for v in s), "LLR values")
     ck.check(len(got) > 100 and wrong == 0,
              f"{NAMES[modulation]} rate {rate}: {wrong} of {len(got)} steps differ after the fill")
     # the first 120 cells leave erasures on every delayed branch
@@ -181,43 +183,43 @@ def contexts(ck, rng):
     model.set_param(1, 0, demap.MOD_QPSK, 4)
     # 64QAM with the cleared delay table (line total 720) cannot start
     model.set_param(0, 2, demap.MOD_64QAM, 0)
-    ck.check(model.cell(0, 0, 0, 1, 64, 64, 8) == [], "waiting layer emitted a step")
-    ck.check(model.cell(0, 1, 0, 0, 64, 64, 8) == [], "an invalid frame start started a layer")
-    ck.check(model.cell(2, 1, 0, 1, 64, 64, 8) == [], "64QAM layer started with a line total of 720")
+    ck.check(model.cell(0, 0, 0, 1, 32, 32, 12) == [], "waiting layer emitted a step")
+    ck.check(model.cell(0, 1, 0, 0, 32, 32, 12) == [], "an invalid frame start started a layer")
+    ck.check(model.cell(2, 1, 0, 1, 32, 32, 12) == [], "64QAM layer started with a line total of 720")
     model.set_param(0, 2, demap.MOD_16QAM, 0)
-    ck.check(model.cell(2, 1, 0, 1, 64, 64, 8) != [] and model.ctx[2].running,
+    ck.check(model.cell(2, 1, 0, 1, 32, 32, 12) != [] and model.ctx[2].running,
              "16QAM layer did not start")
     model.restart(2)
     model.set_param(0, 2, demap.MOD_DQPSK, 0, 0)
-    model.cell(2, 1, 0, 1, 64, 64, 8)
+    model.cell(2, 1, 0, 1, 32, 32, 12)
     ck.check(not model.ctx[2].running, "DQPSK layer without segments started")
     model.set_param(0, 0, demap.MOD_QPSK, 2, 8)
     model.set_param(0, 2, demap.MOD_DQPSK, 0, 6)
-    model.cell(2, 1, 0, 1, 64, 64, 8)
+    model.cell(2, 1, 0, 1, 32, 32, 12)
     ck.check(not model.ctx[2].running, "DQPSK layer past the 13th segment started")
     model.set_param(0, 2, demap.MOD_DQPSK, 0, 5)
-    model.cell(2, 1, 0, 1, 64, 64, 8)
+    model.cell(2, 1, 0, 1, 32, 32, 12)
     ck.check(model.ctx[2].running and (model.ctx[2].base, model.ctx[2].size) == (768, 480),
              "DQPSK layer C on segments 8 to 12")
     model.set_param(0, 0, demap.MOD_QPSK, 2, 7)
-    model.cell(2, 1, 0, 1, 64, 64, 8)
+    model.cell(2, 1, 0, 1, 32, 32, 12)
     ck.check(model.ctx[2].base == 672 and model.ctx[2].count == 1,
              "a moved DQPSK span did not restart the layer")
     model.restart(2)
     model.set_param(0, 0, demap.MOD_QPSK, 2)
-    out = model.cell(0, 1, 0, 1, 64, 64, 8)
+    out = model.cell(0, 1, 0, 1, 32, 32, 12)
     ck.check(out == [(0, 1, 0, 0, 2)], f"first cell of a layer: {out}")
     # b0 is still an erasure from the line, so Y2 is 0 and X3 carries b1
-    out = model.cell(0, 0, 0, 1, 64, -64, 8)
+    out = model.cell(0, 0, 0, 1, 32, -32, 12)
     ck.check(out == [(0, 0, 0, 0, 0), (0, 0, 0, -2, 0)], f"second cell at rate 3/4: {out}")
     # a frame start with a new rate restarts the layer, the held bit dropped
-    out = model.cell(0, 1, 1, 1, 64, 64, 8)
+    out = model.cell(0, 1, 1, 1, 32, 32, 12)
     ck.check(out == [(0, 1, 1, 0, 2)] and model.ctx[0].rate == 4 and model.ctx[0].count == 1,
              f"restart at a rate change: {out}")
     model.set_param(0, 0, demap.MOD_64QAM, 4)
-    ck.check(model.cell(0, 1, 0, 1, 64, 64, 8) == [] and not model.ctx[0].running,
+    ck.check(model.cell(0, 1, 0, 1, 32, 32, 12) == [] and not model.ctx[0].running,
              "a change to a modulation that cannot start does not stop the layer")
-    ck.check(model.cell(5, 1, 0, 1, 64, 64, 8) == [], "cell of a layer above LAYERS")
+    ck.check(model.cell(5, 1, 0, 1, 32, 32, 12) == [], "cell of a layer above LAYERS")
     ck.check(model.table(1, demap.TABLE_QAM64_DELAY, 3, 121) == (1, None), "delay above 120 accepted")
     ck.check(model.table(1, demap.TABLE_QAM64_DELAY, 6, 1) == (1, None), "index 6 accepted")
     ck.check(model.table(1, demap.TABLE_DQPSK_MAP, 2, 0xF5) == (0, None), "DQPSK map write refused")

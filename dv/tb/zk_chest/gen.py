@@ -29,16 +29,17 @@ ORDER = [11, 9, 7, 5, 3, 1, 0, 2, 4, 6, 8, 10, 12]
 BETA = 4096.0
 KIND_DATA, KIND_SP, KIND_CP, KIND_TMCC, KIND_AC = 0, 1, 2, 3, 4
 MOD_CODE = {"dqpsk": 0, "qpsk": 1, "16qam": 2, "64qam": 3}
-GRID = {"qpsk": (64, 1), "16qam": (32, 3), "64qam": (16, 7)}
+GRID = {"qpsk": (32, 1), "16qam": (32, 3), "64qam": (16, 7)}
 NORM = {"qpsk": math.sqrt(2), "16qam": math.sqrt(10), "64qam": math.sqrt(42)}
-KQ = {"qpsk": 15447, "16qam": 17270, "64qam": 17697}
-MER_C = {"qpsk": 6400, "16qam": 6482, "64qam": 6500}
+KQ = {"qpsk": 7723, "16qam": 17270, "64qam": 17697}
+MER_C = {"qpsk": 5888, "16qam": 6482, "64qam": 6500}
 COHERENT_OTHER = [10, 49, 53]
 DIFF_OTHER = [0, 7, 17, 29, 38, 47, 58, 66, 79, 88, 97, 105]
-# CSI 0 below 8.5 bits under the reference, checked with one bit of margin
-FADE_BELOW_LOG2 = 9.5
-CSI_AVERAGE = 9
-CSI_BASE_OFFSET = 8 * CSI_AVERAGE + 4 - 16
+# CSI 0 below 6.75 bits under the reference, checked with one bit of margin
+FADE_BELOW_LOG2 = 7.75
+CSI_AVERAGE = 14
+CSI_BASE_OFFSET = 4 * CSI_AVERAGE + 2 - 16
+DQPSK_CSI = 12
 NEAR_MEAN_LOG2 = 0.5
 THRESHOLD_13DB = 3285
 THRESHOLD_7DB = 13045
@@ -485,7 +486,7 @@ def main():
         w = (recip[f] * KQ[mod] + (1 << 14)) >> 15
         cr = int(np.clip((zr * w + (1 << (n + 6))) >> (n + 7), -127, 127))
         ci = int(np.clip((zi * w + (1 << (n + 6))) >> (n + 7), -127, 127))
-        return cr, ci, min(max((log8(u) - base) >> 3, 0), 15)
+        return cr, ci, min(max((log8(u) - base) >> 2, 0), 15)
 
     def dq_cell(value, t):
         if t > 0:
@@ -554,11 +555,11 @@ def main():
                     src = max(n for n in range(d + 3) if n not in cut and not impulse[n])
                     total = seg_power(src, seg)
                     if total == 0:
-                        cell = (0, 0, 8)
+                        cell = (0, 0, DQPSK_CSI)
                     else:
                         hh = floor_log2(total) + 2 * (exps[src] - exps[d]) - mu - 6
                         t = min(max((hh >> 1) - 6, -7), 10)
-                        cell = (dq_cell(int(y_re[d, c]), t), dq_cell(int(y_im[d, c]), t), 8)
+                        cell = (dq_cell(int(y_re[d, c]), t), dq_cell(int(y_im[d, c]), t), DQPSK_CSI)
                 if impulse[d] or not valid:
                     cell = (cell[0], cell[1], 0)
                 layer = seg_layer[seg]

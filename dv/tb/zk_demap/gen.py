@@ -45,9 +45,9 @@ TABLE_DQPSK_MAP = 5
 LINE = 120
 LINE_DEPTH = 360
 BITS = {MOD_DQPSK: 2, MOD_QPSK: 2, MOD_16QAM: 4, MOD_64QAM: 6}
-GRID = {MOD_QPSK: 64, MOD_16QAM: 32, MOD_64QAM: 16}
+GRID = {MOD_QPSK: 32, MOD_16QAM: 32, MOD_64QAM: 16}
 LEVELS = {MOD_QPSK: (1,), MOD_16QAM: (1, 3), MOD_64QAM: (1, 3, 5, 7)}
-LLR_SHIFT = {MOD_QPSK: 21, MOD_16QAM: 19, MOD_64QAM: 17, MOD_DQPSK: 20}
+LLR_SHIFT = {MOD_QPSK: 17, MOD_16QAM: 17, MOD_64QAM: 15, MOD_DQPSK: 18}
 DQPSK_AMPLITUDE = 90.5
 QAM64_DELAYS = list(tables.QAM64_DELAYS)
 DQPSK_MAP = [step % 8 for step in tables.DQPSK_STEPS]
@@ -127,7 +127,8 @@ class LayerTx:
 def weigh(delta, csi, shift):
     if csi == 0:
         return 0
-    m = min(7, (abs(delta) * (1 << csi) + (1 << (shift - 1))) >> shift)
+    factor = (181 if csi & 1 else 128) << (csi >> 1)
+    m = min(7, (abs(delta) * factor + (1 << (shift + 6))) >> (shift + 7))
     return m if delta > 0 else -m if delta < 0 else 0
 
 
@@ -359,7 +360,7 @@ def interleave_runs(rng, lengths):
     return order
 
 
-def test(layers, cells=3000, sigma=6.0, csi=(7, 9), zero=0.0, invalid=0.0, mode=0,
+def test(layers, cells=3000, sigma=3.0, csi=(12, 15), zero=0.0, invalid=0.0, mode=0,
          segments=None, segments_max=13, qam64=None, **extra):
     return dict(layers=layers, cells=cells, sigma=sigma, csi=csi, zero=zero, invalid=invalid,
                 mode=mode, segments=segments or [1] * len(layers), segments_max=segments_max,
@@ -367,7 +368,7 @@ def test(layers, cells=3000, sigma=6.0, csi=(7, 9), zero=0.0, invalid=0.0, mode=
 
 
 # high-C/N noise per modulation, small enough for error-free hard decisions
-HIGH_SIGMA = {"qpsk": 6.0, "16qam": 4.0, "64qam": 2.5, "dqpsk": 5.0}
+HIGH_SIGMA = {"qpsk": 3.0, "16qam": 4.0, "64qam": 2.5, "dqpsk": 5.0}
 
 TESTS = {}
 for _mod in ("qpsk", "16qam", "64qam", "dqpsk"):
@@ -378,29 +379,29 @@ for _mod in ("qpsk", "16qam", "64qam", "dqpsk"):
         TESTS[_name] = test([(_mod, _rate)], cells=3000 if _mod == "qpsk" else 1600,
                             sigma=HIGH_SIGMA[_mod])
 TESTS.update({
-    "layers3_high": test([("qpsk", "2/3"), ("qpsk", "5/6"), ("qpsk", "1/2")], 2400, csi=(6, 10)),
+    "layers3_high": test([("qpsk", "2/3"), ("qpsk", "5/6"), ("qpsk", "1/2")], 2400, csi=(10, 15)),
     "layers3_random": test([("qpsk", "1/2"), ("qpsk", "3/4"), ("qpsk", "7/8")], 2400, 30.0,
                            (0, 15), 0.05, 0.03),
     "mixed3_high": test([("16qam", "2/3"), ("64qam", "7/8"), ("qpsk", "5/6")], 2000, 2.5,
-                        (7, 10)),
+                        (12, 15)),
     "mixed3_dqpsk": test([("qpsk", "3/4"), ("dqpsk", "1/2"), ("64qam", "3/4")], 2400, 2.5,
-                         (7, 9), segments=[1, 2, 3]),
+                         (12, 14), segments=[1, 2, 3]),
     "mixed3_random": test([("64qam", "1/2"), ("16qam", "3/4"), ("dqpsk", "7/8")], 2400, 12.0,
                           (0, 15), 0.05, 0.03, segments=[2, 3, 1]),
     "dqpsk_mode3": test([("dqpsk", "2/3")], 2400, 5.0, mode=2, segments=[1]),
     "dqpsk_oversize": test([("qpsk", "1/2"), ("dqpsk", "1/2")], 1200, 5.0, segments=[12, 2]),
     "dqpsk_mode2_b": test([("qpsk", "1/2"), ("dqpsk", "3/4")], 2400, 5.0, mode=1,
                           segments=[2, 1]),
-    "restart": test([("qpsk", "1/2"), ("16qam", "3/4"), ("64qam", "7/8")], 3000, 12.0, (3, 11),
+    "restart": test([("qpsk", "1/2"), ("16qam", "3/4"), ("64qam", "7/8")], 3000, 12.0, (6, 15),
                     0.02, 0.02, restarts=6),
     "restart_dqpsk": test([("dqpsk", "1/2"), ("dqpsk", "5/6"), ("qpsk", "3/4")], 3000, 12.0,
-                          (3, 11), 0.02, 0.02, segments=[1, 1, 2], restarts=6),
-    "dp_reset": test([("64qam", "5/6"), ("dqpsk", "2/3"), ("qpsk", "1/2")], 3000, 12.0, (3, 11),
+                          (6, 15), 0.02, 0.02, segments=[1, 1, 2], restarts=6),
+    "dp_reset": test([("64qam", "5/6"), ("dqpsk", "2/3"), ("qpsk", "1/2")], 3000, 12.0, (6, 15),
                      0.02, 0.02, resets=3),
     "param_change": test([("qpsk", "1/2"), ("16qam", "3/4"), ("qpsk", "7/8")], 3000, 12.0,
-                         (3, 11), 0.02, 0.02, params=True),
+                         (6, 15), 0.02, 0.02, params=True),
     "out_stall": test([("64qam", "7/8"), ("qpsk", "1/2"), ("dqpsk", "3/4")], 1200, 12.0,
-                      (3, 11), 0.02, 0.02),
+                      (6, 15), 0.02, 0.02),
     "throughput_1": test([("qpsk", "1/2")], 4000),
     "throughput_3": test([("qpsk", "1/2"), ("qpsk", "3/4"), ("qpsk", "7/8")], 2000),
     "throughput_16qam": test([("16qam", "3/4")], 2000, 4.0),
@@ -414,9 +415,9 @@ TESTS.update({
     "table_streaming": test([("64qam", "7/8")], 2000, 2.5),
     "table": test([("64qam", "1/2"), ("dqpsk", "1/2")], 1200, 2.5, table=True),
     # one layer, for the small build
-    "single_restart": test([("qpsk", "3/4")], 3000, 20.0, (3, 11), 0.02, 0.02, restarts=4),
-    "single_dp_reset": test([("qpsk", "5/6")], 3000, 20.0, (3, 11), 0.02, 0.02, resets=3),
-    "single_64qam_restart": test([("64qam", "2/3")], 3000, 2.5, (3, 11), 0.02, 0.02,
+    "single_restart": test([("qpsk", "3/4")], 3000, 20.0, (6, 15), 0.02, 0.02, restarts=4),
+    "single_dp_reset": test([("qpsk", "5/6")], 3000, 20.0, (6, 15), 0.02, 0.02, resets=3),
+    "single_64qam_restart": test([("64qam", "2/3")], 3000, 2.5, (6, 15), 0.02, 0.02,
                                  restarts=4),
     "single_table": test([("64qam", "1/2")], 1200, 2.5, table=True),
     "single_dqpsk": test([("dqpsk", "7/8")], 2400, 5.0, mode=2, segments_max=1),

@@ -26,14 +26,15 @@ LAYER_NULL = 3
 COHERENT_MODS = (MOD_QPSK, MOD_16QAM, MOD_64QAM)
 
 # grid step G, largest level, mean grid power, scale N
-GRID = {MOD_QPSK: (64, 1, 8192, math.sqrt(2)),
+GRID = {MOD_QPSK: (32, 1, 2048, math.sqrt(2)),
         MOD_16QAM: (32, 3, 10240, math.sqrt(10)),
         MOD_64QAM: (16, 7, 10752, math.sqrt(42))}
 
-CSI_AVERAGE = 9
-# 8 CSI_AVERAGE + 4 for rounding, less 16 for the pilot's data-RAM scale (y = P / 2)
-CSI_BASE_OFFSET = 8 * CSI_AVERAGE + 4 - 16
-DQPSK_CSI = 8
+# CSI in steps of half a bit of log2 |H|^2 (1.5 dB)
+CSI_AVERAGE = 14
+# 4 CSI_AVERAGE + 2 for rounding, less 16 for the pilot's data-RAM scale (y = P / 2)
+CSI_BASE_OFFSET = 4 * CSI_AVERAGE + 2 - 16
+DQPSK_CSI = 12
 MER_CELLS = 4096
 MER_DB_STEP = 771
 PATH_THRESHOLD_RESET = 3285
@@ -147,7 +148,7 @@ def equalize(y_re, y_im, h_re, h_im, modulation, base):
     w = (RECIP[f] * KQ[modulation] + (1 << 14)) >> 15
     i = clamp((z_re * w + (1 << (n + 6))) >> (n + 7), -127, 127)
     q = clamp((z_im * w + (1 << (n + 6))) >> (n + 7), -127, 127)
-    csi = None if base is None else clamp((log8(u) - base) >> 3, 0, 15)
+    csi = None if base is None else clamp((log8(u) - base) >> 2, 0, 15)
     return i, q, csi
 
 

@@ -19,11 +19,13 @@ SEGMENTS = 13
 SEGMENT_CELLS = (96, 192, 384)
 
 # grid step and levels per axis
-AXIS = {MOD_QPSK: (64, (1,)), MOD_DQPSK: (64, (1,)), MOD_16QAM: (32, (1, 3)),
+AXIS = {MOD_QPSK: (32, (1,)), MOD_DQPSK: (64, (1,)), MOD_16QAM: (32, (1, 3)),
         MOD_64QAM: (16, (1, 3, 5, 7))}
 BITS = {MOD_QPSK: 2, MOD_DQPSK: 2, MOD_16QAM: 4, MOD_64QAM: 6}
 # LLR shift R; for the coherent modulations 2^R follows the grid step squared
-SHIFT = {MOD_QPSK: 21, MOD_DQPSK: 20, MOD_16QAM: 19, MOD_64QAM: 17}
+SHIFT = {MOD_QPSK: 17, MOD_DQPSK: 18, MOD_16QAM: 17, MOD_64QAM: 15}
+# weight of CSI c is 2^(c / 2), as 2^(c >> 1) WEIGHT_ODD / 128 for odd c
+WEIGHT_ODD = 181
 
 # transmitted order of a puncture period per rate code
 PUNCTURE = {0: "X1 Y1", 1: "X1 Y1 Y2", 2: "X1 Y1 Y2 X3", 3: "X1 Y1 Y2 X3 Y4 X5",
@@ -58,7 +60,8 @@ def scale(d, csi, modulation):
     if csi == 0:
         return 0
     shift = SHIFT[modulation]
-    m = min(LLR_MAX, (abs(d) * (1 << csi) + (1 << (shift - 1))) >> shift)
+    factor = (WEIGHT_ODD if csi & 1 else 128) << (csi >> 1)
+    m = min(LLR_MAX, (abs(d) * factor + (1 << (shift + 6))) >> (shift + 7))
     return m if d > 0 else -m if d < 0 else 0
 
 
