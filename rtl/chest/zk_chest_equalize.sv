@@ -194,9 +194,9 @@ module zk_chest_equalize
   always_ff @(posedge i_clk) begin
     if (valid_r[9] && meta_r[9].first) csi_base_r <= i_csi_base;
     if (valid_r[9]) begin
-      if (csi_level < (CSI_BASE_W + 1)'(8)) csi_r[0] <= '0;
-      else if (csi_level >= (CSI_BASE_W + 1)'(8 * 15)) csi_r[0] <= CELL_CSI_W'(15);
-      else csi_r[0] <= CELL_CSI_W'(unsigned'(csi_level >>> 3));
+      if (csi_level < (CSI_BASE_W + 1)'(4)) csi_r[0] <= '0;
+      else if (csi_level >= (CSI_BASE_W + 1)'(4 * 15)) csi_r[0] <= CELL_CSI_W'(15);
+      else csi_r[0] <= CELL_CSI_W'(unsigned'(csi_level >>> 2));
     end
     for (int stage = 1; stage < 5; stage++) begin
       if (valid_r[9+stage]) csi_r[stage] <= csi_r[stage-1];

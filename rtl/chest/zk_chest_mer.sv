@@ -42,11 +42,11 @@ module zk_chest_mer
       end
       MOD_DQPSK, MOD_QPSK, MOD_NONE: begin
         level = wide[8] ? -9'sd1 : 9'sd1;
-        return wide - (level <<< 6);
+        return wide - (level <<< 5);
       end
       default: begin
         level = wide[8] ? -9'sd1 : 9'sd1;
-        return wide - (level <<< 6);
+        return wide - (level <<< 5);
       end
     endcase
   endfunction

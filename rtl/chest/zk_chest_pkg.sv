@@ -29,11 +29,11 @@ package zk_chest_pkg;
   // output carrier trails the input carrier by this many steps
   localparam int LAG = 16;
 
-  // CSI of a carrier at the pilot reference, and the offset of the CSI base
-  localparam int CSI_AVERAGE = 9;
-  localparam int CSI_BASE_OFFSET = 8 * CSI_AVERAGE + 4 - 16;
+  // CSI in half bits of log2 |H|^2, its code at the pilot reference and the base offset
+  localparam int CSI_AVERAGE = 14;
+  localparam int CSI_BASE_OFFSET = 4 * CSI_AVERAGE + 2 - 16;
   localparam int CSI_BASE_W = 14;
-  localparam int DQPSK_CSI = 8;
+  localparam int DQPSK_CSI = 12;
   localparam int PILOT_SUM_W = 30;
   localparam int PILOT_COUNT_W = 9;
   localparam int LOG8_W = LZ_W + 3;
@@ -41,12 +41,12 @@ package zk_chest_pkg;
   localparam int FIFO_DEPTH = 32;
 
   // constellation scale KQ = round(64 * 8 N G / 3)
-  localparam logic [14:0] KQ_QPSK = 15'd15447;
+  localparam logic [14:0] KQ_QPSK = 15'd7723;
   localparam logic [14:0] KQ_16QAM = 15'd17270;
   localparam logic [14:0] KQ_64QAM = 15'd17697;
 
   // round(256 log2(4096 Pref))
-  localparam logic [12:0] MER_C_QPSK = 13'd6400;
+  localparam logic [12:0] MER_C_QPSK = 13'd5888;
   localparam logic [12:0] MER_C_16QAM = 13'd6482;
   localparam logic [12:0] MER_C_64QAM = 13'd6500;
   localparam logic [9:0] MER_DB_PER_LOG2 = 10'd771;

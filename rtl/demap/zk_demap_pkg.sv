@@ -38,9 +38,10 @@ package zk_demap_pkg;
   localparam int DQPSK_STEP_W = 3;
   localparam int QUADRANT_W = 2;
 
-  // llr m = min(7, (mag * 2^csi + 2^19) >> 20) with mag = |delta| * 2^(20 - R)
+  // llr m = min(7, (mag * f * 2^(csi >> 1) + 2^24) >> 25) with mag = |delta| * 2^(18 - R)
+  // and f = 128, or 181 for an odd csi; the shift leaves the half step for rounding
   localparam int DELTA_W = 19;
-  localparam int DELTA_SHIFT = 19;
+  localparam int DELTA_SHIFT = 24;
   localparam int LLR_MAX = 7;
   localparam int PRODUCT_W = 2 * CELL_IQ_W;
   localparam int CORR_W = PRODUCT_W + 2;

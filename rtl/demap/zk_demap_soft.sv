@@ -25,19 +25,20 @@ module zk_demap_soft
     output logic o_qam64_pending
 );
 
-  // stages: products, z, diagonals, maxima and qam terms, deltas, weights
-  localparam int STAGES = 6;
+  // stages: products, z, diagonals, maxima and qam terms, deltas, odd-code factor, weights
+  localparam int STAGES = 7;
   localparam int ST_PRODUCT = 0;
   localparam int ST_Z = 1;
   localparam int ST_DIAG = 2;
   localparam int ST_MAX = 3;
   localparam int ST_DELTA = 4;
-  localparam int ST_WEIGHT = 5;
+  localparam int ST_SCALE = 5;
+  localparam int ST_WEIGHT = 6;
 
   localparam int AXIS_W = CELL_IQ_W + 1;
   localparam int TERM_W = CELL_IQ_W + 2;
   localparam int Z_W = PRODUCT_W + 1;
-  localparam logic [AXIS_W-1:0] GRID_QPSK = 64;
+  localparam logic [AXIS_W-1:0] GRID_QPSK = 32;
   localparam logic [AXIS_W-1:0] GRID_16QAM = 32;
   localparam logic [AXIS_W-1:0] GRID_64QAM = 16;
 
@@ -309,8 +310,8 @@ module zk_demap_soft
           case (item_r[ST_MAX].modulation)
             MOD_64QAM: mag_r[bit_index] <= DELTA_W'(scaled) << 9;
             MOD_16QAM: mag_r[bit_index] <= DELTA_W'(scaled) << 8;
-            MOD_QPSK, MOD_DQPSK, MOD_NONE: mag_r[bit_index] <= DELTA_W'(scaled) << 7;
-            default: mag_r[bit_index] <= DELTA_W'(scaled) << 7;
+            MOD_QPSK, MOD_DQPSK, MOD_NONE: mag_r[bit_index] <= DELTA_W'(scaled) << 8;
+            default: mag_r[bit_index] <= DELTA_W'(scaled) << 8;
           endcase
           negative_r[bit_index] <= terms_r[bit_index%2].negative[bit_index/2];
         end
@@ -318,12 +319,31 @@ module zk_demap_soft
     end
   end
 
-  // weighting, rounding and saturation
-  function automatic zk_llr_t weigh(input delta_t magnitude, input logic negative,
+  // factor of an odd code, sqrt(2) as 181 / 128
+  localparam int FACTOR_W = 8;
+  localparam int SCALED_W = DELTA_W + FACTOR_W;
+  localparam logic [FACTOR_W-1:0] FACTOR_EVEN = 8'd128;
+  localparam logic [FACTOR_W-1:0] FACTOR_ODD = 8'd181;
+
+  logic [SCALED_W-1:0] scaled_r[CELL_BITS_MAX];
+  logic [CELL_BITS_MAX-1:0] scaled_negative_r;
+
+  always_ff @(posedge i_clk) begin
+    if (load[ST_SCALE]) begin
+      for (int bit_index = 0; bit_index < CELL_BITS_MAX; bit_index++) begin
+        scaled_r[bit_index] <= SCALED_W'(mag_r[bit_index]) *
+            SCALED_W'(weight_r[ST_DELTA][0] ? FACTOR_ODD : FACTOR_EVEN);
+      end
+      scaled_negative_r <= negative_r;
+    end
+  end
+
+  // weighting by 2^(c >> 1), rounding and saturation
+  function automatic zk_llr_t weigh(input logic [SCALED_W-1:0] magnitude, input logic negative,
                                     input logic [CELL_CSI_W-1:0] weight);
-    delta_t scaled;
+    logic [SCALED_W-1:0] scaled;
     logic [LLR_W-2:0] m;
-    scaled = magnitude >> (DELTA_SHIFT - int'(weight));
+    scaled = magnitude >> (DELTA_SHIFT - int'(weight[CELL_CSI_W-1:1]));
     if (weight == '0) begin
       m = '0;
     end else if (int'(scaled) >= 2 * LLR_MAX - 1) begin
@@ -339,7 +359,8 @@ module zk_demap_soft
   always_ff @(posedge i_clk) begin
     if (load[ST_WEIGHT]) begin
       for (int bit_index = 0; bit_index < CELL_BITS_MAX; bit_index++) begin
-        llr_r[bit_index] <= weigh(mag_r[bit_index], negative_r[bit_index], weight_r[ST_DELTA]);
+        llr_r[bit_index] <= weigh(scaled_r[bit_index], scaled_negative_r[bit_index],
+                                  weight_r[ST_SCALE]);
       end
     end
   end

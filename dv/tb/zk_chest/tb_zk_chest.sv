@@ -3,7 +3,7 @@ module tb_zk_chest;
   import zk_chest_pkg::*;
 
   localparam int RESET_CYCLES = 7;
-  localparam int CSI_AVERAGE = 9;
+  localparam int CSI_AVERAGE = 14;
   localparam int MIN_NEAR_CELLS = 200;
   // points are checked where the true |H|^2 in the units of the estimate is 2^12 or more
   localparam real POINT_MIN_POWER = 4096.0;
