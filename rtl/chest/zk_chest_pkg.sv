@@ -29,18 +29,24 @@ package zk_chest_pkg;
   // output carrier trails the input carrier by this many steps
   localparam int LAG = 16;
 
-  localparam int CSI_OFFSET = 9;
-  localparam int DQPSK_CSI = 8;
+  // CSI in half bits of log2 |H|^2, its code at the pilot reference and the base offset
+  localparam int CSI_AVERAGE = 14;
+  localparam int CSI_BASE_OFFSET = 4 * CSI_AVERAGE + 2 - 16;
+  localparam int CSI_BASE_W = 14;
+  localparam int DQPSK_CSI = 12;
+  localparam int PILOT_SUM_W = 30;
+  localparam int PILOT_COUNT_W = 9;
+  localparam int LOG8_W = LZ_W + 3;
   localparam int MER_CELLS_LOG2 = 12;
   localparam int FIFO_DEPTH = 32;
 
   // constellation scale KQ = round(64 * 8 N G / 3)
-  localparam logic [14:0] KQ_QPSK = 15'd15447;
+  localparam logic [14:0] KQ_QPSK = 15'd7723;
   localparam logic [14:0] KQ_16QAM = 15'd17270;
   localparam logic [14:0] KQ_64QAM = 15'd17697;
 
   // round(256 log2(4096 Pref))
-  localparam logic [12:0] MER_C_QPSK = 13'd6400;
+  localparam logic [12:0] MER_C_QPSK = 13'd5888;
   localparam logic [12:0] MER_C_16QAM = 13'd6482;
   localparam logic [12:0] MER_C_64QAM = 13'd6500;
   localparam logic [9:0] MER_DB_PER_LOG2 = 10'd771;
@@ -87,6 +93,8 @@ package zk_chest_pkg;
     logic                    has_in;
     logic                    in_last;
     logic                    in_data;
+    logic                    in_pilot;
+    logic [1:0]              mode_shift;
     zk_segment_t             in_segment;
     zk_chest_y_t             in_y;
     logic                    in_impulse;
@@ -108,6 +116,7 @@ package zk_chest_pkg;
   // what an output carrier needs besides its arithmetic
   typedef struct packed {
     logic       out;
+    logic       first;
     logic       coherent;
     logic       erase;
     zk_mod_e    modulation;
@@ -122,6 +131,18 @@ package zk_chest_pkg;
       if (value[bit_pos]) index = LZ_W'(unsigned'(bit_pos));
     end
     return index;
+  endfunction
+
+  // 8 log2 from the leading one and the three bits below it, 0 for 0
+  function automatic logic [LOG8_W-1:0] log8(input logic [31:0] value);
+    logic [LZ_W-1:0] index;
+    // only the three bits below the leading one are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [31:0] normalized;
+    /* verilator lint_on UNUSEDSIGNAL */
+    index = msb_index(value);
+    normalized = value << (LZ_W'(unsigned'(31)) - index);
+    return {index, normalized[30:28]};
   endfunction
 
 endpackage

@@ -14,7 +14,7 @@ from zkmodel.bittrue import chest  # noqa: E402
 ROOT = Path(__file__).resolve().parents[3]
 BENCH_GEN = ROOT / "dv" / "tb" / "zk_chest" / "gen.py"
 CROSS_TESTS = ["impulse", "dqpsk", "exponent", "pruned_dqpsk"]
-PATH_TESTS = ["echo_mode3", "path_cross", "threshold", "echo_pruned", "sdr_11_500_static"]
+PATH_TESTS = ["echo_mode3", "path_cross", "threshold", "echo_pruned", "sdr_11_500_static", "level_step"]
 
 SINC_ROWS = {1: [-85, 268, -710, 3366, 1628, -510, 190, -51],
              2: [-51, 190, -510, 1628, 3366, -710, 268, -85]}
@@ -30,8 +30,8 @@ def tables(ck):
     ck.check(chest.TAPS[(1, 1)][3:5] == [2731, 1365], "linear taps p=1")
     ck.check(chest.TAPS[(2, 2)][2:4] == [-2731, 6827], "extrapolation taps p=2")
     ck.check(chest.RECIP[0] == 65281 and chest.RECIP[127] == 32832, "reciprocal ROM ends")
-    ck.check(chest.KQ == {1: 15447, 2: 17270, 3: 17697}, f"KQ {chest.KQ}")
-    ck.check(chest.MER_C == {1: 6400, 2: 6482, 3: 6500}, f"MER C {chest.MER_C}")
+    ck.check(chest.KQ == {1: 7723, 2: 17270, 3: 17697}, f"KQ {chest.KQ}")
+    ck.check(chest.MER_C == {1: 5888, 2: 6482, 3: 6500}, f"MER C {chest.MER_C}")
     ck.check(chest.mer_register(0, 1) == 65535, "MER of a zero error sum")
     for mod in (1, 2, 3):
         for mer_db in (12.0, 20.5, 31.0):
@@ -103,7 +103,7 @@ def selection(ck):
              f"pruned job {r}")
 
 
-def stimulus(rng, mode, layers, nsym, channel, exps=None, impulse=(), noise=0.0):
+def stimulus(rng, mode, layers, nsym, channel, exps=None, impulse=(), noise=0.0, level=1.0):
     """Carriers per symbol for a frequency-domain channel, a list of dicts per symbol."""
     S, nc, mu = chest.geometry(mode)
     K = 13 * S + 1
@@ -147,7 +147,7 @@ def stimulus(rng, mode, layers, nsym, channel, exps=None, impulse=(), noise=0.0)
             y = h * x + noise * complex(rng.standard_normal(), rng.standard_normal())
             if n in impulse:
                 y += 4.0 * complex(rng.standard_normal(), rng.standard_normal())
-            v = y * SCALE * 2.0 ** -exps[n]
+            v = y * SCALE * level * 2.0 ** -exps[n]
             carriers.append(dict(c=c, re=int(np.clip(round(v.real), -32768, 32767)),
                                  im=int(np.clip(round(v.imag), -32768, 32767)), kind=kind,
                                  segment=seg, layer=seg_layer[seg], symbol=n % 204,
@@ -201,9 +201,37 @@ def noiseless(ck, rng):
             car = by_index[cell.segment][cell.carrier % 96]
             gi, gq = truth[d][car]
             worst = max(worst, abs(cell.i - gi), abs(cell.q - gq))
-        ck.check(all(c.csi >= 4 for c in cells), f"symbol {d}: CSI of a flat channel")
+        ck.check(all(c.csi == chest.CSI_AVERAGE for c in cells), f"symbol {d}: CSI of a flat channel")
     ck.check(worst <= 2, f"noiseless flat channel: worst point error {worst} LSB")
     ck.check(model.mer == [0, 0, 0], f"MER before 4,096 cells of a layer: {model.mer}")
+
+
+def csi_scale(ck, rng):
+    # a flat channel gives the average code in every mode and at every level, and a band
+    # whose upper half is 6 dB down gives codes four apart
+    layers = [(chest.MOD_16QAM, 7), (chest.MOD_QPSK, 6)]
+    for mode in (1, 2, 3):
+        for level_db in (-12, 0, 12):
+            level = 10 ** (level_db / 20)
+            symbols, sets, exps, _ = stimulus(rng, mode, layers, 8, lambda c: 0.8, level=level)
+            _, out = run_model(mode, sets, symbols, exps)
+            codes = sorted({c.csi for cells in out[6:] for c in cells})
+            ck.check(codes == [chest.CSI_AVERAGE], f"mode {mode} level {level_db} dB: CSI {codes}")
+    S = 108
+    symbols, sets, exps, _ = stimulus(rng, 1, layers, 8, lambda c: 1.0 if c < 13 * S // 2 else 0.5)
+    _, out = run_model(1, sets, symbols, exps)
+    strong, weak = set(), set()
+    for cells in out[6:]:
+        for cell in cells:
+            position = chest.SEG_ORDER.index(cell.segment)
+            if position <= 5:
+                strong.add(cell.csi)
+            elif position >= 7:
+                weak.add(cell.csi)
+    # four codes for the 6 dB between the halves, the strong one 1.4 codes above the mean
+    ck.check(len(strong) == 1 and len(weak) == 1 and min(strong) - min(weak) == 4
+             and min(strong) in (chest.CSI_AVERAGE, chest.CSI_AVERAGE + 1),
+             f"6 dB band step: strong codes {sorted(strong)}, weak codes {sorted(weak)}")
 
 
 def fades_and_dqpsk(ck, rng):
@@ -218,7 +246,7 @@ def fades_and_dqpsk(ck, rng):
     for cells in out[6:]:
         diff = [c for c in cells if c.segment in (0, 1)]
         coh = [c for c in cells if c.segment not in (0, 1)]
-        ck.check(all(c.csi == 8 for c in diff), "CSI of a differential cell")
+        ck.check(all(c.csi == chest.DQPSK_CSI for c in diff), "CSI of a differential cell")
         rms = math.sqrt(np.mean([c.i ** 2 + c.q ** 2 for c in diff]))
         ck.check(52 <= rms <= 105, f"differential RMS amplitude {rms:.1f}")
         ck.check(any(c.csi == 0 for c in coh), "no CSI 0 in the channel's nulls")
@@ -388,6 +416,7 @@ def main():
     shifted_filter(ck)
     selection(ck)
     noiseless(ck, rng)
+    csi_scale(ck, rng)
     fades_and_dqpsk(ck, rng)
     long_echo(ck, rng)
     compact_off_centre(ck, rng)
