@@ -460,20 +460,37 @@ against C/N for 13 segments of QPSK 1/2, 16QAM 3/4 and 64QAM 7/8 in mode 1,
 GI 1/8 and AWGN, without time interleaving. Each run transmits one case and
 scores three receivers on the same transmitted bits: the double-precision
 receiver with the path-selected estimator on the channel output, the same
-receiver with the ``sinc8`` estimator, and the bit-true chain on the 12-bit
-samples. The double-precision runs are 600 symbols long. The bit-true runs
-are 1,400 symbols long and are scored from the second frame boundary, where
-the chain's decoding starts, to the end. The C/N grid of each receiver was
-placed around its crossing by a coarse scan. The two points around a
-crossing are run again until each holds 500 bit errors or 8 million bits.
-The crossing is interpolated in log BER between them, and it counts only
-when both hold 500 errors. Bit-true runs of 600 symbols at the target C/N
-(the measured double-precision crossing plus 0.5 dB, rounded down) give the
-bit-true BER there and the DR-01 figures: cells at the 8-bit limit, cell RMS,
-CSI and LLR histograms. Every run records the LLR shift of the bit-true
-model, and bit-true results made with another shift than the model's are
-left out of the summary. Results are kept in ``build/ber/runs.jsonl`` and
-summarized in ``build/ber/ber.txt``.
+receiver with the unshifted ``sinc8`` estimator, and the bit-true chain on the
+12-bit samples. Runs for the double-precision crossing leave the bit-true
+chain out and are 600 symbols long. The bit-true runs are 1,400 symbols long
+and are scored from the second frame boundary, where the chain's decoding
+starts, to the end. Every run of a C/N point has its own seed.
+
+The C/N grid of each receiver was placed around its crossing by a coarse
+scan. The two points around a crossing are run again until each holds 500 bit
+errors or 8 million bits. The crossing is interpolated in log BER between
+them, and it counts only when both hold 500 errors. The target point is the
+double-precision crossing plus 0.5 dB, rounded down to 0.1 dB. The bit-true
+chain always runs there, which gives its BER at the target and the DR-01
+figures.
+
+=====================  ==================================================================
+DR-01 figure           meaning
+=====================  ==================================================================
+at +-127               share of cell axis values (I and Q) at the 8-bit limit
+cell RMS               RMS of the axis values
+CSI                    most common CSI and its share
+LLR 0, LLR +-7         shares of the LLRs of every coded bit
+changed by the limit   share of LLRs that differ from those of the same cells computed
+                       without the +-127 limit, at the same CSI
+=====================  ==================================================================
+
+The figures are taken over the valid cells of zk_chest under the forced
+parameter set, 24 symbols per run. Every result records a fingerprint of the
+model sources that made it (``zkmodel`` for the double-precision receiver,
+``zkmodel`` and ``zkmodel/bittrue`` for the chain), and only results whose
+fingerprint matches the sources as they are enter the summary. Results are
+kept in ``build/ber/runs.jsonl`` and summarized in ``build/ber/ber.txt``.
 
 Self-tests
 ----------

@@ -11,6 +11,7 @@ output folder, so a second call adds runs instead of repeating them.
 
 import argparse
 import concurrent.futures
+import hashlib
 import json
 import os
 import pathlib
@@ -24,6 +25,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 from zkmodel import coding, receiver, transmitter  # noqa: E402
 from zkmodel import params as P  # noqa: E402
 from zkmodel.bittrue import chain  # noqa: E402
+from zkmodel.bittrue import chest as bt_chest  # noqa: E402
 from zkmodel.bittrue import demap as bt_demap  # noqa: E402
 
 TARGET = 2e-4
@@ -45,17 +47,13 @@ CONFIGS = {
 # C/N points in dB around the crossings of the double-precision receiver and
 # of the bit-true chain, placed from a coarse scan
 GRID = {
-    "qpsk12": ((3.5, 3.75, 4.0), (5.0, 5.25)),
-    "16qam34": ((12.75, 13.0, 13.25), (14.0, 14.5)),
-    "64qam78": ((20.25, 20.5, 20.75), (21.5, 22.5)),
+    "qpsk12": ((4.4, 4.6, 4.8, 5.0), (5.2,)),
+    "16qam34": ((13.75, 14.0, 14.25), ()),
+    "64qam78": ((21.0, 21.5), ()),
 }
-# the target C/N (measured double-precision crossing plus MARGIN_DB, rounded
-# down), where bit-true runs give the BER at the target and the DR-01 figures
-TARGET_POINT = {"qpsk12": 4.2, "16qam34": 13.3, "64qam78": 20.9}
 # run lengths in symbols, from FIRST_SYMBOL
 DOUBLE_SYMBOLS = 600
 BITTRUE_SYMBOLS = 1400
-TARGET_SYMBOLS = 600
 # a point counts as a possible bracket within this factor of the target, and
 # runs stop there at this many bits
 BRACKET = 8.0
@@ -64,25 +62,76 @@ MAX_BITS = 8e6
 # cells of this many symbols are kept for the range figures
 RANGE_SYMBOLS = 24
 
+MODEL_DIR = pathlib.Path(__file__).resolve().parent / "zkmodel"
+
 
 class NoFile:
-    """Stands in for the chain's boundary files. Only zk_chest's valid cells
-    are kept, for the range figures."""
-
-    kept = []
+    """Stands in for the chain's boundary files."""
 
     def __init__(self, folder, name, header):
-        self.keep = name == "chest.txt"
-        if self.keep:
-            NoFile.kept = []
+        pass
 
     def row(self, *values):
-        if self.keep and values[7] == 1 and values[8] != "x" \
-                and len(NoFile.kept) < RANGE_SYMBOLS * 1248:
-            NoFile.kept.append(values[8:11])
+        pass
 
     def close(self):
         pass
+
+
+class RangeCells:
+    """Valid cells of zk_chest under the forced set (epoch 1), up to
+    RANGE_SYMBOLS symbols, each with its I and Q also computed without the
+    8-bit limit."""
+
+    def __init__(self):
+        self.cells = []
+        self.raw = []
+
+    def full(self):
+        return len(self.cells) >= RANGE_SYMBOLS * 1248
+
+    def equalize(self, *args):
+        cell = EQUALIZE(*args)
+        if not self.full():
+            # the same rule with only the clamp of I and Q to +-127 lifted
+            limit = bt_chest.clamp
+            bt_chest.clamp = lambda value, low, high: \
+                value if (low, high) == (-127, 127) else limit(value, low, high)
+            try:
+                self.raw.append(EQUALIZE(*args)[:2])
+            finally:
+                bt_chest.clamp = limit
+        return cell
+
+    def output(self, chest):
+        if self.full():
+            return OUTPUT(chest)
+        self.raw = []
+        cells = OUTPUT(chest)
+        equalized = [c for c in cells if c.i is not None and c.csi is not None]
+        if len(equalized) != len(self.raw):
+            raise RuntimeError("zk_chest cells and equalizer calls do not pair up")
+        for c, (raw_i, raw_q) in zip(equalized, self.raw):
+            if c.valid and c.epoch == 1 and not self.full():
+                self.cells.append((c.i, c.q, c.csi, raw_i, raw_q))
+        return cells
+
+
+EQUALIZE = bt_chest.equalize
+OUTPUT = bt_chest.Chest.output
+
+
+def fingerprint(*folders):
+    digest = hashlib.sha1()
+    for folder in folders:
+        for path in sorted(folder.glob("*.py")):
+            digest.update(path.name.encode() + path.read_bytes())
+    return digest.hexdigest()[:12]
+
+
+# results are tagged with the model sources that made them
+DOUBLE_MODEL = fingerprint(MODEL_DIR)
+BITTRUE_MODEL = fingerprint(MODEL_DIR, MODEL_DIR / "bittrue")
 
 
 def modulation_code(modulation):
@@ -91,20 +140,29 @@ def modulation_code(modulation):
 
 
 def ranges(cells, modulation):
-    """Use of the cell and LLR ranges (DR-01): cells at the 8-bit limit,
-    cell RMS, CSI counts and LLR counts from -7 to 7 over every coded bit."""
+    """Use of the cell and LLR ranges (DR-01): axis values at the 8-bit limit,
+    cell RMS, CSI counts, LLR counts from -7 to 7 over every coded bit, and
+    LLRs that the limit changed."""
     cells = np.asarray(cells, np.int64)
+    if not cells.size:
+        raise RuntimeError("no valid zk_chest cells under the forced set")
+    axes = cells[:, :2]
+    at_limit = int(np.count_nonzero(np.abs(axes) >= 127))
+    if at_limit >= 10 and not np.any(np.abs(cells[:, 3:]) > 127):
+        raise RuntimeError("the +-127 limit of zk_chest's cells could not be lifted")
     code = modulation_code(modulation)
     llrs = np.zeros(15, np.int64)
-    for i, q, csi in cells:
-        for value in bt_demap.cell_llrs(int(i), int(q), int(csi), 1, code):
+    changed = 0
+    for i, q, csi, raw_i, raw_q in cells:
+        kept = bt_demap.cell_llrs(int(i), int(q), int(csi), 1, code)
+        unlimited = bt_demap.cell_llrs(int(raw_i), int(raw_q), int(csi), 1, code)
+        changed += sum(a != b for a, b in zip(kept, unlimited))
+        for value in kept:
             llrs[value + 7] += 1
-    axes = cells[:, :2]
-    return dict(cells=int(cells.shape[0]),
-                at_limit=int(np.count_nonzero(np.abs(axes) >= 127)),
+    return dict(cells=int(cells.shape[0]), at_limit=at_limit,
                 rms=float(np.sqrt(np.mean(axes.astype(float) ** 2))),
                 csi=np.bincount(cells[:, 2], minlength=16).tolist(),
-                llr=llrs.tolist())
+                llr=llrs.tolist(), clip_changed=int(changed))
 
 
 def case(name, cn_db, seed, symbols):
@@ -150,16 +208,14 @@ def run_one(name, cn_db, seed, symbols, bittrue):
     per_symbol = int(cfg.cells_per_symbol(0) * cfg.layers[0].bits()
                      * P.RATE_FRACTION[cfg.layers[0].rate])
 
-    # double precision, edges left out; the sinc8 estimator is the
-    # floating-point version of the filter zk_chest has now
+    # double precision, edges left out; sinc8 is the unshifted filter
     dp = double_precision_bits(spec, cfg, samples)
     dp8 = double_precision_bits(spec, cfg, samples, "sinc8")
     dp_shift = offset_of(dp[EDGE_SYMBOLS * per_symbol:][:20000], sent) - EDGE_SYMBOLS * per_symbol
     lo = dp_shift + EDGE_SYMBOLS * per_symbol
     hi = dp_shift + dp.size - EDGE_SYMBOLS * per_symbol
     out = dict(config=name, cn_db=cn_db, seed=seed, symbols=symbols, bits=0, dp_errors=0,
-               sinc8_errors=0, bt_bits=0, bt_errors=0,
-               llr_shift=bt_demap.SHIFT[modulation_code(CONFIGS[name][0])])
+               sinc8_errors=0, bt_bits=0, bt_errors=0, double_model=DOUBLE_MODEL)
     if bittrue:
         lo, hi = bittrue_errors(out, spec, cfg, sent, first_frame, per_symbol, lo, hi)
     if hi - lo < per_symbol * 20:
@@ -179,8 +235,15 @@ def bittrue_errors(out, spec, cfg, sent, first_frame, per_symbol, dp_lo, dp_hi):
     # DECODE_SYMBOL, whose bits were sent two symbols (the bit interleaver)
     # before that frame's place in the sent stream.
     chain.Writer = NoFile
-    with tempfile.TemporaryDirectory() as folder:
-        result = chain.run(spec, folder)
+    kept = RangeCells()
+    bt_chest.equalize = kept.equalize
+    bt_chest.Chest.output = lambda chest: kept.output(chest)
+    try:
+        with tempfile.TemporaryDirectory() as folder:
+            result = chain.run(spec, folder)
+    finally:
+        bt_chest.equalize = EQUALIZE
+        bt_chest.Chest.output = OUTPUT
     data, tags, defined = result["decoded"][0]
     if not tags[0].frame_start:
         raise RuntimeError("the bit-true stream does not start on a frame tag")
@@ -200,9 +263,10 @@ def bittrue_errors(out, spec, cfg, sent, first_frame, per_symbol, dp_lo, dp_hi):
     lo, hi = max(dp_lo, bt_lo), min(dp_hi, bt_hi)
     if not bt_defined[lo - bt_shift:hi - bt_shift].all():
         raise RuntimeError("undefined bit-true bits inside the scored span")
+    out["bittrue_model"] = BITTRUE_MODEL
     out["bt_bits"] = int(hi - lo)
     out["bt_errors"] = int(np.count_nonzero(bt[lo - bt_shift:hi - bt_shift] != sent[lo:hi]))
-    out["ranges"] = ranges(NoFile.kept, cfg.layers[0].modulation)
+    out["ranges"] = ranges(kept.cells, cfg.layers[0].modulation)
     return lo, hi
 
 
@@ -216,10 +280,12 @@ RECEIVERS = {"double": ("bits", "dp_errors"), "sinc8": ("bits", "sinc8_errors"),
              "bittrue": ("bt_bits", "bt_errors")}
 
 
-def current(run):
-    """A bit-true result counts only if it was made with the LLR shift the
-    model has now, because the chapter's shifts have changed."""
-    return run.get("llr_shift") == bt_demap.SHIFT[modulation_code(CONFIGS[run["config"]][0])]
+def current(run, receiver_name):
+    """A result counts only if it was made with the model sources of its
+    receiver as they are now."""
+    if receiver_name == "bittrue":
+        return run.get("bittrue_model") == BITTRUE_MODEL
+    return run.get("double_model") == DOUBLE_MODEL
 
 
 def totals(runs, name, receiver_name):
@@ -227,8 +293,7 @@ def totals(runs, name, receiver_name):
     bits_key, errors_key = RECEIVERS[receiver_name]
     out = {}
     for r in runs:
-        if r["config"] == name and r.get(bits_key, 0) and \
-                (receiver_name != "bittrue" or current(r)):
+        if r["config"] == name and r.get(bits_key, 0) and current(r, receiver_name):
             t = out.setdefault(r["cn_db"], [0, 0])
             t[0] += r[bits_key]
             t[1] += r[errors_key]
@@ -249,15 +314,33 @@ def crossing(points):
     return None
 
 
+def receiver_crossing(runs, name, receiver_name):
+    table = totals(runs, name, receiver_name)
+    return crossing([(cn, e / b, e) for cn, (b, e) in table.items()])
+
+
+def target_point(runs, name):
+    """Double-precision crossing plus MARGIN_DB, rounded down to 0.1 dB, once
+    both points of the crossing hold MIN_ERRORS."""
+    found = receiver_crossing(runs, name, "double")
+    if found is None or min(found[1][1], found[2][1]) < MIN_ERRORS:
+        return None
+    return float(np.floor((found[0] + MARGIN_DB) * 10 + 1e-6) / 10)
+
+
 def needed(runs, name, receiver_name):
-    """C/N points of a receiver's grid that still want runs: every point once,
+    """C/N points of a receiver that still want runs: every grid point once,
     then the two points around the crossing (or, before there is one, every
-    point near the target BER) until each has MIN_ERRORS, up to MAX_BITS."""
+    point near the target BER) until each has MIN_ERRORS, up to MAX_BITS.
+    The bit-true chain also runs at the target point."""
     table = totals(runs, name, receiver_name)
     found = crossing([(cn, e / b, e) for cn, (b, e) in table.items()])
     bracket = (found[1][0], found[2][0]) if found else None
+    points = set(GRID[name][receiver_name != "double"])
+    if receiver_name == "bittrue" and target_point(runs, name) is not None:
+        points.add(target_point(runs, name))
     wanted = []
-    for cn in GRID[name][receiver_name != "double"]:
+    for cn in sorted(points):
         bits, errors = table.get(cn, [0, 0])
         near = TARGET / BRACKET <= errors / bits <= TARGET * BRACKET if bits else False
         if not bits or (bits < MAX_BITS and errors < MIN_ERRORS
@@ -266,42 +349,37 @@ def needed(runs, name, receiver_name):
     return wanted
 
 
-def range_lines(runs, crossings):
-    """DR-01 figures of the bit-true chain at its run nearest the target C/N
-    (the double-precision crossing plus MARGIN_DB). The specification states
-    no allowance for cells at the 8-bit limit or for LLRs at 0 or 7, so these
+def range_lines(runs):
+    """DR-01 figures of the bit-true chain at the target point. No allowance
+    is specified for cells at the 8-bit limit or for LLRs at +-7, so these
     are figures, not a check."""
-    lines = ["bit-true cell and LLR range nearest the double-precision crossing + 0.5 dB",
+    lines = ["bit-true cell and LLR range at the target point",
              "configuration  C/N dB   cells  at +-127  cell RMS  CSI (most common)  "
-             "LLR 0    LLR +-7"]
+             "LLR 0    LLR +-7  changed by the limit"]
     for name in CONFIGS:
-        cn = crossings.get((name, "double"))
-        points = sorted({r["cn_db"] for r in runs
-                         if r["config"] == name and "ranges" in r and current(r)})
-        if cn is None or not points:
-            lines.append(f"{name:<14} not measured")
-            continue
-        near = min(points, key=lambda c: abs(c - TARGET_POINT[name]))
-        picked = [r["ranges"] for r in runs if r["config"] == name and r["cn_db"] == near
-                  and "ranges" in r and current(r)]
+        cn = target_point(runs, name)
+        picked = [r["ranges"] for r in runs if r["config"] == name and r["cn_db"] == cn
+                  and "ranges" in r and current(r, "bittrue")]
         if not picked:
-            lines.append(f"{name:<14} no bit-true run at {near} dB")
+            lines.append(f"{name:<14} not measured")
             continue
         cells = sum(r["cells"] for r in picked)
         at_limit = sum(r["at_limit"] for r in picked)
         rms = np.sqrt(sum(r["rms"] ** 2 * r["cells"] for r in picked) / cells)
         csi = np.sum([r["csi"] for r in picked], axis=0)
         llr = np.sum([r["llr"] for r in picked], axis=0)
-        lines.append(f"{name:<14} {near:6.2f}  {cells:>7}  {at_limit / (2 * cells):8.2%}  "
+        changed = sum(r["clip_changed"] for r in picked)
+        lines.append(f"{name:<14} {cn:6.2f}  {cells:>7}  {at_limit / (2 * cells):8.2%}  "
                      f"{rms:8.1f}  {int(np.argmax(csi)):>2} ({csi.max() / cells:.0%})           "
-                     f"{llr[7] / llr.sum():6.1%}  {(llr[0] + llr[14]) / llr.sum():6.1%}")
+                     f"{llr[7] / llr.sum():6.1%}  {(llr[0] + llr[14]) / llr.sum():6.1%}  "
+                     f"{changed / llr.sum():6.2%}")
     return lines
 
 
 def report(runs):
-    lines = ["configuration  receiver        crossing C/N  bracket (C/N dB, errors)"]
+    lines = [f"double-precision model {DOUBLE_MODEL}, bit-true model {BITTRUE_MODEL}",
+             "configuration  receiver        crossing C/N  bracket (C/N dB, errors)"]
     crossings = {}
-    estimates = {}
     for name in CONFIGS:
         for key in RECEIVERS:
             table = totals(runs, name, key)
@@ -313,22 +391,24 @@ def report(runs):
                 # the two points of the bracket must each hold MIN_ERRORS
                 enough = min(low[1], high[1]) >= MIN_ERRORS
                 crossings[(name, key)] = cn if enough else None
-                estimates[(name, key)] = cn
                 lines.append(f"{name:<14} {key:<15} {cn:6.2f} dB     {low[0]} ({low[1]}), "
                              f"{high[0]} ({high[1]}){'' if enough else ', too few errors'}")
             for cn in sorted(table):
                 bits, errors = table[cn]
                 lines.append(f"    {cn:6.2f} dB  {bits:>10} bits  {errors:>7} errors  "
                              f"BER {errors / bits:.2e}")
-    lines += range_lines(runs, estimates)
-    for name, cn in TARGET_POINT.items():
+    lines += range_lines(runs)
+    for name in CONFIGS:
+        cn = target_point(runs, name)
         bits, errors = totals(runs, name, "bittrue").get(cn, [0, 0])
-        if bits:
-            lines.append(f"{name}: bit-true BER at the target C/N {cn} dB: {errors} errors in "
+        if cn is None:
+            lines.append(f"{name}: no target point, the double-precision crossing is not measured")
+        elif bits:
+            lines.append(f"{name}: bit-true BER at the target point {cn} dB: {errors} errors in "
                          f"{bits} bits ({errors / bits:.2e}), "
                          f"{'below' if errors / bits < TARGET else 'above'} {TARGET}")
         else:
-            lines.append(f"{name}: no bit-true run at the target C/N {cn} dB")
+            lines.append(f"{name}: no bit-true run at the target point {cn} dB")
     verdict = True
     for name in CONFIGS:
         double, bittrue = crossings.get((name, "double")), crossings.get((name, "bittrue"))
@@ -351,7 +431,7 @@ def main():
     parser.add_argument("--config", action="append", choices=sorted(CONFIGS))
     parser.add_argument("--rounds", type=int, default=16,
                         help="passes over the points that still lack errors")
-    parser.add_argument("--runs", choices=("all", "double", "bittrue", "target"), default="all",
+    parser.add_argument("--runs", choices=("all", "double", "bittrue"), default="all",
                         help="which crossings get runs")
     parser.add_argument("--seed-base", type=int, default=100000,
                         help="a different base for a second process on the same folder")
@@ -371,14 +451,11 @@ def main():
                 if args.runs not in ("all", key):
                     continue
                 for cn in needed(runs, name, key):
-                    done = sum(1 for r in runs if r["config"] == name and r["cn_db"] == cn)
+                    # every run of a point gets its own seed, so no transmission is scored twice
+                    done = sum(1 for r in runs if r["config"] == name and r["cn_db"] == cn) \
+                        + sum(1 for j in jobs if j[0] == name and j[1] == cn)
                     jobs.append((name, cn, args.seed_base + round(cn * 100) * 100 + done,
                                  symbols, bittrue))
-            cn = TARGET_POINT[name]
-            if args.runs in ("all", "target") and not any(
-                    r["config"] == name and r["cn_db"] == cn and current(r) for r in runs):
-                jobs.append((name, cn, args.seed_base + round(cn * 100) * 100, TARGET_SYMBOLS,
-                             True))
         if not jobs:
             break
         with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
