@@ -48,7 +48,7 @@ CONFIGS = {
 # of the bit-true chain, placed from a coarse scan
 GRID = {
     "qpsk12": ((4.4, 4.6, 4.8, 5.0), (5.2,)),
-    "16qam34": ((13.75, 14.0, 14.25), ()),
+    "16qam34": ((13.5, 13.75, 14.0, 14.25), ()),
     "64qam78": ((21.0, 21.5), ()),
 }
 # run lengths in symbols, from FIRST_SYMBOL
