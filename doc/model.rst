@@ -463,8 +463,9 @@ receiver with the path-selected estimator on the channel output, the same
 receiver with the unshifted ``sinc8`` estimator, and the bit-true chain on the
 12-bit samples. Runs for the double-precision crossing leave the bit-true
 chain out and are 600 symbols long. The bit-true runs are 1,400 symbols long
-and are scored from the second frame boundary, where the chain's decoding
-starts, to the end. Every run of a C/N point has its own seed.
+unless ``--bittrue-symbols`` gives another length, and are scored from the
+second frame boundary, where the chain's decoding starts, to the end. Every
+run of a C/N point has its own seed.
 
 The C/N grid of each receiver was placed around its crossing by a coarse
 scan. The two points around a crossing are run again until each holds 500 bit

@@ -47,7 +47,7 @@ CONFIGS = {
 # C/N points in dB around the crossings of the double-precision receiver and
 # of the bit-true chain, placed from a coarse scan
 GRID = {
-    "qpsk12": ((4.4, 4.6, 4.8, 5.0), (5.2,)),
+    "qpsk12": ((4.4, 4.6, 4.8, 5.0), (4.8,)),
     "16qam34": ((13.5, 13.75, 14.0, 14.25), ()),
     "64qam78": ((21.0, 21.5), ()),
 }
@@ -433,6 +433,8 @@ def main():
                         help="passes over the points that still lack errors")
     parser.add_argument("--runs", choices=("all", "double", "bittrue"), default="all",
                         help="which crossings get runs")
+    parser.add_argument("--bittrue-symbols", type=int, default=BITTRUE_SYMBOLS,
+                        help="length of the bit-true runs")
     parser.add_argument("--seed-base", type=int, default=100000,
                         help="a different base for a second process on the same folder")
     args = parser.parse_args()
@@ -446,7 +448,7 @@ def main():
     for _ in range(args.rounds):
         jobs = []
         for name in names:
-            kinds = (("double", False, DOUBLE_SYMBOLS), ("bittrue", True, BITTRUE_SYMBOLS))
+            kinds = (("double", False, DOUBLE_SYMBOLS), ("bittrue", True, args.bittrue_symbols))
             for key, bittrue, symbols in kinds:
                 if args.runs not in ("all", key):
                     continue
