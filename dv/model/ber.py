@@ -47,7 +47,7 @@ CONFIGS = {
 # C/N points in dB around the crossings of the double-precision receiver and
 # of the bit-true chain, placed from a coarse scan
 GRID = {
-    "qpsk12": ((4.4, 4.6, 4.8, 5.0), (4.8,)),
+    "qpsk12": ((4.4, 4.6, 4.8, 5.0), (4.8, 5.0)),
     "16qam34": ((13.5, 13.75, 14.0, 14.25), (13.8,)),
     "64qam78": ((21.0, 21.5), (21.5,)),
 }
