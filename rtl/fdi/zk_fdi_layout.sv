@@ -4,7 +4,10 @@ module zk_fdi_layout
 (
     input logic i_clk,
     input logic i_load,
+    // the receive choice plays no part in the grouping
+    /* verilator lint_off UNUSEDSIGNAL */
     input zk_param_set_t i_set,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic                           o_partial,
     output logic          [LAYERS_MAX-1:0] o_coherent,

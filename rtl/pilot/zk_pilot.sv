@@ -6,6 +6,7 @@ module zk_pilot
     input  logic                 i_clk,
     input  logic                 i_rst_n,
     input  logic                 i_dp_rst_n,
+    input  logic                 i_gi_lock,
     input  zk_mode_e             i_mode,
     input  zk_param_set_t        i_param_sets  [2],
     input  zk_epoch_t            i_epoch,
@@ -484,6 +485,7 @@ module zk_pilot
   zk_pilot_decide u_decide (
       .i_clk            (i_clk),
       .i_rst_n          (rst_n),
+      .i_restart        (!i_gi_lock),
       .i_drain          (state_r == P_DRAIN_IN),
       .i_decide         (state_r == P_DECIDE),
       .i_apply          (state_r == P_APPLY),
@@ -551,7 +553,7 @@ module zk_pilot
       bank_r <= 1'b0;
     end else if (state_r == P_CLOSE) begin
       bank_r <= !bank_r;
-      prev_ok_r <= 1'b1;
+      prev_ok_r <= i_gi_lock;
       prev_mode_r <= mode_r;
       prev_c0_r <= c0_r;
       prev_impulse_r <= impulse_r;

@@ -5,6 +5,7 @@ module zk_pilot_decide
 (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
+    input  logic                             i_restart,
     input  logic                             i_drain,
     input  logic                             i_decide,
     input  logic                             i_apply,
@@ -285,6 +286,20 @@ module zk_pilot_decide
           o_offset_valid <= 1'b1;
           o_offset <= offset_best;
         end
+      end
+
+      // stages 2 and 3 start over after a loss of stage 1
+      if (i_restart) begin
+        offset_lock_r <= 1'b0;
+        offset_agree_r <= '0;
+        offset_fail_r <= '0;
+        settle_r <= '0;
+        offset_count_r <= '0;
+        sp_lock_r <= 1'b0;
+        sp_agree_r <= '0;
+        sp_fail_r <= '0;
+        sp_prev_valid_r <= 1'b0;
+        o_offset_valid <= 1'b0;
       end
     end
   end

@@ -190,7 +190,9 @@ package zk_pkg;
     logic [3:0] segments;
   } zk_layer_param_t;
 
+  // partial is the transmitted flag, partial_rx the receive choice of a published set
   typedef struct packed {
+    logic                             partial_rx;
     logic                             partial;
     zk_layer_param_t [LAYERS_MAX-1:0] layer;
   } zk_param_set_t;

@@ -142,7 +142,6 @@ package zk_regs_pkg;
     zk_symbol_t    frame_symbol;
     logic          params_en;
     zk_param_set_t params;
-    logic          partial_rx;
   } zk_force_t;
 
   // laid out as in the register, gi in the low nibble

@@ -208,7 +208,7 @@ module zk_regs
         decode_word[FORCE_GI_LSB+:2] = shadow_r.gi;
         decode_word[FORCE_FRAME_SYMBOL_LSB+:SYMBOL_W] = shadow_r.frame_symbol;
         decode_word[FORCE_PARTIAL_FLAG] = shadow_r.params.partial;
-        decode_word[FORCE_PARTIAL_RX] = shadow_r.partial_rx;
+        decode_word[FORCE_PARTIAL_RX] = shadow_r.params.partial_rx;
       end
       ADDR_IMPULSE_THRESHOLD: decode_word[7:0] = tuning_r.impulse_threshold;
       ADDR_SYNC_TOLERANCE: decode_word[3:0] = tuning_r.sync_tolerance;
@@ -413,7 +413,7 @@ module zk_regs
       shadow_nxt.gi = zk_gi_e'(merged[FORCE_GI_LSB+:2]);
       shadow_nxt.frame_symbol = merged[FORCE_FRAME_SYMBOL_LSB+:SYMBOL_W];
       shadow_nxt.params.partial = merged[FORCE_PARTIAL_FLAG];
-      shadow_nxt.partial_rx = merged[FORCE_PARTIAL_RX];
+      shadow_nxt.params.partial_rx = merged[FORCE_PARTIAL_RX];
     end
     for (int layer = 0; layer < LAYERS_MAX; layer++) begin
       if (force_layer_write[layer]) begin
@@ -434,7 +434,7 @@ module zk_regs
     word[FORCE_GI_LSB+:2] = force_set.gi;
     word[FORCE_FRAME_SYMBOL_LSB+:SYMBOL_W] = force_set.frame_symbol;
     word[FORCE_PARTIAL_FLAG] = force_set.params.partial;
-    word[FORCE_PARTIAL_RX] = force_set.partial_rx;
+    word[FORCE_PARTIAL_RX] = force_set.params.partial_rx;
     return word;
   endfunction
 

@@ -66,6 +66,7 @@ module zk_tdi_config
   seg_signature_t new_signature[SEGMENTS];
 
   // segment to layer map, layers in order A, B, C from segment 0
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic seg_signature_t signature(input zk_param_set_t set, input int segment);
     seg_signature_t result;
     logic [4:0] first;
@@ -78,12 +79,13 @@ module zk_tdi_config
         result.layer  = zk_layer_e'(layer);
         result.first  = 4'(first);
         result.param  = set.layer[layer];
-        result.active = (set.layer[layer].modulation != MOD_NONE) && (layer == 0 || !set.partial);
+        result.active = (set.layer[layer].modulation != MOD_NONE) && (layer == 0 || !set.partial_rx);
       end
       first = last;
     end
     return result;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic int layer_index(input zk_layer_e layer);
     return (int'(layer) < LAYERS) ? int'(layer) : 0;

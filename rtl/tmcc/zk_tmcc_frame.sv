@@ -7,6 +7,7 @@ module zk_tmcc_frame
     input  logic                            i_clk,
     input  logic                            i_rst_n,
     input  logic                            i_dp_rst_n,
+    input  logic                            i_gi_lock,
     input  logic                            i_symbol_valid,
     input  zk_tmcc_symbol_t                 i_symbol,
     input  logic            [          3:0] i_sync_tolerance,
@@ -193,6 +194,12 @@ module zk_tmcc_frame
         index_r    <= index_nxt;
         polarity_r <= polarity_nxt;
         failures_r <= failures_nxt;
+      end
+
+      // symbols are missed while zk_sync is unlocked, so the frame is searched again
+      if (!i_gi_lock && !forced_r) begin
+        state_r    <= SEARCH;
+        failures_r <= '0;
       end
     end
   end

@@ -194,6 +194,7 @@ module zk_tmcc_params
   always_ff @(posedge i_clk) begin
     if (build_r) begin
       for (int set = 0; set < 2; set++) begin
+        received_r[set].partial_rx <= 1'b0;
         received_r[set].partial <= i_bits[(set==0)?B_CURRENT : B_NEXT];
         for (int layer = 0; layer < LAYERS_MAX; layer++) begin
           received_r[set].layer[layer] <= build_layer(
@@ -282,6 +283,7 @@ module zk_tmcc_params
   logic                 switched_marks_r;
   logic                 mismatch_nxt;
   logic                 marks_nxt;
+  logic                 receive_partial;
 
   assign take_countdown = i_boundary && armed_r && next_known_r && !forced_r;
   assign take_commit = commit_pending_r && !take_countdown && (i_boundary || !i_frame_valid);
@@ -306,6 +308,10 @@ module zk_tmcc_params
       mismatch_nxt = set_known_r;
       marks_nxt = queued_marks_r != '0;
     end
+
+    // the receive choice is published, never held in the set in use
+    switch_set.partial_rx = 1'b0;
+    receive_partial = take_commit ? i_force.params.partial_rx : partial_rx_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -336,12 +342,13 @@ module zk_tmcc_params
       if (switch_now) begin
         in_use_r <= switch_set;
         epoch_r <= epoch_r + 1'b1;
-        published_r[~epoch_r[0]].partial <= take_commit ? i_force.partial_rx : partial_rx_r;
-        published_r[~epoch_r[0]].layer <= switch_set.layer;
+        published_r[~epoch_r[0]] <= switch_set;
+        // partial reception needs a partial-reception segment on air
+        published_r[~epoch_r[0]].partial_rx <= receive_partial && switch_set.partial;
         source_r[~epoch_r[0]] <= switch_source;
       end
       if (take_commit) begin
-        partial_rx_r <= i_force.partial_rx;
+        partial_rx_r <= i_force.params.partial_rx;
         forced_r     <= i_force.params_en;
         if (i_force.params_en || forced_r) begin
           set_known_r <= 1'b0;
@@ -438,6 +445,10 @@ module zk_tmcc_params
       end
     end else if (i_boundary) begin
       armed_r <= 1'b0;
+      // a countdown that has run out reads as idle from the wrap on
+      if (prediction_r == '0) begin
+        prediction_r <= COUNT_IDLE;
+      end
       if (switch_now) begin
         queued_r <= 1'b0;
         current_candidate_valid_r <= 1'b0;

@@ -11,7 +11,10 @@ module zk_demod_control
     input logic          i_offset_lock,
     input logic          i_sp_lock,
     input logic          i_frame_valid,
+    // the transmitted partial flag concerns zk_fdi only
+    /* verilator lint_off UNUSEDSIGNAL */
     input zk_param_set_t i_param_set,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // restart sources
     input logic [LAYERS_MAX-1:0] i_tmcc_restart,
@@ -48,7 +51,7 @@ module zk_demod_control
     end
   end
 
-  assign sp_required = i_param_set.partial ? coherent[LAYER_A] : |coherent;
+  assign sp_required = i_param_set.partial_rx ? coherent[LAYER_A] : |coherent;
   assign sp_held = i_sp_lock || !sp_required;
   assign locked = i_gi_lock && i_offset_lock && sp_held && i_frame_valid;
 
@@ -86,7 +89,7 @@ module zk_demod_control
     if (!dp_rst_n) begin
       prune_r <= 1'b0;
     end else begin
-      prune_r <= i_param_set.partial && locked;
+      prune_r <= i_param_set.partial_rx && locked;
     end
   end
 

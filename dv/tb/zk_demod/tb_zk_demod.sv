@@ -523,12 +523,11 @@ module tb_zk_demod;
     word[FORCE_MODE_EN] = 1'b1;
     word[FORCE_GI_EN] = 1'b1;
     word[FORCE_PARAMS_EN] = !hier_tmcc_params;
-    word[FORCE_PARTIAL_FLAG] = hier_partial;
     word[FORCE_MODE_LSB+:2] = 2'(case_mode - 1);
     word[FORCE_GI_LSB+:2] = 2'(case_gi);
     word[FORCE_FRAME_EN] = frame;
     word[FORCE_FRAME_SYMBOL_LSB+:8] = 8'(symbol);
-    word[FORCE_PARTIAL_FLAG] = partial_rx;
+    word[FORCE_PARTIAL_FLAG] = hier_partial || partial_rx;
     word[FORCE_PARTIAL_RX] = partial_rx;
     return word;
   endfunction
