@@ -45,6 +45,20 @@ Each lock detector counts consecutive failures and declares a loss only after
 the programmed number. A loss restarts every later stage. Pruning is lifted
 while any required stage is below lock.
 
+A loss of stage 1 reaches the later stages through ``STATUS.GI_LOCK``.
+zk_sync clears its frequency integrator, which drops the integer offset
+applied earlier, and zk_fft stops. zk_pilot clears the offset and SP locks
+with their counts and forgets the stored symbol while the GI lock is low, so
+stages 2 and 3 start again from the first symbol after the relock
+(doc/pilot.rst, Loss of GI lock). zk_tmcc holds its sync search while the GI
+lock is low, because the symbols missed during the loss would leave its
+frame index wrong, so stage 4 is found again from the sync word and stage 5
+follows at the next frame boundary with the set in use kept. Forced frame
+timing is kept through a loss and must be committed again by firmware.
+
+Every lock that falls, the GI lock included, restarts every layer through
+zk_demod_control.
+
 Window position
 ---------------
 

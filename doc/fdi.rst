@@ -57,8 +57,10 @@ NA - 1, B the next NB and C the next NC. A segment past segment 12 is dropped,
 and a segment past the sum belongs to no layer. A layer is differential when
 its modulation is DQPSK and coherent otherwise.
 
-With the partial-reception flag of the parameter set, segment 0 forms a group
-of its own. The other segments of the layers form two groups: the
+With the partial-reception flag of the parameter set (``partial``, the flag
+of the broadcast), segment 0 forms a group of its own. The receive choice
+``partial_rx`` plays no part here, because the grouping is that of the
+transmitter whether or not B and C are received. The other segments of the layers form two groups: the
 differential group and the coherent group, each holding its segments in
 increasing segment number. A group of n segments lists its segments as
 G[0] to G[n - 1]. For example, with partial reception and layers of 1, 5 and
@@ -297,6 +299,8 @@ order zk_chest uses. The expected file holds the un-interleaved cells of every
 received segment in segment and carrier order. Every output cell is compared
 for data and for every tag field, and no further output may appear after the
 last expected cell. Input valid and output ready are random unless noted.
+Every published set with the partial flag carries a random receive choice,
+which must not change the output.
 The small build's size (``SEGMENTS`` = 1) runs as a second instance in the
 same testbench.
 

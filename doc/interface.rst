@@ -672,7 +672,8 @@ A shadow register. Its value reaches the datapath only through ``CTRL.COMMIT``.
      - ``PARTIAL_RX``
      - RW
      - 0
-     - receive the center segment only (large build)
+     - receive layer A on the partial-reception segment only (large build),
+       applied only while the set in use has the partial-reception flag
 
 FORCE_LAYER_A..C (0x030, 0x034, 0x038), TMCC_CURRENT_A..C and TMCC_NEXT_A..C
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -971,6 +972,41 @@ symbols before a frame boundary.
 Forces are usually written and committed while ``CTRL.DP_RESET`` is 1. One
 write of 0x2 to ``CTRL`` then commits them and releases the datapath in the
 same cycle.
+
+Partial reception
+-----------------
+
+A broadcast with the partial-reception flag carries layer A alone on the
+center segment. ``PARTIAL_RX`` chooses whether the block receives every layer
+or that segment only, and the flag itself (from the TMCC or
+``PARTIAL_FLAG``) only describes the layout. With ``PARTIAL_RX`` set and the
+flag set, zk_fft computes the center segment and a margin, zk_chest runs its
+narrow profile job, zk_tdi takes no cells of B and C, and only layer A is
+decoded. With the flag clear, ``PARTIAL_RX`` has no effect.
+
+The choice can be changed while the layers decode. Firmware writes
+``FORCE_CTRL`` with the new ``PARTIAL_RX`` and the other fields as committed
+(with forced frame timing, ``FRAME_SYMBOL`` is the index of the symbol being
+received, as at the first commit), and commits. The commit is a parameter
+switch at the next frame boundary, with ``PARAM_SWITCH`` and a new epoch, and
+every unit applies the choice from symbol 0 of the new frame.
+
+Into partial reception, layer A is not restarted and its TS continues
+without a lost or repeated packet. B and C receive no cells from the new
+frame on and are not restarted. Their packets of the last frame before the
+switch are delivered as far as they leave zk_vit, and the last Viterbi block
+of each waits for steps that never come, so the last few packets of B and C
+in that frame give late nulls (``tuser`` 7). To give the slots of B and C a
+defined content, firmware loads the inactive slot-map bank with the map in
+use and entry 3 in place of B and C, and marks it ready for a commit
+(``SOURCE`` 1) before it commits. zk_ts takes that bank at the first output
+frame of the new epoch, so the slots of B and C carry nulls (``tuser`` 3)
+from that frame on. Without a prepared bank, zk_ts keeps the old map and
+raises ``CFG_SLOT_BANK``, and the slots of B and C give late nulls.
+
+Out of partial reception, B and C are restarted at the switch and start
+decoding from symbol 0 of the new frame. Their first packets leave after the
+refill of zk_rs, as at the start of decoding. Layer A streams on.
 
 Slot-map banks
 --------------

@@ -55,6 +55,7 @@ port                       dir   type / width                 meaning
 ``i_clk``                  in    1                            clock
 ``i_rst_n``                in    1                            reset of everything, synchronous, active low
 ``i_dp_rst_n``             in    1                            datapath reset, synchronous, active low
+``i_gi_lock``              in    1                            ``STATUS.GI_LOCK`` (zk_sync), see `Loss of GI lock`_
 ``i_mode``                 in    ``zk_mode_e``                mode, sampled when a symbol's first carrier is accepted
 ``i_param_sets``           in    ``zk_param_set_t [2]``       published parameter sets, indexed by the epoch's low bit
 ``i_epoch``                in    ``zk_epoch_t``               newest published epoch
@@ -346,6 +347,20 @@ section) is fixed first, and for a symbol without the impulse flag:
 
 The previous decision is forgotten when the previous symbol is not usable.
 
+Loss of GI lock
+~~~~~~~~~~~~~~~
+
+zk_sync clears its frequency integrator when it loses the GI lock, which
+drops the integer offset it applied. In every cycle in which ``i_gi_lock`` is
+low the unit therefore clears the offset lock, the SP lock, their agreement
+and failure counts, the settling count, the measurement group and the previous
+SP decision, drops the offset report of that cycle, and marks the stored
+symbol as not usable. The next symbol then has no usable predecessor, and both
+searches start as after a reset. The sequence number, the symbol index, the
+frame count, the epoch, the window offset M and the parameter copy are kept.
+No symbol arrives while zk_sync is unlocked, because zk_fft runs only with
+the GI lock.
+
 Frame timing and epoch
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -494,6 +509,8 @@ mode2_mixed             mode 2, three differential segments
 mode3_coherent          mode 3, whole band
 mode1_backpressure      output readies at 30%
 mode1_dp_reset          ``i_dp_rst_n`` in the middle of a symbol's input
+mode1_gi_loss           ``i_gi_lock`` low for four clocks after symbol 13,
+                        both locks cleared and found again
 small_mode3_offset_p6   small build, mode 3, offset +6 from the center
                         segment and a 40-carrier margin
 small_mode1_mixed       small build, differential center segment

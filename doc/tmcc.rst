@@ -35,6 +35,7 @@ port                        dir   type / width                   meaning
 ``i_clk``                   in    1                              clock
 ``i_rst_n``                 in    1                              reset of everything, synchronous, active low
 ``i_dp_rst_n``              in    1                              datapath reset, synchronous, active low
+``i_gi_lock``               in    1                              ``STATUS.GI_LOCK`` (zk_sync)
 ``i_tm_valid``              in    1                              TMCC and AC stream from zk_pilot
 ``o_tm_ready``              out   1
 ``i_tm_item``               in    ``zk_pilot_tm_t``
@@ -253,7 +254,8 @@ does not. R != P in two consecutive readings sets P to the second R, clears the
 confirmations and the trust. A single R != P leaves the trust as it was. When
 the flywheel is trusted and P = 0, the countdown switch is armed for the end of
 that frame, whatever R was. ``o_info.countdown`` shows P, and P is 15 after
-reset.
+reset. A prediction of 0 is set to 15 at the boundary of its frame, so the
+countdown reads 15 from the wrap on, whether a switch was made or not.
 
 A countdown that starts at 14 from the idle state is resynchronized at 13
 and trusted from 11 on, so it arms at 0 even when the field of the last frame
@@ -296,15 +298,37 @@ commits before a boundary, the committed set at the boundary is the one
 used. A commit with ``PARAMS_EN`` clear after forced parameters hands the
 set back to the TMCC, which acquires it as at start.
 
-The published sets carry the layer parameters of the set in use and, as the
-partial flag, the committed ``PARTIAL_RX``, which is the receive choice that
-the units act on. The partial-reception flag of the TMCC (or the forced
-``PARTIAL_FLAG``) stays in ``o_info``.
+A published set carries the set in use with two partial-reception bits.
+``partial`` is the flag of the broadcast, taken from the TMCC or from the
+forced ``PARTIAL_FLAG``, and describes how the segments are laid out.
+``partial_rx`` is the receive choice, the committed ``PARTIAL_RX`` at the
+switch, and is set only when ``partial`` is also set, because without a
+partial-reception segment there is nothing to receive alone. The set in use
+and ``o_info`` hold ``partial_rx`` at 0. The units take the bits as follows.
+
+============================  ===============  ==========================================
+unit                          bit              use
+============================  ===============  ==========================================
+zk_fdi                        ``partial``      segment 0 forms a group of its own
+zk_demod_control (to zk_fft,  ``partial_rx``   pruning to the center segment, which also
+zk_chest)                                      selects zk_chest's narrow profile job, and
+                                               the SP lock requirement
+zk_tdi                        ``partial_rx``   segments of B and C inactive
+zk_demap, zk_vit, zk_rs       neither          layer parameters only
+============================  ===============  ==========================================
+
+A change of the receive choice alone is made by a commit with ``PARAMS_EN``
+clear, which switches to the set in use with the new ``partial_rx``. The
+epoch changes, so every unit takes the choice from symbol 0 of the same
+frame.
 
 ``o_layer_restart`` pulses with ``o_param_switch`` for every layer whose
 four fields or first segment (the sum of the segment counts of the layers
-before it) differ between the old and the new set. ``o_cfg_tmcc_code``
-pulses with it when a switch from the TMCC brings in a disabled layer.
+before it) differ between the old and the new set. Layers B and C also
+restart when ``partial_rx`` falls, so their decoding starts afresh when
+partial reception ends. A switch into partial reception restarts nothing,
+so layer A streams on without loss. ``o_cfg_tmcc_code`` pulses with it when
+a switch from the TMCC brings in a disabled layer.
 
 The switch is made when the closing item of index 203 has been detected,
 which is before zk_pilot decides symbol 0 of the next frame as long as
@@ -321,6 +345,11 @@ and the pending commit. Table contents and the previous-value RAM are kept,
 the RAM is not trusted until a symbol has closed after the reset, and no item
 is accepted while ``i_dp_rst_n`` is low. A loss of lock keeps the set in use
 and the epoch and restarts the flywheel, the readings and any armed switch.
+
+While ``i_gi_lock`` is low and the frame timing is not forced, the sync
+search is held in the search state. zk_pilot passes no symbols while zk_sync
+is unlocked, so the index of a held frame would be wrong after the loss, and
+the frame is found again from the sync word.
 
 Verification
 ------------
@@ -361,8 +390,10 @@ sync_impulse           impulse over symbols 3 to 14, lock kept
 mismatch_one           wrong current set in one frame, no switch
 mismatch_two           wrong current set from the next frame on, mismatch, restart
                        of layer C
-commit_switch          forced parameters with ``PARTIAL_RX``, then forced timing
-                       with the parameters handed back, source commit
+commit_switch          forced parameters with the partial flag and ``PARTIAL_RX``,
+                       both bits published, then forced timing with the
+                       parameters handed back and ``PARTIAL_RX`` clear, which
+                       restarts B and C, source commit
 reserved_code          modulation code 5 in layer B, layer disabled
 dp_reset               ``i_dp_rst_n`` in the middle of a symbol, reacquisition
 rst_table              ``i_rst_n`` after the table load with a table read offered
@@ -386,8 +417,10 @@ rst_mid (m)            ``i_rst_n`` in the middle of a symbol, reacquisition with
 The ``zk_tmcc_small`` bench (``python3 dv/run_tests.py zk_tmcc_small``) runs
 the same testbench on the small build with 24 AC carriers (the tests acquire,
 countdown_switch, countdown_unknown and rst_mid). Every test of both benches
-passes. The benches do not cover a false sync candidate beside a lock, a sync
-search at tolerances other than 2 (``sync_tie`` raises the tolerance only
+passes. The benches hold ``i_gi_lock`` high, and the ``lock_loss`` test of
+the ``zk_demod`` bench forces the frame timing, so the search held during a
+GI loss is not covered. The benches also do not cover a false sync candidate
+beside a lock, a sync search at tolerances other than 2 (``sync_tie`` raises the tolerance only
 while locked), a loss of lock by hysteresis above 1, the system and alarm
 outputs of ``o_info``, ``i_tm_valid`` held against a slow ready beyond random
 gaps, or the layout of mixed and unknown segments (every item has one code).

@@ -557,6 +557,8 @@ module zk_pilot
       prev_mode_r <= mode_r;
       prev_c0_r <= c0_r;
       prev_impulse_r <= impulse_r;
+    end else if (!i_gi_lock) begin
+      prev_ok_r <= 1'b0;
     end
   end
 

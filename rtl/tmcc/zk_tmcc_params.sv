@@ -481,6 +481,10 @@ module zk_tmcc_params
   assign new_set = published_r[epoch_r[0]];
   assign old_set = published_r[~epoch_r[0]];
 
+  // layers b and c start afresh when partial reception ends
+  logic resumed;
+  assign resumed = old_set.partial_rx && !new_set.partial_rx;
+
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       restart_r        <= '0;
@@ -494,7 +498,7 @@ module zk_tmcc_params
       for (int layer = 0; layer < LAYERS_MAX; layer++) begin
         restart_r[layer] <= switched_r && ((old_set.layer[layer] != new_set.layer[layer]) ||
                                            (layer_start(old_set, layer) !=
-            layer_start(new_set, layer)));
+            layer_start(new_set, layer)) || (layer != LAYER_A && resumed));
       end
     end
   end

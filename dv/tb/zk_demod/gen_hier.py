@@ -19,6 +19,8 @@ from zkmodel import transmitter  # noqa: E402
 #   packets          packets compared from the first frame taken, all if absent
 #   erase_countdown  the countdown field of the frame before the switch reads
 #                    1111 instead of 0000
+#   partial_from     PARTIAL_RX is committed in the frame before this one, so B
+#                    and C are free in that frame and nulls from this one on
 TESTS = {
     "hier_three_layers": dict(case="mode1_three_layers_partial_qpsk", first=180, symbols=470,
                               from_frame=1, frames=1),
@@ -36,6 +38,8 @@ TESTS = {
                                  erase_countdown=True),
     "hier_switch_b_mixed": dict(case="mode1_switch_b_mixed", first=184, symbols=1465,
                                 from_frame=3, frames=4, packets=3 * 1056 + 300),
+    "hier_partial_switch": dict(case="mode1_three_layers_partial_qpsk", first=180, symbols=680,
+                                from_frame=1, frames=3, partial_from=3),
     "hier_mode2_ti": dict(case="mode2_three_layers_ti", first=186, symbols=650,
                           from_frame=1, frames=1, packets=400),
     "hier_mode3_ti": dict(case="mode3_three_layers_ti", first=190, symbols=640,
@@ -162,12 +166,16 @@ def generate(test, out, helpers):
     rows = (out / "expected.ts").read_text().splitlines()
     listed = frames[:frames.index(taken[-1]) + 1]
     ts = rows[:len(listed) * slots * 188]
+    # care per packet: 0 free, 1 compared, 2 a null of the slot map (tuser 3)
     care = []
+    partial_from = spec.get("partial_from")
     for position, f in enumerate(listed):
         free = summary["unchecked_layers"].get(str(f), [])
         for k in range(slots):
             user = int(rows[(position * slots + k) * 188].split()[1], 16)
             care.append(0 if user in free else 1)
+            if partial_from is not None and user in (1, 2) and f >= partial_from - 1:
+                care[-1] = 2 if f >= partial_from else 0
 
     # the frame before the first whole one, which zk_rs delivers from its
     # deinterleaver fill on, with every packet free
@@ -189,7 +197,7 @@ def generate(test, out, helpers):
 
     words = layer_words(case["layers"])
     new_words = layer_words(switch["layers"]) if switch else words
-    switch_frame = switch["frame"] if switch else -1
+    switch_frame = switch["frame"] if switch else spec.get("partial_from", -1)
     limit = listed.index(taken[0]) * slots + spec.get("packets", len(taken) * slots)
     assert limit <= len(care)
     settings = [int(case.get("partial", False)), *words, *new_words, switch_frame, must_from,

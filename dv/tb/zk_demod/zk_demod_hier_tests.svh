@@ -10,14 +10,16 @@
   int          hier_delay;
 
   // expected TS: every packet from the first expected frame on, and whether
-  // it is compared (0 for a layer refilling after a switch)
+  // it is compared (0 for a layer refilling after a switch, 2 for a slot that
+  // must carry a null of the slot map)
   expected_t   hier_expected       [$];
-  bit          hier_care           [$];
+  int          hier_care           [$];
   bit          hier_check = 1'b0;
   bit          hier_done = 1'b0;
   int          hier_next = -1;
   int          hier_aligned_at = -1;
   int          hier_free = 0;
+  int          hier_nulled = 0;
   int          hier_skipped = 0;
 
   // window slips of zk_sync
@@ -45,7 +47,7 @@
     end
     fd = $fopen("hier_care.txt", "r");
     if (fd == 0) $fatal(1, "cannot open hier_care.txt");
-    while ($fscanf(fd, "%d\n", value) == 1) hier_care.push_back(value != 0);
+    while ($fscanf(fd, "%d\n", value) == 1) hier_care.push_back(value);
     $fclose(fd);
     read_ts("hier.ts", hier_expected, hier_care.size());
     if (hier_limit > hier_care.size()) $fatal(1, "hier.txt: limit past the expected packets");
@@ -82,7 +84,12 @@
         $fatal(1, "scoreboard: error-free data packet %0d (slot %0d) was not sent", out_index, slot);
       end
     end else begin
-      if (hier_care[hier_next] || (!got.user[2] && got.user[1:0] != 2'd3)) begin
+      if (hier_care[hier_next] == 2) begin
+        if (got.user != 3'd3)
+          $fatal(1, "scoreboard: expected packet %0d of layer %0d left with tuser %0d, not a null",
+                 hier_next, hier_expected[hier_next].user[1:0], got.user);
+        hier_nulled++;
+      end else if (hier_care[hier_next] != 0 || (!got.user[2] && got.user[1:0] != 2'd3)) begin
         if (!same(got, hier_expected[hier_next])) begin
           report_mismatch(hier_next, got, hier_expected[hier_next]);
           $fatal(1, "scoreboard: TS differs from the model at expected packet %0d", hier_next);
@@ -97,8 +104,8 @@
     end
     if (hier_next == hier_limit) begin
       hier_done = 1'b1;
-      $display("scoreboard: expected packets %0d to %0d equal to the model, %0d free slots without the sent packet",
-               hier_aligned_at, hier_limit - 1, hier_free);
+      $display("scoreboard: expected packets %0d to %0d equal to the model, %0d free slots without the sent packet, %0d nulls in place of packets",
+               hier_aligned_at, hier_limit - 1, hier_free, hier_nulled);
     end
   endtask
 
@@ -479,6 +486,88 @@
     hier_layer_summary();
   endtask
 
+  // full to partial reception while every layer decodes: bank 1 of the slot
+  // map gives nulls in the slots of B and C, and PARTIAL_RX is committed in
+  // the frame before hier_switch_frame
+  task automatic test_hier_partial_switch();
+    logic [31:0] status, irq_status, data;
+    int prior_epoch, b_packets, c_packets;
+    bit committed, switched, banked;
+    slot_check = 1'b0;
+    sink.ready_percent = 80;
+    hier_release(1'b1);
+    wait_locks(40);
+    commit_frame(1'b1);
+    apb.write_ok(WINDOW_SLOT_MAP, 32'd8192);
+    foreach (slot_map[k])
+      apb.write_ok(WINDOW_SLOT_MAP + 16'h4, (slot_map[k] == 1 || slot_map[k] == 2) ? 32'd3 :
+                   32'(slot_map[k]));
+    apb.write_ok(ADDR_SLOT_BANK, 32'h300);
+    apb.expect_read(ADDR_SLOT_BANK, 32'h300);
+    $display("bank 1 loaded with nulls for B and C, ready for a commit");
+    committed = 1'b0;
+    switched = 1'b0;
+    banked = 1'b0;
+    prior_epoch = -1;
+    b_packets = 0;
+    c_packets = 0;
+    while (!hier_done) begin
+      repeat (20000) @(negedge clk);
+      poll_status(status);
+      hier_irq(irq_status);
+      if (!committed && symbol_now() / FRAME_SYMBOLS == hier_switch_frame - 1 &&
+          symbol_now() % FRAME_SYMBOLS >= 100) begin
+        if (rs_packets[1] == 0 || rs_packets[2] == 0)
+          $fatal(1, "B and C not decoding before the switch (%0d and %0d packets)", rs_packets[1],
+                 rs_packets[2]);
+        apb.read_ok(ADDR_TMCC_INFO, data);
+        prior_epoch = int'(data[15:12]);
+        partial_rx = 1'b1;
+        commit_frame(1'b1);
+        committed = 1'b1;
+      end else if (committed && !switched) begin
+        if (irq_status[IRQ_CFG_SLOT_BANK]) $fatal(1, "CFG_SLOT_BANK before the switch");
+        if (irq_status[IRQ_PARAM_SWITCH]) begin
+          hier_expect_boundary("PARAM_SWITCH into partial reception");
+          if (symbol_now() / FRAME_SYMBOLS != hier_switch_frame &&
+              symbol_now() + 2 < hier_switch_frame * FRAME_SYMBOLS)
+            $fatal(1, "PARAM_SWITCH at symbol %0d, the switch is at frame %0d", symbol_now(),
+                   hier_switch_frame);
+          apb.read_ok(ADDR_TMCC_INFO, data);
+          if (int'(data[15:12]) != (prior_epoch + 1) % 16 || !data[5])
+            $fatal(1, "TMCC_INFO 0x%04h after the switch, epoch %0d before it", data, prior_epoch);
+          switched = 1'b1;
+          b_packets = rs_packets[1];
+          c_packets = rs_packets[2];
+          $display("PARAM_SWITCH into partial reception at symbol %0d", symbol_now());
+        end else if (symbol_now() > hier_switch_frame * FRAME_SYMBOLS + 3) begin
+          $fatal(1, "no PARAM_SWITCH by symbol %0d", symbol_now());
+        end
+      end else if (switched && !banked) begin
+        if (irq_status[IRQ_CFG_SLOT_BANK]) $fatal(1, "CFG_SLOT_BANK at the commit switch");
+        if (irq_status[IRQ_SLOT_SWITCH]) begin
+          apb.expect_read(ADDR_SLOT_BANK, 32'h001, 32'h111);
+          banked = 1'b1;
+          $display("SLOT_SWITCH at symbol %0d, bank 1 active", symbol_now());
+        end
+      end
+      if (switched && symbol_now() > hier_switch_frame * FRAME_SYMBOLS + 8 && !dut.prune)
+        $fatal(1, "no pruning in partial reception at symbol %0d", symbol_now());
+      if (symbol_now() >= first_symbol + sample_count / symbol_samples - 1) begin
+        chain_summary("at the last symbol of the run");
+        hier_layer_summary();
+        $fatal(1, "the expected packets did not come out (next %0d of %0d)", hier_next,
+               hier_limit);
+      end
+    end
+    if (!banked) $fatal(1, "no SLOT_SWITCH before the last compared packet");
+    if (hier_nulled == 0) $fatal(1, "no slot of B or C compared as a null");
+    chain_summary("expected packets out");
+    hier_layer_summary();
+    $display("zk_rs packets after the switch: %0d of B, %0d of C", rs_packets[1] - b_packets,
+             rs_packets[2] - c_packets);
+  endtask
+
   task automatic test_hier();
     hier_read();
     hier_check = 1'b1;
@@ -486,6 +575,7 @@
     case (test_name)
       "hier_acquire": test_hier_acquire();
       "hier_switch_b", "hier_switch_b_erased", "hier_switch_b_mixed": test_hier_switch();
+      "hier_partial_switch": test_hier_partial_switch();
       // +100 ppm: one slip every 10,000 samples
       "hier_ppm100": test_hier_forced(10000);
       default: test_hier_forced(0);

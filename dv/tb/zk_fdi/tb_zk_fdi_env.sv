@@ -456,6 +456,8 @@ module tb_zk_fdi_env
           item.kind = ITEM_PARAM;
           item.slot = a[0];
           item.set.partial = a[1][0];
+          // the receive choice is random, the grouping must not depend on it
+          item.set.partial_rx = a[1][0] && 1'($urandom_range(1));
           for (int layer = 0; layer < 3; layer++) begin
             item.set.layer[layer].modulation = zk_mod_e'(a[2+4*layer]);
             item.set.layer[layer].rate = zk_rate_e'(a[3+4*layer]);

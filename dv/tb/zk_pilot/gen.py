@@ -62,6 +62,9 @@ TESTS = {
     "small_mode2_coherent": dict(seed=23, mode=2, nsym=6, layers=[("16qam", 13)], offset=0,
                                  moves={2: 1}, frame=10, cpe=(-0.6, 0.02), margin=0, small=True,
                                  tolerance=500),
+    # GI lock low for a few clocks between symbols 13 and 14, both locks found again
+    "mode1_gi_loss": dict(seed=13, mode=1, nsym=30, layers=[("qpsk", 13)], offset=0, moves={},
+                          frame=200, cpe=(0.3, 0.03), gi_loss=14),
     "mode1_dp_reset": dict(seed=11, mode=1, nsym=8, layers=[("qpsk", 13)], offset=0, moves={},
                            frame=None, cpe=(0.1, 0.02), dp_reset=4),
 }
@@ -218,6 +221,18 @@ class Pilot:
         self.symbol = 0
         self.info = segment_info([])
         self.force = None
+
+    def gi_loss(self):
+        self.prev = None
+        self.offset_lock = False
+        self.offset_agree = 0
+        self.offset_fail = 0
+        self.settle = 0
+        self.count = 0
+        self.sp_lock = False
+        self.sp_agree = 0
+        self.sp_fail = 0
+        self.sp_prev = None
 
     def run(self, c0, values, move, impulse, exp):
         g = self.g
@@ -456,6 +471,9 @@ def main():
             model.reset()
             if frame_valid:
                 model.force = cfg["frame"]
+        if sym == cfg.get("gi_loss"):
+            inputs.append(f"-2 {len(fd)} {len(tm)} 0 0 0 0")
+            model.gi_loss()
         frame_symbol = (first + sym) % FRAME
         x, chain = transmit(g, rng, tx_layers, frame_symbol, chain)
         if correct_at is not None and sym >= correct_at:
@@ -501,6 +519,11 @@ def main():
     if coherent and cfg["nsym"] >= 11 and dp_reset is None and not cfg.get("impulse") \
             and cfg["offset"] == 0 and not locks[-1][1]:
         raise SystemExit("SP lock not reached")
+
+    if "gi_loss" in cfg:
+        loss = cfg["gi_loss"]
+        if locks[loss - 1] != (1, 1) or locks[loss] != (0, 0) or locks[-1] != (1, 1):
+            raise SystemExit(f"locks around the GI loss: {locks}")
 
     # tables and config
     with open(out / "tables.txt", "w") as fh:

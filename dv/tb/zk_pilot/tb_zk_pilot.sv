@@ -25,6 +25,7 @@ module tb_zk_pilot;
   zk_tbus_rsp_t tbus_rsp;
 
   logic frame_force;
+  logic gi_lock = 1'b1;
   logic fd_in_valid;
   logic fd_in_ready;
   zk_cplx_t fd_in_data;
@@ -53,6 +54,7 @@ module tb_zk_pilot;
       .i_clk         (clk),
       .i_rst_n       (rst_n),
       .i_dp_rst_n    (dp_rst_n),
+      .i_gi_lock     (gi_lock),
       .i_mode        (zk_mode_e'(mode_code)),
       .i_param_sets  (param_sets),
       .i_epoch       ('0),
@@ -310,6 +312,16 @@ module tb_zk_pilot;
     for (int i = 0; i < count; i++) begin
       code = $fscanf(fd, "%d %d %d %d %d %d %d", carrier, re, im, start, impulse, exp, move);
       if (code != 7) $fatal(1, "input.txt: cannot parse line %0d", i);
+      if (carrier == -2) begin
+        // stage 1 lost between symbols
+        fd_in_valid <= 1'b0;
+        wait (fd_seen == re && tm_seen == im);
+        repeat (2) @(posedge clk);
+        gi_lock <= 1'b0;
+        repeat (4) @(posedge clk);
+        gi_lock <= 1'b1;
+        continue;
+      end
       if (carrier < 0) begin
         // datapath reset after the outputs so far have left
         fd_in_valid <= 1'b0;

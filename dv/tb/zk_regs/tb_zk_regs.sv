@@ -743,7 +743,7 @@ module tb_zk_regs;
     expected.gi = zk_gi_e'(force_word[7:6]);
     expected.frame_symbol = force_word[15:8];
     expected.params.partial = force_word[16];
-    expected.partial_rx = force_word[17];
+    expected.params.partial_rx = force_word[17];
     for (int layer = 0; layer < 3; layer++) begin
       expected.params.layer[layer].modulation = zk_mod_e'(layer_words[layer][2:0]);
       expected.params.layer[layer].rate = zk_rate_e'(layer_words[layer][6:4]);

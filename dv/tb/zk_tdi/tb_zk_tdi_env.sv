@@ -117,7 +117,7 @@ module tb_zk_tdi_env
         result.layer  = layer;
         result.first  = first;
         result.param  = set.layer[layer];
-        result.active = set.layer[layer].modulation != MOD_NONE && (layer == 0 || !set.partial);
+        result.active = set.layer[layer].modulation != MOD_NONE && (layer == 0 || !set.partial_rx);
       end
       first = last;
     end
@@ -380,6 +380,7 @@ module tb_zk_tdi_env
     int counts[3] = '{count_a, count_b, count_c};
     int codes[3] = '{code_a, code_b, code_c};
     set.partial = partial;
+    set.partial_rx = partial;
     for (int layer = 0; layer < 3; layer++) begin
       // a negative code marks a layer with segments but no modulation
       set.layer[layer].modulation = (codes[layer] < 0 || counts[layer] == 0) ? MOD_NONE : MOD_QPSK;

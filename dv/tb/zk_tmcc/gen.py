@@ -124,8 +124,9 @@ def parse_set(bits):
 
 
 def pack(pset):
-    partial, layers = pset
-    word = partial
+    partial, layers = pset[:2]
+    receive = pset[2] if len(pset) > 2 else 0
+    word = (receive << 1) | partial
     for layer in reversed(range(3)):
         mod, rate, il, seg = layers[layer]
         word = (word << 12) | (mod << 9) | (rate << 6) | (il << 4) | seg
@@ -174,7 +175,7 @@ class Model:
         self.partial_rx = 0
         self.commit_pending = None
         self.epoch = 0
-        self.published = [(0, ((0, 0, 0, 0),) * 3)] * 2
+        self.published = [(0, ((0, 0, 0, 0),) * 3, 0)] * 2
         self.source = [0, 0]
         self.pilot_index = 0
         self.pilot_force = None
@@ -324,20 +325,25 @@ class Model:
         old = self.published[self.epoch & 1]
         self.in_use = new
         self.epoch = (self.epoch + 1) % 16
-        published = (partial_rx, new[1])
+        # the receive choice counts only with a partial-reception segment
+        published = (new[0], new[1], partial_rx & new[0])
         self.published[self.epoch & 1] = published
         self.source[self.epoch & 1] = source
         self.counts[0] += 1
         self.counts[1] += int(mismatch)
         self.counts[2] += int(bool(marks))
         old_starts, new_starts = starts(old), starts(published)
+        resumed = old[2] == 1 and published[2] == 0
         for layer in range(3):
-            if old[1][layer] != published[1][layer] or old_starts[layer] != new_starts[layer]:
+            if (old[1][layer] != published[1][layer] or old_starts[layer] != new_starts[layer]
+                    or (layer > 0 and resumed)):
                 self.counts[3 + layer] += 1
 
     def boundary(self):
         take_countdown = self.armed and self.next_known and not self.forced
         self.armed = False
+        if self.prediction == 0:
+            self.prediction = 15
         if take_countdown:
             self.switch(self.next, 0, self.partial_rx, False, self.next_marks)
             self.set_known = True

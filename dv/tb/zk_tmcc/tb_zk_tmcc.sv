@@ -46,6 +46,7 @@ module tb_zk_tmcc;
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_dp_rst_n        (dp_rst_n),
+      .i_gi_lock         (1'b1),
       .i_tm_valid        (tm_valid),
       .o_tm_ready        (tm_ready),
       .i_tm_item         (tm_item),
@@ -390,7 +391,7 @@ module tb_zk_tmcc;
         force_set.frame_symbol = 8'(frame_sym);
         force_set.params_en = 1'(params_en);
         force_set.params = zk_param_set_t'(params);
-        force_set.partial_rx = 1'(partial_rx);
+        force_set.params.partial_rx = 1'(partial_rx);
         commit <= 1'b1;
         @(posedge clk);
         commit <= 1'b0;

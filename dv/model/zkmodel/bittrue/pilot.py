@@ -162,6 +162,20 @@ class Pilot:
         self.pending_force = None
         self.pending_load = None
 
+    def gi_loss(self):
+        """Stage 1 lost between symbols: the offset and SP searches start over and
+        the next symbol has no usable predecessor."""
+        self.previous = None
+        self.offset_lock = False
+        self.offset_agree = 0
+        self.offset_fail = 0
+        self.settle = 0
+        self.group = 0
+        self.sp_lock = False
+        self.sp_agree = 0
+        self.sp_fail = 0
+        self.sp_previous = None
+
     def force(self, symbol):
         self.pending_force = symbol
 
@@ -434,6 +448,10 @@ def check_bench(folder, log2_min):
         symbol_rows.clear()
 
     for row in rows:
+        if row[0] == -2:
+            flush()
+            model.gi_loss()
+            continue
         if row[0] < 0:
             # datapath reset during the input phase of the rows gathered so far
             symbol_rows.clear()

@@ -24,9 +24,11 @@ def wrap(value, bits):
 
 
 def pack(param_set):
-    """zk_param_set_t as a 37-bit word: partial, then layers C, B, A of 12 bits."""
-    partial, layers = param_set
-    word = partial & 1
+    """zk_param_set_t as a 38-bit word: receive choice, partial flag, then layers
+    C, B, A of 12 bits. A set without a receive choice has it 0."""
+    partial, layers = param_set[:2]
+    receive = param_set[2] if len(param_set) > 2 else 0
+    word = ((receive & 1) << 1) | (partial & 1)
     for modulation, rate, interleave, segments in reversed(layers):
         word = (word << 12) | (modulation << 9) | (rate << 6) | (interleave << 4) | segments
     return word
@@ -327,17 +329,21 @@ class Tmcc:
         self.in_use = new_set
         self.in_use_marks = marks
         self.epoch = (self.epoch + 1) % 16
-        # the committed PARTIAL_RX is the value on i_force at the switch
-        published = (self.force_set["partial_rx"], new_set[1])
+        # the committed PARTIAL_RX is the value on i_force at the switch, and it
+        # is published only for a set with the partial-reception flag
+        published = (new_set[0], new_set[1], self.force_set["partial_rx"] & new_set[0])
         self.published[self.epoch & 1] = published
         self.source[self.epoch & 1] = source
         self.counts["switch"] += 1
         self.counts["mismatch"] += int(mismatch)
         self.counts["code"] += int(tmcc and marks != 0)
         old_first, new_first = first_segments(old), first_segments(published)
+        # B and C start afresh when partial reception ends
+        resumed = len(old) > 2 and old[2] == 1 and published[2] == 0
         restarts = []
         for layer in range(3):
-            if old[1][layer] != published[1][layer] or old_first[layer] != new_first[layer]:
+            if (old[1][layer] != published[1][layer] or old_first[layer] != new_first[layer]
+                    or (layer > 0 and resumed)):
                 self.counts["restart"][layer] += 1
                 restarts.append(layer)
         self.queued = None
@@ -360,6 +366,9 @@ class Tmcc:
     def _boundary(self):
         armed = self.armed
         self.armed = False
+        # a countdown that has run out reads as idle from the wrap on
+        if self.prediction == 0:
+            self.prediction = 15
         # the chapter puts no known-set condition on a countdown switch
         if armed and self.next_confirmed and not self.forced_params:
             self.set_known = True
