@@ -168,8 +168,9 @@ the ``symbol`` field of its closing item, which zk_pilot has set from the
 force. A later commit with ``FRAME_EN`` clear resumes the search.
 
 ``o_frame_valid`` is high in the lock state and while ``FRAME_EN`` is
-committed. The frame timing below (frame bits, parsing, boundaries) runs
-whenever it is high.
+committed. The raw frame and the frame boundaries below need it. Frame bits
+and parsing run in the confirm state as well, so the frame of the first
+match gives a reading.
 
 Frame bits
 ~~~~~~~~~~
@@ -186,7 +187,11 @@ field: system (B20 and B21), countdown (B22 to B25), alarm (B26), current set
 Parsing
 -------
 
-After index 121 of a complete frame the fields are parsed. The system bits
+After index 121 of a readable frame the fields are parsed. A frame is
+readable when every symbol from its index 16 on was taken in the confirm or
+lock state or under forced timing. Every field follows the sync word, so the
+frame of the first match is readable, and with the lock frame it gives the
+two readings that acquire a set at the end of the lock frame. The system bits
 B20 and B21, the countdown B22 to B25 (B22 most significant) and the alarm
 B26 are taken as they are. Each parameter set is a partial-reception flag
 followed by 13 bits per layer A, B, C: modulation (3 bits), code rate (3),
@@ -274,6 +279,11 @@ mismatch, which raises ``o_param_mismatch`` at the switch. A reading equal to
 the set in use clears the candidate and the queue. The check is off while
 forced parameters are in use.
 
+The readings, the flywheel and any armed switch are cleared whenever the sync
+search is in the search state and no frame timing is forced. A reading taken
+in the confirm state of a false candidate is therefore dropped when the
+candidate fails.
+
 Switching
 ---------
 
@@ -327,8 +337,8 @@ four fields or first segment (the sum of the segment counts of the layers
 before it) differ between the old and the new set. Layers B and C also
 restart when ``partial_rx`` falls, so their decoding starts afresh when
 partial reception ends. A switch into partial reception restarts nothing,
-so layer A streams on without loss. ``o_cfg_tmcc_code`` pulses with it when
-a switch from the TMCC brings in a disabled layer.
+so layer A streams on without loss. ``o_cfg_tmcc_code`` pulses with
+``o_param_switch`` when a switch from the TMCC brings in a disabled layer.
 
 The switch is made when the closing item of index 203 has been detected,
 which is before zk_pilot decides symbol 0 of the next frame as long as
@@ -381,7 +391,8 @@ of the 0000 frame).
 =====================  ==========================================================
 test                   contents
 =====================  ==========================================================
-acquire                lock from index 77 of a frame, sets acquired, raw frames
+acquire                lock from index 77 of a frame, the set acquired at the end
+                       of the lock frame from two readings, raw frames
 countdown_switch       layer B from 16QAM 3/4 on 8 segments to 64QAM 7/8 on 12
                        at the wrap after countdown 14 to 0, source countdown
 last_frame_erased      impulse over symbols 22 to 25 of the 0000 frame

@@ -43,6 +43,7 @@ module zk_tmcc
   logic            symbol_valid;
   zk_tmcc_symbol_t symbol;
   logic            frame_valid;
+  logic            frame_tracked;
   logic            parse;
   logic            boundary;
   zk_tmcc_erased_t erased;
@@ -74,6 +75,7 @@ module zk_tmcc
       .i_force         (i_force),
       .i_commit        (i_commit),
       .o_frame_valid   (frame_valid),
+      .o_frame_tracked (frame_tracked),
       .o_frame_load    (o_frame_load),
       .o_frame_force   (o_frame_force),
       .o_frame_seq     (o_frame_seq),
@@ -93,6 +95,7 @@ module zk_tmcc
       .i_rst_n         (i_rst_n),
       .i_dp_rst_n      (i_dp_rst_n),
       .i_frame_valid   (frame_valid),
+      .i_frame_tracked (frame_tracked),
       .i_parse         (parse),
       .i_boundary      (boundary),
       .i_bits          (o_tmcc_frame),

@@ -18,6 +18,7 @@ module zk_tmcc_frame
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                            i_commit,
     output logic                            o_frame_valid,
+    output logic                            o_frame_tracked,
     output logic                            o_frame_load,
     output logic                            o_frame_force,
     output logic            [          7:0] o_frame_seq,
@@ -234,6 +235,7 @@ module zk_tmcc_frame
   assign o_frame_symbol = announce_r;
   assign o_frame_lock = (state_r == LOCK);
   assign o_frame_valid = (state_r == LOCK) || forced_r;
+  assign o_frame_tracked = (state_r != SEARCH) || forced_r;
 
   // stage d: frame bits
   logic       d_valid_r;
@@ -264,6 +266,8 @@ module zk_tmcc_frame
   logic            [TMCC_BITS-1:0] bits_r;
   logic                            complete_r;
   logic                            complete_nxt;
+  logic                            readable_r;
+  logic                            readable_nxt;
   zk_tmcc_erased_t                 field_erased_r;
   logic                            parse_r;
   logic                            boundary_r;
@@ -283,20 +287,32 @@ module zk_tmcc_frame
     end
   end
 
+  // the fields follow the sync word, so the frame of the first match can be read
+  always_comb begin
+    readable_nxt = readable_r;
+    if (d_index_r == INDEX_SYNC) begin
+      readable_nxt = d_tracked_r;
+    end else if (!d_tracked_r) begin
+      readable_nxt = 1'b0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       bits_r         <= '0;
       complete_r     <= 1'b0;
+      readable_r     <= 1'b0;
       field_erased_r <= '0;
       parse_r        <= 1'b0;
       boundary_r     <= 1'b0;
       raw_r          <= 1'b0;
     end else begin
-      parse_r    <= d_valid_r && d_timed_r && complete_nxt && (d_index_r == INDEX_PARSE);
+      parse_r    <= d_valid_r && d_tracked_r && readable_nxt && (d_index_r == INDEX_PARSE);
       boundary_r <= d_valid_r && d_timed_r && (d_index_r == INDEX_LAST);
       raw_r      <= d_valid_r && d_timed_r && complete_nxt && (d_index_r == INDEX_LAST);
       if (d_valid_r) begin
         complete_r <= complete_nxt;
+        readable_r <= readable_nxt;
         if (d_tracked_r) begin
           for (int index = 0; index < TMCC_BITS; index++) begin
             if (d_index_r == zk_symbol_t'(index)) begin

@@ -8,6 +8,7 @@ module zk_tmcc_params
     input  logic                             i_rst_n,
     input  logic                             i_dp_rst_n,
     input  logic                             i_frame_valid,
+    input  logic                             i_frame_tracked,
     input  logic                             i_parse,
     input  logic                             i_boundary,
     // parity and sync bits are not parsed
@@ -359,9 +360,9 @@ module zk_tmcc_params
     end
   end
 
-  // field decisions once per frame
+  // field decisions once per frame, from the frame of the first sync match on
   always_ff @(posedge i_clk) begin
-    if (!rst_n || !i_frame_valid) begin
+    if (!rst_n || !i_frame_tracked) begin
       next_r                    <= '0;
       next_marks_r              <= '0;
       next_known_r              <= 1'b0;
@@ -460,7 +461,7 @@ module zk_tmcc_params
     if (!rst_n) begin
       alarm_r  <= 1'b0;
       system_r <= '0;
-    end else if (decide_r && i_frame_valid) begin
+    end else if (decide_r && i_frame_tracked) begin
       if (!i_erased.alarm && alarm_candidate_valid_r && alarm == alarm_candidate_r) begin
         alarm_r <= alarm;
       end
@@ -498,7 +499,7 @@ module zk_tmcc_params
       for (int layer = 0; layer < LAYERS_MAX; layer++) begin
         restart_r[layer] <= switched_r && ((old_set.layer[layer] != new_set.layer[layer]) ||
                                            (layer_start(old_set, layer) !=
-            layer_start(new_set, layer)) || (layer != LAYER_A && resumed));
+            layer_start(new_set, layer)) || (layer != int'(LAYER_A) && resumed));
       end
     end
   end

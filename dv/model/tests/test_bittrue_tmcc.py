@@ -143,8 +143,10 @@ def acquisition():
     first_lock = next(e["position"] for e in log if e["lock"])
     check(first_lock == at(log, 77, 2, 16)["position"], f"lock at position {first_lock}")
     check(at(log, 77, 2, 16)["result"]["load"] is not None, "frame load at the lock")
-    check(at(log, 77, 3, 202)["epoch"] == 0 and at(log, 77, 3, 203)["epoch"] == 1,
-          "set acquired at the end of the second read frame")
+    # the frame of the first match (1) is read from its sync word on, so the
+    # lock frame gives the second reading
+    check(at(log, 77, 2, 202)["epoch"] == 0 and at(log, 77, 2, 203)["epoch"] == 1,
+          "set acquired at the end of the lock frame")
     entry = at(log, 77, 3, 203)
     check(entry["info"]["current"] == normal(SET_1), "acquired set")
     check(entry["counts"]["mismatch"] == 0, "acquisition is no mismatch")

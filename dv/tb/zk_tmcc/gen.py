@@ -168,6 +168,7 @@ class Model:
         self.forced_frame = 0
         self.bits = [0] * FRAME
         self.complete = False
+        self.readable = False
         self.erased = set()
         self.in_use = (0, ((0, 0, 0, 0),) * 3)
         self.set_known = False
@@ -255,15 +256,19 @@ class Model:
                     self.failures += 1
         if load:
             self.pilot_load = (seq, 16)
-        if not self.frame_valid():
-            self.clear_readings()
         tracked = self.forced_frame or self.state != "search"
+        if not tracked:
+            self.clear_readings()
         timed = self.frame_valid()
         index = self.index
         if index == 0:
             self.complete = tracked
         elif not tracked:
             self.complete = False
+        if index == 16:
+            self.readable = tracked
+        elif not tracked:
+            self.readable = False
         if tracked:
             self.bits[index] = 0 if index == 0 else (bit if not erased else 0)
         if index == 0:
@@ -273,7 +278,7 @@ class Model:
                                       ("current", 27, 66), ("next", 67, 106)):
                 if first <= index <= last:
                     self.erased.add(name)
-        if timed and self.complete and index == 121:
+        if tracked and self.readable and index == 121:
             self.decide()
         if timed and index == FRAME - 1:
             if self.complete:
@@ -377,7 +382,7 @@ class Model:
         self.commit_pending = force
         if not self.frame_valid():
             self.apply_commit()
-            if not self.frame_valid():
+            if not (self.forced_frame or self.state != "search"):
                 self.clear_readings()
 
     def expect(self):

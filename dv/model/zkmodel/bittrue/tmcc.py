@@ -120,6 +120,7 @@ class Tmcc:
         self.bits = [0] * FRAME_SYMBOLS
         self.erased_fields = set()
         self.complete = False
+        self.readable = False
         self.in_use = EMPTY_SET
         self.in_use_marks = 0
         self.set_known = False
@@ -154,6 +155,9 @@ class Tmcc:
 
     def frame_valid(self):
         return self.state == LOCK or bool(self.force_set["frame_en"])
+
+    def tracked(self):
+        return self.state != SEARCH or bool(self.force_set["frame_en"])
 
     # detection
 
@@ -209,7 +213,7 @@ class Tmcc:
             taken = 1 if errors[1] < errors[0] else 0
         elif match[0] or match[1]:
             taken = 0 if match[0] else 1
-        was_valid = self.frame_valid()
+        was_tracked = self.tracked()
         load = None
         following = 0 if self.index == FRAME_SYMBOLS - 1 else self.index + 1
         if self.force_set["frame_en"]:
@@ -241,7 +245,7 @@ class Tmcc:
                     if self.failures >= self.hysteresis:
                         # the search starts with the next symbol
                         self.state, self.failures = SEARCH, 0
-        if was_valid and not self.frame_valid():
+        if was_tracked and not self.tracked():
             self.restart_readings()
         return load
 
@@ -385,7 +389,7 @@ class Tmcc:
     def commit(self, force):
         """i_commit with the committed force set (frame_en, frame_symbol, params_en,
         params as (partial, layers), partial_rx)."""
-        was_valid = self.frame_valid()
+        was_tracked = self.tracked()
         self.force_set = dict(force)
         if force["frame_en"]:
             self.frame_force = force["frame_symbol"]
@@ -393,8 +397,8 @@ class Tmcc:
         result = None
         if not self.frame_valid():
             result = self._apply_commit()
-            if was_valid:
-                self.restart_readings()
+        if was_tracked and not self.tracked():
+            self.restart_readings()
         return result
 
     # one symbol
@@ -405,13 +409,18 @@ class Tmcc:
         load = self._sync(bit, erased, symbol)
         if load is not None:
             self.frame_load = (seq, 16)
-        tracked = self.state != SEARCH or bool(self.force_set["frame_en"])
+        tracked = self.tracked()
         index = self.index
         if index == 0:
             self.complete = tracked
             self.erased_fields = set()
         elif not tracked:
             self.complete = False
+        # the fields follow the sync word, so the frame of the first match is read
+        if index == 16:
+            self.readable = tracked
+        elif not tracked:
+            self.readable = False
         if tracked:
             self.bits[index] = 0 if (index == 0 or erased) else bit
             if erased:
@@ -420,9 +429,9 @@ class Tmcc:
                         self.erased_fields.add(name)
         raw = None
         switch = None
+        if tracked and self.readable and index == 121:
+            self._parse()
         if self.frame_valid() and self.complete:
-            if index == 121:
-                self._parse()
             if index == FRAME_SYMBOLS - 1:
                 raw = sum(b << i for i, b in enumerate(self.bits))
                 self.raw = raw
