@@ -19,8 +19,9 @@ from zkmodel import transmitter  # noqa: E402
 #   packets          packets compared from the first frame taken, all if absent
 #   erase_countdown  the countdown field of the frame before the switch reads
 #                    1111 instead of 0000
-#   partial_from     PARTIAL_RX is committed in the frame before this one, so B
-#                    and C are free in that frame and nulls from this one on
+#   partial_from     PARTIAL_RX is committed in OFDM frame partial_from, which
+#                    carries multiplex frame partial_from - 1, so B and C are
+#                    free in that multiplex frame and nulls from the next on
 TESTS = {
     "hier_three_layers": dict(case="mode1_three_layers_partial_qpsk", first=180, symbols=470,
                               from_frame=1, frames=1),
@@ -39,7 +40,7 @@ TESTS = {
     "hier_switch_b_mixed": dict(case="mode1_switch_b_mixed", first=184, symbols=1465,
                                 from_frame=3, frames=4, packets=3 * 1056 + 300),
     "hier_partial_switch": dict(case="mode1_three_layers_partial_qpsk", first=180, symbols=680,
-                                from_frame=1, frames=3, partial_from=3),
+                                from_frame=1, frames=2, partial_from=2),
     "hier_mode2_ti": dict(case="mode2_three_layers_ti", first=186, symbols=650,
                           from_frame=1, frames=1, packets=400),
     "hier_mode3_ti": dict(case="mode3_three_layers_ti", first=190, symbols=640,
@@ -197,7 +198,8 @@ def generate(test, out, helpers):
 
     words = layer_words(case["layers"])
     new_words = layer_words(switch["layers"]) if switch else words
-    switch_frame = switch["frame"] if switch else spec.get("partial_from", -1)
+    # the OFDM frame that opens with the switch
+    switch_frame = switch["frame"] if switch else spec.get("partial_from", -2) + 1
     limit = listed.index(taken[0]) * slots + spec.get("packets", len(taken) * slots)
     assert limit <= len(care)
     settings = [int(case.get("partial", False)), *words, *new_words, switch_frame, must_from,
