@@ -8,6 +8,7 @@ module zk_tmcc_params
     input  logic                             i_rst_n,
     input  logic                             i_dp_rst_n,
     input  logic                             i_frame_valid,
+    input  logic                             i_frame_tracked,
     input  logic                             i_parse,
     input  logic                             i_boundary,
     // parity and sync bits are not parsed
@@ -194,6 +195,7 @@ module zk_tmcc_params
   always_ff @(posedge i_clk) begin
     if (build_r) begin
       for (int set = 0; set < 2; set++) begin
+        received_r[set].partial_rx <= 1'b0;
         received_r[set].partial <= i_bits[(set==0)?B_CURRENT : B_NEXT];
         for (int layer = 0; layer < LAYERS_MAX; layer++) begin
           received_r[set].layer[layer] <= build_layer(
@@ -282,6 +284,7 @@ module zk_tmcc_params
   logic                 switched_marks_r;
   logic                 mismatch_nxt;
   logic                 marks_nxt;
+  logic                 receive_partial;
 
   assign take_countdown = i_boundary && armed_r && next_known_r && !forced_r;
   assign take_commit = commit_pending_r && !take_countdown && (i_boundary || !i_frame_valid);
@@ -306,6 +309,10 @@ module zk_tmcc_params
       mismatch_nxt = set_known_r;
       marks_nxt = queued_marks_r != '0;
     end
+
+    // the receive choice is published, never held in the set in use
+    switch_set.partial_rx = 1'b0;
+    receive_partial = take_commit ? i_force.params.partial_rx : partial_rx_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -336,12 +343,13 @@ module zk_tmcc_params
       if (switch_now) begin
         in_use_r <= switch_set;
         epoch_r <= epoch_r + 1'b1;
-        published_r[~epoch_r[0]].partial <= take_commit ? i_force.partial_rx : partial_rx_r;
-        published_r[~epoch_r[0]].layer <= switch_set.layer;
+        published_r[~epoch_r[0]] <= switch_set;
+        // partial reception needs a partial-reception segment on air
+        published_r[~epoch_r[0]].partial_rx <= receive_partial && switch_set.partial;
         source_r[~epoch_r[0]] <= switch_source;
       end
       if (take_commit) begin
-        partial_rx_r <= i_force.partial_rx;
+        partial_rx_r <= i_force.params.partial_rx;
         forced_r     <= i_force.params_en;
         if (i_force.params_en || forced_r) begin
           set_known_r <= 1'b0;
@@ -352,9 +360,9 @@ module zk_tmcc_params
     end
   end
 
-  // field decisions once per frame
+  // field decisions once per frame, from the frame of the first sync match on
   always_ff @(posedge i_clk) begin
-    if (!rst_n || !i_frame_valid) begin
+    if (!rst_n || !i_frame_tracked) begin
       next_r                    <= '0;
       next_marks_r              <= '0;
       next_known_r              <= 1'b0;
@@ -438,6 +446,10 @@ module zk_tmcc_params
       end
     end else if (i_boundary) begin
       armed_r <= 1'b0;
+      // a countdown that has run out reads as idle from the wrap on
+      if (prediction_r == '0) begin
+        prediction_r <= COUNT_IDLE;
+      end
       if (switch_now) begin
         queued_r <= 1'b0;
         current_candidate_valid_r <= 1'b0;
@@ -449,7 +461,7 @@ module zk_tmcc_params
     if (!rst_n) begin
       alarm_r  <= 1'b0;
       system_r <= '0;
-    end else if (decide_r && i_frame_valid) begin
+    end else if (decide_r && i_frame_tracked) begin
       if (!i_erased.alarm && alarm_candidate_valid_r && alarm == alarm_candidate_r) begin
         alarm_r <= alarm;
       end
@@ -470,6 +482,10 @@ module zk_tmcc_params
   assign new_set = published_r[epoch_r[0]];
   assign old_set = published_r[~epoch_r[0]];
 
+  // layers b and c start afresh when partial reception ends
+  logic resumed;
+  assign resumed = old_set.partial_rx && !new_set.partial_rx;
+
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       restart_r        <= '0;
@@ -483,7 +499,7 @@ module zk_tmcc_params
       for (int layer = 0; layer < LAYERS_MAX; layer++) begin
         restart_r[layer] <= switched_r && ((old_set.layer[layer] != new_set.layer[layer]) ||
                                            (layer_start(old_set, layer) !=
-            layer_start(new_set, layer)));
+            layer_start(new_set, layer)) || (layer != int'(LAYER_A) && resumed));
       end
     end
   end

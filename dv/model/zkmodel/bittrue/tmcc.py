@@ -24,9 +24,11 @@ def wrap(value, bits):
 
 
 def pack(param_set):
-    """zk_param_set_t as a 37-bit word: partial, then layers C, B, A of 12 bits."""
-    partial, layers = param_set
-    word = partial & 1
+    """zk_param_set_t as a 38-bit word: receive choice, partial flag, then layers
+    C, B, A of 12 bits. A set without a receive choice has it 0."""
+    partial, layers = param_set[:2]
+    receive = param_set[2] if len(param_set) > 2 else 0
+    word = ((receive & 1) << 1) | (partial & 1)
     for modulation, rate, interleave, segments in reversed(layers):
         word = (word << 12) | (modulation << 9) | (rate << 6) | (interleave << 4) | segments
     return word
@@ -118,6 +120,7 @@ class Tmcc:
         self.bits = [0] * FRAME_SYMBOLS
         self.erased_fields = set()
         self.complete = False
+        self.readable = False
         self.in_use = EMPTY_SET
         self.in_use_marks = 0
         self.set_known = False
@@ -152,6 +155,9 @@ class Tmcc:
 
     def frame_valid(self):
         return self.state == LOCK or bool(self.force_set["frame_en"])
+
+    def tracked(self):
+        return self.state != SEARCH or bool(self.force_set["frame_en"])
 
     # detection
 
@@ -207,7 +213,7 @@ class Tmcc:
             taken = 1 if errors[1] < errors[0] else 0
         elif match[0] or match[1]:
             taken = 0 if match[0] else 1
-        was_valid = self.frame_valid()
+        was_tracked = self.tracked()
         load = None
         following = 0 if self.index == FRAME_SYMBOLS - 1 else self.index + 1
         if self.force_set["frame_en"]:
@@ -239,7 +245,7 @@ class Tmcc:
                     if self.failures >= self.hysteresis:
                         # the search starts with the next symbol
                         self.state, self.failures = SEARCH, 0
-        if was_valid and not self.frame_valid():
+        if was_tracked and not self.tracked():
             self.restart_readings()
         return load
 
@@ -327,17 +333,21 @@ class Tmcc:
         self.in_use = new_set
         self.in_use_marks = marks
         self.epoch = (self.epoch + 1) % 16
-        # the committed PARTIAL_RX is the value on i_force at the switch
-        published = (self.force_set["partial_rx"], new_set[1])
+        # the committed PARTIAL_RX is the value on i_force at the switch, and it
+        # is published only for a set with the partial-reception flag
+        published = (new_set[0], new_set[1], self.force_set["partial_rx"] & new_set[0])
         self.published[self.epoch & 1] = published
         self.source[self.epoch & 1] = source
         self.counts["switch"] += 1
         self.counts["mismatch"] += int(mismatch)
         self.counts["code"] += int(tmcc and marks != 0)
         old_first, new_first = first_segments(old), first_segments(published)
+        # B and C start afresh when partial reception ends
+        resumed = len(old) > 2 and old[2] == 1 and published[2] == 0
         restarts = []
         for layer in range(3):
-            if old[1][layer] != published[1][layer] or old_first[layer] != new_first[layer]:
+            if (old[1][layer] != published[1][layer] or old_first[layer] != new_first[layer]
+                    or (layer > 0 and resumed)):
                 self.counts["restart"][layer] += 1
                 restarts.append(layer)
         self.queued = None
@@ -360,6 +370,9 @@ class Tmcc:
     def _boundary(self):
         armed = self.armed
         self.armed = False
+        # a countdown that has run out reads as idle from the wrap on
+        if self.prediction == 0:
+            self.prediction = 15
         # the chapter puts no known-set condition on a countdown switch
         if armed and self.next_confirmed and not self.forced_params:
             self.set_known = True
@@ -376,7 +389,7 @@ class Tmcc:
     def commit(self, force):
         """i_commit with the committed force set (frame_en, frame_symbol, params_en,
         params as (partial, layers), partial_rx)."""
-        was_valid = self.frame_valid()
+        was_tracked = self.tracked()
         self.force_set = dict(force)
         if force["frame_en"]:
             self.frame_force = force["frame_symbol"]
@@ -384,8 +397,8 @@ class Tmcc:
         result = None
         if not self.frame_valid():
             result = self._apply_commit()
-            if was_valid:
-                self.restart_readings()
+        if was_tracked and not self.tracked():
+            self.restart_readings()
         return result
 
     # one symbol
@@ -396,13 +409,18 @@ class Tmcc:
         load = self._sync(bit, erased, symbol)
         if load is not None:
             self.frame_load = (seq, 16)
-        tracked = self.state != SEARCH or bool(self.force_set["frame_en"])
+        tracked = self.tracked()
         index = self.index
         if index == 0:
             self.complete = tracked
             self.erased_fields = set()
         elif not tracked:
             self.complete = False
+        # the fields follow the sync word, so the frame of the first match is read
+        if index == 16:
+            self.readable = tracked
+        elif not tracked:
+            self.readable = False
         if tracked:
             self.bits[index] = 0 if (index == 0 or erased) else bit
             if erased:
@@ -411,9 +429,9 @@ class Tmcc:
                         self.erased_fields.add(name)
         raw = None
         switch = None
+        if tracked and self.readable and index == 121:
+            self._parse()
         if self.frame_valid() and self.complete:
-            if index == 121:
-                self._parse()
             if index == FRAME_SYMBOLS - 1:
                 raw = sum(b << i for i, b in enumerate(self.bits))
                 self.raw = raw
