@@ -4,11 +4,14 @@
 
   // packet order against every transmitted frame in known.ts. Loose: each
   // error-free packet is a transmitted packet, in its own slot and later than
-  // the one before. Strict, once armed: every output packet equals the next
-  // transmitted one, nulls included, from the first packet of a new frame
-  // (ORDER_WHOLE_FRAME) or from the first decoded packet (ORDER_PART_FRAME),
-  // where a layer's slots of that frame before its first packet may give late
-  // nulls, because decoding entered the frame part way (doc/ts.rst).
+  // the one before. A frame that lost packets at the pool input
+  // (order_early_frame) may send its later packets in earlier slots of the
+  // same frame, never in later ones (doc/ts.rst, Slot rule). Strict, once
+  // armed: every output packet equals the next transmitted one, nulls
+  // included, from the first packet of a new frame (ORDER_WHOLE_FRAME) or
+  // from the first decoded packet (ORDER_PART_FRAME), where a layer's slots of
+  // that frame before its first packet may give late nulls, because decoding
+  // entered the frame part way (doc/ts.rst).
   localparam int ORDER_WHOLE_FRAME = 1;
   localparam int ORDER_PART_FRAME = 2;
   bit order_on = 1'b0;
@@ -20,6 +23,9 @@
   int order_strict_first = -1;
   int order_strict_count = 0;
   int order_loose_count = 0;
+  int order_early_frame = -1;
+  int order_early_count = 0;
+  int order_offset = 0;
   int order_sent[int];
   int order_layer_packets[4];
 
@@ -73,9 +79,15 @@
     if (k <= order_last)
       $fatal(1, "order: packet %0d of frame %0d left again or out of order at output %0d",
              k % slots, known_frame(k), out_index);
-    if (k % slots != out_index % slots)
+    if (k % slots == out_index % slots) begin
+      order_offset = out_index - k;
+    end else if (known_frame(k) == order_early_frame && order_loose_count != 0 &&
+                 out_index - order_offset < k && out_index - order_offset >= k - k % slots) begin
+      order_early_count++;
+    end else begin
       $fatal(1, "order: packet %0d of frame %0d left in slot %0d", k % slots, known_frame(k),
              out_index % slots);
+    end
     if (order_strict_armed == ORDER_PART_FRAME ||
         (order_strict_armed == ORDER_WHOLE_FRAME && first_of_frame(k))) begin
       order_strict = 1'b1;
@@ -293,6 +305,7 @@
     read_counts(COUNT_TS_LATE, late_before);
     apb.write_ok(ADDR_IRQ_STATUS, 32'hFFF);
     if (irq) $fatal(1, "o_irq high before the stall");
+    order_early_frame = stall_frame;
     sink.stall = 1'b1;
     $display("sink stalled at the first packet of frame %0d, symbol %0d", stall_frame,
              symbol_now());
@@ -327,8 +340,9 @@
     read_counts(COUNT_TS_LATE, late_after);
     dropped = count_sum_delta(dropped_after, dropped_before);
     late = count_sum_delta(late_after, late_before);
-    $display("frame %0d: %0d sent, %0d dropped, %0d discarded late, %0d transmitted", stall_frame,
-             order_sent[stall_frame], dropped, late, frame_data_packets(stall_frame));
+    $display("frame %0d: %0d sent (%0d early), %0d dropped, %0d discarded late, %0d transmitted",
+             stall_frame, order_sent[stall_frame], order_early_count, dropped, late,
+             frame_data_packets(stall_frame));
     if (order_sent[stall_frame] + dropped + late != frame_data_packets(stall_frame))
       $fatal(1, "packets of frame %0d not accounted for", stall_frame);
     apb.read_ok(ADDR_IRQ_STATUS, status);
