@@ -376,6 +376,13 @@
     scoreboard_restart();
     check_readback(8);
     if (ts_tvalid) $fatal(1, "TS port busy after the reset");
+
+    // i_rst_n clears the tables held in flops (ED_SEED, QAM64_DELAY,
+    // DQPSK_MAP), so firmware loads every table again as after power-up
+    begin
+      int refused;
+      load_tables(refused);
+    end
     force_and_release(1'b0, 0, 16);
     recover_and_compare("after i_rst_n");
   endtask
@@ -504,3 +511,51 @@
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
+
+  // with +chain_trace, one line per symbol leaving zk_pilot: what each stage
+  // from zk_tdi to zk_ts passed on since the line before
+  bit chain_trace = 1'b0;
+  int trace_cells = 0, trace_steps = 0, trace_bytes = 0, trace_packets = 0, trace_errors = 0;
+  int trace_restarts = 0, trace_overruns = 0;
+  string trace_starts = "";
+
+  initial chain_trace = $test$plusargs("chain_trace");
+
+  always @(posedge clk) begin
+    if (chain_trace && rst_n) begin
+      if (dut.tdi_valid && dut.tdi_ready && dut.tdi_tag.valid) trace_cells++;
+      if (dut.tdi_valid && dut.tdi_ready && dut.tdi_tag.frame_start)
+        trace_starts = {trace_starts, $sformatf(" tdi %0d/%0d", dut.tdi_tag.layer,
+                                                dut.tdi_tag.valid)};
+      if (dut.llr_valid && dut.llr_ready && dut.llr_tag.valid) trace_steps++;
+      if (dut.llr_valid && dut.llr_ready && dut.llr_tag.frame_start)
+        trace_starts = {trace_starts, $sformatf(" demap %0d/%0d", dut.llr_tag.layer,
+                                                dut.llr_tag.valid)};
+      if (dut.byte_valid && dut.byte_ready) trace_bytes++;
+      if (dut.byte_valid && dut.byte_ready && dut.byte_tag.frame_start)
+        trace_starts = {trace_starts, $sformatf(" vit %0d", dut.byte_tag.layer)};
+      if (dut.pkt_valid && dut.pkt_ready && dut.pkt_tag.packet_end) begin
+        trace_packets++;
+        if (dut.pkt_tag.error) trace_errors++;
+      end
+      if (dut.pkt_valid && dut.pkt_ready && dut.pkt_tag.packet_start && dut.pkt_tag.frame_start)
+        trace_starts = {trace_starts, $sformatf(" rs %0d frame %0d skip %0d", dut.pkt_tag.layer,
+                                                dut.pkt_tag.frame, dut.pkt_tag.skip)};
+      if (dut.layer_restart != '0) trace_restarts++;
+      if (dut.overrun) trace_overruns++;
+      if (dut.pilot_valid && dut.pilot_ready && dut.pilot_tag.symbol_start) begin
+        $display("trace: symbol %0d frame %0d (input %0d): cells %0d steps %0d bytes %0d packets %0d (%0d errored) rs lock %b restarts %0d overruns %0d%s",
+                 dut.pilot_tag.symbol, dut.pilot_tag.frame, symbol_now(), trace_cells,
+                 trace_steps, trace_bytes, trace_packets, trace_errors, dut.rs_locked,
+                 trace_restarts, trace_overruns, trace_starts);
+        trace_cells = 0;
+        trace_steps = 0;
+        trace_bytes = 0;
+        trace_packets = 0;
+        trace_errors = 0;
+        trace_restarts = 0;
+        trace_overruns = 0;
+        trace_starts = "";
+      end
+    end
+  end
