@@ -63,7 +63,9 @@ Each layer has its own lock state, which moves between three states on the
 bytes of that layer only.
 
 * Hunt. A byte equal to 0x47 is taken as a sync byte (position 0) and the
-  layer goes to verify. Every other byte is discarded.
+  layer goes to verify. A byte that carries ``frame_start`` is taken the same
+  way whatever its value, because it is always at a sync position (see
+  Frames). Every other byte is discarded.
 * Verify. Every 204th byte after the first sync byte is a sync position. A
   byte at a sync position must equal 0x47 exactly. The third sync byte in a
   row that matches (counting the first) moves the layer to held. A byte that
@@ -119,7 +121,9 @@ first sync position where the delay line is full and a frame start has been
 counted since the lock began. Its first codeword there is codeword k of that
 frame, and its packet carries ``frame_start`` with the skip count k. When
 decoding starts at a frame boundary, the lock begins on the frame-start byte
-and k is 11, so packets 11 onwards of the first frame are delivered. A frame
+and k is 11, so packets 11 onwards of the first frame are delivered. This
+holds even when that byte is not decoded as 0x47, as at 16QAM and 64QAM, where
+zk_demap's bit-interleave fill makes the first steps of a layer erasures. A frame
 start counted on the full line gives k = 0. While the layer runs, every
 counted frame start begins a frame with a skip count of 0.
 
@@ -283,28 +287,31 @@ testbench drives the layers interleaved in random bursts, with random valid
 and ready unless measuring the rate, and checks every byte and flag of every
 packet, the event counts and the table answers.
 
-================  ==============================================================
-test              case
-================  ==============================================================
-``single``        one layer, 0 to 12 errors per codeword
-``three``         three layers
-``errors``        two layers, mostly 7 to 30 errors per codeword
-``miscorrect``    codewords 9 errors from the sent one and 8 from another, and
-                  codewords whose locator length is 16
-``lock``          one-bit errors in sync bytes while held, five in a row once
-``lock_loss``     four bad sync bytes in a row (lock lost and found again), and
-                  three in a row (lock kept)
-``fill``          first frame start one codeword before the delay line is full
-                  (delivered from codeword 1 with skip count 1) and when it is
-                  just full (skip count 0)
-``restart``       restart of one layer in mid-traffic
-``table``         seed writes while running (refused) and reads
-``dp_reset``      datapath reset in mid-traffic, a byte in the first clock after
-``reset``         reset in mid-traffic, seed reloaded after it
-``backpressure``  three layers with the output ready 12% of clocks
-``throughput``    rate, one layer
-``throughput3``   rate, three layers
-================  ==============================================================
+========================  ==============================================================
+test                      case
+========================  ==============================================================
+``single``                one layer, 0 to 12 errors per codeword
+``three``                 three layers
+``errors``                two layers, mostly 7 to 30 errors per codeword
+``miscorrect``            codewords 9 errors from the sent one and 8 from another, and
+                          codewords whose locator length is 16
+``lock``                  one-bit errors in sync bytes while held, five in a row once
+``lock_loss``             four bad sync bytes in a row (lock lost and found again), and
+                          three in a row (lock kept)
+``fill``                  first frame start one codeword before the delay line is full
+                          (delivered from codeword 1 with skip count 1) and when it is
+                          just full (skip count 0)
+``first_frame``           the lock begins on a frame-start byte, packets 11 onwards of
+                          the first frame delivered
+``first_frame_erased``    the same with the frame-start byte received as 0x00
+``restart``               restart of one layer in mid-traffic
+``table``                 seed writes while running (refused) and reads
+``dp_reset``              datapath reset in mid-traffic, a byte in the first clock after
+``reset``                 reset in mid-traffic, seed reloaded after it
+``backpressure``          three layers with the output ready 12% of clocks
+``throughput``            rate, one layer
+``throughput3``           rate, three layers
+========================  ==============================================================
 
 The small build (one layer) was run by hand with the ``single``,
 ``miscorrect`` and ``throughput`` tests and passed. It has no bench of its own

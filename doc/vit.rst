@@ -199,7 +199,10 @@ Restart
 A pulse on ``i_restart`` for a layer takes effect at the end of its cycle. The
 layer's ring becomes empty, its step numbering starts again at 0 with block 0,
 and its pending frame start and epoch are cleared. A step of that layer
-accepted in the same cycle is discarded. A block of the layer that is in the
+accepted in the same cycle is discarded, and so is a step of that layer that
+was presented in that cycle without being accepted, when it is accepted later.
+Such a step was issued before the restart, and taken as step 0 it would move
+every later byte of the layer by one bit. A block of the layer that is in the
 ACS engine runs to its end and is then dropped, a traceback of the layer is
 abandoned, and bytes of the layer that wait in the output buffer are
 discarded. A byte already presented on ``o_byte_data`` stays there until it is

@@ -42,6 +42,7 @@ module zk_vit
   zk_vit_block_t ring_block[VIT_LAYERS];
   zk_llr_pair_t ring_data[VIT_LAYERS];
   logic accept;
+  logic [VIT_LAYERS-1:0] stale_r;
 
   // scheduler and jobs
   sched_state_e sched_r;
@@ -96,7 +97,24 @@ module zk_vit
 
   assign o_llr_ready = rst_n && !(|(layer_select & (ring_full | ring_reading)));
   assign accept = i_llr_valid && o_llr_ready;
-  assign ring_write = (accept && i_llr_tag.valid) ? (layer_select & ~i_restart) : '0;
+  assign ring_write = (accept && i_llr_tag.valid) ? (layer_select & ~i_restart & ~stale_r) : '0;
+
+  // A step held at the input across a restart of its layer was issued before the restart, and
+  // the stream rules keep it there until it is accepted. It is discarded then, or it would be
+  // step 0 of the new stream and shift every byte of the layer by one bit.
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      stale_r <= '0;
+    end else if (i_llr_valid) begin
+      for (int l = 0; l < VIT_LAYERS; l++) begin
+        if (layer_select[l] && i_restart[l] && !accept) begin
+          stale_r[l] <= 1'b1;
+        end else if (layer_select[l] && accept) begin
+          stale_r[l] <= 1'b0;
+        end
+      end
+    end
+  end
 
   for (genvar l = 0; l < VIT_LAYERS; l++) begin : g_layer
     zk_vit_ring u_ring (
@@ -336,6 +354,8 @@ module zk_vit
   a_no_llr_minus_eight :
   assert property (@(posedge i_clk) disable iff (!rst_n)
       (i_llr_valid && i_llr_tag.valid) |-> (i_llr_data.g1 != 4'sh8 && i_llr_data.g2 != 4'sh8));
+  a_stale_step_held :
+  assert property (@(posedge i_clk) disable iff (!rst_n) (stale_r != '0) |-> i_llr_valid);
   a_input_hold :
   assert property (@(posedge i_clk) disable iff (!rst_n)
       (i_llr_valid && !o_llr_ready) |=> (i_llr_valid && $stable(

@@ -38,6 +38,8 @@ TESTS = {
     "fill": dict(layers=2, packets=80, fill_edge=True),
     # decoding starts on a frame boundary: packets 11 onwards of the first frame leave
     "first_frame": dict(layers=2, packets=80, first_frame=True),
+    # the same with the frame-start byte garbled, as after a 64QAM bit-interleave fill
+    "first_frame_erased": dict(layers=2, packets=80, first_frame=True, erased=True),
     "table": dict(layers=2, packets=60, table=True),
     "dp_reset": dict(layers=3, packets=110, dp_reset=True),
     "reset": dict(layers=2, packets=110, dp_reset=True, full_reset=True),
@@ -157,6 +159,8 @@ class Layer:
             if opts.get("sync_noise") and n > 30 and (n % 7 == 3 or 50 <= n <= 54):
                 # one bit off in a sync byte while locked, five times in a row once
                 rx[0] ^= 1 << rng.randrange(8)
+            if opts.get("erased") and n == 0:
+                rx[0] = 0x00
             if opts.get("lock_loss") and index == 0 and (45 <= n <= 48 or 75 <= n <= 77):
                 # four bad sync bytes in a row lose the lock, three do not
                 rx[0] ^= 0x03
@@ -229,7 +233,7 @@ class Receiver:
     def byte(self, q, data, frame_start, epoch, number):
         self.bytes_seen = getattr(self, "bytes_seen", 0) + 1
         lock = self.lock
-        candidate = lock == "hunt" and data == SYNC
+        candidate = lock == "hunt" and (data == SYNC or frame_start)
         at_sync = candidate or (lock != "hunt" and self.pos == 0)
         nxt = lock
         if lock == "hunt":
