@@ -18,7 +18,7 @@ TESTS = {
     "boundary_qpsk12": ("mode1_qpsk12_awgn", 180, 250),
     "boundary_qpsk23_offsets": ("mode1_qpsk23_offsets", 180, 250),
     "ts_stall_2ms": ("mode1_qpsk12_awgn", 180, 460),
-    "ts_stall_drop": ("mode1_qpsk78", 180, 660),
+    "ts_stall_drop": ("mode1_qpsk78", 180, 720),
     "rst_three_layers": ("mode1_three_layers_qpsk", 180, 720),
     "dp_reset_three_layers": ("mode1_three_layers_qpsk", 180, 720),
     "lock_loss": ("mode1_three_layers_qpsk", 180, 720),
