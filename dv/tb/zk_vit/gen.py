@@ -237,6 +237,8 @@ TESTS = {
                     erase=0.0, restart=True, **HIGH),
     "restart_stalled": dict(layers=[("2/3", 4 * 1024 + 500, []), ("5/6", 5 * 1024 + 64, [700])],
                             erase=0.0, restart=True, restart_wait=15000, **HIGH),
+    "restart_held": dict(layers=[("2/3", 4 * 1024 + 500, []), ("5/6", 5 * 1024 + 64, [700])],
+                         erase=0.0, restart=True, restart_wait=15000, **HIGH),
     "occupancy": dict(layers=[("7/8", 14 * 1024 + 64, [])], erase=0.0, sequential=True, **HIGH),
     "bitexact_model": dict(layers=[("7/8", 5 * 1024 + 500, [1200]), ("2/3", 4 * 1024 + 64, [3000]),
                                    ("1/2", 3 * 1024 + 900, [])],

@@ -186,6 +186,8 @@ module tb_zk_vit;
   int rate_den;
   int occupancy_max;
   bit expect_full;
+  bit restart_held;
+  int held_restarts;
   int full_cycles;
   int stall_cycles;
 
@@ -205,6 +207,11 @@ module tb_zk_vit;
     bit reset_start;
     bit input_done;
     longint done_cycle;
+    bit junk_step;
+    bit junk_restarted;
+    bit junk_skip;
+    int junk_layer;
+    int junk_wait;
 
     if (!$value$plusargs("in_prob=%d", in_prob)) in_prob = 100;
     if (!$value$plusargs("out_prob=%d", out_prob)) out_prob = 100;
@@ -213,6 +220,13 @@ module tb_zk_vit;
     if (!$value$plusargs("rate_den=%d", rate_den)) rate_den = 1;
     if (!$value$plusargs("occupancy_max=%d", occupancy_max)) occupancy_max = 0;
     expect_full = $test$plusargs("expect_full");
+    restart_held = $test$plusargs("restart_held");
+    held_restarts = 0;
+    junk_step = 1'b0;
+    junk_restarted = 1'b0;
+    junk_skip = 1'b0;
+    junk_layer = 0;
+    junk_wait = 0;
 
     load_files();
     foreach (read_index[l]) begin
@@ -260,7 +274,17 @@ module tb_zk_vit;
       reset_start = 1'b0;
       if (in_fire) begin
         llr_valid = 1'b0;
-        index++;
+        if (!junk_step) begin
+          index++;
+        end else begin
+          // accepted before the restart met it held: the restart is pulsed as usual
+          if (!junk_restarted) begin
+            restart_wait = 0;
+            junk_skip = 1'b1;
+          end
+          junk_step = 1'b0;
+          junk_restarted = 1'b0;
+        end
       end
 
       // datapath or full reset in mid-traffic, input resumes in the first cycle after it
@@ -302,9 +326,27 @@ module tb_zk_vit;
             || (command == CMD_RESTART_QUIET && segment_done(layer));
         step_due = (command == CMD_STEP) && (rate_num == 0 || tokens > 0) &&
             ($urandom_range(99) < in_prob);
-        if (restart_due) begin
+        if (restart_due && restart_held && command == CMD_RESTART_NOW && !junk_skip) begin
+          // one more step of the old stream, offered when the layer's input is held, so that
+          // the restart meets it there
+          if (dut.ring_full[layer] || dut.ring_reading[layer]) begin
+            junk_step = 1'b1;
+            junk_layer = layer;
+            junk_wait = 0;
+            llr_valid = 1'b1;
+            llr_tag = '0;
+            llr_tag.layer = zk_layer_e'(layer);
+            llr_tag.valid = 1'b1;
+            llr_data.g1 = 4'sd5;
+            llr_data.g2 = -4'sd5;
+            restart_wait = -1;
+          end else if (++junk_wait > 50000) begin
+            junk_skip = 1'b1;
+          end
+        end else if (restart_due) begin
           restart[layer] = 1'b1;
           restart_wait   = -1;
+          junk_skip      = 1'b0;
           index++;
         end else if (step_due) begin
           llr_valid = 1'b1;
@@ -321,6 +363,12 @@ module tb_zk_vit;
 
       #1;
       in_fire  = llr_valid && llr_ready;
+      if (junk_step && !junk_restarted && !llr_ready) begin
+        restart[junk_layer] = 1'b1;
+        junk_restarted = 1'b1;
+        held_restarts++;
+        index++;
+      end
       out_fire = byte_valid && byte_ready;
       if (llr_valid && !llr_ready) stall_cycles++;
       if (|dut.ring_full) full_cycles++;
@@ -356,6 +404,10 @@ module tb_zk_vit;
     if (expect_full) begin
       $display("ring full in %0d cycles", full_cycles);
       if (full_cycles == 0) $fatal(1, "no ring ever filled");
+    end
+    if (restart_held) begin
+      $display("%0d restarts met a held step of their layer", held_restarts);
+      if (held_restarts == 0) $fatal(1, "no restart met a held step");
     end
     if (occupancy_max != 0) report_occupancy();
     $display("TEST PASSED");
