@@ -16,6 +16,7 @@
   localparam int ORDER_PART_FRAME = 2;
   bit order_on = 1'b0;
   int order_strict_armed = 0;
+  int order_strict_after = -1;
   bit order_strict = 1'b0;
   bit [3:0] order_started = '0;
   int order_last = -1;
@@ -88,8 +89,9 @@
       $fatal(1, "order: packet %0d of frame %0d left in slot %0d", k % slots, known_frame(k),
              out_index % slots);
     end
-    if (order_strict_armed == ORDER_PART_FRAME ||
-        (order_strict_armed == ORDER_WHOLE_FRAME && first_of_frame(k))) begin
+    if (known_frame(k) > order_strict_after &&
+        (order_strict_armed == ORDER_PART_FRAME ||
+         (order_strict_armed == ORDER_WHOLE_FRAME && first_of_frame(k)))) begin
       order_strict = 1'b1;
       order_started = '0;
       order_started[got.user[1:0]] = 1'b1;
@@ -354,6 +356,10 @@
   task automatic recover_and_compare(input string what);
     wait_locks(60);
     commit_frame(1'b1);
+
+    // packets decoded before the event may still leave from the pool, so the
+    // exact comparison starts in a later frame, where the layers restart
+    if (order_last >= 0) order_strict_after = known_frame(order_last);
     order_strict_armed = ORDER_PART_FRAME;
     order_layer_packets = '{0, 0, 0, 0};
     wait_in_order(0, 300, last_symbol(), what);
