@@ -4,15 +4,19 @@
 
   // packet order against every transmitted frame in known.ts. Loose: each
   // error-free packet is a transmitted packet, in its own slot and later than
-  // the one before. Strict, once armed: every output packet equals the next
-  // transmitted one, nulls included, from the first packet of a new frame
-  // (ORDER_WHOLE_FRAME) or from the first decoded packet (ORDER_PART_FRAME),
-  // where a layer's slots of that frame before its first packet may give late
-  // nulls, because decoding entered the frame part way (doc/ts.rst).
+  // the one before. A frame that lost packets at the pool input
+  // (order_early_frame) may send its later packets in earlier slots of the
+  // same frame, never in later ones (doc/ts.rst, Slot rule). Strict, once
+  // armed: every output packet equals the next transmitted one, nulls
+  // included, from the first packet of a new frame (ORDER_WHOLE_FRAME) or
+  // from the first decoded packet (ORDER_PART_FRAME), where a layer's slots of
+  // that frame before its first packet may give late nulls, because decoding
+  // entered the frame part way (doc/ts.rst).
   localparam int ORDER_WHOLE_FRAME = 1;
   localparam int ORDER_PART_FRAME = 2;
   bit order_on = 1'b0;
   int order_strict_armed = 0;
+  int order_strict_after = -1;
   bit order_strict = 1'b0;
   bit [3:0] order_started = '0;
   int order_last = -1;
@@ -20,6 +24,9 @@
   int order_strict_first = -1;
   int order_strict_count = 0;
   int order_loose_count = 0;
+  int order_early_frame = -1;
+  int order_early_count = 0;
+  int order_offset = 0;
   int order_sent[int];
   int order_layer_packets[4];
 
@@ -73,11 +80,18 @@
     if (k <= order_last)
       $fatal(1, "order: packet %0d of frame %0d left again or out of order at output %0d",
              k % slots, known_frame(k), out_index);
-    if (k % slots != out_index % slots)
+    if (k % slots == out_index % slots) begin
+      order_offset = out_index - k;
+    end else if (known_frame(k) == order_early_frame && order_loose_count != 0 &&
+                 out_index - order_offset < k && out_index - order_offset >= k - k % slots) begin
+      order_early_count++;
+    end else begin
       $fatal(1, "order: packet %0d of frame %0d left in slot %0d", k % slots, known_frame(k),
              out_index % slots);
-    if (order_strict_armed == ORDER_PART_FRAME ||
-        (order_strict_armed == ORDER_WHOLE_FRAME && first_of_frame(k))) begin
+    end
+    if (known_frame(k) > order_strict_after &&
+        (order_strict_armed == ORDER_PART_FRAME ||
+         (order_strict_armed == ORDER_WHOLE_FRAME && first_of_frame(k)))) begin
       order_strict = 1'b1;
       order_started = '0;
       order_started[got.user[1:0]] = 1'b1;
@@ -293,6 +307,7 @@
     read_counts(COUNT_TS_LATE, late_before);
     apb.write_ok(ADDR_IRQ_STATUS, 32'hFFF);
     if (irq) $fatal(1, "o_irq high before the stall");
+    order_early_frame = stall_frame;
     sink.stall = 1'b1;
     $display("sink stalled at the first packet of frame %0d, symbol %0d", stall_frame,
              symbol_now());
@@ -327,8 +342,9 @@
     read_counts(COUNT_TS_LATE, late_after);
     dropped = count_sum_delta(dropped_after, dropped_before);
     late = count_sum_delta(late_after, late_before);
-    $display("frame %0d: %0d sent, %0d dropped, %0d discarded late, %0d transmitted", stall_frame,
-             order_sent[stall_frame], dropped, late, frame_data_packets(stall_frame));
+    $display("frame %0d: %0d sent (%0d early), %0d dropped, %0d discarded late, %0d transmitted",
+             stall_frame, order_sent[stall_frame], order_early_count, dropped, late,
+             frame_data_packets(stall_frame));
     if (order_sent[stall_frame] + dropped + late != frame_data_packets(stall_frame))
       $fatal(1, "packets of frame %0d not accounted for", stall_frame);
     apb.read_ok(ADDR_IRQ_STATUS, status);
@@ -340,6 +356,10 @@
   task automatic recover_and_compare(input string what);
     wait_locks(60);
     commit_frame(1'b1);
+
+    // packets decoded before the event may still leave from the pool, so the
+    // exact comparison starts in a later frame, where the layers restart
+    if (order_last >= 0) order_strict_after = known_frame(order_last);
     order_strict_armed = ORDER_PART_FRAME;
     order_layer_packets = '{0, 0, 0, 0};
     wait_in_order(0, 300, last_symbol(), what);
@@ -362,6 +382,13 @@
     scoreboard_restart();
     check_readback(8);
     if (ts_tvalid) $fatal(1, "TS port busy after the reset");
+
+    // i_rst_n clears the tables held in flops (ED_SEED, QAM64_DELAY,
+    // DQPSK_MAP), so firmware loads every table again as after power-up
+    begin
+      int refused;
+      load_tables(refused);
+    end
     force_and_release(1'b0, 0, 16);
     recover_and_compare("after i_rst_n");
   endtask
@@ -490,3 +517,51 @@
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
+
+  // with +chain_trace, one line per symbol leaving zk_pilot: what each stage
+  // from zk_tdi to zk_ts passed on since the line before
+  bit chain_trace = 1'b0;
+  int trace_cells = 0, trace_steps = 0, trace_bytes = 0, trace_packets = 0, trace_errors = 0;
+  int trace_restarts = 0, trace_overruns = 0;
+  string trace_starts = "";
+
+  initial chain_trace = $test$plusargs("chain_trace");
+
+  always @(posedge clk) begin
+    if (chain_trace && rst_n) begin
+      if (dut.tdi_valid && dut.tdi_ready && dut.tdi_tag.valid) trace_cells++;
+      if (dut.tdi_valid && dut.tdi_ready && dut.tdi_tag.frame_start)
+        trace_starts = {trace_starts, $sformatf(" tdi %0d/%0d", dut.tdi_tag.layer,
+                                                dut.tdi_tag.valid)};
+      if (dut.llr_valid && dut.llr_ready && dut.llr_tag.valid) trace_steps++;
+      if (dut.llr_valid && dut.llr_ready && dut.llr_tag.frame_start)
+        trace_starts = {trace_starts, $sformatf(" demap %0d/%0d", dut.llr_tag.layer,
+                                                dut.llr_tag.valid)};
+      if (dut.byte_valid && dut.byte_ready) trace_bytes++;
+      if (dut.byte_valid && dut.byte_ready && dut.byte_tag.frame_start)
+        trace_starts = {trace_starts, $sformatf(" vit %0d", dut.byte_tag.layer)};
+      if (dut.pkt_valid && dut.pkt_ready && dut.pkt_tag.packet_end) begin
+        trace_packets++;
+        if (dut.pkt_tag.error) trace_errors++;
+      end
+      if (dut.pkt_valid && dut.pkt_ready && dut.pkt_tag.packet_start && dut.pkt_tag.frame_start)
+        trace_starts = {trace_starts, $sformatf(" rs %0d frame %0d skip %0d", dut.pkt_tag.layer,
+                                                dut.pkt_tag.frame, dut.pkt_tag.skip)};
+      if (dut.layer_restart != '0) trace_restarts++;
+      if (dut.overrun) trace_overruns++;
+      if (dut.pilot_valid && dut.pilot_ready && dut.pilot_tag.symbol_start) begin
+        $display("trace: symbol %0d frame %0d (input %0d): cells %0d steps %0d bytes %0d packets %0d (%0d errored) rs lock %b restarts %0d overruns %0d%s",
+                 dut.pilot_tag.symbol, dut.pilot_tag.frame, symbol_now(), trace_cells,
+                 trace_steps, trace_bytes, trace_packets, trace_errors, dut.rs_locked,
+                 trace_restarts, trace_overruns, trace_starts);
+        trace_cells = 0;
+        trace_steps = 0;
+        trace_bytes = 0;
+        trace_packets = 0;
+        trace_errors = 0;
+        trace_restarts = 0;
+        trace_overruns = 0;
+        trace_starts = "";
+      end
+    end
+  end
