@@ -28,6 +28,46 @@
     if (dut.sync_slip_skip) hier_slips_skip++;
   end
 
+  // cells of impulse symbols out of zk_chest
+  int          hier_impulse_symbol = -1;
+  int          hier_impulse_cells = 0;
+  int          hier_impulse_flagged[$];
+
+  initial void'($value$plusargs("impulse_symbol=%d", hier_impulse_symbol));
+
+  always @(posedge clk)
+    if (hier_check && rst_n && dut.dp_rst_n && dut.cell_valid && dut.cell_ready &&
+        dut.cell_tag.impulse) begin
+      if (dut.cell_data.csi != 0)
+        $fatal(1, "zk_chest: a cell of impulse symbol index %0d has CSI %0d", dut.cell_tag.symbol,
+               dut.cell_data.csi);
+      hier_impulse_cells++;
+      if (hier_impulse_flagged.size() == 0 ||
+          hier_impulse_flagged[$] != int'(dut.cell_tag.symbol))
+        hier_impulse_flagged.push_back(int'(dut.cell_tag.symbol));
+    end
+
+  // a window that ends inside the burst flags the symbol after it as well
+  task automatic hier_impulse_check();
+    int first;
+    bit seen[2];
+    first = hier_impulse_symbol % FRAME_SYMBOLS;
+    $display("zk_chest: %0d cells with the impulse flag, symbol indices %p", hier_impulse_cells,
+             hier_impulse_flagged);
+    seen = '{1'b0, 1'b0};
+    foreach (hier_impulse_flagged[k]) begin
+      int offset;
+      offset = (hier_impulse_flagged[k] - first + FRAME_SYMBOLS) % FRAME_SYMBOLS;
+      if (offset < 2) seen[offset] = 1'b1;
+      else if (offset != 2)
+        $fatal(1, "symbol index %0d flagged as an impulse, the burst is on %0d and %0d",
+               hier_impulse_flagged[k], first, (first + 1) % FRAME_SYMBOLS);
+    end
+    if (!seen[0] || !seen[1])
+      $fatal(1, "impulse symbols %0d and %0d (indices %0d and %0d) not both flagged",
+             hier_impulse_symbol, hier_impulse_symbol + 1, first, (first + 1) % FRAME_SYMBOLS);
+  endtask
+
   task automatic hier_read();
     int fd, n, value;
     logic [31:0] words[7];
@@ -492,4 +532,5 @@
     endcase
     if (hier_aligned_at > hier_must_from)
       $fatal(1, "compared from expected packet %0d, not %0d", hier_aligned_at, hier_must_from);
+    if (hier_impulse_symbol >= 0) hier_impulse_check();
   endtask
