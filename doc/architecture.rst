@@ -126,8 +126,8 @@ never produced.
 Parameter epochs
 ----------------
 
-A parameter set (``zk_param_set_t``) holds the partial-reception flag and, per
-layer, the modulation, code rate, interleaving length code and segment count.
+A parameter set (``zk_param_set_t``) holds the broadcast's partial-reception
+flag (``partial``), the receive choice (``partial_rx``) and, per layer, the modulation, code rate, interleaving length code and segment count.
 zk_tmcc owns the current set, whether it came from the TMCC countdown or from a
 register commit, and counts every switch in a 4-bit epoch. It publishes the
 sets of the two newest epochs, indexed by the epoch's low bit. Every unit up to

@@ -217,6 +217,9 @@ the datapath stays held until firmware has loaded the tables and cleared it.
    * - table RAM contents
      - kept, undefined after power-up
      - kept
+   * - tables held in flops (``ED_SEED``, ``QAM64_DELAY``, ``DQPSK_MAP``)
+     - reset, so firmware loads every table again
+     - kept
    * - table windows and table bus
      - reset (indices 0)
      - kept, accesses complete
