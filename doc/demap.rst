@@ -82,6 +82,14 @@ so a positive LLR means the bit is more likely 0. CSI 0 gives LLR 0 for every
 bit, and so does a cell whose tag has ``valid`` low. The rounding is
 symmetric, so the LLR of -v is minus the LLR of v, and -8 never occurs.
 
+Every decision threshold of every grid lies inside the +-127 range of the
+cell, so the limit never turns the sign of an LLR and costs at most an
+erasure. The limit may take one tenth of the 0.5 dB implementation margin of
+the BER target, which an erased share of about 1% of the coded bits costs.
+At the BER target point of each modulation at most 1% of the LLRs may
+therefore differ from those computed from the same cells without the limit
+(DR-01). ``make ber`` measures the share.
+
 For QPSK (G = 32) Δ = 128 v, and the rule becomes
 
 .. code-block:: text

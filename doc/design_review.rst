@@ -27,8 +27,9 @@ not exist yet says so, and the test is in the test plan
        holds the normalized value. The log CSI is only the LLR weight.
      - ``zk_chest`` bench: ``static_high`` and ``fade`` place 16QAM and 64QAM
        cells on the fixed grid. ``zk_demod`` ``main_16qam34`` and
-       ``main_64qam78`` decode 13 segments at 20 and 26 dB. The BER target is
-       not met (``make ber``, doc/verification.rst) and the noiseless two-path
+       ``main_64qam78`` decode 13 segments at 20 and 26 dB. ``make ber``
+       meets the BER target and measures the share of LLRs changed by the
+       cell limit against the 1% of doc/demap.rst. The noiseless two-path
        64QAM chain test is not run.
    * - DR-02 first path
      - With the 0/500-sample 1:1 profile at GI 1/4 the GI correlation is flat,
@@ -40,8 +41,8 @@ not exist yet says so, and the test is in the test plan
      - ``zk_sync`` ``echo500`` (the 0/500 echo at GI 1/4 locks on the
        leading edge) and ``handover``, ``zk_chest`` ``sdr_11_500_*``,
        ``sdr_532_*`` and ``echo_mode3``, and in ``tests_long`` ``zk_demod``
-       ``path_echo500``, ``path_handover`` and ``path_echo813``.
-       ``path_echo500`` fails on the model side (doc/verification.rst).
+       ``path_echo500``, ``path_handover`` and ``path_echo813``, which pass
+       with the window offset equal to the bit-true chain's.
    * - DR-03 integer offset
      - A band-edge correlator sees no edge on the small build or a pruned
        large build, so a 6-carrier offset went undetected and TMCC never
@@ -69,9 +70,10 @@ not exist yet says so, and the test is in the test plan
      - Impulse symbols are flagged, left out of interpolation, written with
        CSI 0 and erased in TMCC.
      - ``zk_chest`` bench ``impulse`` (cells of a flagged symbol get CSI 0,
-       its pilots are left out) and ``zk_pilot`` bench ``mode1_impulse``. The
-       detector in zk_sync and the error-free recovery at I = 4 are not run
-       yet.
+       its pilots are left out) and ``zk_pilot`` bench ``mode1_impulse``.
+       ``zk_demod`` ``hier_impulse_i4`` in ``tests_long`` recovers a
+       two-symbol impulse at I = 4 on QPSK layers error-free. The 64QAM 7/8
+       case is not run at the top.
    * - DR-06 TMCC robustness
      - Noise on the countdown of the last frame missed or advanced the switch,
        and a burst on the sync word restarted every layer.
@@ -106,7 +108,9 @@ not exist yet says so, and the test is in the test plan
        is back on the slot timer. doc/ts.rst states the longest stall absorbed.
      - ``zk_ts`` bench ``stall_2ms`` (13 segments of 64QAM 7/8, no loss),
        ``stall_2ms_mixed`` (a fast layer beside a slow one, no loss in the
-       shared packet pool) and ``stall_long`` (counted drops, realignment)
+       shared packet pool) and ``stall_long`` (counted drops, realignment),
+       ``zk_demod`` ``ts_stall_2ms`` and, in ``tests_long``, ``ts_stall_drop``
+       (54 whole packets dropped and counted, exact from the next frame)
    * - DR-10 CI cost of targets
      - Measuring BER, SDR, occupancy and power on the whole chain needs about
        460 million clocks, far past a ten-minute CI.
@@ -135,8 +139,8 @@ not exist yet says so, and the test is in the test plan
        ``occupancy``, ``zk_tdi`` (4.0 clocks a cell), ``zk_demap``
        ``throughput_1`` to ``throughput_64qam_six`` (at most 11.96 clocks a
        64QAM cell). The back-end test at 13 segments 64QAM 7/8 at nominal
-       spacing is ``zk_demod`` ``throughput_64qam78`` in ``tests_long`` and
-       has not run to completion.
+       spacing is ``zk_demod`` ``throughput_64qam78`` in ``tests_long``
+       (58.62% zk_vit occupancy, no overrun or drop).
    * - DR-13 FFT budget per mode
      - A mode-3 FFT cannot fit in 20% of the mode-1 symbol.
      - low
@@ -154,8 +158,9 @@ not exist yet says so, and the test is in the test plan
      - Unit level only. zk_tmcc takes TMCC items before SP lock
        (``zk_tmcc`` bench) and zk_pilot extracts them with the segment
        layout unknown (``zk_pilot`` ``mode1_unknown``). The chain tests
-       ``zk_demod`` ``acquire_dqpsk13`` and ``acquire_dqpsk_a`` are in
-       ``tests_long`` and have not run to completion.
+       ``zk_demod`` ``acquire_dqpsk13`` and ``acquire_dqpsk_a`` in
+       ``tests_long`` hold every lock without cycling but deliver no packet
+       yet (doc/verification.rst, Known issues).
    * - DR-15 window move feedback
      - Derotation hides a window move from the delay profile, so a profile
        read as relative to the present window asked for the same move again
@@ -167,7 +172,8 @@ not exist yet says so, and the test is in the test plan
      - ``zk_sync`` bench ``window_move``: reports of +6, +6 again and -10
        give moves of +6, none and -16. Every zk_chest report is checked on
        the fixed grid by the ``zk_chest`` bench, and ``zk_sync`` ``handover``
-       moves once for a 40-sample late path.
+       and ``zk_demod`` ``path_handover`` move once for a 40-sample late
+       path.
    * - DR-16 slot map source
      - A register commit (such as a change to partial reception) during a
        countdown changed the epoch and took the bank prepared for the
@@ -242,4 +248,7 @@ not exist yet says so, and the test is in the test plan
        layer's slot k (doc/rs.rst, doc/ts.rst).
      - ``zk_rs`` ``first_frame``, ``zk_ts`` ``part_frame``,
        ``late_frame_start`` and ``first_frame_missing``, ``zk_demod``
-       ``main_qpsk12_first`` and ``main_qpsk12``
+       ``main_qpsk12_first`` and ``main_qpsk12``. zk_rs takes a byte tagged
+       ``frame_start`` as a sync byte while hunting, so an erased first byte
+       at 16QAM or 64QAM does not lose the frame (``zk_rs``
+       ``first_frame_erased``).

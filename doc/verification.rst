@@ -258,8 +258,9 @@ of two layers mix inside a block. The forced tests also compare
        case's mode and GI, ``FRAME_LOCK`` is raised at index 16, then
        ``PARAM_SWITCH`` at a frame boundary with ``TMCC_CURRENT`` and
        ``TMCC_INFO`` as sent. No ``LOCK_LOST``, mismatch, overrun, drop or
-       configuration interrupt. Frame 4 whole.
-     - 62 M
+       configuration interrupt. The set switches in at the end of the lock
+       frame, and multiplex frame 3 is compared whole.
+     - 52 M
      - ``make test-long``
    * - ``hier_switch_b``
      - mode 1 GI 1/32, mode, GI and frame timing forced, the sets from the
@@ -267,8 +268,9 @@ of two layers mix inside a block. The forced tests also compare
        QPSK 3/4 on 8 (C from 6 to 4). Bank 1 marked for the countdown once
        the acquired set streams. ``TMCC_NEXT`` before the switch,
        ``PARAM_SWITCH`` at the wrap with the epoch one up, ``SLOT_SWITCH``
-       and bank 1 active, no ``CFG_SLOT_BANK``. Frames 3 to 5 and 300
-       packets of frame 6, A without loss across the switch.
+       and bank 1 active, no ``CFG_SLOT_BANK``, ``TMCC_INFO.COUNTDOWN`` 15
+       at ``PARAM_SWITCH``. Frames 3 to 5 and 300 packets of frame 6, A
+       without loss across the switch.
      - 67 M
      - ``make test-long``
    * - ``hier_switch_b_erased``
@@ -291,10 +293,81 @@ of two layers mix inside a block. The forced tests also compare
      - ``make test-long``
    * - ``hier_impulse_i4``
      - mode 1 I = 4, A QPSK 1/2 and B QPSK 2/3 on 12 segments, a 20 dB
-       impulse over symbols 700 and 701 (DR-05). Frame 1, which holds cells
-       of both symbols, whole and error-free.
+       impulse over symbols 700 and 701 (DR-05). Every cell that zk_chest
+       flags as an impulse cell has CSI 0, and both symbols are flagged.
+       Frame 1, which holds cells of both symbols, whole and error-free.
      - 48 M
      - ``make test-long``
+   * - ``hier_partial_switch``
+     - the ``hier_three_layers`` case in full reception, ``PARTIAL_RX``
+       committed in OFDM frame 2 with slot-map bank 1 giving nulls for B and
+       C. A compared across multiplex frames 1 and 2, B and C nulls in frame
+       2, ``SLOT_SWITCH``, FFT pruning on.
+     - 40 M
+     - ``make test-long``
+
+Other top-level runs in ``tests_long``: ``ts_stall_drop`` stalls the sink
+for 9.5 M clocks from the first packet of a frame, so 54 packets are dropped
+and counted with ``TS_DROP`` and ``o_irq``, later packets of that frame move
+into the dropped ones' slots (doc/ts.rst), and the TS is exact from the next
+frame. ``rst_three_layers`` and ``dp_reset_three_layers`` apply each reset in
+mid-packet under three QPSK layers, load the tables again after ``i_rst_n``
+and compare the TS exactly afterwards. ``lock_loss`` replaces 16 symbols by
+noise, and ``GI_LOCK``, ``OFFSET_LOCK`` and ``SP_LOCK`` must fall and rise
+again. ``overrun`` overloads zk_vit until the FFT drops a symbol.
+``throughput_64qam78`` measures the zk_vit occupancy at nominal spacing
+(DR-12). The ``path_*`` tests run path selection at the top, and the
+``boundary_*`` tests compare every unit boundary with the bit-true chain,
+with the RTL's loop words and path reports replayed.
+
+The long runs were made on the trees of the separate changes that make up
+this release, not on the final merged tree. Their results are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 58
+
+   * - test
+     - result
+     - tree and figures
+   * - ``boundary_qpsk12``, ``boundary_qpsk23_offsets``
+     - pass
+     - RTL before the CSI, TMCC and back-end changes of this release. All
+       nine boundaries equal, 221 and 220 path reports replayed.
+   * - ``path_echo500``
+     - pass
+     - the same RTL. RTL and chain report (-12, 488) and move once by -24.
+   * - ``path_handover``
+     - pass
+     - the same RTL. One move after the handover (+12, offset 8), lock held,
+       TS exact from symbol 466.
+   * - ``path_echo813``
+     - pass
+     - the same RTL. One move of -33 as in the chain, 18 data packets equal.
+   * - ``throughput_64qam78``
+     - pass
+     - the same RTL. zk_vit occupancy 58.62% over 2,676 blocks, no drop or
+       overrun, zk_demap and zk_vit equal to their bit-true models.
+   * - ``hier_impulse_i4``
+     - pass
+     - the same RTL, before the impulse-flag check was added. Frame 1 whole,
+       206 data packets.
+   * - ``hier_three_layers``, ``hier_three_layers_full``, ``lock_loss``,
+       ``hier_acquire``
+     - pass
+     - with the TMCC and partial-flag changes, before the CSI and back-end
+       changes
+   * - ``ts_stall_drop``, ``rst_three_layers``
+     - pass
+     - with the back-end changes, before the CSI and TMCC changes
+   * - ``hier_switch_b``, ``hier_partial_switch``, ``hier_mode2_ti``,
+       ``acquire_dqpsk13``, ``acquire_dqpsk_a``, ``overrun``
+     - fail
+     - see Known issues
+   * - ``dp_reset_three_layers``, ``hier_mode3_ti``,
+       ``hier_switch_b_erased``, ``hier_switch_b_mixed``
+     - not run to completion
+     -
 
 The CI tests of ``zk_demod`` and ``zk_demod_small`` take 6 to 35 M clocks
 each and run in parallel with the other benches. On an otherwise idle
@@ -382,96 +455,102 @@ built yet.
 
    * - item
      - reason
-   * - BER target missed
-     - At the double-precision receiver's crossing of 2x10^-4 plus 0.5 dB
-       (4.2, 13.3 and 20.9 dB for QPSK 1/2, 16QAM 3/4 and 64QAM 7/8, mode 1,
-       GI 1/8, AWGN) the bit-true chain has a BER of 2.7x10^-3, 1.35x10^-3
-       and 1.6x10^-3, with 1,266, 1,884 and 4,005 errors (``make ber``). The
-       bit-true crossings themselves were not found. The double-precision
-       receiver with the unshifted eight-column filter also misses the
-       target, so the channel estimate and the LLR scale (next item) are the
-       places to look.
-   * - CSI and LLR scale
-     - doc/chest.rst gives a normal CSI of 7 or 8, but the large build's
-       cells carry 9 or 10 at the BER conditions, where 48% of 64QAM LLRs
-       sit at +-7, and the small build's cells carry 5 or 6 in modes 1 and 3,
-       where QPSK LLRs are 0 or 1. ``zk_demod_small:small_main_mode1``,
-       ``small_main_mode3`` and ``small_acquire_mode1`` fail for this and
-       only mode 2 decodes on the small build.
-   * - DR-01 clipping
-     - No clipping allowance is specified. At the BER conditions 10%, 3.2%
-       and 1.2% of QPSK, 16QAM and 64QAM cell axis values sit at +-127
-       (``make ber``).
-   * - partial-reception broadcast in full reception
-     - ``zk_demod:hier_three_layers`` fails. The published parameter set
-       carries ``PARTIAL_RX`` as its partial flag, and zk_fdi groups segments
-       by it, so a broadcast with a partial-reception segment received in
-       full deinterleaves segment 0 with the coherent group and no layer
-       decodes. The set needs the transmitted flag for zk_fdi and the
-       receive choice for pruning and zk_tdi.
-   * - COUNTDOWN after a switch
-     - ``zk_demod:hier_switch_b`` fails. ``TMCC_INFO.COUNTDOWN`` reads 0
-       rather than 15 in the first poll after the countdown switch. The TS
-       and the switch itself were right.
-   * - OFFSET_LOCK after a loss
-     - ``zk_demod:lock_loss`` fails. OFFSET_LOCK stays set after GI lock is
-       lost, where doc/acquisition.rst restarts every later stage. zk_pilot
-       has no input that tells it of the loss. Forced frame timing also has
-       to be committed again after a loss, which doc/interface.rst does not
-       say.
-   * - unit boundaries on the chain
-     - ``zk_demod:boundary_qpsk12`` and ``boundary_qpsk23_offsets`` fail
-       since the window is placed from zk_chest's path reports: the replay of
-       the RTL's reports in the bit-true chain does not reproduce the RTL's
-       window moves, so every boundary from zk_sync on differs. Before path
-       selection all nine boundaries matched exactly.
-   * - path_echo500
-     - ``zk_demod:path_echo500`` fails on the model side. The bit-true
-       zk_sync model does not follow the leading-edge timing of doc/sync.rst
-       for guards of 256 samples or more, so the chain has no window offset
-       to compare. The RTL locks, places the window from a report of (-12,
-       488) and its TS matched for the compared packets.
-   * - window moves after a handover
-     - doc/acquisition.rst expects one move, but reports from jobs whose
-       pilot symbols straddle the jump can make more. The RTL moved once in
-       ``path_handover`` (+12), where the bit-true chain of the same case
-       moves three times (+12, -11, +11) to the same offset of 8. A first
-       path more than about 43 samples from G/8 on the fixed grid can be
-       read as its alias.
+   * - BER measurement
+     - The target is met (README), measured by ``make ber`` on the bit-true
+       model before the leading-edge timing was added to the bit-true zk_sync
+       model. Each crossing rests on one set of seeds. The double-precision
+       receiver uses zk_chest's shifted eight-column filter, so the 0.5 dB
+       margin covers the fixed-point loss only.
+   * - DR-01 range
+     - At the BER target points 0.21%, 2.44% and 0.78% of QPSK, 16QAM and
+       64QAM cell axis values sit at +-127, and 0.06%, 0.31% and 0.03% of the
+       LLRs differ from those of the same cells without the limit (``make
+       ber``). doc/demap.rst allows 1%.
+   * - CSI clamp
+     - CSI clamps at 15 on 25% of QPSK cells at 5.2 dB, 10% of 16QAM cells at
+       14.2 dB and 0.4% of 64QAM cells at 21.9 dB. Its BER cost was not
+       measured. Pilot noise raises the CSI reference by log2(1 + 9/(16 C/N))
+       bits.
+   * - low input level
+     - At an input 12 dB below normal with a fixed block exponent
+       (``zk_chest:level_down``) the 11-bit data storage costs 5.6 dB of SDR
+       against the double-precision estimator (43.08 against 48.67 dB).
+   * - countdown switch
+     - ``zk_demod:hier_switch_b`` fails. After the switch the last layer-B
+       packets of the multiplex frame before it leave as late nulls, because
+       zk_tmcc restarts B at the switch and zk_vit discards the partial block
+       of a restarted layer, while the model expects that frame whole.
+       ``TMCC_INFO.COUNTDOWN`` now reads 15 at ``PARAM_SWITCH``.
+   * - switch into partial reception
+     - ``zk_demod:hier_partial_switch`` fails. The zk_chest assertion
+       ``a_job_length`` fires when FFT pruning starts under a whole-band
+       profile job. B's and C's last packets before such a switch are lost
+       because zk_vit does not flush a partial block.
+   * - time interleaving in mode 2
+     - ``zk_demod:hier_mode2_ti`` fails. No layer decodes in 13-segment mode
+       2: layer B (I = 0) delivers only uncorrectable packets, and layers A
+       and C (I = 2) never start in zk_rs. The model's receiver decodes the
+       case. Not diagnosed.
+   * - DQPSK at the top
+     - ``zk_demod:acquire_dqpsk13`` and ``acquire_dqpsk_a`` fail. Acquisition
+       and the locks are as specified with no cycling (DR-14), but no packet
+       left in the 83 symbols after the parameter switch at symbol 816. The
+       runs were made before the set switched in one frame earlier after
+       acquisition, and were not repeated. DQPSK decoding is shown in the
+       zk_demap bench only.
+   * - overrun
+     - ``zk_demod:overrun`` found a zk_vit fault (a step held at the input
+       across its layer's restart was written into the new stream), now
+       fixed and covered by ``zk_vit:restart_held``. Its last run then armed
+       the exact comparison on a packet decoded before the overrun. The
+       comparison start was moved to a later frame, and the test has not run
+       since.
+   * - long tests not run
+     - ``dp_reset_three_layers``, ``hier_mode3_ti``, ``hier_switch_b_erased``
+       and ``hier_switch_b_mixed`` have not run to completion, so DR-17 and
+       time interleaving in mode 3 at the top are not shown. No long run was
+       made on the final merged tree (see the table above).
+   * - small-build acquisition
+     - ``zk_demod_small:small_acquire_mode1`` fails. Mode, GI, the
+       -20-carrier offset, SP, frame and TMCC set are found unforced and
+       layer A decodes without error, but the 300 compared packets are not
+       all out before the stimulus ends at symbol 1428.
+   * - first frame after a restart
+     - A byte that zk_vit holds on its output when a layer restarts is taken
+       by zk_rs as the first byte of the new stream. If that byte is 0x47 or
+       tagged ``frame_start`` (about 1 time in 256) the layer's first frame
+       can be lost.
+   * - window moves
+     - At start-up, path jobs whose time interpolation reaches pilots from
+       before the window settled report a last path of 512 or 683 samples,
+       so the window moves to +32 and back (-36 in ``boundary_qpsk12``), two
+       moves where one would do. After a handover the RTL moved once in
+       ``path_handover`` (+12), where the bit-true chain moves three times
+       (+12, -11, +11) to the same offset. A first path more than about 43
+       samples from G/8 on the fixed grid can be read as its alias.
+   * - lock hysteresis at G = 256
+     - With one path at G = 256 the leading edge moves by more than the
+       position tolerance in about 3% of blocks (6 of 192 at C/N 30 dB in
+       the bit-true model), so ``LOCK_HYSTERESIS`` = 1 would lose lock there.
+       The reset value of 4 holds.
+   * - zk_tmcc search during a GI loss
+     - zk_tmcc holds its sync search while GI lock is low. No test covers
+       it: the zk_tmcc bench keeps GI lock high and ``lock_loss`` forces the
+       frame timing.
    * - long-echo SDR
      - The shifted eight-column filter reaches 11.7 dB (0/500) and 15.2 dB
        (5:3:2) static at C/N 20 dB, within 1 dB of the floating-point
        estimator as required, but low for 64QAM on such echoes.
-   * - zk_chest mode input
-     - zk_chest uses ``i_mode`` directly for RAM offsets and the cell index,
-       where doc/chest.rst samples it at each symbol start. A mode change in
-       mid-symbol would move addresses.
-   * - zk_chest large channel values
-     - The normalization shift was computed in 5 bits, so a cell with
-       \|H\|² of 2^25 or more saturated. It is fixed, but no test reaches
-       such a channel estimate.
-   * - long tests not run to completion
-     - ``ts_stall_drop`` drops and counts 54 packets over a 9.5 M-clock
-       stall, then a packet of the next frame leaves in slot 815 instead of
-       its own slot 1043. Whether zk_ts's catch-up after drops or the test's
-       slot accounting is wrong has not been diagnosed. ``rst_three_layers``, ``dp_reset_three_layers``,
-       ``overrun``, ``throughput_64qam78``, ``acquire_dqpsk13``,
-       ``acquire_dqpsk_a``, ``hier_switch_b_erased``, ``hier_switch_b_mixed``,
-       ``hier_mode2_ti``, ``hier_mode3_ti`` and ``hier_impulse_i4`` have not
-       run to completion, so DR-05, DR-14 and DR-17 at the chain level, time
-       interleaving in modes 2 and 3 at the top and the zk_vit occupancy at
-       nominal spacing in the chain are not shown. ``hier_three_layers_full``,
-       ``hier_acquire`` and ``path_echo813`` passed on trees before the last
-       merges and were not run again. ``path_handover`` passes on this tree
-       (one move of +12 after the handover, lock held).
-   * - first frame after acquisition
-     - After acquisition with nothing forced the first multiplex frame is not
-       delivered at all, where a forced start delivers it from zk_rs's
-       deinterleaver fill.
    * - power controls
-     - The partial-reception power target is not measured. No testbench
-       count of enabled flop-cycles exists, and the GI search is not gated
-       after lock (DR-11). zk_fft enables no flop group while idle.
+     - The partial-reception power target is not measured. The testbench
+       count of enabled flop-cycles and the clock gates are not built in
+       this tree, and the GI search is not gated after lock (DR-11). zk_fft
+       enables no flop group while idle.
+   * - synthesis of this release
+     - zk_chest and zk_demap were changed (CSI reference, 1.5 dB steps,
+       weight multiply) and not synthesized again. The top was not
+       synthesized again. The small build's units were synthesized before
+       these changes (doc/synthesis.rst).
    * - FFT pruning
      - Pruned outputs are bit-exact with the chapter's pruning rule, not with
        the unpruned transform, because the block exponent is measured over
@@ -480,7 +559,9 @@ built yet.
        elsewhere.
    * - design review of this release's changes
      - The frame number in the stream tag, the zk_ts pool in linked lists,
-       the first frame from zk_rs's fill and path selection changed the
+       the first frame from zk_rs's fill, path selection, the relative CSI
+       with its 1.5 dB steps, the two partial flags of a parameter set and
+       zk_rs taking a ``frame_start`` byte as a sync byte changed the
        architecture without an independent review.
    * - top-level control glue
      - Layer restarts on symbol overrun and on loss of lock, FFT pruning and

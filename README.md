@@ -29,23 +29,30 @@ and in full from the second (`main_qpsk12`, `main_qpsk23_offsets`,
 `main_16qam34`, `main_64qam78`). Three layers of QPSK, 16QAM and 64QAM share
 the one zk_vit within its service bound (`hier_three_layers_mixed`), and a
 +100 ppm sampling offset passes 86 window slips without a TS error
-(`hier_ppm100`). The small build decodes its center segment in mode 2
-(`zk_demod_small` `small_main_mode2`). The block is not complete: the power
-count is not built, several targets are missed or not measured, and
-doc/verification.rst lists every known issue.
+(`hier_ppm100`). The small build decodes its center segment in modes 1, 2
+and 3 (`zk_demod_small` `small_main_mode1` to `small_main_mode3`). Longer
+top-level runs (`make test-long`) show path selection on echoes and a
+transmitter handover, every unit boundary equal to the bit-true chain,
+acquisition with nothing forced, loss of lock and recovery, three layers in
+partial and full reception, time interleaving at I = 4 with an impulse, a
+counted-drop stall and a reset under three-layer traffic. They were run on
+the separate changes of this release rather than on the final tree
+(doc/verification.rst). The block is not complete: the power count is not
+built, several long runs fail or have not run, and doc/verification.rst
+lists every known issue.
 
 | unit | what works today, in its own bench |
 |---|---|
 | zk_sync | Farrow resampler, NCO, GI search for every mode and GI on the large build, leading-edge timing for long guards, CFO, +-100 ppm tracking with window slips, window placement from the first path, impulse detector |
 | zk_fft | radix-4/2 engine with block floating point for 256 to 8,192 points, butterfly pruning to the center segment, N/4 and narrow N/32 IFFT jobs, overrun, no enable while idle |
 | zk_pilot | carrier classification, pilot removal, integer offset (+-32 carriers), SP phase, CPE, CFO and SFO estimates, TMCC and AC extraction, frame numbers |
-| zk_tmcc | DBPSK combining, sync word, frame lock, parameter sets, countdown flywheel, register commits, epochs |
-| zk_chest | SP time interpolation, delay profile by IFFT job, path selection with the threshold register, frequency filter shifted to the surviving paths, first and last path to zk_sync, equalization with reciprocal normalization, CSI, MER |
+| zk_tmcc | DBPSK combining, sync word, frame lock, parameter sets with the broadcast's partial flag and the receive choice, countdown flywheel, register commits, epochs, restart on a GI loss |
+| zk_chest | SP time interpolation, delay profile by IFFT job, path selection with the threshold register, frequency filter shifted to the surviving paths, first and last path to zk_sync, equalization with reciprocal normalization, CSI in 1.5 dB steps relative to the mean pilot power, MER |
 | zk_fdi | layer division, inverse inter- and intra-segment interleaving |
 | zk_tdi | per-carrier delay lines in banked RAM, restarts, bank sleep |
 | zk_demap | QPSK, 16QAM and 64QAM soft demapping, DQPSK differential detection, bit deinterleaving with loaded 64QAM delays, depuncturing for all rates |
 | zk_vit | shared K=7 decoder with per-layer contexts |
-| zk_rs | sync lock, byte deinterleaving, first frame from the deinterleaver fill, energy-dispersal removal, RS(204,188) |
+| zk_rs | sync lock (a frame-start byte taken as a sync byte), byte deinterleaving, first frame from the deinterleaver fill, energy-dispersal removal, RS(204,188) |
 | zk_ts | packet pool in linked lists, slot-map recombination by frame number, null insertion, stall catch-up, bank switching |
 | zk_regs | APB4 registers, interrupts, table windows, shadow commit |
 
@@ -97,7 +104,9 @@ use compressed sample spacing.
 | SDR, 5:3:2 0/250/500 | the same | 15.18 against 15.18 dB static, 20.27 against 20.27 dB at 39.5 Hz | `zk_chest` `sdr_532_static`, `sdr_532_doppler` |
 | 2 ms sink stall without loss | no loss at the worst configuration | no loss, with a 12-segment 64QAM 7/8 layer beside a 1-segment QPSK 1/2 layer and at 13 segments 64QAM 7/8; at the top, 301 packets in order across the stall (13 segments QPSK 1/2) | `zk_ts` `stall_2ms_mixed`, `stall_2ms`; `zk_demod` `ts_stall_2ms` |
 | zk_vit service bound at the top | a ready layer waits at most two blocks | at most one block of another layer begun after a complete block, over 2,052 blocks of three layers | `zk_demod` `hier_three_layers_mixed` |
-| BER 2x10^-4 after Viterbi, mode 1 GI 1/8 AWGN | at most 0.5 dB above the double-precision model | not met: at 0.5 dB above the double-precision crossings (3.73, 12.83 and 20.40 dB for QPSK 1/2, 16QAM 3/4 and 64QAM 7/8) the bit-true chain has 2.7x10^-3, 1.35x10^-3 and 1.6x10^-3 | `make ber` (model only, hours of CPU, not in CI) |
+| BER 2x10^-4 after Viterbi, mode 1 GI 1/8 AWGN | at most 0.5 dB above the double-precision model | met: bit-true crossings 4.89, 13.91 and 21.61 dB against double precision 4.76, 13.77 and 21.44 dB for QPSK 1/2, 16QAM 3/4 and 64QAM 7/8 (0.13, 0.14 and 0.17 dB), at least 500 errors at every bracket point; at the double-precision crossing + 0.5 dB (5.2, 14.2, 21.9 dB) 8.3x10^-5, 1.09x10^-4 and 9.3x10^-5 | `make ber` (model only, hours of CPU, not in CI) |
+| DR-01 cell limit | at most 1% of LLRs changed by the +-127 limit (doc/demap.rst) | 0.06%, 0.31% and 0.03% at those three points | `make ber` |
+| Viterbi occupancy in the chain, 13 segments 64QAM 7/8 GI 1/32, nominal spacing | at most 65%, no overflow, TS equal to the model's | 58.62% over 2,676 blocks, no drop or overrun, frame 1 equal | `zk_demod` `throughput_64qam78` (`make test-long`) |
 
 Without path selection, the unshifted filter gives -0.34 dB on the 0/500
 profile and 3.59 dB on the 5:3:2 profile (`zk_chest` `fixed_11_500_static`,
@@ -108,8 +117,12 @@ the slow corner before placement. Every unit met 2,563 ps when it was last
 synthesized: zk_sync, zk_fft, zk_chest (581 ps of slack), zk_demap (1,127 ps)
 and zk_ts after this release's changes, the other units before the frame
 number was added to the stream tag. zk_ts now passes the memory check
-(doc/synthesis.rst). The top was last synthesized before these changes, and
-placement and routing have not been run.
+(doc/synthesis.rst). Every unit of the small build meets 2,563 ps as well,
+synthesized before this release's CSI, TMCC and back-end changes. zk_chest
+and zk_demap changed after their last synthesis. Neither top was synthesized
+on this tree, and placement and routing have not been run.
 
-Not measured yet: the partial-reception power ratio, the zk_vit occupancy at
-nominal spacing in the whole chain, and the bit-true BER crossings.
+The BER figures were measured on the bit-true model as it was before the
+leading-edge timing was added to its zk_sync; the occupancy in the chain on
+the RTL before this release's CSI, TMCC and back-end changes. Not measured
+yet: the partial-reception power ratio.
