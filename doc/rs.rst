@@ -63,9 +63,7 @@ Each layer has its own lock state, which moves between three states on the
 bytes of that layer only.
 
 * Hunt. A byte equal to 0x47 is taken as a sync byte (position 0) and the
-  layer goes to verify. A byte that carries ``frame_start`` is taken the same
-  way whatever its value, because it is always at a sync position (see
-  Frames). Every other byte is discarded.
+  layer goes to verify. Every other byte is discarded.
 * Verify. Every 204th byte after the first sync byte is a sync position. A
   byte at a sync position must equal 0x47 exactly. The third sync byte in a
   row that matches (counting the first) moves the layer to held. A byte that
@@ -121,9 +119,7 @@ first sync position where the delay line is full and a frame start has been
 counted since the lock began. Its first codeword there is codeword k of that
 frame, and its packet carries ``frame_start`` with the skip count k. When
 decoding starts at a frame boundary, the lock begins on the frame-start byte
-and k is 11, so packets 11 onwards of the first frame are delivered. This
-holds even when that byte is not decoded as 0x47, as at 16QAM and 64QAM, where
-zk_demap's bit-interleave fill makes the first steps of a layer erasures. A frame
+and k is 11, so packets 11 onwards of the first frame are delivered. A frame
 start counted on the full line gives k = 0. While the layer runs, every
 counted frame start begins a frame with a skip count of 0.
 

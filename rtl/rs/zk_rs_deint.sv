@@ -130,8 +130,7 @@ module zk_rs_deint
   // sync byte checks
   assign sync_exact = in_data_r == SYNC_BYTE;
   assign sync_near = bit_distance(in_data_r, SYNC_BYTE) <= 8'(unsigned'(SYNC_TOLERANCE));
-  // a frame-start byte sits on a sync position, so hunting takes it whatever its value
-  assign candidate = (lock_now == LOCK_HUNT) && (sync_exact || frame_tag);
+  assign candidate = (lock_now == LOCK_HUNT) && sync_exact;
   assign at_sync = candidate || ((lock_now != LOCK_HUNT) && (pos_now == '0));
 
   // lock state
@@ -141,7 +140,7 @@ module zk_rs_deint
     miss_nxt = miss_r[layer];
     unique case (lock_now)
       LOCK_HUNT: begin
-        if (candidate) begin
+        if (sync_exact) begin
           lock_nxt = LOCK_VERIFY;
           good_nxt = GOOD_W'(unsigned'(1));
         end
