@@ -248,7 +248,7 @@ not exist yet says so, and the test is in the test plan
        layer's slot k (doc/rs.rst, doc/ts.rst).
      - ``zk_rs`` ``first_frame``, ``zk_ts`` ``part_frame``,
        ``late_frame_start`` and ``first_frame_missing``, ``zk_demod``
-       ``main_qpsk12_first`` and ``main_qpsk12``. zk_rs takes a byte tagged
-       ``frame_start`` as a sync byte while hunting, so an erased first byte
-       at 16QAM or 64QAM does not lose the frame (``zk_rs``
-       ``first_frame_erased``).
+       ``main_qpsk12_first`` and ``main_qpsk12``. At 16QAM and 64QAM the
+       frame-start byte can be erased by the bit-interleave fill, and the
+       first frame is then lost (``zk_rs`` ``first_frame_erased`` fails,
+       doc/verification.rst).

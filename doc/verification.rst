@@ -370,10 +370,10 @@ this release, not on the final merged tree. Their results are below.
      -
 
 The CI tests of ``zk_demod`` and ``zk_demod_small`` take 6 to 35 M clocks
-each and run in parallel with the other benches. On an otherwise idle
-8-core machine ``.ci/run`` took 34 minutes, of which ``make test`` (368
-tests) took 30 and the mutants 3. About 14 of those minutes are the
-Verilator builds of the top-level benches.
+each and run in parallel with the other benches. On the 8-core machine,
+shared with two other simulations, ``.ci/run`` took 37 minutes for lint,
+elab, 373 tests and 30 mutants. The top bench's C++ is dominated by one file
+of about 13 MB whose compile takes about 15 minutes whatever the job count.
 
 Cover points
 ------------
@@ -515,11 +515,31 @@ built yet.
        -20-carrier offset, SP, frame and TMCC set are found unforced and
        layer A decodes without error, but the 300 compared packets are not
        all out before the stimulus ends at symbol 1428.
+   * - first frame at 16QAM and 64QAM
+     - ``zk_rs:first_frame_erased`` fails. When decoding starts at a frame
+       boundary, zk_demap's bit-interleave fill can erase the frame-start
+       byte, and zk_rs, which hunts for 0x47 only, loses the first frame
+       that doc/rs.rst delivers from packet 11. A rule that took a
+       frame-start byte in hunt as a sync byte was withdrawn, because
+       ``path_echo500`` and ``path_echo813`` failed on the tree that had it.
+       That it caused those failures was not established.
+   * - three mixed layers
+     - ``zk_demod:hier_three_layers_mixed`` fails. Layer C (64QAM 7/8 on 6
+       segments beside a QPSK and a 16QAM layer) delivers only errored
+       packets at 32 dB, while 13 segments of 64QAM 7/8 decode
+       (``main_64qam78``). It passed before the relative CSI and the QPSK
+       grid step of 32 came in, with the rest of the chain unchanged, so a
+       per-layer scale in zk_chest or zk_demap is the place to look. Not
+       diagnosed.
+   * - echo paths on the merged tree
+     - On the tree with the withdrawn zk_rs rule, ``path_echo500`` and
+       ``path_echo813`` sent an error-free packet of the first frame in the
+       wrong slot (its continuity counter 4 off). Both passed on the RTL
+       before this release's merges.
    * - first frame after a restart
      - A byte that zk_vit holds on its output when a layer restarts is taken
-       by zk_rs as the first byte of the new stream. If that byte is 0x47 or
-       tagged ``frame_start`` (about 1 time in 256) the layer's first frame
-       can be lost.
+       by zk_rs as the first byte of the new stream. If that byte is 0x47
+       (about 1 time in 256) the layer's first frame can be lost.
    * - window moves
      - At start-up, path jobs whose time interpolation reaches pilots from
        before the window settled report a last path of 512 or 683 samples,

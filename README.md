@@ -26,10 +26,10 @@ QPSK 2/3 (with a carrier offset and +20 ppm), 16QAM 3/4 and 64QAM 7/8 decode
 end to end, and the TS at `o_ts` equals the model's from packet 11 of the
 first multiplex frame after decoding starts (`zk_demod` `main_qpsk12_first`)
 and in full from the second (`main_qpsk12`, `main_qpsk23_offsets`,
-`main_16qam34`, `main_64qam78`). Three layers of QPSK, 16QAM and 64QAM share
-the one zk_vit within its service bound (`hier_three_layers_mixed`), and a
-+100 ppm sampling offset passes 86 window slips without a TS error
-(`hier_ppm100`). The small build decodes its center segment in modes 1, 2
+`main_16qam34`, `main_64qam78`). A +100 ppm sampling offset passes 86
+window slips without a TS error (`hier_ppm100`). Three layers of QPSK, 16QAM
+and 64QAM beside each other do not decode on this tree: the 64QAM layer of
+`hier_three_layers_mixed` delivers only errored packets (a known issue). The small build decodes its center segment in modes 1, 2
 and 3 (`zk_demod_small` `small_main_mode1` to `small_main_mode3`). Longer
 top-level runs (`make test-long`) show path selection on echoes and a
 transmitter handover, every unit boundary equal to the bit-true chain,
@@ -52,7 +52,7 @@ lists every known issue.
 | zk_tdi | per-carrier delay lines in banked RAM, restarts, bank sleep |
 | zk_demap | QPSK, 16QAM and 64QAM soft demapping, DQPSK differential detection, bit deinterleaving with loaded 64QAM delays, depuncturing for all rates |
 | zk_vit | shared K=7 decoder with per-layer contexts |
-| zk_rs | sync lock (a frame-start byte taken as a sync byte), byte deinterleaving, first frame from the deinterleaver fill, energy-dispersal removal, RS(204,188) |
+| zk_rs | sync lock, byte deinterleaving, first frame from the deinterleaver fill, energy-dispersal removal, RS(204,188) |
 | zk_ts | packet pool in linked lists, slot-map recombination by frame number, null insertion, stall catch-up, bank switching |
 | zk_regs | APB4 registers, interrupts, table windows, shadow commit |
 
@@ -103,7 +103,7 @@ use compressed sample spacing.
 | SDR, 1:1 0/500 | the same | 11.68 against 11.68 dB static, 12.06 against 12.06 dB at 39.5 Hz | `zk_chest` `sdr_11_500_static`, `sdr_11_500_doppler` |
 | SDR, 5:3:2 0/250/500 | the same | 15.18 against 15.18 dB static, 20.27 against 20.27 dB at 39.5 Hz | `zk_chest` `sdr_532_static`, `sdr_532_doppler` |
 | 2 ms sink stall without loss | no loss at the worst configuration | no loss, with a 12-segment 64QAM 7/8 layer beside a 1-segment QPSK 1/2 layer and at 13 segments 64QAM 7/8; at the top, 301 packets in order across the stall (13 segments QPSK 1/2) | `zk_ts` `stall_2ms_mixed`, `stall_2ms`; `zk_demod` `ts_stall_2ms` |
-| zk_vit service bound at the top | a ready layer waits at most two blocks | at most one block of another layer begun after a complete block, over 2,052 blocks of three layers | `zk_demod` `hier_three_layers_mixed` |
+| zk_vit service bound at the top | a ready layer waits at most two blocks | at most one block of another layer begun after a complete block, over 2,052 blocks of three layers, measured before the CSI change | `zk_demod` `hier_three_layers_mixed` |
 | BER 2x10^-4 after Viterbi, mode 1 GI 1/8 AWGN | at most 0.5 dB above the double-precision model | met: bit-true crossings 4.89, 13.91 and 21.61 dB against double precision 4.76, 13.77 and 21.44 dB for QPSK 1/2, 16QAM 3/4 and 64QAM 7/8 (0.13, 0.14 and 0.17 dB), at least 500 errors at every bracket point; at the double-precision crossing + 0.5 dB (5.2, 14.2, 21.9 dB) 8.3x10^-5, 1.09x10^-4 and 9.3x10^-5 | `make ber` (model only, hours of CPU, not in CI) |
 | DR-01 cell limit | at most 1% of LLRs changed by the +-127 limit (doc/demap.rst) | 0.06%, 0.31% and 0.03% at those three points | `make ber` |
 | Viterbi occupancy in the chain, 13 segments 64QAM 7/8 GI 1/32, nominal spacing | at most 65%, no overflow, TS equal to the model's | 58.62% over 2,676 blocks, no drop or overrun, frame 1 equal | `zk_demod` `throughput_64qam78` (`make test-long`) |
