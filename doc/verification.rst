@@ -535,7 +535,9 @@ built yet.
      - On the tree with the withdrawn zk_rs rule, ``path_echo500`` and
        ``path_echo813`` sent an error-free packet of the first frame in the
        wrong slot (its continuity counter 4 off). Both passed on the RTL
-       before this release's merges.
+       before this release's merges. ``path_echo500`` passes on this tree
+       (100 slots equal, no lock loss), and ``path_echo813`` has not run
+       since.
    * - first frame after a restart
      - A byte that zk_vit holds on its output when a layer restarts is taken
        by zk_rs as the first byte of the new stream. If that byte is 0x47
