@@ -372,8 +372,10 @@ this release, not on the final merged tree. Their results are below.
 The CI tests of ``zk_demod`` and ``zk_demod_small`` take 6 to 35 M clocks
 each and run in parallel with the other benches. On the 8-core machine,
 shared with two other simulations, ``.ci/run`` took 37 minutes for lint,
-elab, 373 tests and 30 mutants. The top bench's C++ is dominated by one file
-of about 13 MB whose compile takes about 15 minutes whatever the job count.
+elab, 373 tests and 30 mutants, before the top bench's test groups were given
+processes of their own. In one process, every test task was inlined into one
+C++ function of about 13 MB whose compile took about 15 minutes. With a process
+per group the top bench builds in about 90 seconds at six jobs.
 
 Cover points
 ------------

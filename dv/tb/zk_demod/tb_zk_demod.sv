@@ -1380,6 +1380,86 @@ module tb_zk_demod;
   `include "zk_demod_topa_tests.svh"
   `include "tb_zk_demod_partial.svh"
 
+  // each test group runs from its own process, so that the simulator's C++ for
+  // the test tasks is split across functions that compile in parallel
+  typedef enum int {
+    GROUP_NONE,
+    GROUP_APB,
+    GROUP_RESET,
+    GROUP_MAIN,
+    GROUP_TOPA,
+    GROUP_PATH,
+    GROUP_PARTIAL,
+    GROUP_HIER
+  } test_group_t;
+
+  test_group_t group = GROUP_NONE;
+  bit          group_done = 1'b0;
+
+  initial begin
+    wait (group == GROUP_APB);
+    case (test_name)
+      "apb_regs", "small_apb_regs": test_apb_regs();
+      "apb_irq": test_apb_irq();
+      default: test_tables();
+    endcase
+    group_done = 1'b1;
+  end
+
+  initial begin
+    wait (group == GROUP_RESET);
+    case (test_name)
+      "rst_traffic", "small_rst_traffic": begin
+        test_rst_traffic();
+        if (SMALL_BUILD) begin
+          reset_mid_traffic(1'b0);
+          repeat (2 * SLOT_SAMPLES * spacing) @(negedge clk);
+          scoreboard_restart();
+          release_in_step();
+          wait_locks(40);
+          commit_frame(1'b0);
+          wait_packets(3, 40);
+        end
+      end
+      "dp_reset_traffic": test_dp_reset_traffic();
+      "dp_reset_ts_stall": test_dp_reset_ts_stall();
+      "dp_reset_ts_stall_decoded": test_dp_reset_ts_stall_decoded();
+      default: test_ts_backpressure();
+    endcase
+    group_done = 1'b1;
+  end
+
+  initial begin
+    wait (group == GROUP_MAIN);
+    test_main();
+    group_done = 1'b1;
+  end
+
+  initial begin
+    wait (group == GROUP_TOPA);
+    topa_test(test_name);
+    group_done = 1'b1;
+  end
+
+  initial begin
+    wait (group == GROUP_PATH);
+    test_path();
+    group_done = 1'b1;
+  end
+
+  initial begin
+    wait (group == GROUP_PARTIAL);
+    if (test_name == "small_acquire_mode1") test_partial_acquire();
+    else test_partial_main();
+    group_done = 1'b1;
+  end
+
+  initial begin
+    wait (group == GROUP_HIER);
+    test_hier();
+    group_done = 1'b1;
+  end
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test");
     void'($value$plusargs("budget=%d", budget));
@@ -1405,38 +1485,24 @@ module tb_zk_demod;
              SMALL_BUILD ? "small" : "large", spacing, budget);
 
     case (test_name)
-      "apb_regs", "small_apb_regs": test_apb_regs();
-      "apb_irq": test_apb_irq();
-      "tables": test_tables();
-      "rst_traffic", "small_rst_traffic": begin
-        test_rst_traffic();
-        if (SMALL_BUILD) begin
-          reset_mid_traffic(1'b0);
-          repeat (2 * SLOT_SAMPLES * spacing) @(negedge clk);
-          scoreboard_restart();
-          release_in_step();
-          wait_locks(40);
-          commit_frame(1'b0);
-          wait_packets(3, 40);
-        end
-      end
-      "dp_reset_traffic": test_dp_reset_traffic();
-      "dp_reset_ts_stall": test_dp_reset_ts_stall();
-      "dp_reset_ts_stall_decoded": test_dp_reset_ts_stall_decoded();
-      "ts_backpressure": test_ts_backpressure();
-      "main_qpsk12", "main_qpsk23_offsets", "main_qpsk12_first": test_main();
+      "apb_regs", "small_apb_regs", "apb_irq", "tables": group = GROUP_APB;
+      "rst_traffic", "small_rst_traffic", "dp_reset_traffic", "dp_reset_ts_stall",
+          "dp_reset_ts_stall_decoded", "ts_backpressure":
+      group = GROUP_RESET;
+      "main_qpsk12", "main_qpsk23_offsets", "main_qpsk12_first", "main_16qam34", "main_64qam78",
+          "acquire_dqpsk13", "acquire_dqpsk_a", "throughput_64qam78":
+      group = GROUP_MAIN;
       "boundary_qpsk12", "boundary_qpsk23_offsets", "ts_stall_2ms", "ts_stall_drop",
           "rst_three_layers", "dp_reset_three_layers", "lock_loss", "overrun":
-      topa_test(test_name);
-      "main_16qam34", "main_64qam78", "acquire_dqpsk13", "acquire_dqpsk_a", "throughput_64qam78":
-      test_main();
-      "path_echo500", "path_handover", "path_echo813": test_path();
-      "small_main_mode1", "small_main_mode2", "small_main_mode3": test_partial_main();
-      "small_acquire_mode1": test_partial_acquire();
+      group = GROUP_TOPA;
+      "path_echo500", "path_handover", "path_echo813": group = GROUP_PATH;
+      "small_main_mode1", "small_main_mode2", "small_main_mode3", "small_acquire_mode1":
+      group = GROUP_PARTIAL;
       default:
-      if (test_name.substr(0, 4) == "hier_") test_hier();
+      if (test_name.substr(0, 4) == "hier_") group = GROUP_HIER;
       else $fatal(1, "unknown test %s", test_name);
     endcase
+    wait (group_done);
     mod_checks();
 
     repeat (10) @(negedge clk);
