@@ -47,12 +47,12 @@ THRESHOLD_7DB = 13045
 
 def test(seed, nsym, cn_db, paths, layers, tol, doppler=0.0, exps="flat", impulse=(), mode=1,
          guard=None, reset=None, seg_gain=None, profile=None, ramp=None, thresholds=None, gi=3, offset=0, fixed=False,
-         levels=None):
+         levels=None, spread=False):
     return dict(seed=seed, nsym=nsym, cn_db=cn_db, paths=paths, doppler=doppler, layers=layers,
                 exps=exps, impulse=list(impulse), tol=tol, mode=mode, guard=guard, reset=reset,
                 seg_gain=seg_gain, profile=profile, ramp=ramp,
                 thresholds=thresholds or [(0, THRESHOLD_13DB)], gi=gi, offset=offset, fixed=fixed,
-                levels=levels or [(0, 0.0, 0)])
+                levels=levels or [(0, 0.0, 0)], spread=spread)
 
 
 TESTS = {
@@ -117,6 +117,11 @@ TESTS = {
     # |H|^2 of 2^25 and more, then a 12 dB step down at a fixed exponent
     "level_step": test(44, 28, 45.0, [(0, 1.0), (12, 0.3)], [("16qam", 7), ("qpsk", 6)], None,
                        levels=[(0, 12.0, 0), (8, 0.0, -2), (9, 12.0, 0), (16, 0.0, 0)]),
+    # coherent layers of three modulations whose cells are spread over the coherent segments as
+    # inter-segment interleaving spreads them (doc/fdi.rst), so a segment carries points of every
+    # layer, each of which must land on its own layer's grid
+    "spread_layers": test(45, 14, 45.0, [(0, 1.0), (12, 0.5)], [("qpsk", 1), ("16qam", 6), ("64qam", 6)],
+                          6, spread=True),
     "small_m1": test(21, 50, 45.0, [(0, 1.0), (12, 0.5)], [("16qam", 1), ("qpsk", 12)], 6, guard=63),
     "small_m2": test(22, 50, 45.0, [(0, 1.0), (24, 0.5)], [("64qam", 1), ("qpsk", 12)], 6, guard=20,
                      mode=2, exps="vary"),
@@ -282,11 +287,20 @@ def main():
                         kinds[n, base + 108 * block + k] = KIND_AC
         kinds[n, K - 1] = KIND_CP
 
+    # with spread, the data cell of rank a in coherent segment G[m] belongs to the layer of segment
+    # G[(m nc + a) mod n], the source of group position m nc + a under inter-segment interleaving.
+    # The rotation and randomization inside a segment only move it there and are left out.
+    group = [s for s in range(13) if seg_mod.get(s, "dqpsk") != "dqpsk"]
     x = np.zeros((nsym, K), complex)
     grid_pts = np.zeros((nsym, K), complex)
     for n in range(nsym):
+        data_rank = {}
         for c in range(K):
             mod = seg_mod[segment[c]]
+            if cfg["spread"] and mod != "dqpsk" and kinds[n, c] == KIND_DATA:
+                a = data_rank.get(segment[c], 0)
+                data_rank[segment[c]] = a + 1
+                mod = seg_mod[group[(group.index(segment[c]) * NC + a) % len(group)]]
             if kinds[n, c] in (KIND_SP, KIND_CP):
                 x[n, c] = 4 / 3
             elif kinds[n, c] == KIND_DATA:
