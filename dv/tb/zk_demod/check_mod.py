@@ -24,6 +24,10 @@ from zkmodel.bittrue import vit as bt_vit  # noqa: E402
 # steps that may still be inside zk_demap when the logs close
 IN_FLIGHT_STEPS = 64
 
+# DR-01 allowance of doc/demap.rst: LLRs changed by the +-127 cell limit
+CELL_LIMIT = 127
+LIMIT_SHARE = 0.01
+
 
 def last_section(path):
     rows = []
@@ -63,6 +67,36 @@ def replay_demap(rows, cfg):
         for step in model.cell(layer, frame_start, epoch, valid, i, q, csi):
             steps[step[0]].append(tuple(step[1:]))
     return steps, restarts
+
+
+def cell_ranges(rows, layers):
+    """Per layer, valid coherent cells, axis values at the cell limit, coded
+    bits, and the LLRs that the limit may have changed. The cell before the
+    limit is not seen at the top, but beyond the limit an LLR only grows in
+    magnitude up to 7, so an LLR can have changed only where the limit value
+    and a value far beyond it give different LLRs. The count is a bound."""
+    far = 16 * CELL_LIMIT
+    out = {}
+    for kind, v in rows:
+        if kind != "c":
+            continue
+        layer, _, _, valid, i, q, csi = v[:7]
+        modulation = v[7 + 3 * layer]
+        if layer >= layers or not valid or modulation not in bt_demap.AXIS \
+                or modulation == bt_demap.MOD_DQPSK:
+            continue
+        stats = out.setdefault(layer, [0, 0, 0, 0])
+        stats[0] += 1
+        for axis, value in enumerate((i, q)):
+            bits = bt_demap.BITS[modulation] // 2
+            stats[2] += bits
+            if abs(value) < CELL_LIMIT:
+                continue
+            stats[1] += 1
+            beyond = far if value > 0 else -far
+            stats[3] += sum(bt_demap.llr(value, k, modulation, csi, 1)
+                            != bt_demap.llr(beyond, k, modulation, csi, 1) for k in range(bits))
+    return out
 
 
 def main():
@@ -136,6 +170,20 @@ def main():
                           f"decodes {data.size} from the same steps")
         print(f"zk_vit layer {layer}: {len(bytes_seen)} bytes compared, {bad} differ, "
               f"model {data.size}")
+
+    # DR-01 range of the cells zk_demap took
+    ranges = cell_ranges(last_section(folder / "demap_in.txt"), len(cfg.layers))
+    for layer, spec in enumerate(cfg.layers):
+        if spec.modulation != "dqpsk" and layer not in ranges:
+            errors.append(f"DR-01 layer {layer}: no valid coherent cell logged")
+    for layer, (cells, at_limit, bits, changed) in sorted(ranges.items()):
+        share = changed / bits
+        print(f"DR-01 layer {layer}: {cells} cells, {at_limit / (2 * cells):.3%} of axis values "
+              f"at +-{CELL_LIMIT}, at most {share:.3%} of {bits} LLRs changed by the limit "
+              f"(allowed {LIMIT_SHARE:.0%})")
+        if share > LIMIT_SHARE:
+            errors.append(f"DR-01 layer {layer}: up to {share:.3%} of the LLRs changed by the "
+                          f"cell limit, more than {LIMIT_SHARE:.0%}")
 
     for line in errors:
         print("unit check:", line)
