@@ -14,9 +14,9 @@ SHARED = pathlib.Path(__file__).resolve().parent.parent / "zk_demod" / "gen.py"
 # the samples run past the frame that a test compares in part
 PARTIAL_TESTS = {
     "small_main_mode1": ("small_mode1_partial", 160, 510),
-    "small_main_mode2": ("small_mode2_partial", 160, 460),
-    "small_main_mode3": ("small_mode3_partial", 160, 460),
-    "small_acquire_mode1": ("small_mode1_offset_m20", 140, 1300),
+    "small_main_mode2": ("small_mode2_partial", 160, 510),
+    "small_main_mode3": ("small_mode3_partial", 160, 500),
+    "small_acquire_mode1": ("small_mode1_offset_m20", 140, 1700),
 }
 
 # tests that align on the first decoded packet in any expected frame
