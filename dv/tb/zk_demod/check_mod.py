@@ -87,8 +87,8 @@ def cell_ranges(rows, layers):
             continue
         stats = out.setdefault(layer, [0, 0, 0, 0])
         stats[0] += 1
-        for axis, value in enumerate((i, q)):
-            bits = bt_demap.BITS[modulation] // 2
+        bits = bt_demap.BITS[modulation] // 2
+        for value in (i, q):
             stats[2] += bits
             if abs(value) < CELL_LIMIT:
                 continue
