@@ -152,8 +152,9 @@ module tb_zk_demod;
     return 1'b1;
   endfunction
 
+  // at the player's spacing, which a test may change during the run
   function automatic longint sample_at(input longint at_cycle);
-    return (at_cycle - player.first_cycle) / spacing;
+    return player.sample_at(at_cycle);
   endfunction
 
   function automatic string header(input expected_t p);

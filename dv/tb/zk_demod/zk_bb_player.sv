@@ -19,6 +19,12 @@ module zk_bb_player (
   longint        cycle = 0;
   longint        first_cycle = -1;
 
+  // spacing changes after the start, to find a sample index from a cycle
+  int            start_spacing = 48;
+  longint        change_cycle         [$];
+  longint        change_sample        [$];
+  int            change_spacing       [$];
+
   initial begin
     o_valid = 1'b0;
     o_i = '0;
@@ -47,10 +53,37 @@ module zk_bb_player (
   task automatic start(input int clocks_per_sample);
     if (clocks_per_sample < MIN_SPACING)
       $fatal(1, "player: spacing %0d below %0d", clocks_per_sample, MIN_SPACING);
-    spacing   = clocks_per_sample;
-    countdown = 0;
-    running   = 1'b1;
+    spacing       = clocks_per_sample;
+    start_spacing = clocks_per_sample;
+    countdown     = 0;
+    running       = 1'b1;
   endtask
+
+  // the strobe already counting down keeps its old distance
+  task automatic set_spacing(input int clocks_per_sample);
+    if (clocks_per_sample < MIN_SPACING)
+      $fatal(1, "player: spacing %0d below %0d", clocks_per_sample, MIN_SPACING);
+    change_cycle.push_back(cycle);
+    change_sample.push_back(longint'(played));
+    change_spacing.push_back(clocks_per_sample);
+    spacing = clocks_per_sample;
+  endtask
+
+  // samples played by a cycle, within one sample
+  function automatic longint sample_at(input longint at_cycle);
+    longint base_cycle, base_sample;
+    int clocks;
+    base_cycle  = first_cycle;
+    base_sample = 0;
+    clocks      = start_spacing;
+    foreach (change_cycle[k])
+      if (at_cycle >= change_cycle[k]) begin
+        base_cycle  = change_cycle[k];
+        base_sample = change_sample[k];
+        clocks      = change_spacing[k];
+      end
+    return base_sample + (at_cycle - base_cycle) / clocks;
+  endfunction
 
   function automatic int remaining();
     return sample_i.size() - played;
