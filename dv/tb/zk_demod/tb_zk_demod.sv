@@ -157,6 +157,18 @@ module tb_zk_demod;
     return player.sample_at(at_cycle);
   endfunction
 
+  // An output frame starts at the frame-start carrier leaving zk_pilot
+  // (doc/ts.rst), whose latency is fixed in clocks, so a new sample spacing
+  // moves the next frame's slots by the change of that latency in samples.
+  // The slot pacing is then measured again from the next packet in slot 0.
+  bit pacing_anchor_due = 1'b0;
+
+  task automatic change_spacing(input int clocks_per_sample);
+    player.set_spacing(clocks_per_sample);
+    pacing_anchor_due = 1'b1;
+    $display("%0d clocks per sample from symbol %0d", clocks_per_sample, symbol_now());
+  endtask
+
   function automatic string header(input expected_t p);
     return $sformatf("%02h %02h %02h %02h tuser %0d", p.data[0], p.data[1], p.data[2], p.data[3],
                      p.user);
@@ -313,7 +325,13 @@ module tb_zk_demod;
             p.user
         );
     end
-    if (sample_at(
+    if (pacing_anchor_due) begin
+      if (out_index % slots == 0) begin
+        out_first_sample = sample_at(p.first_cycle) - longint'(out_index) * SLOT_SAMPLES;
+        pacing_anchor_due = 1'b0;
+        $display("slot pacing taken again from packet %0d at slot 0", out_index);
+      end
+    end else if (sample_at(
             p.first_cycle
         ) - out_first_sample <
             longint'(out_index) * SLOT_SAMPLES - 2 - (longint'(out_index) * SLOT_SAMPLES) * pacing_ppm / 1000000)

@@ -23,7 +23,7 @@ module zk_bb_player (
   int            start_spacing = 48;
   longint        change_cycle         [$];
   longint        change_sample        [$];
-  int            change_spacing       [$];
+  int            change_clocks        [$];
 
   initial begin
     o_valid = 1'b0;
@@ -65,7 +65,7 @@ module zk_bb_player (
       $fatal(1, "player: spacing %0d below %0d", clocks_per_sample, MIN_SPACING);
     change_cycle.push_back(cycle);
     change_sample.push_back(longint'(played));
-    change_spacing.push_back(clocks_per_sample);
+    change_clocks.push_back(clocks_per_sample);
     spacing = clocks_per_sample;
   endtask
 
@@ -80,7 +80,7 @@ module zk_bb_player (
       if (at_cycle >= change_cycle[k]) begin
         base_cycle  = change_cycle[k];
         base_sample = change_sample[k];
-        clocks      = change_spacing[k];
+        clocks      = change_clocks[k];
       end
     return base_sample + (at_cycle - base_cycle) / clocks;
   endfunction

@@ -497,7 +497,7 @@
     $display("symbol overrun at symbol %0d", symbol_now());
 
     // at the nominal spacing the chain keeps up and the layers run again
-    player.set_spacing(48);
+    change_spacing(48);
     repeat (2 * symbol_samples * 48) @(negedge clk);
     apb.write_ok(ADDR_IRQ_STATUS, 32'hFFF);
     recover_and_compare("after the symbol overrun");
