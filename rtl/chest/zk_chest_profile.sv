@@ -461,7 +461,7 @@ module zk_chest_profile
 `ifndef SYNTHESIS
   logic [BIN_W-1:0] job_sent_r;
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || state_r == PROF_CAPTURE) job_sent_r <= '0;
+    if (!i_rst_n || i_capture) job_sent_r <= '0;
     else if (buf_pop) job_sent_r <= job_sent_r + 1'b1;
   end
 

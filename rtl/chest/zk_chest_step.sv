@@ -347,7 +347,9 @@ module zk_chest_step
     step_nxt.out_segment = out_segment;
     step_nxt.out_layer = (32'(out_segment) < unsigned'(SEGMENTS)) ?
         layer_h[slot_d[1:0]][SEG_IDX_W'(out_segment)] : LAYER_NULL;
-    step_nxt.out_whole = (first_h[slot_d[1:0]] == '0) || (out_segment == '0);
+    // a segment leaves whole only when both d and the newest symbol cover the band
+    step_nxt.out_whole = ((first_h[slot_d[1:0]] == '0) && (first_h[slot_r[1:0]] == '0)) ||
+        (out_segment == '0);
     step_nxt.out_valid = valid_h[slot_d[1:0]] && (fill_r == 3'd7);
     step_nxt.out_impulse = impulse_h[slot_d];
     step_nxt.out_frame = frame_h[slot_d[1:0]];
