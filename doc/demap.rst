@@ -114,6 +114,34 @@ the nearest levels carrying a 1 and a 0, Δ = (b - a) G (2 v - (a + b) G),
 which the hardware forms as 4 G k (w - t G) from a small k and t chosen by
 comparing w with 2 G, 4 G and 6 G, negated for the first bit when v < 0.
 
+Mixed groups
+~~~~~~~~~~~~
+
+A layer whose coherent group mixes modulations receives its cells on the
+64QAM scale of doc/chest.rst, where the QPSK points lie at ±73.33 and the
+16QAM levels at l x 32.79. The group is found from the published set of the
+cell's epoch by the rule of doc/chest.rst: layer A is outside it when the set's
+``partial`` flag is set, and otherwise the group is mixed when the layers
+with QPSK, 16QAM or 64QAM and at least one segment, other than A under the
+partial flag, do not all have the same modulation. Such a layer is demapped
+with these values:
+
+==========  ====  ====  ======================================================
+modulation  G     R     effect
+==========  ====  ====  ======================================================
+QPSK        32    18    a noiseless point gives 5 at CSI 14
+16QAM       33    17    thresholds at 0 and ±66 against the true ±65.6
+64QAM       16    15    as in a group of 64QAM alone
+==========  ====  ====  ======================================================
+
+The 16QAM step of 33 is the true step rounded, and the hardware's factor
+2^(18 - R) x 4 G becomes 264. The choice is made per cell, so a layer keeps
+streaming when another layer's change makes its group mixed or single. Its
+cells that entered zk_tdi under the old rule then leave with the old scale
+for up to the layer's time-interleaving delay. A noiseless cell keeps the sign
+of every LLR, and the LLR magnitude of QPSK cells is off by a factor of about
+2.3 either way.
+
 DQPSK
 -----
 
@@ -395,14 +423,7 @@ high-C/N tests the bench also checks that the sign of every non-zero LLR of a
 filled step equals the coded bit and that punctured places are 0.
 
 The generator also replays every test through the bit-true model
-(``dv/model/zkmodel/bittrue/demap.py``) and stops on any difference, but
-only where the model covers the test. The model has no DQPSK detection yet
-and still divides every coherent LLR by 2^20, so at present every test is
-checked against the generator's implementation alone, and the generator says
-so in its output. The comparison turns on by itself once the model follows
-this chapter. With the earlier divisor of 2^20 for every modulation, each
-test without DQPSK, a table test or an epoch change matched the model step
-for step.
+(``dv/model/zkmodel/bittrue/demap.py``) and stops on any difference.
 
 The runner starts every flop and RAM from random contents. The bench
 ``dv/tb/zk_demap`` runs the large build with three layer contexts and
@@ -427,6 +448,8 @@ layers3_random          with noise, CSI 0 to 15 with 5 % at 0 and 3 % of cells w
 mixed3_high,            three layers of mixed modulation (16QAM, 64QAM, QPSK, and QPSK, DQPSK,
 mixed3_dqpsk,           64QAM at high C/N, and 64QAM, 16QAM, DQPSK with noise and erasures)
 mixed3_random
+mixed3_groups           QPSK 2/3, 16QAM 3/4 and 64QAM 7/8 on 1, 6 and 6 segments, one mixed
+                        coherent group, cells on the 64QAM scale
 restart,                restarts of single layers in mid-traffic, each layer waiting for its next
 restart_dqpsk           frame start, steps of the restarted layer invalidated in the buffer
 dp_reset                two datapath resets and one full reset in mid-traffic (64QAM, DQPSK and

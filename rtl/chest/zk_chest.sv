@@ -215,9 +215,20 @@ module zk_chest
   logic [8:0] rank;
   logic [12:0] cell_index;
 
-  assign out_mod = (step_q[4].out_layer == LAYER_NULL) ? MOD_NONE :
-      i_param_sets[step_q[4].out_epoch[0]].layer[step_q[4].out_layer].modulation;
-  assign out_coherent = (out_mod == MOD_QPSK) || (out_mod == MOD_16QAM) || (out_mod == MOD_64QAM);
+  zk_param_set_t out_set;
+  zk_mod_e layer_mod;
+  logic out_group_mixed;
+
+  assign out_set = i_param_sets[step_q[4].out_epoch[0]];
+  assign layer_mod = (step_q[4].out_layer == LAYER_NULL) ? MOD_NONE :
+      out_set.layer[step_q[4].out_layer].modulation;
+  assign out_coherent = (layer_mod == MOD_QPSK) || (layer_mod == MOD_16QAM) ||
+      (layer_mod == MOD_64QAM);
+  assign out_group_mixed = coherent_group_mixed(out_set) &&
+      !(out_set.partial && step_q[4].out_segment == '0);
+
+  // a mixed coherent group takes the 64QAM scale, the finest grid
+  assign out_mod = (out_coherent && out_group_mixed) ? MOD_64QAM : layer_mod;
   assign out_cell = valid_r[4] && step_q[4].has_out && step_q[4].out_whole && word_q[2][WORD_W-1];
   assign rank = (sym_pending_r || rank_segment_r != step_q[4].out_segment) ? '0 : rank_r + 1'b1;
   assign cell_index = ((13'(step_q[4].out_segment) * 13'd96) << step_q[4].mode_shift) + 13'(rank);
@@ -557,6 +568,10 @@ module zk_chest
   assign o_busy = step_busy || (inflight_r != '0) || (fifo_count_r != '0) || profile_busy;
 
 `ifndef SYNTHESIS
+  // the equalizer loads the CSI base with the first step, which must carry no cell
+  a_first_step_empty :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n)
+      (valid_r[4] && step_q[4].col.first) |-> !out_cell);
   a_fifo_bound :
   assert property (@(posedge i_clk) disable iff (!dp_rst_n)
       32'(fifo_count_r) <= unsigned'(FIFO_DEPTH));

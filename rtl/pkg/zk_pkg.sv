@@ -197,6 +197,31 @@ package zk_pkg;
     zk_layer_param_t [LAYERS_MAX-1:0] layer;
   } zk_param_set_t;
 
+  // inter-segment interleaving spreads every layer of the coherent group over all of its
+  // segments, so a group of more than one modulation needs one cell scale (segment 0 is a
+  // group of its own under the partial flag)
+  // the rates, interleaving lengths and receive choice of the set are not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic coherent_group_mixed(input zk_param_set_t set);
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic seen;
+    logic mixed;
+    zk_mod_e first;
+    seen  = 1'b0;
+    mixed = 1'b0;
+    first = MOD_QPSK;
+    for (int index = 0; index < LAYERS_MAX; index++) begin
+      if (!(set.partial && index == 0) && set.layer[index].segments != '0 &&
+          (set.layer[index].modulation == MOD_QPSK || set.layer[index].modulation == MOD_16QAM ||
+           set.layer[index].modulation == MOD_64QAM)) begin
+        if (seen && set.layer[index].modulation != first) mixed = 1'b1;
+        if (!seen) first = set.layer[index].modulation;
+        seen = 1'b1;
+      end
+    end
+    return mixed;
+  endfunction
+
   // table bus
   typedef enum logic [3:0] {
     TABLE_CARRIER_RAND = 4'd0,

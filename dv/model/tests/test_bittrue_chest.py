@@ -373,8 +373,9 @@ def cross_check(ck, name):
     symbols.append(current)
     # the fixed-filter tests are compared without path selection
     path = name in PATH_TESTS
+    group = (params[8], params[5:8])
     model = chest.Chest(mode, {0: params[:3], 1: params[:3]}, gi=params[4] if path else 0,
-                        path_selection=path)
+                        path_selection=path, groups={0: group, 1: group})
     thresholds = [int(v) for v in (folder / "threshold.txt").read_text().split()] if path else []
     got = []
     for n, (carriers, e) in enumerate(zip(symbols, exps)):

@@ -47,9 +47,9 @@ THRESHOLD_7DB = 13045
 
 def test(seed, nsym, cn_db, paths, layers, tol, doppler=0.0, exps="flat", impulse=(), mode=1,
          guard=None, reset=None, seg_gain=None, profile=None, ramp=None, thresholds=None, gi=3, offset=0, fixed=False,
-         levels=None):
+         levels=None, switch=None):
     return dict(seed=seed, nsym=nsym, cn_db=cn_db, paths=paths, doppler=doppler, layers=layers,
-                exps=exps, impulse=list(impulse), tol=tol, mode=mode, guard=guard, reset=reset,
+                exps=exps, impulse=list(impulse), tol=tol, mode=mode, guard=guard, reset=reset, switch=switch,
                 seg_gain=seg_gain, profile=profile, ramp=ramp,
                 thresholds=thresholds or [(0, THRESHOLD_13DB)], gi=gi, offset=offset, fixed=fixed,
                 levels=levels or [(0, 0.0, 0)])
@@ -117,6 +117,11 @@ TESTS = {
     # |H|^2 of 2^25 and more, then a 12 dB step down at a fixed exponent
     "level_step": test(44, 28, 45.0, [(0, 1.0), (12, 0.3)], [("16qam", 7), ("qpsk", 6)], None,
                        levels=[(0, 12.0, 0), (8, 0.0, -2), (9, 12.0, 0), (16, 0.0, 0)]),
+    # the layers of the hierarchical test case: QPSK, 16QAM and 64QAM spread over one coherent group
+    "mixed_groups": test(46, 14, 45.0, [(0, 1.0), (12, 0.5)], [("qpsk", 1), ("16qam", 6), ("64qam", 6)], 6),
+    # full to partial reception while streaming: symbols from 14 on carry the pruned range
+    "switch_pruned": test(45, 28, 45.0, [(0, 1.0), (12, 0.5)], [("64qam", 1), ("qpsk", 6), ("16qam", 6)],
+                          6, switch=(14, 30)),
     "small_m1": test(21, 50, 45.0, [(0, 1.0), (12, 0.5)], [("16qam", 1), ("qpsk", 12)], 6, guard=63),
     "small_m2": test(22, 50, 45.0, [(0, 1.0), (24, 0.5)], [("64qam", 1), ("qpsk", 12)], 6, guard=20,
                      mode=2, exps="vary"),
@@ -219,11 +224,15 @@ def main():
     carrier = np.arange(K)
     segment = np.array([ORDER[min(c // S, 12)] for c in carrier])
     coherent_car = np.array([seg_mod[s] != "dqpsk" for s in segment])
-    if cfg["guard"] is None:
-        c0, c1 = 0, K - 1
-    else:
-        c0, c1 = 6 * S - cfg["guard"], 7 * S - 1 + cfg["guard"]
-    in_range = (carrier >= c0) & (carrier <= c1)
+    # carrier range per symbol; a switch (symbol, guard) prunes from that symbol on
+    ranges = []
+    for n in range(nsym):
+        guard = cfg["guard"]
+        if cfg["switch"] is not None and n >= cfg["switch"][0]:
+            guard = cfg["switch"][1]
+        ranges.append((0, K - 1) if guard is None else (6 * S - guard, 7 * S - 1 + guard))
+    assert cfg["switch"] is None or cfg["reset"] is None, "a switch and a reset in one test"
+    in_range = np.array([(carrier >= a) & (carrier <= b) for a, b in ranges])
 
     # channel per symbol, symbol period at GI 1/4
     t_sym = 1.25 * N_FFT / (512e6 / 63)
@@ -282,22 +291,44 @@ def main():
                         kinds[n, base + 108 * block + k] = KIND_AC
         kinds[n, K - 1] = KIND_CP
 
+    # inter-segment interleaving spreads the layers of the coherent group over its segments
+    # (doc/fdi.rst, without the rotation and randomization inside a segment), and a group of
+    # several modulations shares the 64QAM cell scale
+    partial = cfg["guard"] is not None or cfg["switch"] is not None
+    group = [s for s in range(13) if seg_mod[s] != "dqpsk" and not (partial and s == 0)]
+    mixed = len({seg_mod[s] for s in group}) > 1
+
+    def scale_mod(seg):
+        return "64qam" if mixed and seg in group else seg_mod[seg]
+
+    def data_mod(seg, rank):
+        if seg not in group:
+            return seg_mod[seg]
+        q = group.index(seg) * NC + rank
+        return seg_mod[group[q % len(group)]]
+
     x = np.zeros((nsym, K), complex)
     grid_pts = np.zeros((nsym, K), complex)
     for n in range(nsym):
+        rank = {}
         for c in range(K):
             mod = seg_mod[segment[c]]
             if kinds[n, c] in (KIND_SP, KIND_CP):
                 x[n, c] = 4 / 3
             elif kinds[n, c] == KIND_DATA:
+                r = rank.get(segment[c], 0)
+                rank[segment[c]] = r + 1
                 if mod == "dqpsk":
                     x[n, c] = np.exp(1j * np.pi / 4 * rng.integers(8))
                 else:
-                    g, lmax = GRID[mod]
+                    mod = data_mod(segment[c], r)
+                    lmax = GRID[mod][1]
                     li = 2 * rng.integers(0, (lmax + 1) // 2 * 2) - lmax
                     lq = 2 * rng.integers(0, (lmax + 1) // 2 * 2) - lmax
-                    grid_pts[n, c] = complex(li * g, lq * g)
                     x[n, c] = complex(li, lq) / NORM[mod]
+                    # the point on the cell grid, K x / (8 / 3) with K = KQ / 64
+                    point = x[n, c] * 3 * KQ[scale_mod(segment[c])] / 512
+                    grid_pts[n, c] = complex(round(point.real), round(point.imag))
             else:
                 x[n, c] = 4 / 3 * (1 if rng.integers(2) else -1)
     y = h * x + sigma * (rng.standard_normal((nsym, K)) + 1j * rng.standard_normal((nsym, K)))
@@ -321,7 +352,7 @@ def main():
     restart_index = -1
     wait_idle = 0
     cut = set()
-    per_symbol = c1 - c0 + 1
+    per_symbol = ranges[0][1] - ranges[0][0] + 1
     if cfg["reset"] is not None:
         kind, at = cfg["reset"]
         reset_kind = 1 if kind == "rst" else 2
@@ -335,15 +366,17 @@ def main():
         restart_index = restart * per_symbol
 
     with open(out / "input.txt", "w") as f:
-        f.write(f"{nsym * per_symbol}\n")
+        f.write(f"{sum(b - a + 1 for a, b in ranges)}\n")
         for n in range(nsym):
+            c0, c1 = ranges[n]
             for c in range(c0, c1 + 1):
                 seg = segment[c]
                 f.write(f"{v_re[n, c]} {v_im[n, c]} {c} {int(c == c0)} {int(n == 0 and c == c0)} {n} "
                         f"{seg} {kinds[n, c]} {seg_layer[seg]} 0 {int(impulse[n])} 1 {exps[n]}\n")
     params = " ".join(str(MOD_CODE[m]) for m, _ in cfg["layers"])
     params += " 7" * (3 - len(cfg["layers"]))
-    (out / "params.txt").write_text(f"{params} {cfg['mode'] - 1} {cfg['gi']}\n")
+    counts = " ".join(str(n) for _, n in cfg["layers"]) + " 0" * (3 - len(cfg["layers"]))
+    (out / "params.txt").write_text(f"{params} {cfg['mode'] - 1} {cfg['gi']} {counts} {int(partial)}\n")
     threshold = np.zeros(nsym, int)
     for start, value in cfg["thresholds"]:
         threshold[start:] = value
@@ -359,7 +392,7 @@ def main():
     col_car = 3 * np.arange(ncol)
     col_ok = (col_car < K)
     col_car = np.minimum(col_car, K - 1)
-    col_present = col_ok & coherent_car[col_car] & in_range[col_car]
+    col_present = col_ok & coherent_car[col_car] & in_range[:, col_car]
     int_taps = {(var, p): rom.taps(var, p) for var in range(4) for p in range(3)}
     shifted = {(q, var, p): rom.shifted_taps(var, p, q) for q in range(rom.SHIFTS)
                for var in range(4) for p in range(3)}
@@ -375,7 +408,7 @@ def main():
         t_re = np.zeros(ncol, np.int64)
         t_im = np.zeros(ncol, np.int64)
         t_float = np.zeros(ncol, complex)
-        for j in np.nonzero(col_present)[0]:
+        for j in np.nonzero(col_present[m])[0]:
             c = 3 * j
             a = (d + 3 - j) % 4
             pl, pp = m - a, m - a - 4
@@ -396,15 +429,22 @@ def main():
             t_float[j] = (wl * al + wp * ap) / 4
         return t_re, t_im, t_float
 
-    def frequency(t_re, t_im, t_float, q_bit, q_float):
+    def output_range(d):
+        """Carriers of d that d + 3 covers too."""
+        m = d + LAG_SYMBOLS
+        return max(ranges[d][0], ranges[m][0]), min(ranges[d][1], ranges[m][1])
+
+    def frequency(d, t_re, t_im, t_float, q_bit, q_float):
         """Bit-true filter with shift q_bit and the double-precision one with q_float."""
         h_re = np.zeros(K, np.int64)
         h_im = np.zeros(K, np.int64)
         h_float = np.zeros(K, complex)
-        for c in range(c0, c1 + 1):
+        present = col_present[d + LAG_SYMBOLS]
+        lo, hi = output_range(d)
+        for c in range(lo, hi + 1):
             j0, p = c // 3, c % 3
             cols = [j0 - 3 + k for k in range(8)]
-            pres = [0 <= jj < ncol and col_present[jj] for jj in cols]
+            pres = [0 <= jj < ncol and present[jj] for jj in cols]
             var = variant_of(pres)
             taps = shifted[(q_bit, var, p)]
             proto = _sinc(p) if var == 0 else np.array(int_taps[(var, p)], float) / 4096.0
@@ -418,16 +458,15 @@ def main():
             h_float[c] = sum(ftaps[k] * t_float[cols[k]] for k in range(8) if pres[k])
         return h_re, h_im, h_float
 
-    # profile job of a symbol, bit-true and in double precision
-    if cfg["guard"] is None and not small:
-        job_size, job_first, job_count = 512 << mu, 0, 13 * S // 3 + 1
-    else:
-        job_size, job_first, job_count = 64 << mu, 2 * S, S // 3
-    narrow = int(cfg["guard"] is not None and not small)
-    job_scale = 32 if narrow else 4
-    ref_bin = fchest.reference_bin(job_size, cfg["gi"])
-
-    def profile_job(t_re, t_im, t_float, thr):
+    # profile job of a symbol, bit-true and in double precision, sized by the range of m
+    def profile_job(t_re, t_im, t_float, thr, m):
+        if ranges[m][0] == 0 and not small:
+            job_size, job_first, job_count = 512 << mu, 0, 13 * S // 3 + 1
+        else:
+            job_size, job_first, job_count = 64 << mu, 2 * S, S // 3
+        narrow = int(ranges[m][0] != 0 and not small)
+        job_scale = 32 if narrow else 4
+        ref_bin = fchest.reference_bin(job_size, cfg["gi"])
         x_re = np.zeros(job_size, np.int64)
         x_im = np.zeros(job_size, np.int64)
         x_float = np.zeros(job_size, complex)
@@ -449,13 +488,13 @@ def main():
                       fchest.shift_of(first, span, job_size))
         chosen = None if cfg["fixed"] else fchest.select_shift(x_float, thr / 65536.0, ref_bin)
         return dict(x_re=x_re, x_im=x_im, z_re=z_re, z_im=z_im, exp=int(z_exp), report=report,
-                    q_float=None if chosen is None else chosen[2])
+                    q_float=None if chosen is None else chosen[2], size=job_size, narrow=narrow)
 
     # pilot reference of the CSI per symbol: power and count of the pilot observations
     pilot_power = np.zeros(nsym, np.int64)
     pilot_count = np.zeros(nsym, np.int64)
     for n in range(nsym):
-        obs = in_range & coherent_car & ((kinds[n] == KIND_SP) | (kinds[n] == KIND_CP)) & \
+        obs = in_range[n] & coherent_car & ((kinds[n] == KIND_SP) | (kinds[n] == KIND_CP)) & \
             (carrier % 12 == 3 * (n % 4))
         pilot_power[n] = int(np.sum(y_re[n, obs] ** 2 + y_im[n, obs] ** 2))
         pilot_count[n] = int(np.sum(obs))
@@ -472,7 +511,7 @@ def main():
         return base, mean_log2
 
     def seg_power(n, seg):
-        sel = in_range & (segment == seg) & (kinds[n] == KIND_DATA)
+        sel = in_range[n] & (segment == seg) & (kinds[n] == KIND_DATA)
         return int(np.sum(y_re[n, sel] ** 2 + y_im[n, sel] ** 2))
 
     def coherent_cell(yr, yi, hr, hi, mod, base):
@@ -506,9 +545,10 @@ def main():
             valid = d >= first_symbol + 3
             if valid:
                 t_re, t_im, t_float = time_columns(d, first_symbol)
-                h_re, h_im, hest = frequency(t_re, t_im, t_float, q_bit, q_float)
+                h_re, h_im, hest = frequency(d, t_re, t_im, t_float, q_bit, q_float)
                 # the job of d is taken at the start of d + 3 and reported before d + 4 starts
-                job = profile_job(t_re, t_im, t_float, int(threshold[d + LAG_SYMBOLS]))
+                job = profile_job(t_re, t_im, t_float, int(threshold[d + LAG_SYMBOLS]),
+                                  d + LAG_SYMBOLS)
                 job["symbol"] = d + LAG_SYMBOLS
                 job["shift"] = q_bit
                 jobs.append(job)
@@ -522,19 +562,22 @@ def main():
             # cells near the mean true channel power, on symbols whose pilots all have d's level
             window = range(max(d - 4, 0), d + LAG_SYMBOLS + 1)
             steady = all(gain_db[n] == gain_db[d] for n in window)
-            sel = in_range & coherent_car & (kinds[d] == KIND_DATA)
+            sel = in_range[d] & coherent_car & (kinds[d] == KIND_DATA)
             mean_h = float(np.mean(np.abs(h[d, sel]) ** 2)) if np.any(sel) else 0.0
             rank = {}
             first = True
-            for c in range(c0, c1 + 1):
+            # whole segments of the part of d that d + 3 covers, only segment 0 when either is pruned
+            lo, hi = output_range(d)
+            whole = ranges[d][0] == 0 and ranges[d + LAG_SYMBOLS][0] == 0
+            for c in range(lo, hi + 1):
                 if kinds[d, c] != KIND_DATA:
                     continue
                 seg = segment[c]
-                if cfg["guard"] is not None and seg != 0:
+                if not whole and seg != 0:
                     continue
                 r = rank.get(seg, 0)
                 rank[seg] = r + 1
-                mod = seg_mod[seg]
+                mod = seg_mod[seg] if seg_mod[seg] == "dqpsk" else scale_mod(seg)
                 ht = h[d, c] * unit
                 fade = int(abs(h[d, c]) ** 2 < 2 ** -9)
                 cell = (0, 0, 0)
@@ -597,9 +640,9 @@ def main():
         for job in jobs:
             reported = job["report"] is not None
             first_path, last_path, shift = job["report"] if reported else (0, 0, 0)
-            f.write(f"{job['symbol']} {job_size} {narrow} {int(reported)} {first_path} {last_path}"
-                    f" {shift} {job['exp']}\n")
-            for k in range(job_size):
+            f.write(f"{job['symbol']} {job['size']} {job['narrow']} {int(reported)} {first_path}"
+                    f" {last_path} {shift} {job['exp']}\n")
+            for k in range(job['size']):
                 f.write(f"{job['x_re'][k]} {job['x_im'][k]} {job['z_re'][k]} {job['z_im'][k]}\n")
     shifts = [j["report"][2] for j in jobs if j["report"] is not None]
     reports = [(j["report"][0], j["report"][1]) for j in jobs if j["report"] is not None]
@@ -609,10 +652,12 @@ def main():
         for r in rows0 + rows1:
             f.write(" ".join(f"{v:.6f}" if isinstance(v, float) else str(v) for v in r) + "\n")
     (out / "mer.txt").write_text(f"{mer[0]} {mer[1]} {mer[2]}\n")
-    print(f"{args.test}: mode {cfg['mode']}, carriers {c0} to {c1}, {len(rows0)} + {len(rows1)} cells, "
+    print(f"{args.test}: mode {cfg['mode']}, carriers {ranges[0]} to {ranges[-1]}, "
+          f"{len(rows0)} + {len(rows1)} cells, "
           f"estimate fades {fades1 if cfg['reset'] else fades0}, |H|^2 >= 2^25 on {wide} cells, "
           f"MER register {mer}")
-    print(f"{len(jobs)} profile jobs of {job_size} points, {len(reports)} reports, shifts {sorted(set(shifts))}, "
+    print(f"{len(jobs)} profile jobs of {sorted(set(j['size'] for j in jobs))} points, "
+          f"{len(reports)} reports, shifts {sorted(set(shifts))}, "
           f"first and last paths {sorted(set(reports))}")
 
 

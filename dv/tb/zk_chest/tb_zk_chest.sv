@@ -183,19 +183,24 @@ module tb_zk_chest;
     int fd;
     int code;
     int mods[3];
+    int counts[3];
+    int partial;
     int mode_index;
     int gi_index;
     fd = $fopen("params.txt", "r");
     if (fd == 0) $fatal(1, "params.txt missing");
-    code = $fscanf(fd, "%d %d %d %d %d", mods[0], mods[1], mods[2], mode_index, gi_index);
-    if (code != 5) $fatal(1, "params.txt unparsed");
+    code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d", mods[0], mods[1], mods[2], mode_index, gi_index,
+                   counts[0], counts[1], counts[2], partial);
+    if (code != 9) $fatal(1, "params.txt unparsed");
     $fclose(fd);
     mode = zk_mode_e'(mode_index);
     gi = zk_gi_e'(gi_index);
     for (int e = 0; e < 2; e++) begin
       param_sets[e] = '0;
+      param_sets[e].partial = partial[0];
       for (int layer = 0; layer < 3; layer++) begin
         param_sets[e].layer[layer].modulation = zk_mod_e'(mods[layer]);
+        param_sets[e].layer[layer].segments = 4'(counts[layer]);
       end
     end
     fd = $fopen("plan.txt", "r");

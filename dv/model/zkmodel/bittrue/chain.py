@@ -255,7 +255,8 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_
     # the committed set takes effect at the first frame boundary of the forced timing
     pilot.epoch = 1
     chest = bt_chest.Chest(mode, [[m for m, _, _, _ in EMPTY_SET[1]], [m for m, _, _, _ in pset[1]]],
-                           gi=gi, path_selection=path_selection)
+                           gi=gi, path_selection=path_selection,
+                           groups=[(s[0], [n for _, _, _, n in s[1]]) for s in (EMPTY_SET, pset)])
     fdi = bt_fdi.Fdi()
     for index, data in table["TABLE_CARRIER_RAND"]:
         fdi.table_request(True, index, data)
@@ -273,6 +274,7 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_
         demap.table(True, bt_demap.TABLE_DQPSK_MAP, index, data)
     for layer, (modulation, rate, _, segments) in enumerate(pset[1]):
         demap.set_param(1, layer, modulation, rate, segments)
+    demap.set_partial(1, pset[0])
 
     pilot_writer = Writer(out, "pilot.txt", "symbol carrier re im kind segment layer frame_start "
                                             "impulse exp epoch")
@@ -284,7 +286,7 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_
     llr_writer = Writer(out, "llr.txt", "layer step frame_start epoch g1 g2 defined")
     steps = [[] for _ in range(3)]
     frame_list = []
-    tdi_frames = []
+    tdi_frames = {}
     defined_run = {}
     reports = []
 
@@ -302,7 +304,8 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_
             tdi_writer.row(tag["symbol"], tag["carrier"], btag["layer"], int(btag["frame_start"]),
                            btag["epoch"], int(btag["valid"]), *map(cell_text, shown))
             if btag["frame_start"]:
-                tdi_frames.append(frame_list[len(tdi_frames)])
+                frames_seen = tdi_frames.setdefault(btag["layer"], [])
+                frames_seen.append(frame_list[len(frames_seen)])
             # an undefined cell enters the demapper as an erasure and stays marked
             known = ti is not None and tcsi is not None and tdef
             # a step takes bits of cells up to the longest bit delay back, so it is
@@ -313,7 +316,7 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_
                     btag["layer"], btag["frame_start"], btag["epoch"], btag["valid"],
                     ti if known else 0, tq if known else 0, tcsi if known else 0):
                 span = run >= BIT_SPAN
-                steps[layer].append((g1, g2, fs, epoch, span, tdi_frames[-1] if fs else None))
+                steps[layer].append((g1, g2, fs, epoch, span, tdi_frames[layer][-1] if fs else None))
                 llr_writer.row(layer, len(steps[layer]) - 1, int(fs), epoch, g1, g2, int(span))
 
     def window_done(s, impulse, move):

@@ -16,6 +16,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import fft as bt_fft
+from .demap import coherent_group_mixed
 
 LAG = 3
 SEG_ORDER = [11, 9, 7, 5, 3, 1, 0, 2, 4, 6, 8, 10, 12]
@@ -211,16 +212,21 @@ class Held:
     power: dict = field(default_factory=dict)
     clear: object = None
     reference: object = None
+    partial: bool = False
+    mixed: bool = False
 
 
 class Chest:
     def __init__(self, mode, param_sets, gi=0, threshold=PATH_THRESHOLD_RESET, small=False,
-                 report_lag=1, path_selection=True):
-        """param_sets[epoch & 1] is the list of the three layers' modulation codes.
+                 report_lag=1, path_selection=True, groups=None):
+        """param_sets[epoch & 1] is the list of the three layers' modulation codes and
+        groups[epoch & 1], when given, the partial flag and the three segment counts, which
+        decide whether the coherent group mixes modulations; without it no group is mixed.
         gi is the zk_gi_e code on i_gi and threshold the PATH_THRESHOLD value."""
         self.mode = mode
         self.S, self.nc, self.mu = geometry(mode)
         self.param_sets = param_sets
+        self.groups = groups
         self.gi = gi
         self.threshold = threshold
         self.small = small
@@ -254,6 +260,10 @@ class Chest:
                    first["impulse"], first["valid"], mods,
                    {x["c"]: Carrier(x["c"], x["re"], x["im"], x["kind"], x["segment"], x["layer"])
                     for x in carriers})
+        if self.groups is not None:
+            partial, segments = self.groups[first["epoch"] & 1]
+            sym.partial = bool(partial)
+            sym.mixed = coherent_group_mixed(list(zip(mods, segments)), sym.partial)
 
         # storage
         for c, car in sym.carriers.items():
@@ -399,6 +409,9 @@ class Chest:
             rank[car.segment] = r + 1
             yr, yi = d_sym.y[c]
             mod = d_sym.mods[car.layer] if car.layer != LAYER_NULL else MOD_NONE
+            # a mixed coherent group takes the 64QAM scale, segment 0 under partial its own
+            if d_sym.coherent[c] and d_sym.mixed and not (d_sym.partial and car.segment == 0):
+                mod = MOD_64QAM
             i = q = csi = None
             if d_sym.coherent[c]:
                 j0, p = c // 3, c % 3
