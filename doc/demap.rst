@@ -491,6 +491,6 @@ specification, 64QAM cell       at most 12
 ==============================  ==============  =====================================
 
 The figures come from ``python3 dv/run_tests.py zk_demap zk_demap_small``
-(``make test BENCH=zk_demap``), where all 43 and 12 tests pass. The clocks per
+(``make test BENCH=zk_demap``), where all 44 and 12 tests pass. The clocks per
 cell are measured from the first accepted cell of a running layer to the last
 and are a little under the interval because the pipeline fills at the start.
