@@ -117,8 +117,14 @@ TESTS = {
     # |H|^2 of 2^25 and more, then a 12 dB step down at a fixed exponent
     "level_step": test(44, 28, 45.0, [(0, 1.0), (12, 0.3)], [("16qam", 7), ("qpsk", 6)], None,
                        levels=[(0, 12.0, 0), (8, 0.0, -2), (9, 12.0, 0), (16, 0.0, 0)]),
-    # the layers of the hierarchical test case: QPSK, 16QAM and 64QAM spread over one coherent group
-    "mixed_groups": test(46, 14, 45.0, [(0, 1.0), (12, 0.5)], [("qpsk", 1), ("16qam", 6), ("64qam", 6)], 6),
+    # coherent layers of three modulations whose cells are spread over the coherent segments as
+    # inter-segment interleaving spreads them (doc/fdi.rst), each point checked on the 64QAM scale
+    # that the mixed group takes
+    "spread_layers": test(45, 14, 45.0, [(0, 1.0), (12, 0.5)], [("qpsk", 1), ("16qam", 6), ("64qam", 6)],
+                          6),
+    # a mixed group in mode 2 with 64QAM on segment 0 and changing block exponents
+    "mixed_groups": test(46, 12, 45.0, [(0, 1.0), (40, 0.5)], [("64qam", 1), ("qpsk", 4), ("16qam", 8)], 6,
+                         mode=2, exps="vary"),
     # full to partial reception while streaming: symbols from 14 on carry the pruned range
     "switch_pruned": test(45, 28, 45.0, [(0, 1.0), (12, 0.5)], [("64qam", 1), ("qpsk", 6), ("16qam", 6)],
                           6, switch=(14, 30)),
