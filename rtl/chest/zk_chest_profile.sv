@@ -339,6 +339,8 @@ module zk_chest_profile
     end
   end
 
+  // the span restarts at the capture too, so the last job's result never meets the new job's
+  // size and reference bin
   zk_chest_span #(
       .BIN_W(BIN_W)
   ) u_span (
@@ -346,7 +348,7 @@ module zk_chest_profile
       .i_rst_n  (i_rst_n),
       .i_size   (size_r),
       .i_ref_bin(ref_bin_r),
-      .i_clear  (state_r == PROF_LIMIT),
+      .i_clear  ((state_r == PROF_LIMIT) || i_capture),
       .i_valid  (survive_valid_r && survive_r),
       .i_bin    (survive_bin_r),
       .i_wrap   ((state_r == PROF_SPAN) && (span_step_r == '0)),

@@ -126,8 +126,10 @@ TESTS = {
     "mixed_groups": test(46, 12, 45.0, [(0, 1.0), (40, 0.5)], [("64qam", 1), ("qpsk", 4), ("16qam", 8)], 6,
                          mode=2, exps="vary"),
     # full to partial reception while streaming: symbols from 14 on carry the pruned range
-    "switch_pruned": test(45, 28, 45.0, [(0, 1.0), (12, 0.5)], [("64qam", 1), ("qpsk", 6), ("16qam", 6)],
-                          6, switch=(14, 30)),
+    # at GI 1/4 with the first path 64 samples late, so the last whole-band job's first path lies
+    # outside the window of the first narrow job
+    "switch_pruned": test(45, 28, 45.0, [(64, 1.0), (76, 0.5)], [("64qam", 1), ("qpsk", 6), ("16qam", 6)],
+                          6, switch=(14, 30), gi=0),
     "small_m1": test(21, 50, 45.0, [(0, 1.0), (12, 0.5)], [("16qam", 1), ("qpsk", 12)], 6, guard=63),
     "small_m2": test(22, 50, 45.0, [(0, 1.0), (24, 0.5)], [("64qam", 1), ("qpsk", 12)], 6, guard=20,
                      mode=2, exps="vary"),
