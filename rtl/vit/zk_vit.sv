@@ -12,6 +12,7 @@ module zk_vit
     input  zk_btag_t     i_llr_tag,
 
     input logic [VIT_LAYERS-1:0] i_restart,
+    input logic [VIT_LAYERS-1:0] i_switch,
 
     output logic           o_byte_valid,
     input  logic           i_byte_ready,
@@ -35,6 +36,8 @@ module zk_vit
   logic [VIT_LAYERS-1:0] ring_full;
   logic [VIT_LAYERS-1:0] ring_reading;
   logic [VIT_LAYERS-1:0] ring_write;
+  logic [VIT_LAYERS-1:0] ring_end;
+  logic [VIT_LAYERS-1:0] switch_armed_r;
   logic [VIT_LAYERS-1:0] ring_eligible;
   logic [VIT_LAYERS-1:0] ring_first;
   logic [VIT_LAYERS-1:0] ring_launch;
@@ -116,12 +119,25 @@ module zk_vit
     end
   end
 
+  // A parameter switch ends the layer's stream in-band: the steps before its next frame start
+  // are decoded to the end, and that frame start is step 0 of the new stream.
+  assign ring_end = ring_write & switch_armed_r & {VIT_LAYERS{i_llr_tag.frame_start}};
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      switch_armed_r <= '0;
+    end else if ((|i_switch) || (|switch_armed_r)) begin
+      switch_armed_r <= ((switch_armed_r & ~ring_end) | i_switch) & ~i_restart;
+    end
+  end
+
   for (genvar l = 0; l < VIT_LAYERS; l++) begin : g_layer
     zk_vit_ring u_ring (
         .i_clk              (i_clk),
         .i_rst_n            (rst_n),
         .i_restart          (i_restart[l]),
         .i_write            (ring_write[l]),
+        .i_end              (ring_end[l]),
         .i_write_data       (i_llr_data),
         .i_write_frame_start(i_llr_tag.frame_start),
         .i_write_epoch      (i_llr_tag.epoch),
@@ -242,6 +258,7 @@ module zk_vit
       .i_rst_n     (rst_n),
       .i_start     (launch),
       .i_first     (launch_first),
+      .i_last_addr (launch_block.last_addr),
       .o_idle      (acs_idle),
       .o_llr_read  (acs_llr_read),
       .o_llr_step  (acs_llr_step),
@@ -292,25 +309,27 @@ module zk_vit
   end
 
   zk_vit_trace u_trace (
-      .i_clk        (i_clk),
-      .i_rst_n      (rst_n),
-      .i_start      (trace_start),
-      .i_start_bank (acs_bank_r),
-      .i_start_state(best_state_r),
-      .i_start_layer(job_block_r.layer),
-      .i_abort      (trace_abort),
-      .o_idle       (trace_idle),
-      .o_layer      (trace_layer),
-      .o_surv_read  (trace_surv_read),
-      .o_surv_bank  (trace_surv_bank),
-      .o_surv_addr  (trace_surv_addr),
-      .i_surv_data  (surv_rdata[trace_surv_bank]),
-      .i_half_free  (half_free),
-      .o_claim      (trace_claim),
-      .o_byte_write (trace_byte_write),
-      .o_byte_index (trace_byte_index),
-      .o_byte_data  (trace_byte_data),
-      .o_commit     (trace_commit)
+      .i_clk            (i_clk),
+      .i_rst_n          (rst_n),
+      .i_start          (trace_start),
+      .i_start_bank     (acs_bank_r),
+      .i_start_state    (best_state_r),
+      .i_start_layer    (job_block_r.layer),
+      .i_start_last_addr(job_block_r.last_addr),
+      .i_start_last_byte(job_block_r.last_byte),
+      .i_abort          (trace_abort),
+      .o_idle           (trace_idle),
+      .o_layer          (trace_layer),
+      .o_surv_read      (trace_surv_read),
+      .o_surv_bank      (trace_surv_bank),
+      .o_surv_addr      (trace_surv_addr),
+      .i_surv_data      (surv_rdata[trace_surv_bank]),
+      .i_half_free      (half_free),
+      .o_claim          (trace_claim),
+      .o_byte_write     (trace_byte_write),
+      .o_byte_index     (trace_byte_index),
+      .o_byte_data      (trace_byte_data),
+      .o_commit         (trace_commit)
   );
 
   zk_vit_out u_out (

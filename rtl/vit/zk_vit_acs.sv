@@ -5,9 +5,10 @@ module zk_vit_acs
     input logic i_clk,
     input logic i_rst_n,
 
-    input  logic i_start,
-    input  logic i_first,
-    output logic o_idle,
+    input  logic                       i_start,
+    input  logic                       i_first,
+    input  logic [VIT_SURV_ADDR_W-1:0] i_last_addr,
+    output logic                       o_idle,
 
     // ring read, data one clock later
     output logic         o_llr_read,
@@ -27,7 +28,6 @@ module zk_vit_acs
   localparam int SLOTS = (VIT_STATES / 2) / B;
   localparam int SLOT_W = $clog2(SLOTS);
   localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(SLOTS - 1);
-  localparam zk_vit_step_t LAST_STEP = VIT_STEP_W'(VIT_BLOCK_STEPS - 1);
   localparam zk_vit_step_t WARMUP = VIT_STEP_W'(VIT_WARMUP_STEPS);
 
   typedef enum logic [2:0] {
@@ -44,6 +44,7 @@ module zk_vit_acs
   acs_state_e state_nxt;
   logic [SLOT_W-1:0] slot_r;
   zk_vit_step_t step_r;
+  zk_vit_step_t last_step_r;
   logic read_bank_r;
   logic first_step_r;
   logic fetch_pending_r;
@@ -83,7 +84,7 @@ module zk_vit_acs
       ACS_IDLE:  if (i_start) state_nxt = ACS_FETCH;
       ACS_FETCH: state_nxt = ACS_LOAD;
       ACS_LOAD:  state_nxt = ACS_RUN;
-      ACS_RUN:   if (step_end && (step_r == LAST_STEP)) state_nxt = ACS_DRAIN;
+      ACS_RUN:   if (step_end && (step_r == last_step_r)) state_nxt = ACS_DRAIN;
       ACS_DRAIN: state_nxt = ACS_SCAN;
       ACS_SCAN:  if (&scan_r) state_nxt = ACS_DONE;
       ACS_DONE:  state_nxt = ACS_IDLE;
@@ -104,11 +105,13 @@ module zk_vit_acs
     if (!i_rst_n) begin
       slot_r       <= '0;
       step_r       <= '0;
+      last_step_r  <= '0;
       read_bank_r  <= 1'b0;
       first_step_r <= 1'b0;
     end else if (state_r == ACS_IDLE && i_start) begin
       slot_r       <= '0;
       step_r       <= i_first ? WARMUP : '0;
+      last_step_r  <= WARMUP + i_last_addr;
       first_step_r <= 1'b1;
     end else if (state_r == ACS_RUN) begin
       slot_r <= step_end ? '0 : slot_r + 1'b1;
@@ -122,7 +125,7 @@ module zk_vit_acs
 
   // next step's llr pair is fetched in slot 0
   assign o_llr_read = (state_r == ACS_FETCH)
-      || ((state_r == ACS_RUN) && (slot_r == '0) && (step_r != LAST_STEP));
+      || ((state_r == ACS_RUN) && (slot_r == '0) && (step_r != last_step_r));
   assign o_llr_step = (state_r == ACS_FETCH) ? step_r : step_r + 1'b1;
 
   always_ff @(posedge i_clk) begin

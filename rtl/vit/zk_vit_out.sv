@@ -29,8 +29,6 @@ module zk_vit_out
     HALF_FULL
   } half_state_e;
 
-  localparam zk_vit_byte_idx_t LAST_BYTE = VIT_BYTE_IDX_W'(VIT_BLOCK_BYTES - 1);
-
   half_state_e half_state_r[2];
   zk_vit_block_t half_block_r[2];
   zk_layer_e fill_layer_r;
@@ -54,7 +52,10 @@ module zk_vit_out
   logic pending_dropped;
   logic [7:0] ram_rdata;
   logic [7:0] ram_addr;
+  // the survivor address of the last step is traceback's only
+  /* verilator lint_off UNUSEDSIGNAL */
   zk_vit_block_t drain_block;
+  /* verilator lint_on UNUSEDSIGNAL */
   zk_btag_t drain_tag;
 
   // restart of a layer frees its halves
@@ -96,7 +97,7 @@ module zk_vit_out
       draining_r <= 1'b0;
     end else if (draining_r) begin
       if (!half_full[drain_half_r] || half_dropped[drain_half_r]
-          || (drain_read && drain_index_r == LAST_BYTE)) begin
+          || (drain_read && drain_index_r == drain_block.last_byte)) begin
         draining_r <= 1'b0;
       end
     end else if (half_full != 2'b00) begin
@@ -127,7 +128,7 @@ module zk_vit_out
           half_state_r[h] <= HALF_FILLING;
         end else if (i_commit && fill_half_r == h[0]) begin
           half_state_r[h] <= HALF_FULL;
-        end else if (drain_read && drain_half_r == h[0] && drain_index_r == LAST_BYTE) begin
+        end else if (drain_read && drain_half_r == h[0] && drain_index_r == drain_block.last_byte) begin
           half_state_r[h] <= HALF_FREE;
         end
       end

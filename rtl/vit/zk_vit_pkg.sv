@@ -37,15 +37,18 @@ package zk_vit_pkg;
   typedef logic [VIT_STEP_W-1:0] zk_vit_step_t;
   typedef logic [VIT_BYTE_IDX_W-1:0] zk_vit_byte_idx_t;
 
-  // what travels with a block from launch to the output buffer
+  // what travels with a block from launch to the output buffer, with the survivor address of
+  // its last step and its last byte, which are shorter only at the end of a stream
   typedef struct packed {
-    zk_layer_e        layer;
-    logic             mark_valid;
-    zk_vit_byte_idx_t mark_byte;
-    zk_epoch_t        mark_epoch;
-    zk_frame_t        mark_frame;
-    zk_epoch_t        epoch;
-    zk_frame_t        frame;
+    zk_layer_e                  layer;
+    logic [VIT_SURV_ADDR_W-1:0] last_addr;
+    zk_vit_byte_idx_t           last_byte;
+    logic                       mark_valid;
+    zk_vit_byte_idx_t           mark_byte;
+    zk_epoch_t                  mark_epoch;
+    zk_frame_t                  mark_frame;
+    zk_epoch_t                  epoch;
+    zk_frame_t                  frame;
   } zk_vit_block_t;
 
   // modulo-256 metric order

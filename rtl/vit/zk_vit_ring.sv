@@ -6,8 +6,9 @@ module zk_vit_ring
     input logic i_rst_n,
     input logic i_restart,
 
-    // input side
+    // input side, a write with i_end starts a new stream after an ended one
     input  logic         i_write,
+    input  logic         i_end,
     input  zk_llr_pair_t i_write_data,
     input  logic         i_write_frame_start,
     input  zk_epoch_t    i_write_epoch,
@@ -25,41 +26,71 @@ module zk_vit_ring
     output zk_llr_pair_t  o_read_data
 );
 
-  localparam logic [VIT_COUNT_W-1:0] BLOCK_STEPS = VIT_COUNT_W'(VIT_BLOCK_STEPS);
-  localparam logic [VIT_COUNT_W-1:0] FIRST_BLOCK_STEPS = VIT_COUNT_W'(VIT_BLOCK_STEPS - VIT_WARMUP_STEPS);
+  localparam logic [VIT_COUNT_W-1:0] WARMUP_STEPS = VIT_COUNT_W'(VIT_WARMUP_STEPS);
+  localparam logic [VIT_COUNT_W-1:0] FULL_STEPS = VIT_COUNT_W'(VIT_SURV_WORDS);
+  localparam logic [VIT_COUNT_W-1:0] DECODED_STEPS = VIT_COUNT_W'(VIT_DECODED_STEPS);
+  localparam logic [VIT_COUNT_W-1:0] BYTE_STEPS = VIT_COUNT_W'(8);
   localparam logic [VIT_COUNT_W-1:0] RELEASE_STEPS = VIT_COUNT_W'(VIT_DECODED_STEPS);
   localparam logic [VIT_COUNT_W-1:0] FIRST_RELEASE_STEPS = VIT_COUNT_W'(VIT_DECODED_STEPS - VIT_WARMUP_STEPS);
   localparam logic [VIT_COUNT_W-1:0] RING_STEPS = VIT_COUNT_W'(VIT_RING_STEPS);
   localparam logic [VIT_RING_ADDR_W-1:0] WARMUP = VIT_RING_ADDR_W'(VIT_WARMUP_STEPS);
   localparam logic [VIT_RING_ADDR_W-1:0] DECODED = VIT_RING_ADDR_W'(VIT_DECODED_STEPS);
+  localparam logic [VIT_SURV_ADDR_W-1:0] LAST_ADDR = VIT_SURV_ADDR_W'(VIT_SURV_WORDS - 1);
+  localparam zk_vit_byte_idx_t LAST_BYTE = VIT_BYTE_IDX_W'(VIT_BLOCK_BYTES - 1);
 
-  logic      [VIT_RING_ADDR_W-1:0] head_r;
-  logic      [VIT_RING_ADDR_W-1:0] decode_r;
-  logic      [    VIT_COUNT_W-1:0] count_r;
-  logic                            first_r;
-  logic                            epoch_set_r;
-  zk_epoch_t                       epoch_r;
-  zk_frame_t                       frame_r;
-  logic                            mark_pending_r;
-  logic      [VIT_RING_ADDR_W-1:0] mark_addr_r;
-  zk_epoch_t                       mark_epoch_r;
-  zk_frame_t                       mark_frame_r;
+  logic             [VIT_RING_ADDR_W-1:0] head_r;
+  logic             [VIT_RING_ADDR_W-1:0] decode_r;
+  logic             [    VIT_COUNT_W-1:0] count_r;
+  logic                                   first_r;
+  logic                                   ending_r;
+  logic             [VIT_RING_ADDR_W-1:0] end_addr_r;
+  logic             [    VIT_COUNT_W-1:0] end_count_r;
+  logic                                   epoch_set_r;
+  zk_epoch_t                              epoch_r;
+  zk_frame_t                              frame_r;
+  logic                                   mark_pending_r;
+  logic             [VIT_RING_ADDR_W-1:0] mark_addr_r;
+  zk_epoch_t                              mark_epoch_r;
+  zk_frame_t                              mark_frame_r;
 
-  logic      [VIT_RING_ADDR_W-1:0] mark_offset;
-  logic                            mark_in_block;
-  logic      [    VIT_COUNT_W-1:0] count_nxt;
-  logic      [VIT_RING_ADDR_W-1:0] ram_addr;
+  logic             [VIT_RING_ADDR_W-1:0] mark_offset;
+  logic             [VIT_RING_ADDR_W-1:0] decoded_end;
+  logic                                   mark_in_block;
+  logic             [    VIT_COUNT_W-1:0] span;
+  logic             [    VIT_COUNT_W-1:0] ahead;
+  logic                                   whole;
+  logic             [    VIT_COUNT_W-1:0] release_steps;
+  logic                                   handover;
+  logic             [    VIT_COUNT_W-1:0] count_nxt;
+  logic             [    VIT_COUNT_W-1:0] end_count_nxt;
+  zk_vit_byte_idx_t                       last_byte;
+  logic             [VIT_RING_ADDR_W-1:0] ram_addr;
 
+  // steps from the block base, and from the first decoded step, up to the end of the stream
+  assign span = ending_r ? end_count_r : count_r;
+  assign ahead = first_r ? span : span - WARMUP_STEPS;
+  assign whole = ahead >= FULL_STEPS;
+
+  // an ended stream runs its last blocks with what it has, down to one byte
   assign o_full = (count_r == RING_STEPS);
   assign o_first = first_r;
-  assign o_eligible = first_r ? (count_r >= FIRST_BLOCK_STEPS) : (count_r >= BLOCK_STEPS);
+  assign o_eligible = ending_r ? (ahead >= BYTE_STEPS) : whole;
+
+  // the last block of an ended stream hands the ring over to the stream after it
+  assign release_steps = first_r ? FIRST_RELEASE_STEPS : RELEASE_STEPS;
+  assign handover = ending_r && (ahead < BYTE_STEPS || (i_consume && ahead <= DECODED_STEPS));
+
+  assign last_byte = (ahead >= DECODED_STEPS) ? LAST_BYTE : VIT_BYTE_IDX_W'(ahead[VIT_COUNT_W-1:3] - 1'b1);
 
   // frame start inside the decoded part of the next block
   assign mark_offset = mark_addr_r - decode_r;
-  assign mark_in_block = mark_pending_r && (mark_offset < DECODED);
+  assign decoded_end = {(VIT_RING_ADDR_W - 3)'(last_byte) + 1'b1, 3'b000};
+  assign mark_in_block = mark_pending_r && (mark_offset < decoded_end);
 
   always_comb begin
     o_launch_block.layer      = LAYER_A;
+    o_launch_block.last_addr  = whole ? LAST_ADDR : VIT_SURV_ADDR_W'(ahead - 1'b1);
+    o_launch_block.last_byte  = last_byte;
     o_launch_block.mark_valid = mark_in_block;
     o_launch_block.mark_byte  = mark_offset[3+:VIT_BYTE_IDX_W];
     o_launch_block.mark_epoch = mark_epoch_r;
@@ -68,14 +99,18 @@ module zk_vit_ring
     o_launch_block.frame      = frame_r;
   end
 
-  // occupancy
+  // occupancy of the ring and of the ended stream
   always_comb begin
-    count_nxt = count_r;
-    if (i_write) begin
-      count_nxt = count_nxt + 1'b1;
+    count_nxt = count_r + VIT_COUNT_W'(i_write);
+    end_count_nxt = end_count_r;
+    if (handover) begin
+      count_nxt = count_nxt - end_count_r;
+    end else if (i_consume) begin
+      count_nxt = count_nxt - release_steps;
+      end_count_nxt = end_count_r - release_steps;
     end
-    if (i_consume) begin
-      count_nxt = count_nxt - (first_r ? FIRST_RELEASE_STEPS : RELEASE_STEPS);
+    if (i_write && i_end && !ending_r) begin
+      end_count_nxt = i_consume ? count_r - release_steps : count_r;
     end
   end
 
@@ -85,15 +120,32 @@ module zk_vit_ring
       decode_r <= '0;
       count_r  <= '0;
       first_r  <= 1'b1;
-    end else if (i_write || i_consume) begin
+      ending_r <= 1'b0;
+    end else if (i_write || i_consume || handover) begin
       count_r <= count_nxt;
       if (i_write) begin
         head_r <= head_r + 1'b1;
       end
-      if (i_consume) begin
+      if (handover) begin
+        decode_r <= end_addr_r;
+        first_r  <= 1'b1;
+        ending_r <= 1'b0;
+      end else if (i_consume) begin
         decode_r <= decode_r + DECODED;
         first_r  <= 1'b0;
       end
+      if (i_write && i_end && !ending_r) begin
+        ending_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_write && i_end && !ending_r) begin
+      end_addr_r <= head_r;
+    end
+    if ((i_write && i_end && !ending_r) || (ending_r && i_consume)) begin
+      end_count_r <= end_count_nxt;
     end
   end
 
@@ -158,8 +210,11 @@ module zk_vit_ring
   a_launch_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_launch |-> o_eligible);
   a_consume_complete :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_consume |-> (count_r >= (first_r ? FIRST_BLOCK_STEPS : BLOCK_STEPS)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_consume |-> o_eligible);
+  a_one_ended_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_write && i_end) |-> !ending_r);
+  a_warmup_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !first_r |-> span >= WARMUP_STEPS);
   a_one_frame_start_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_write && i_write_frame_start) |-> !mark_pending_r);

@@ -6,13 +6,15 @@ module zk_vit_trace
     input logic i_rst_n,
 
     // job from the acs engine
-    input  logic          i_start,
-    input  logic          i_start_bank,
-    input  zk_vit_state_t i_start_state,
-    input  zk_layer_e     i_start_layer,
-    input  logic          i_abort,
-    output logic          o_idle,
-    output zk_layer_e     o_layer,
+    input  logic                                   i_start,
+    input  logic                                   i_start_bank,
+    input  zk_vit_state_t                          i_start_state,
+    input  zk_layer_e                              i_start_layer,
+    input  logic             [VIT_SURV_ADDR_W-1:0] i_start_last_addr,
+    input  zk_vit_byte_idx_t                       i_start_last_byte,
+    input  logic                                   i_abort,
+    output logic                                   o_idle,
+    output zk_layer_e                              o_layer,
 
     // survivor banks, data one clock later
     output logic                       o_surv_read,
@@ -29,9 +31,6 @@ module zk_vit_trace
     output logic                   o_commit
 );
 
-  localparam logic [VIT_SURV_ADDR_W-1:0] LAST_ADDR = VIT_SURV_ADDR_W'(VIT_SURV_WORDS - 1);
-  localparam logic [VIT_SURV_ADDR_W-1:0] DECODED = VIT_SURV_ADDR_W'(VIT_DECODED_STEPS);
-
   typedef enum logic [1:0] {
     TB_IDLE,
     TB_CLAIM,
@@ -41,6 +40,8 @@ module zk_vit_trace
   tb_state_e state_r;
   logic bank_r;
   zk_layer_e layer_r;
+  logic [VIT_SURV_ADDR_W-1:0] last_addr_r;
+  zk_vit_byte_idx_t last_byte_r;
   logic [VIT_SURV_ADDR_W-1:0] read_addr_r;
   logic reading_r;
   logic land_r;
@@ -74,8 +75,10 @@ module zk_vit_trace
 
   always_ff @(posedge i_clk) begin
     if (state_r == TB_IDLE && i_start) begin
-      bank_r  <= i_start_bank;
-      layer_r <= i_start_layer;
+      bank_r      <= i_start_bank;
+      layer_r     <= i_start_layer;
+      last_addr_r <= i_start_last_addr;
+      last_byte_r <= i_start_last_byte;
     end
   end
 
@@ -94,7 +97,7 @@ module zk_vit_trace
 
   always_ff @(posedge i_clk) begin
     if (o_claim) begin
-      read_addr_r <= LAST_ADDR;
+      read_addr_r <= last_addr_r;
     end else if (reading_r) begin
       read_addr_r <= read_addr_r - 1'b1;
     end
@@ -127,7 +130,7 @@ module zk_vit_trace
 
   // state recursion
   assign decoded_bit = trace_state_r[VIT_STATE_W-1];
-  assign in_decoded  = (word_addr_r < DECODED);
+  assign in_decoded  = (word_addr_r[VIT_SURV_ADDR_W-1:3] <= {1'b0, last_byte_r});
   assign last_word   = word_valid_r && (word_addr_r == '0);
 
   always_ff @(posedge i_clk) begin

@@ -36,6 +36,10 @@ CMD_STEP = 0
 CMD_RESTART_QUIET = 1
 CMD_RESTART_NOW = 2
 CMD_RESET = 3
+# with CMD_RESTART_NOW: a switch pulse in place of the restart
+SWITCH_FLAG = 1 << 15
+# old steps still sent after the switch pulse
+SWITCH_LEAD = 300
 
 # clock and rate of the occupancy measurement
 CLOCK_MHZ = 390.1
@@ -166,9 +170,10 @@ class Layer:
             tags.append((start, epoch))
         return tags
 
-    def expected(self, decoded_bits):
+    def expected(self, decoded_bits, ended=False):
+        """Bytes of the complete blocks, or of every whole byte when a switch ended the stream."""
         tags = self.step_tags()
-        count = complete_blocks(len(self.bits)) * DECODED
+        count = 8 * (len(self.bits) // 8) if ended else complete_blocks(len(self.bits)) * DECODED
         out = []
         epoch = tags[0][1] if tags else self.epoch0
         for k in range(count // 8):
@@ -252,6 +257,11 @@ TESTS = {
                       erase=0.0, reference=True, ties=True, model=True, **HIGH),
     "moderate_ref": dict(layers=[("3/4", 6 * 1024 + 64, [900]), ("5/6", 5 * 1024 + 64, [])],
                          erase=0.0, sigma=0.6, scale=3.0, reference=True),
+    # each layer: a stream ended by a switch pulse sent before its last 300 steps (flushed), one
+    # ended by a restart once its complete blocks have left (partial block discarded), a last one
+    "switch": dict(layers=[("3/4", 5 * 1024 + 503, [700]), ("1/2", 6 * 1024 + 5, [1500])],
+                   second=[2 * 1024 + 1050, 1500], erase=0.01, switch=True, model=True,
+                   **HIGH),
     # one layer, for the small build
     "single_restart": dict(layers=[("2/3", 5 * 1024 + 500, [1300])], erase=0.0, restart=True, **HIGH),
     "single_bitexact": dict(layers=[("7/8", 6 * 1024 + 500, [1200])], erase=0.02, invalid=0.03,
@@ -279,6 +289,8 @@ def model_expect(words, layers, own):
             model.step(layer, signed4((word >> 4) & 15), signed4(word & 15),
                        frame_start=bool((word >> 15) & 1), epoch=(word >> 11) & 15,
                        valid=bool((word >> 10) & 1))
+        elif command == CMD_RESTART_NOW and word & SWITCH_FLAG:
+            model.switch(layer)
         else:
             model.restart(layer)
     expect = []
@@ -315,7 +327,19 @@ def main():
         segments = [Layer(layer, rate, steps, spec["sigma"], spec["scale"], spec["erase"], rng,
                           frames, epoch, spec.get("ties", False))]
         entries = []
-        if spec.get("restart"):
+        ended = [False, False, False]
+        if spec.get("switch"):
+            second = Layer(layer, rate, spec["second"][layer], spec["sigma"], spec["scale"],
+                           spec["erase"], rng, [0], epoch)
+            third = Layer(layer, rate, 2 * 1024 + 64 + 200, spec["sigma"], spec["scale"],
+                          spec["erase"], rng, [0], epoch)
+            segments = [segments[0], second, third]
+            ended = [True, False, False]
+            first = layer_entries(segments[0])
+            entries = first[:-SWITCH_LEAD] + [(CMD_RESTART_NOW, layer, 0, 0, 0, 0, 0, SWITCH_FLAG)]
+            entries += first[-SWITCH_LEAD:] + layer_entries(second)
+            entries += [(CMD_RESTART_QUIET, layer)] + layer_entries(third)
+        elif spec.get("restart"):
             # a quiet restart after the first segment, one in mid-traffic after the second
             second = Layer(layer, rate, 2 * 1024 + 64 + 333, spec["sigma"], spec["scale"],
                            spec["erase"], rng, [50], epoch)
@@ -344,7 +368,7 @@ def main():
                 errors = int(np.sum(check != seg.bits[:len(check)]))
                 if errors:
                     sys.exit(f"gen.py: reference decoder has {errors} bit errors at high SNR")
-            for value, start, ep in seg.expected(decoded):
+            for value, start, ep in seg.expected(decoded, ended[number]):
                 expect.append((layer, number, value, start, ep))
 
     if spec.get("reference") and total_errors == 0:

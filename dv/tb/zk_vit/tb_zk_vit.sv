@@ -25,6 +25,7 @@ module tb_zk_vit;
   zk_llr_pair_t llr_data;
   zk_btag_t llr_tag;
   logic [VIT_LAYERS-1:0] restart;
+  logic [VIT_LAYERS-1:0] switch_pulse;
   logic byte_valid;
   logic byte_ready;
   logic [7:0] byte_data;
@@ -40,6 +41,7 @@ module tb_zk_vit;
       .i_llr_data  (llr_data),
       .i_llr_tag   (llr_tag),
       .i_restart   (restart),
+      .i_switch    (switch_pulse),
       .o_byte_valid(byte_valid),
       .i_byte_ready(byte_ready),
       .o_byte_data (byte_data),
@@ -99,6 +101,8 @@ module tb_zk_vit;
   int segment_now[VIT_LAYERS];
   bit grace[VIT_LAYERS];
   int grace_index[VIT_LAYERS];
+  int switches_due[VIT_LAYERS];
+  int switches_done;
   int bytes_checked;
   int frames_checked;
 
@@ -123,6 +127,13 @@ module tb_zk_vit;
       end
       index = read_index[layer];
       read_index[layer]++;
+      // a stream ended by a switch is followed by the next one with no gap
+      if (segment_done(layer) && switches_due[layer] > 0 && read_index[layer] < exp_count[layer])
+      begin
+        switches_due[layer]--;
+        switches_done++;
+        segment_now[layer]++;
+      end
     end
     if (int'(byte_data) != exp_value[layer][index] || int'(byte_tag.frame_start) !=
         exp_frame[layer][index] || int'(byte_tag.epoch) != exp_epoch[layer][index]) begin
@@ -143,6 +154,10 @@ module tb_zk_vit;
       if (segment_done(layer))
         $fatal(1, "layer %0d: held byte %02h not expected", layer, byte_data);
       grace_index[layer] = read_index[layer];
+    end
+    // a stream ended by a switch must have left whole before a later restart
+    if (switches_due[layer] != 0) begin
+      $fatal(1, "layer %0d: restart before the stream ended by a switch had left", layer);
     end
     next = read_index[layer];
     while (next < exp_count[layer] && exp_segment[layer][next] <= segment_now[layer]) next++;
@@ -230,12 +245,14 @@ module tb_zk_vit;
 
     load_files();
     foreach (read_index[l]) begin
-      read_index[l]  = 0;
-      segment_now[l] = 0;
-      grace[l]       = 1'b0;
+      read_index[l]   = 0;
+      segment_now[l]  = 0;
+      grace[l]        = 1'b0;
+      switches_due[l] = 0;
     end
     bytes_checked = 0;
     frames_checked = 0;
+    switches_done = 0;
     blocks = 0;
     busy_cycles = 0;
     busy_q = 1'b0;
@@ -248,6 +265,7 @@ module tb_zk_vit;
     llr_data = '0;
     llr_tag = '0;
     restart = '0;
+    switch_pulse = '0;
     byte_ready = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -271,6 +289,7 @@ module tb_zk_vit;
                word_count, bytes_checked);
       end
       restart = '0;
+      switch_pulse = '0;
       reset_start = 1'b0;
       if (in_fire) begin
         llr_valid = 1'b0;
@@ -318,11 +337,16 @@ module tb_zk_vit;
           reset_left = RESET_CYCLES;
           index++;
           $display("%s reset at cycle %0d", layer == 0 ? "datapath" : "full", cycle);
+        end else if (command == CMD_RESTART_NOW && word[15]) begin
+          // a switch takes effect in-band, at the layer's next frame-start step
+          switch_pulse[layer] = 1'b1;
+          switches_due[layer]++;
+          index++;
         end else if (command == CMD_RESTART_NOW && restart_wait != 0) begin
           // optional wait in clocks, from the low bits of the command
           restart_wait = (restart_wait < 0) ? int'(word[15:0]) : restart_wait - 1;
         end
-        restart_due = (command == CMD_RESTART_NOW && restart_wait == 0)
+        restart_due = (command == CMD_RESTART_NOW && !word[15] && restart_wait == 0)
             || (command == CMD_RESTART_QUIET && segment_done(layer));
         step_due = (command == CMD_STEP) && (rate_num == 0 || tokens > 0) &&
             ($urandom_range(99) < in_prob);
@@ -400,6 +424,10 @@ module tb_zk_vit;
 
     $display("%0d bytes checked, %0d with frame start, %0d cycles, %0d input stall cycles",
              bytes_checked, frames_checked, cycle, stall_cycles);
+    foreach (switches_due[l]) begin
+      if (switches_due[l] != 0) $fatal(1, "layer %0d: a switched stream was not followed", l);
+    end
+    if (switches_done != 0) $display("%0d streams ended by a switch and decoded whole", switches_done);
     if (bytes_checked == 0) $fatal(1, "no bytes checked");
     if (expect_full) begin
       $display("ring full in %0d cycles", full_cycles);

@@ -50,18 +50,20 @@ def _check_llrs(g1, g2):
             raise ValueError("LLR outside -7 to +7")
 
 
-def run_blocks(g1, g2):
+def run_blocks(g1, g2, decoded=DECODED):
     """ACS and traceback of independent blocks in parallel.
 
-    g1 and g2 have shape (blocks, 1152). Every block starts from all-zero
-    metrics at its column 0. Returns the 1,024 decoded bits of each block
-    (columns 64 to 1087) and the per-step decision words for inspection.
+    g1 and g2 have shape (blocks, 1152), or fewer columns for the last block
+    of an ended stream. Every block starts from all-zero metrics at its
+    column 0 and traces back from the best state after its last column.
+    Returns the decoded bits of each block (columns 64 to 64 + decoded - 1)
+    and the per-step decision words for inspection.
     """
     g1 = np.asarray(g1, dtype=np.int64)
     g2 = np.asarray(g2, dtype=np.int64)
     _check_llrs(g1, g2)
     blocks, steps = g1.shape
-    assert steps == BLOCK_STEPS
+    assert WARMUP + decoded <= steps <= BLOCK_STEPS
     cost1 = costs(g1)
     cost2 = costs(g2)
 
@@ -92,9 +94,9 @@ def run_blocks(g1, g2):
     relative = ((metric - metric[:, :1] + 128) & METRIC_MASK) - 128
     state = np.argmin(relative, axis=1)
 
-    bits = np.zeros((blocks, DECODED), dtype=np.uint8)
+    bits = np.zeros((blocks, decoded), dtype=np.uint8)
     for t in range(steps - 1, WARMUP - 1, -1):
-        if t < WARMUP + DECODED:
+        if t < WARMUP + decoded:
             bits[:, t - WARMUP] = state >> 5
         d = decision[rows, t, state]
         state = (2 * state) % STATES + d
@@ -108,10 +110,11 @@ def pack_bytes(bits):
     return (bits * weights).sum(axis=1).astype(np.uint8)
 
 
-def decode_many(streams):
+def decode_many(streams, ended=None):
     """decode_steps for several independent (g1, g2) streams in one run."""
     starts = []
     pads = []
+    ended = [False] * len(streams) if ended is None else ended
     for g1, g2 in streams:
         g1 = np.asarray(g1, dtype=np.int64)
         g2 = np.asarray(g2, dtype=np.int64)
@@ -124,24 +127,51 @@ def decode_many(streams):
         pad2 = np.concatenate([np.zeros(WARMUP, np.int64), g2])
         index = DECODED * np.arange(blocks)[:, None] + np.arange(BLOCK_STEPS)[None, :]
         pads.append((pad1[index], pad2[index]))
-    if sum(starts) == 0:
-        return [np.zeros(0, dtype=np.uint8) for _ in streams]
-    bits, _ = run_blocks(np.concatenate([p[0] for p in pads]), np.concatenate([p[1] for p in pads]))
-    out = []
-    first = 0
-    for blocks in starts:
-        out.append(bits[first:first + blocks].reshape(-1))
-        first += blocks
+    out = [np.zeros(0, dtype=np.uint8) for _ in streams]
+    if sum(starts) != 0:
+        bits, _ = run_blocks(np.concatenate([p[0] for p in pads]),
+                             np.concatenate([p[1] for p in pads]))
+        first = 0
+        for k, blocks in enumerate(starts):
+            out[k] = bits[first:first + blocks].reshape(-1)
+            first += blocks
+    for k, (g1, g2) in enumerate(streams):
+        if ended[k]:
+            out[k] = np.concatenate([out[k], _end_blocks(g1, g2, starts[k])])
     return out
 
 
-def decode_steps(g1, g2):
-    """Decode the complete blocks of one layer's valid steps, numbered from 0.
+def _end_blocks(g1, g2, first_block):
+    """Blocks of an ended stream of L steps past its complete ones.
 
-    Returns the decoded bits of blocks 0 .. n-1; steps past the last complete
-    block are left undecoded, as the hardware has no flush.
+    Block n runs the trellis up to step min(1024 n + 1087, L - 1), decodes
+    steps 1024 n up to min(1024 n + 1023, 8 floor(L / 8) - 1) and is run
+    when it has at least one byte to deliver.
     """
-    return decode_many([(g1, g2)])[0]
+    g1 = np.concatenate([np.zeros(WARMUP, np.int64), np.asarray(g1, np.int64)])
+    g2 = np.concatenate([np.zeros(WARMUP, np.int64), np.asarray(g2, np.int64)])
+    length = g1.size - WARMUP
+    end = 8 * (length // 8)
+    out = []
+    block = first_block
+    while DECODED * block < end:
+        lo = DECODED * block
+        hi = min(lo + DECODED + TAIL, length)
+        decoded = min(DECODED, end - lo)
+        bits, _ = run_blocks(g1[None, lo:hi + WARMUP], g2[None, lo:hi + WARMUP], decoded)
+        out.append(bits[0])
+        block += 1
+    return np.concatenate(out) if out else np.zeros(0, dtype=np.uint8)
+
+
+def decode_steps(g1, g2, ended=False):
+    """Decode one layer's valid steps, numbered from 0.
+
+    Returns the decoded bits of the complete blocks. Steps past the last
+    complete block are left undecoded unless the stream ended at a parameter
+    switch, when they are decoded to the last whole byte.
+    """
+    return decode_many([(g1, g2)], [ended])[0]
 
 
 @dataclass
@@ -161,6 +191,7 @@ class Context:
     frame_epochs: list = field(default_factory=list)
     first_epoch: int = None
     restarted: bool = False
+    switched: bool = False
 
 
 class VitModel:
@@ -168,9 +199,11 @@ class VitModel:
 
     Feed steps in acceptance order with step(), and restart() a layer at the
     point of its pulse (after any step accepted in the same cycle, which the
-    hardware discards, so leave that step out). result() gives, per layer, one
-    entry per context: the bytes and tags of its complete blocks and whether a
-    restart ended it.
+    hardware discards, so leave that step out). switch() at the point of a
+    switch pulse ends the layer's stream before its next frame-start step,
+    and the context so ended is decoded to its last whole byte. result()
+    gives, per layer, one entry per context: the bytes and tags of its
+    blocks and whether a restart or a switch ended it.
 
     Block interleaving between layers and which blocks of a context ended by a
     restart still leave are set by cycle timing, not by the data, so the model
@@ -181,12 +214,17 @@ class VitModel:
     def __init__(self, layers=3):
         self.layers = layers
         self.contexts = [[Context()] for _ in range(layers)]
+        self.armed = [False] * layers
 
     def step(self, layer, g1, g2, frame_start=False, epoch=0, valid=True):
         if not 0 <= layer < self.layers:
             raise ValueError("layer out of range")
         if not valid:
             return
+        if frame_start and self.armed[layer]:
+            self.armed[layer] = False
+            self.contexts[layer][-1].switched = True
+            self.contexts[layer].append(Context())
         ctx = self.contexts[layer][-1]
         if ctx.first_epoch is None:
             ctx.first_epoch = int(epoch)
@@ -197,11 +235,15 @@ class VitModel:
         ctx.g2.append(int(g2))
 
     def restart(self, layer):
+        self.armed[layer] = False
         self.contexts[layer][-1].restarted = True
         self.contexts[layer].append(Context())
 
+    def switch(self, layer):
+        self.armed[layer] = True
+
     def _decode_context(self, layer, ctx):
-        bits = decode_steps(ctx.g1, ctx.g2)
+        bits = decode_steps(ctx.g1, ctx.g2, ctx.switched)
         data = pack_bytes(bits)
         tags = []
         frame_byte = [t // 8 for t in ctx.frame_steps]
@@ -219,7 +261,8 @@ class VitModel:
             entries = []
             for ctx in self.contexts[layer]:
                 data, tags = self._decode_context(layer, ctx)
-                entries.append({"bytes": data, "tags": tags, "restarted": ctx.restarted})
+                entries.append({"bytes": data, "tags": tags, "restarted": ctx.restarted,
+                                "switched": ctx.switched})
             out.append(entries)
         return out
 
@@ -244,8 +287,8 @@ def check_output(expected, observed):
     a layer is marked in it by a ("restart", layer) item placed at the pulse,
     but after the byte of that layer already presented then, if any, because
     that byte still leaves. A context ended by a restart may deliver any
-    prefix of its bytes, and the last context must deliver exactly its
-    complete blocks. Layers may only change at a block boundary of the layer
+    prefix of its bytes, one ended by a switch delivers all of them with no
+    marker, and the last context must deliver exactly its complete blocks. Layers may only change at a block boundary of the layer
     being left. Returns a list of error strings, empty when the stream is
     correct.
     """
@@ -265,8 +308,15 @@ def check_output(expected, observed):
         byte, tag = item
         layer = tag.layer
         if current is not None and layer != current and position[current] % BYTES_PER_BLOCK:
-            errors.append(f"layer {current} left mid-block at byte {position[current]}")
+            done = expected[current][min(context[current], len(expected[current]) - 1)]
+            if not (done["switched"] and position[current] == done["bytes"].size):
+                errors.append(f"layer {current} left mid-block at byte {position[current]}")
         current = layer
+        while (context[layer] < len(expected[layer]) - 1
+               and expected[layer][context[layer]]["switched"]
+               and position[layer] == expected[layer][context[layer]]["bytes"].size):
+            context[layer] += 1
+            position[layer] = 0
         if context[layer] >= len(expected[layer]):
             errors.append(f"layer {layer}: bytes after the last context")
             continue
@@ -282,8 +332,13 @@ def check_output(expected, observed):
                               f"expected {int(entry['bytes'][k]):#04x} {want}")
         position[layer] += 1
     for layer in range(layers):
+        while (context[layer] < len(expected[layer]) - 1
+               and expected[layer][context[layer]]["switched"]
+               and position[layer] == expected[layer][context[layer]]["bytes"].size):
+            context[layer] += 1
+            position[layer] = 0
         if context[layer] != len(expected[layer]) - 1:
-            errors.append(f"layer {layer}: {context[layer]} restarts seen, "
+            errors.append(f"layer {layer}: {context[layer]} contexts ended, "
                           f"{len(expected[layer]) - 1} expected")
             continue
         final = expected[layer][-1]["bytes"].size
