@@ -45,6 +45,7 @@ port                   dir  type or width       meaning
 ``o_pkt_tag``          out  ``zk_pkt_tag_t``    layer, packet start and end, frame start,
                                                 frame number, skip count, epoch, error
 ``i_restart``          in   ``LAYERS``          per-layer restart pulse
+``i_switch``           in   ``LAYERS``          per-layer parameter switch, ends the stream in-band
 ``o_locked``           out  ``LAYERS``          per layer, sync lock held
 ``o_corrected``        out  ``LAYERS``          pulse, a packet was corrected
 ``o_uncorrectable``    out  ``LAYERS``          pulse, a packet was uncorrectable
@@ -62,8 +63,9 @@ Sync lock
 Each layer has its own lock state, which moves between three states on the
 bytes of that layer only.
 
-* Hunt. A byte equal to 0x47 is taken as a sync byte (position 0) and the
-  layer goes to verify. Every other byte is discarded.
+* Hunt. A byte equal to 0x47, or a byte whose tag has ``frame_start``, is
+  taken as a sync byte (position 0) and the layer goes to verify. Every other
+  byte is discarded.
 * Verify. Every 204th byte after the first sync byte is a sync position. A
   byte at a sync position must equal 0x47 exactly. The third sync byte in a
   row that matches (counting the first) moves the layer to held. A byte that
@@ -75,6 +77,13 @@ bytes of that layer only.
 A byte's position is its distance from the last sync position, 0 to 203, and
 it counts only bytes of the same layer. Positions are kept in verify and held.
 ``o_locked`` is high in held.
+
+A multiplex frame holds a whole number of packets, and zk_vit starts a stream
+only on a frame start (doc/demap.rst), so its ``frame_start`` byte always
+falls on a sync position of the stream. Its value need not be 0x47: at the
+start of a 16QAM or 64QAM stream the bit-deinterleaver fill of zk_demap
+erases the first steps, and the byte decoded from them is usually wrong. The
+lock is still confirmed by two exact sync bytes in verify.
 
 Byte deinterleaver
 ------------------
@@ -123,7 +132,8 @@ and k is 11, so packets 11 onwards of the first frame are delivered. A frame
 start counted on the full line gives k = 0. While the layer runs, every
 counted frame start begins a frame with a skip count of 0.
 
-The layer runs until it returns to hunt or is restarted. Every codeword whose
+The layer runs until it returns to hunt, is restarted, or its stream ends at
+a parameter switch. Every codeword whose
 sync position falls while the layer runs is decoded and delivered, and no other
 codeword is.
 
@@ -217,6 +227,15 @@ Other layers are not affected. A layer that returns to hunt through the lock
 rule stops in the same way, which can happen only at a sync position, so no
 codeword is in progress then.
 
+A pulse on ``i_switch`` marks the layer's stream as ending. The next byte of
+the layer that carries ``frame_start`` is the first byte of a new stream: it
+waits in the input register while the layer restarts as above, and is then
+taken in hunt. Bytes of the layer before it, including those that arrive
+after the pulse, belong to the old stream. zk_vit decodes a stream ended by a
+switch to its end, and the old frame ends right before that byte, so the last
+codeword of the old frame is complete and is delivered. A restart before the
+frame-start byte cancels the switch.
+
 ``i_dp_rst_n`` low clears every piece of control state except the seed table.
 While it or ``i_rst_n`` is low, ``o_byte_ready`` and ``o_pkt_valid`` are low,
 and a packet that was being sent is cut off. ``i_rst_n`` also clears the seed
@@ -301,6 +320,9 @@ test                      case
                           the first frame delivered
 ``first_frame_erased``    the same with the frame-start byte received as 0x00
 ``restart``               restart of one layer in mid-traffic
+``switch``                a stream of one layer ended by a switch at a frame end, the
+                          pulse 500 bytes ahead, its last codeword delivered, then a new
+                          stream from a 0x00 frame-start byte, packets 11 onwards
 ``table``                 seed writes while running (refused) and reads
 ``dp_reset``              datapath reset in mid-traffic, a byte in the first clock after
 ``reset``                 reset in mid-traffic, seed reloaded after it

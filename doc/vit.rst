@@ -28,6 +28,7 @@ port              dir  type or width          meaning
 ``i_llr_data``    in   ``zk_llr_pair_t``      soft bits of the step (``g1`` for G1, ``g2`` for G2)
 ``i_llr_tag``     in   ``zk_btag_t``          layer, frame start, epoch, valid
 ``i_restart``     in   ``LAYERS``             per-layer restart, one bit per layer
+``i_switch``      in   ``LAYERS``             per-layer parameter switch, ends the stream in-band
 ``o_byte_valid``  out  1                      output byte valid
 ``i_byte_ready``  in   1                      output byte accepted when high with valid
 ``o_byte_data``   out  8                      decoded byte, earliest bit in bit 7
@@ -124,17 +125,19 @@ same result as a block whose warm-up is 64 erasures.
 
 A block runs only when all of its steps are in the ring, that is when the
 layer holds 1,152 steps from the first warm-up step on (1,088 for block 0).
-Steps past the last complete block wait in the ring. There is no flush that
-decodes a partial block, and a restart discards it.
+Steps past the last complete block wait in the ring until more steps come.
+A restart discards them. A stream ended by a parameter switch is decoded to
+its end instead (see `Parameter switch`_).
 
 Traceback
 ---------
 
-Traceback starts from the state with the smallest metric after the last tail
-step, taking the lowest state number among equal metrics. The search compares
+Traceback starts from the state with the smallest metric after the last step
+the block runs (the last tail step, except at the end of an ended stream),
+taking the lowest state number among equal metrics. The search compares
 metrics with the same modulo-256 rule as the add-compare-select, so it agrees
 with a comparison of unbounded metrics. It follows the
-decision words backwards from the last tail step to the first decoded step:
+decision words backwards from that step to the first decoded step:
 
 * the decoded bit of step t is bit 5 of S(t), used only when t is a decoded
   step;
@@ -208,6 +211,42 @@ abandoned, and bytes of the layer that wait in the output buffer are
 discarded. A byte already presented on ``o_byte_data`` stays there until it is
 accepted, as every stream requires. Other layers are not affected.
 
+Parameter switch
+----------------
+
+A pulse on ``i_switch`` for a layer marks its stream as ending. The stream
+ends before the next valid step of that layer that carries ``frame_start``,
+and that step is step 0 of a new stream, as after a restart. Steps of the
+layer accepted between the pulse and that step, including one held at the
+input, still belong to the old stream. The steps of the old stream already in
+the ring stay there, and the new stream is written behind them.
+
+Let L be the number of steps of the ended stream. Its blocks are decoded as
+above as long as they are complete. Every further block n with
+1024·n < 8·floor(L / 8) is then run with what the stream has:
+
+=========  =========================================================
+part       steps
+=========  =========================================================
+warm-up    1024·n - 64 to 1024·n - 1, none for block 0
+decoded    1024·n to min(1024·n + 1023, 8·floor(L / 8) - 1)
+tail       the decoded part's end + 1 to min(1024·n + 1087, L - 1)
+=========  =========================================================
+
+Traceback starts from the best state after step min(1024·n + 1087, L - 1).
+The ended stream delivers bytes 0 to floor(L / 8) - 1, and the bits of its
+last L mod 8 steps are dropped. A multiplex frame holds whole packets, so a
+stream that ends at a frame boundary loses nothing. The new stream's blocks
+wait until the ended stream's last block has run, and its steps share the
+ring's 4,096 places with the ended stream's.
+
+A restart of the layer in the same cycle as the pulse, or before the frame
+start, cancels the switch, and a restart while the ended stream is being
+decoded discards what is left of it. At most one ended stream can wait per
+layer. The source of ``i_switch`` must therefore send it at most once per
+frame, and before the layer's first step of the new frame, which the
+countdown switch of zk_tmcc does (doc/tmcc.rst).
+
 Backpressure
 ------------
 
@@ -258,6 +297,12 @@ test                   checks
 ``out_stall``          sink ready 3% of clocks, backpressure reaches the input
 ``restart``,           a restart after a layer's output drained and one in mid-traffic,
 ``restart_stalled``    the second also with decoded blocks of the layer still buffered
+``restart_held``       the same, each mid-traffic restart meeting a held step of its layer
+``switch``             per layer, a stream ended by a switch sent 300 steps before its
+                       end and decoded to its last byte (one ending 503 steps into a
+                       block, one ending 5 steps past a block whose tail is cut to 5),
+                       then a stream ended by a restart, whose partial block is dropped,
+                       against the bit-true model
 ``dp_reset``,          ``i_dp_rst_n`` or ``i_rst_n`` low for three clocks in mid-traffic,
 ``full_reset``         input offered in the first clock after the reset
 ``occupancy``          the throughput figure above

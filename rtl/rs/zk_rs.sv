@@ -20,6 +20,7 @@ module zk_rs
     output zk_pkt_tag_t               o_pkt_tag,
     // per-layer control and events
     input  logic         [LAYERS-1:0] i_restart,
+    input  logic         [LAYERS-1:0] i_switch,
     output logic         [LAYERS-1:0] o_locked,
     output logic         [LAYERS-1:0] o_corrected,
     output logic         [LAYERS-1:0] o_uncorrectable,
@@ -79,6 +80,7 @@ module zk_rs
       .i_byte_data (i_byte_data),
       .i_byte_tag  (i_byte_tag),
       .i_restart   (i_restart),
+      .i_switch    (i_switch),
       .i_ring_room (ring_room),
       .i_slot_busy (slot_busy),
       .o_reserve   (reserve),

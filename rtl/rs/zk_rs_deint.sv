@@ -13,6 +13,7 @@ module zk_rs_deint
     input  logic     [       7:0] i_byte_data,
     input  zk_btag_t              i_byte_tag,
     input  logic     [LAYERS-1:0] i_restart,
+    input  logic     [LAYERS-1:0] i_switch,
     // admission from the ring and the syndrome slots
     input  logic     [LAYERS-1:0] i_ring_room,
     input  logic     [LAYERS-1:0] i_slot_busy,
@@ -52,6 +53,9 @@ module zk_rs_deint
   branch_ptrs_t                    ptr_r              [       LAYERS];
 
   logic         [      LAYERS-1:0] restart_r;
+  logic         [      LAYERS-1:0] switch_armed_r;
+  logic                            switch_hit;
+  logic         [      LAYERS-1:0] switch_restart;
   logic         [      LAYERS-1:0] abandon_pipe_r     [ABANDON_DELAY];
 
   // input register
@@ -130,7 +134,9 @@ module zk_rs_deint
   // sync byte checks
   assign sync_exact = in_data_r == SYNC_BYTE;
   assign sync_near = bit_distance(in_data_r, SYNC_BYTE) <= 8'(unsigned'(SYNC_TOLERANCE));
-  assign candidate = (lock_now == LOCK_HUNT) && sync_exact;
+  // a multiplex frame holds whole packets, so a frame-start byte is a sync position whatever its
+  // value, which may be an erasure fill at the start of a stream
+  assign candidate = (lock_now == LOCK_HUNT) && (sync_exact || frame_tag);
   assign at_sync = candidate || ((lock_now != LOCK_HUNT) && (pos_now == '0));
 
   // lock state
@@ -140,7 +146,7 @@ module zk_rs_deint
     miss_nxt = miss_r[layer];
     unique case (lock_now)
       LOCK_HUNT: begin
-        if (sync_exact) begin
+        if (candidate) begin
           lock_nxt = LOCK_VERIFY;
           good_nxt = GOOD_W'(unsigned'(1));
         end
@@ -285,8 +291,28 @@ module zk_rs_deint
     if (byte_last && i_slot_busy[layer]) admit = 1'b0;
   end
 
-  assign issue = in_valid_r && layer_ok && enters && !a_valid_r && !restart_r[layer] && admit;
-  assign consume = in_valid_r && (!layer_ok || (!restart_r[layer] && !enters) || issue);
+  // A switch ends the layer's stream at its next frame-start byte, which is held while the
+  // layer restarts and is then the first byte of the new stream.
+  assign switch_hit = in_valid_r && layer_ok && in_tag_r.frame_start && switch_armed_r[layer] &&
+      !restart_r[layer];
+
+  always_comb begin
+    switch_restart = '0;
+    if (switch_hit) switch_restart[layer] = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      switch_armed_r <= '0;
+    end else if ((|i_switch) || (|switch_armed_r)) begin
+      switch_armed_r <= ((switch_armed_r & ~switch_restart) | i_switch) & ~i_restart;
+    end
+  end
+
+  assign issue = in_valid_r && layer_ok && enters && !a_valid_r && !restart_r[layer] && admit &&
+      !switch_hit;
+  assign consume = in_valid_r && !switch_hit &&
+      (!layer_ok || (!restart_r[layer] && !enters) || issue);
   assign o_byte_ready = !in_valid_r || consume;
   assign accept = i_byte_valid && o_byte_ready;
 
@@ -414,8 +440,8 @@ module zk_rs_deint
     if (!i_rst_n) begin
       restart_r <= '0;
       for (int stage = 0; stage < ABANDON_DELAY; stage++) abandon_pipe_r[stage] <= '0;
-    end else if ((|i_restart) || restart_pending) begin
-      restart_r <= i_restart;
+    end else if ((|i_restart) || switch_hit || restart_pending) begin
+      restart_r <= i_restart | switch_restart;
       abandon_pipe_r[0] <= restart_r;
       for (int stage = 1; stage < ABANDON_DELAY; stage++) begin
         abandon_pipe_r[stage] <= abandon_pipe_r[stage-1];

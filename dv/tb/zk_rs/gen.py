@@ -40,6 +40,9 @@ TESTS = {
     "first_frame": dict(layers=2, packets=80, first_frame=True),
     # the same with the frame-start byte garbled, as after a 64QAM bit-interleave fill
     "first_frame_erased": dict(layers=2, packets=80, first_frame=True, erased=True),
+    # layer 0 switches: its stream ends at a frame end, the switch pulse comes 500 bytes before,
+    # and a new stream starts on a frame-start byte received as 0x00
+    "switch": dict(layers=2, packets=80, switch=True),
     "table": dict(layers=2, packets=60, table=True),
     "dp_reset": dict(layers=3, packets=110, dp_reset=True),
     "reset": dict(layers=2, packets=110, dp_reset=True, full_reset=True),
@@ -345,6 +348,18 @@ def build(name, seed):
 def attempt(name, opts, rng):
     layers = [Layer(rng, index, opts) for index in range(opts["layers"])]
     receivers = [Receiver(layer) for layer in layers]
+    following = None
+    switch_at = None
+    if opts.get("switch"):
+        # layer 0's stream ends where its last whole frame ends, so that frame's last codeword
+        # leaves the deinterleaver with the stream's last byte
+        old = layers[0]
+        ends = [n for n in range(40, old.packets) if old.frame_first[n]]
+        assert ends, "no frame start to end the stream on"
+        old.last_packet = ends[-1] - 1
+        old.channel = old.channel[:N * ends[-1] + DELAY - old.start]
+        switch_at = len(old.channel) - 500
+        following = Layer(rng, 0, dict(opts, first_frame=True, erased=True))
     segments = [[]]
     # T quiesce expected_err value, Q expected_value, R layer, D datapath reset, X reset,
     # B data layer frame_start epoch frame
@@ -385,6 +400,9 @@ def attempt(name, opts, rng):
                 running = any(receiver.active() for receiver in receivers)
                 lines.append("T %d %d %x" % (1, int(running), rng.randrange(1 << 15)))
                 lines.append("Q %x" % SEED)
+            if index == 0 and cursor[0] == switch_at:
+                lines.append("W 0")
+                switch_at = None
             byte, frame_start, epoch, number = layer.channel[cursor[index]]
             q = layer.start + cursor[index]
             before = len(receivers[index].expected)
@@ -394,6 +412,15 @@ def attempt(name, opts, rng):
             lines.append("B %02x %d %d %x %d" % (byte, index, int(frame_start), epoch, number))
             cursor[index] += 1
             sent += 1
+            if index == 0 and following is not None and cursor[0] == len(layer.channel):
+                # every codeword of the ended stream has left, the next stream starts afresh
+                assert receivers[0].cw_index == layer.last_packet, "ended frame not complete"
+                layers[0] = following
+                receivers[0] = Receiver(following)
+                cursor[0] = 0
+                total += len(following.channel)
+                following = None
+                break
     if opts.get("lock_loss"):
         losses = getattr(receivers[0], "lock_losses", 0)
         assert losses == 1, f"layer 0 lost its lock {losses} times"
@@ -408,6 +435,10 @@ def attempt(name, opts, rng):
         first = [min(segments[-1], key=lambda p: p[8] if p[0] == index else 1 << 30)
                  for index in range(len(layers))]
         assert [(p[8], p[1], p[3]) for p in first] == [(FILL, 1, FILL)] * len(layers), first
+    if opts.get("switch"):
+        assert following is None, "the ended stream did not finish"
+        first = receivers[0].expected[0]
+        assert (first[8], first[1], first[3]) == (FILL, 1, FILL), first
     if opts.get("miscorrect"):
         assert sum(layer.miscorrected for layer in layers) >= 3, "too few miscorrected packets"
     if not opts.get("dp_reset"):

@@ -20,6 +20,7 @@ module tb_zk_rs;
   logic [7:0] pkt_data;
   zk_pkt_tag_t pkt_tag;
   logic [LAYERS-1:0] restart;
+  logic [LAYERS-1:0] switch_pulse;
   logic [LAYERS-1:0] locked;
   logic [LAYERS-1:0] corrected;
   logic [LAYERS-1:0] uncorrectable;
@@ -39,6 +40,7 @@ module tb_zk_rs;
       .o_pkt_data     (pkt_data),
       .o_pkt_tag      (pkt_tag),
       .i_restart      (restart),
+      .i_switch       (switch_pulse),
       .o_locked       (locked),
       .o_corrected    (corrected),
       .o_uncorrectable(uncorrectable),
@@ -271,6 +273,13 @@ module tb_zk_rs;
         restart[layer] = 1'b1;
         @(negedge clk);
         restart = '0;
+      end else if (kind == "W") begin
+        int layer;
+        // in-band: no wait for the output, bytes of the old stream follow the pulse
+        void'($sscanf(line, "W %d", layer));
+        switch_pulse[layer] = 1'b1;
+        @(negedge clk);
+        switch_pulse = '0;
       end else if (kind == "D" || kind == "X") begin
         has_dp_reset = 1'b1;
         if (kind == "D") data_path_reset();
@@ -424,6 +433,7 @@ module tb_zk_rs;
     byte_data = '0;
     byte_tag = '0;
     restart = '0;
+    switch_pulse = '0;
     tbus_req = '0;
     cycle = 0;
     segment = 0;
