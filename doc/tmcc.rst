@@ -53,6 +53,7 @@ port                        dir   type / width                   meaning
 ``o_switch_source``         out   2                              per epoch low bit, the source of the switch that
                                                                  opened that epoch (0 countdown, 1 commit)
 ``o_layer_restart``         out   ``LAYERS_MAX``                 pulse per layer, see `Switching`_
+``o_layer_switch``          out   ``LAYERS_MAX``                 pulse per layer, see `Switching`_
 ``o_frame_lock``            out   1                              ``STATUS.FRAME_LOCK``
 ``o_param_switch``          out   1                              pulse, ``IRQ_STATUS.PARAM_SWITCH``
 ``o_param_mismatch``        out   1                              pulse, ``IRQ_STATUS.PARAM_MISMATCH``
@@ -332,12 +333,22 @@ clear, which switches to the set in use with the new ``partial_rx``. The
 epoch changes, so every unit takes the choice from symbol 0 of the same
 frame.
 
-``o_layer_restart`` pulses with ``o_param_switch`` for every layer whose
-four fields or first segment (the sum of the segment counts of the layers
-before it) differ between the old and the new set. Layers B and C also
-restart when ``partial_rx`` falls, so their decoding starts afresh when
-partial reception ends. A switch into partial reception restarts nothing,
-so layer A streams on without loss. ``o_cfg_tmcc_code`` pulses with
+A layer changes at a switch when its four fields or its first segment (the
+sum of the segment counts of the layers before it) differ between the old and
+the new set. Each changed layer gets one pulse, in the cycle of
+``o_param_switch``, on one of two outputs:
+
+* ``o_layer_switch`` when the switch is a countdown switch or a commit made
+  at a frame boundary. The old stream of the layer ends at the frame boundary,
+  so the units after zk_tdi finish it before they take the new frame.
+* ``o_layer_restart`` when the switch is a queued current set (acquisition or
+  mismatch) or a commit made at once while ``o_frame_valid`` is low. The
+  layer's stream in flight is discarded.
+
+Layers B and C also get ``o_layer_restart`` (and not ``o_layer_switch``)
+when ``partial_rx`` falls, so their decoding starts afresh when partial
+reception ends. A switch into partial reception pulses neither output, so
+layer A streams on without loss. ``o_cfg_tmcc_code`` pulses with
 ``o_param_switch`` when a switch from the TMCC brings in a disabled layer.
 
 The switch is made when the closing item of index 203 has been detected,
@@ -377,7 +388,8 @@ and checks indices outside the table and a write while the datapath runs.
 
 After every symbol the testbench compares the lock, ``o_frame_valid``, the
 epoch, both published sets, the sources, ``o_info`` (current, next, countdown),
-the counts of switch, mismatch and code events and of restarts per layer, and
+the counts of switch, mismatch and code events and of restart and switch
+pulses per layer, and
 the last raw frame with the expected file. Every AC capture of a symbol that is
 not erased is compared bit for bit, with its symbol index. The expected file of
 every test is computed twice, by the generator's own symbol-level model and by
@@ -394,7 +406,8 @@ test                   contents
 acquire                lock from index 77 of a frame, the set acquired at the end
                        of the lock frame from two readings, raw frames
 countdown_switch       layer B from 16QAM 3/4 on 8 segments to 64QAM 7/8 on 12
-                       at the wrap after countdown 14 to 0, source countdown
+                       at the wrap after countdown 14 to 0, source countdown,
+                       ``o_layer_switch`` for B and C (moved), no restart
 last_frame_erased      impulse over symbols 22 to 25 of the 0000 frame
 last_frame_corrupt     countdown of the 0000 frame sent as 0100
 sync_impulse           impulse over symbols 3 to 14, lock kept
@@ -423,14 +436,19 @@ sync_tie (m)           tolerance 8 and hysteresis 1 while locked, sync words sen
                        then reacquisition at tolerance 2
 rst_mid (m)            ``i_rst_n`` in the middle of a symbol, reacquisition with
                        the table kept
+gi_loss                ``i_gi_lock`` low from index 100 of a locked frame to
+                       index 31 of the next, symbols still arriving with the
+                       next sync word among them and ten symbols missed: lock
+                       lost at the fall, no confirm on the sync word seen
+                       while low, lock again from later sync words, set in
+                       use and epoch kept
 =====================  ==========================================================
 
 The ``zk_tmcc_small`` bench (``python3 dv/run_tests.py zk_tmcc_small``) runs
 the same testbench on the small build with 24 AC carriers (the tests acquire,
 countdown_switch, countdown_unknown and rst_mid). Every test of both benches
-passes. The benches hold ``i_gi_lock`` high, and the ``lock_loss`` test of
-the ``zk_demod`` bench forces the frame timing, so the search held during a
-GI loss is not covered. The benches also do not cover a false sync candidate
+passes. Only ``gi_loss`` drives
+``i_gi_lock`` low. The benches do not cover a false sync candidate
 beside a lock, a sync search at tolerances other than 2 (``sync_tie`` raises the tolerance only
 while locked), a loss of lock by hysteresis above 1, the system and alarm
 outputs of ``o_info``, ``i_tm_valid`` held against a slow ready beyond random

@@ -121,6 +121,7 @@ module zk_demod
   zk_param_set_t    [             1:0]            param_sets_packed;
   logic             [             1:0]            switch_source;
   logic             [  LAYERS_MAX-1:0]            tmcc_restart;
+  logic             [  LAYERS_MAX-1:0]            tmcc_switch;
   logic                                           frame_lock;
   logic                                           param_switch;
   logic                                           param_mismatch;
@@ -407,6 +408,7 @@ module zk_demod
       .o_param_sets      (param_sets),
       .o_switch_source   (switch_source),
       .o_layer_restart   (tmcc_restart),
+      .o_layer_switch    (tmcc_switch),
       .o_frame_lock      (frame_lock),
       .o_param_switch    (param_switch),
       .o_param_mismatch  (param_mismatch),
@@ -603,7 +605,7 @@ module zk_demod
       .i_sp_lock      (sp_lock),
       .i_frame_valid  (frame_valid),
       .i_param_set    (param_sets[epoch[0]]),
-      .i_tmcc_restart (tmcc_restart),
+      .i_tmcc_restart (tmcc_restart | tmcc_switch),
       .i_overrun      (overrun),
       .i_segment_error(segment_error),
       .o_layer_restart(layer_restart),

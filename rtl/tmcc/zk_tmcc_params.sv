@@ -22,6 +22,7 @@ module zk_tmcc_params
     output zk_param_set_t                    o_param_sets    [2],
     output logic            [           1:0] o_switch_source,
     output logic            [LAYERS_MAX-1:0] o_layer_restart,
+    output logic            [LAYERS_MAX-1:0] o_layer_switch,
     output logic                             o_param_switch,
     output logic                             o_param_mismatch,
     output logic                             o_cfg_tmcc_code,
@@ -282,6 +283,7 @@ module zk_tmcc_params
   logic                 switched_r;
   logic                 switched_mismatch_r;
   logic                 switched_marks_r;
+  logic                 switched_planned_r;
   logic                 mismatch_nxt;
   logic                 marks_nxt;
   logic                 receive_partial;
@@ -329,11 +331,13 @@ module zk_tmcc_params
       switched_r          <= 1'b0;
       switched_mismatch_r <= 1'b0;
       switched_marks_r    <= 1'b0;
+      switched_planned_r  <= 1'b0;
     end else begin
       switched_r <= switch_now;
       if (switch_now) begin
         switched_mismatch_r <= mismatch_nxt;
         switched_marks_r    <= marks_nxt;
+        switched_planned_r  <= take_countdown || (take_commit && i_boundary);
       end
       if (i_commit) begin
         commit_pending_r <= 1'b1;
@@ -473,6 +477,7 @@ module zk_tmcc_params
 
   // events, one cycle after the switch
   logic          [LAYERS_MAX-1:0] restart_r;
+  logic          [LAYERS_MAX-1:0] layer_switch_r;
   logic                           switch_event_r;
   logic                           mismatch_event_r;
   logic                           code_event_r;
@@ -486,9 +491,22 @@ module zk_tmcc_params
   logic resumed;
   assign resumed = old_set.partial_rx && !new_set.partial_rx;
 
+  // a layer changed at a planned boundary switch flushes its old stream
+  logic [LAYERS_MAX-1:0] changed;
+  logic [LAYERS_MAX-1:0] afresh;
+
+  always_comb begin
+    for (int layer = 0; layer < LAYERS_MAX; layer++) begin
+      changed[layer] = (old_set.layer[layer] != new_set.layer[layer]) ||
+          (layer_start(old_set, layer) != layer_start(new_set, layer));
+      afresh[layer] = (layer != int'(LAYER_A)) && resumed;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       restart_r        <= '0;
+      layer_switch_r   <= '0;
       switch_event_r   <= 1'b0;
       mismatch_event_r <= 1'b0;
       code_event_r     <= 1'b0;
@@ -497,9 +515,10 @@ module zk_tmcc_params
       mismatch_event_r <= switched_r && switched_mismatch_r;
       code_event_r     <= switched_r && switched_marks_r;
       for (int layer = 0; layer < LAYERS_MAX; layer++) begin
-        restart_r[layer] <= switched_r && ((old_set.layer[layer] != new_set.layer[layer]) ||
-                                           (layer_start(old_set, layer) !=
-            layer_start(new_set, layer)) || (layer != int'(LAYER_A) && resumed));
+        restart_r[layer] <= switched_r && ((changed[layer] && !switched_planned_r) ||
+                                           afresh[layer]);
+        layer_switch_r[layer] <= switched_r && changed[layer] && switched_planned_r &&
+            !afresh[layer];
       end
     end
   end
@@ -509,6 +528,7 @@ module zk_tmcc_params
   assign o_param_sets[1] = published_r[1];
   assign o_switch_source = source_r;
   assign o_layer_restart = restart_r;
+  assign o_layer_switch = layer_switch_r;
   assign o_param_switch = switch_event_r;
   assign o_param_mismatch = mismatch_event_r;
   assign o_cfg_tmcc_code = code_event_r;
@@ -525,6 +545,7 @@ module zk_tmcc_params
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!rst_n) switched_r |=> !switched_r);
+  assert property (@(posedge i_clk) disable iff (!rst_n) (o_layer_restart & o_layer_switch) == '0);
   assert property (@(posedge i_clk) disable iff (!rst_n) i_parse |-> !parse_busy_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbus_rsp.ack |=> !o_tbus_rsp.ack);
   assert property (@(posedge i_clk) disable iff (!rst_n) $countones(

@@ -111,7 +111,8 @@ class Link:
                              lock=self.model.state == zktmcc.LOCK, epoch=self.model.epoch,
                              index=self.model.index, sent_ac=sent_ac,
                              info=self.model.info(), counts=dict(self.model.counts,
-                             restart=list(self.model.counts["restart"]))))
+                             restart=list(self.model.counts["restart"]),
+                             flush=list(self.model.counts["flush"]))))
 
     def commit(self, force):
         self.model.commit(force)
@@ -176,9 +177,11 @@ def countdown_cases():
         entry = at(log, 77, 18, 203)
         check(entry["info"]["current"] == normal(SET_2), f"countdown {name}: new set")
         check(link.model.source[0] == zktmcc.SOURCE_COUNTDOWN, f"countdown {name}: source")
-        # the acquisition restarted every layer once before
-        check(entry["counts"]["restart"] == [1, 2, 2], f"countdown {name}: restarts "
-              f"{entry['counts']['restart']}, B changed and C moved")
+        # the acquisition restarted every layer once before, and the countdown
+        # switch flushes B, which changed, and C, which moved
+        check(entry["counts"]["restart"] == [1, 1, 1] and entry["counts"]["flush"] == [0, 1, 1],
+              f"countdown {name}: restarts {entry['counts']['restart']}, flushes "
+              f"{entry['counts']['flush']}")
         check(log[-1]["counts"]["mismatch"] == 0, f"countdown {name}: no mismatch")
 
 

@@ -1492,8 +1492,8 @@ module tb_zk_demod;
       "main_qpsk12", "main_qpsk23_offsets", "main_qpsk12_first", "main_16qam34", "main_64qam78",
           "acquire_dqpsk13", "acquire_dqpsk_a", "throughput_64qam78":
       group = GROUP_MAIN;
-      "boundary_qpsk12", "boundary_qpsk23_offsets", "ts_stall_2ms", "ts_stall_drop",
-          "rst_three_layers", "dp_reset_three_layers", "lock_loss", "overrun":
+      "boundary_qpsk12", "boundary_qpsk23_offsets", "boundary_mode2", "ts_stall_2ms",
+          "ts_stall_drop", "rst_three_layers", "dp_reset_three_layers", "lock_loss", "overrun":
       group = GROUP_TOPA;
       "path_echo500", "path_handover", "path_echo813": group = GROUP_PATH;
       "small_main_mode1", "small_main_mode2", "small_main_mode3", "small_acquire_mode1":

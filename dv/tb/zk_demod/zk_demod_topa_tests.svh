@@ -507,7 +507,7 @@
 
   task automatic topa_test(input string name);
     case (name)
-      "boundary_qpsk12", "boundary_qpsk23_offsets": test_boundary();
+      "boundary_qpsk12", "boundary_qpsk23_offsets", "boundary_mode2": test_boundary();
       "ts_stall_2ms": test_ts_stall_2ms();
       "ts_stall_drop": test_ts_stall_drop();
       "rst_three_layers": test_rst_three_layers();

@@ -154,7 +154,7 @@ class Model:
         self.tolerance = tolerance
         self.hysteresis = hysteresis
         self.reset()
-        self.counts = [0, 0, 0, 0, 0, 0]
+        self.counts = [0] * 9
         self.raw = 0
         self.raw_count = 0
 
@@ -166,6 +166,7 @@ class Model:
         self.polarity = 0
         self.failures = 0
         self.forced_frame = 0
+        self.gi_lock = 1
         self.bits = [0] * FRAME
         self.complete = False
         self.readable = False
@@ -254,6 +255,8 @@ class Model:
                     self.state, self.failures = "search", 0
                 else:
                     self.failures += 1
+        if not self.gi_lock and not self.forced_frame:
+            self.state, self.failures, load = "search", 0, False
         if load:
             self.pilot_load = (seq, 16)
         tracked = self.forced_frame or self.state != "search"
@@ -285,6 +288,12 @@ class Model:
                 self.raw = sum(b << i for i, b in enumerate(self.bits))
                 self.raw_count += 1
             self.boundary()
+
+    def set_gi_lock(self, level):
+        self.gi_lock = level
+        if not level and not self.forced_frame:
+            self.state, self.failures = "search", 0
+            self.clear_readings()
 
     def decide(self):
         bits = self.bits
@@ -326,7 +335,7 @@ class Model:
                     self.queued = (current, current_marks)
                 self.current_candidate = current
 
-    def switch(self, new, source, partial_rx, mismatch, marks):
+    def switch(self, new, source, partial_rx, mismatch, marks, planned):
         old = self.published[self.epoch & 1]
         self.in_use = new
         self.epoch = (self.epoch + 1) % 16
@@ -339,10 +348,15 @@ class Model:
         self.counts[2] += int(bool(marks))
         old_starts, new_starts = starts(old), starts(published)
         resumed = old[2] == 1 and published[2] == 0
+        # a changed layer restarts, or flushes its old stream when the switch is a
+        # countdown or a commit made at a frame boundary
         for layer in range(3):
-            if (old[1][layer] != published[1][layer] or old_starts[layer] != new_starts[layer]
-                    or (layer > 0 and resumed)):
+            changed = old[1][layer] != published[1][layer] or old_starts[layer] != new_starts[layer]
+            afresh = layer > 0 and resumed
+            if afresh or (changed and not planned):
                 self.counts[3 + layer] += 1
+            elif changed:
+                self.counts[6 + layer] += 1
 
     def boundary(self):
         take_countdown = self.armed and self.next_known and not self.forced
@@ -350,26 +364,26 @@ class Model:
         if self.prediction == 0:
             self.prediction = 15
         if take_countdown:
-            self.switch(self.next, 0, self.partial_rx, False, self.next_marks)
+            self.switch(self.next, 0, self.partial_rx, False, self.next_marks, True)
             self.set_known = True
             self.queued = None
             self.current_candidate = None
         elif self.commit_pending is not None:
-            self.apply_commit()
+            self.apply_commit(True)
             self.queued = None
             self.current_candidate = None
         elif self.queued is not None and not self.forced:
             new, marks = self.queued
-            self.switch(new, 0, self.partial_rx, self.set_known, marks)
+            self.switch(new, 0, self.partial_rx, self.set_known, marks, False)
             self.set_known = True
             self.queued = None
             self.current_candidate = None
 
-    def apply_commit(self):
+    def apply_commit(self, planned):
         force = self.commit_pending
         self.commit_pending = None
         new = force["params"] if force["params_en"] else self.in_use
-        self.switch(new, 1, force["partial_rx"], False, 0)
+        self.switch(new, 1, force["partial_rx"], False, 0, planned)
         self.partial_rx = force["partial_rx"]
         if force["params_en"] or self.forced:
             self.set_known = False
@@ -381,7 +395,7 @@ class Model:
             self.pilot_force = force["frame_symbol"]
         self.commit_pending = force
         if not self.frame_valid():
-            self.apply_commit()
+            self.apply_commit(False)
             if not (self.forced_frame or self.state != "search"):
                 self.clear_readings()
 
@@ -403,7 +417,8 @@ def schedule(test):
     """Per-frame content: list of dicts, and stream options."""
     frames = []
     opts = {"start": 77, "impulses": set(), "commits": {}, "dp_reset": None, "rst": None,
-            "tuning": {}, "hysteresis": 4, "tolerance": 2, "ac_carriers": AC_CARRIERS}
+            "tuning": {}, "hysteresis": 4, "tolerance": 2, "ac_carriers": AC_CARRIERS,
+            "gi_lock": {}, "missed": set()}
     # the small build offers 24 AC bits, one segment's worth
     if test.startswith("small_"):
         test = test[len("small_"):]
@@ -455,6 +470,12 @@ def schedule(test):
         frames = [dict(cur=SET_1, nxt=SET_2, cd=cd) for cd in (15, 15, 4, 3, 2, 1, 0)]
         frames += [dict(cur=SET_2, nxt=SET_2, cd=15) for _ in range(2)]
         opts["impulses"] = {(number, 40) for number in range(2, 7)}
+    elif test == "gi_loss":
+        # GI lock low from frame 4 symbol 100 to frame 5 symbol 31 while symbols still
+        # arrive, the sync word of frame 5 among them, with ten symbols missed
+        frames = [dict(cur=SET_1, nxt=SET_1, cd=15) for _ in range(13)]
+        opts["gi_lock"] = {(4, 100): 0, (5, 31): 1}
+        opts["missed"] = {(4, s) for s in range(151, 161)}
     elif test == "sync_tie":
         # eight wrong sync bits give both words 8 errors, and the tie takes w0
         frames = [dict(cur=SET_1, nxt=SET_1, cd=15) for _ in range(11)]
@@ -486,6 +507,8 @@ def main():
     position = 0
     history = []
     places = []
+    gap_bit = 0
+    gap_ac = None
     for number, frame in enumerate(frames):
         bits = frame_bits(number % 2, frame["cur"], frame["nxt"], frame["cd"])
         if "cd_wire" in frame:
@@ -498,6 +521,20 @@ def main():
                 continue
             impulse = (number, index) in opts["impulses"]
             stream.send(bits[index], impulse)
+            # a missed symbol never reaches the unit, so the next one is detected
+            # against the symbol before the gap
+            ac_now = stream.symbols[-1]["ac"]
+            bit_now = bits[index] ^ gap_bit
+            if gap_ac is not None:
+                ac_now = [a ^ b for a, b in zip(ac_now, gap_ac)]
+            if (number, index) in opts["missed"]:
+                gap_bit, gap_ac = bit_now, ac_now
+                continue
+            gap_bit, gap_ac = 0, None
+            level = opts["gi_lock"].get((number, index))
+            if level is not None:
+                lines.append(f"L {level}")
+                model.set_gi_lock(level)
             values = stream.symbols[-1]["values"]
             lines.append(f"S {int(impulse)}")
             reset_here = (number, index) in (opts["dp_reset"], opts["rst"])
@@ -513,9 +550,9 @@ def main():
             prev_impulse = position > 0 and stream.symbols[-2]["impulse"]
             erased = first or impulse or prev_impulse or reset_here or (
                 position > 0 and lines_reset_prev(opts, number, index))
-            model.symbol(bits[index] if index else model_b0(stream), int(erased))
+            model.symbol(bit_now if index else model_b0(stream), int(erased))
             if not erased:
-                ac_bits = stream.symbols[-1]["ac"]
+                ac_bits = ac_now
                 expect.append(f"A {position} {len(ac_bits)} "
                               f"{sum(b << i for i, b in enumerate(ac_bits)):x}")
             expect.append(f"E {position} {model.expect()}")
@@ -557,7 +594,7 @@ def main():
     # tests added from the model's cases take their expectation from the model
     if args.test.removeprefix("small_") in MODEL_EXPECTED:
         expect = independent
-        history = [(number, index, bool(row[0]), row[2], [row[5] & 1, row[5] >> 1], row[9:15])
+        history = [(number, index, bool(row[0]), row[2], [row[5] & 1, row[5] >> 1], row[9:18])
                    for (number, index), row in zip(places, rows)]
     check_intent(args.test.removeprefix("small_"), history)
     (out / "expect.txt").write_text("\n".join(expect) + "\nX\n")
@@ -575,6 +612,9 @@ def check_intent(test, history):
         epochs = {(h[0], h[1]): h[3] for h in history}
         assert epochs[(18, 202)] == 1 and epochs[(18, 203)] == 2, "switch not at the wrap"
         assert final[4][0] == 0 and final[5][1] == 0
+        # the acquisition restarted every layer, and at the countdown switch B, which
+        # changed, and C, which moved, are flushed rather than restarted
+        assert final[5][3:9] == [1, 1, 1, 0, 1, 1], f"restarts and switches {final[5][3:9]}"
     if test == "sync_impulse":
         assert all(locked[first_lock:]), "lock lost"
     if test == "mismatch_one":
@@ -585,6 +625,15 @@ def check_intent(test, history):
         assert final[4] == [1, 1] and final[3] == 2
     if test == "reserved_code":
         assert final[5][2] == 1
+    if test == "gi_loss":
+        lock_at = {(h[0], h[1]): h[2] for h in history}
+        assert lock_at[(4, 99)] and not lock_at[(4, 100)], "lock kept through the GI loss"
+        relock = min(place for place, lock in lock_at.items() if lock and place > (4, 100))
+        # the sync word of frame 5 came while GI lock was low, so frame 6 cannot lock
+        assert relock[0] >= 7 and relock[1] == 16, f"lock again at {relock}"
+        assert all(lock for place, lock in lock_at.items() if place >= relock), "lock lost again"
+        epochs = {(h[0], h[1]): h[3] for h in history}
+        assert epochs[(4, 99)] == 1 and final[3] == 1, "the set in use was not kept"
     if test in ("dp_reset", "rst_mid"):
         assert not all(locked[first_lock:]) and locked[-1] and final[3] == 1
     epochs = {(h[0], h[1]): (h[3], h[5]) for h in history}

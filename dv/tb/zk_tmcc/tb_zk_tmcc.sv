@@ -12,6 +12,7 @@ module tb_zk_tmcc;
 
   logic rst_n;
   logic dp_rst_n;
+  logic gi_lock;
   logic tm_valid;
   logic tm_ready;
   zk_pilot_tm_t tm_item;
@@ -28,6 +29,7 @@ module tb_zk_tmcc;
   zk_param_set_t param_sets[2];
   logic [1:0] switch_source;
   logic [LAYERS_MAX-1:0] layer_restart;
+  logic [LAYERS_MAX-1:0] layer_switch;
   logic frame_lock;
   logic param_switch;
   logic param_mismatch;
@@ -46,7 +48,7 @@ module tb_zk_tmcc;
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_dp_rst_n        (dp_rst_n),
-      .i_gi_lock         (1'b1),
+      .i_gi_lock         (gi_lock),
       .i_tm_valid        (tm_valid),
       .o_tm_ready        (tm_ready),
       .i_tm_item         (tm_item),
@@ -63,6 +65,7 @@ module tb_zk_tmcc;
       .o_param_sets      (param_sets),
       .o_switch_source   (switch_source),
       .o_layer_restart   (layer_restart),
+      .o_layer_switch    (layer_switch),
       .o_frame_lock      (frame_lock),
       .o_param_switch    (param_switch),
       .o_param_mismatch  (param_mismatch),
@@ -99,6 +102,7 @@ module tb_zk_tmcc;
   int mismatches = 0;
   int code_events = 0;
   int restarts[3] = '{0, 0, 0};
+  int flushes[3] = '{0, 0, 0};
   int raw_count = 0;
   logic [TMCC_BITS-1:0] raw_last = '0;
   logic ac_seen = 1'b0;
@@ -117,8 +121,10 @@ module tb_zk_tmcc;
       if (cfg_tmcc_code) code_events <= code_events + 1;
       for (int layer = 0; layer < 3; layer++) begin
         if (layer_restart[layer]) restarts[layer] <= restarts[layer] + 1;
+        if (layer_switch[layer]) flushes[layer] <= flushes[layer] + 1;
       end
-      if ((layer_restart != '0 || param_mismatch || cfg_tmcc_code) && !param_switch) begin
+      if ((layer_restart != '0 || layer_switch != '0 || param_mismatch || cfg_tmcc_code) &&
+          !param_switch) begin
         $fatal(1, "restart or event pulse without a switch");
       end
       if (tmcc_frame_valid) begin
@@ -217,7 +223,7 @@ module tb_zk_tmcc;
     string kind;
     int got_position;
     int lock, valid, exp_epoch, source, countdown;
-    int counts[6];
+    int counts[9];
     int exp_raw_count;
     logic [63:0] pub0, pub1, current, next_set;
     logic [TMCC_BITS-1:0] raw;
@@ -237,7 +243,7 @@ module tb_zk_tmcc;
       end else if (kind == "E") begin
         void'($fscanf(
             expect_file,
-            "%d %d %d %d %h %h %d %h %h %d %d %d %d %d %d %d %d %h",
+            "%d %d %d %d %h %h %d %h %h %d %d %d %d %d %d %d %d %d %d %d %h",
             got_position,
             lock,
             valid,
@@ -254,6 +260,9 @@ module tb_zk_tmcc;
             counts[3],
             counts[4],
             counts[5],
+            counts[6],
+            counts[7],
+            counts[8],
             exp_raw_count,
             raw
         ));
@@ -273,9 +282,11 @@ module tb_zk_tmcc;
                  position, info.current, info.next, info.countdown, current, next_set, countdown);
         end
         if (switches != counts[0] || mismatches != counts[1] || code_events != counts[2] ||
-            restarts[0] != counts[3] || restarts[1] != counts[4] || restarts[2] != counts[5]) begin
-          $fatal(1, "symbol %0d: events %0d %0d %0d restarts %0d %0d %0d, expected %p", position,
-                 switches, mismatches, code_events, restarts[0], restarts[1], restarts[2], counts);
+            restarts[0] != counts[3] || restarts[1] != counts[4] || restarts[2] != counts[5] ||
+            flushes[0] != counts[6] || flushes[1] != counts[7] || flushes[2] != counts[8]) begin
+          $fatal(1, "symbol %0d: events %0d %0d %0d restarts %0d %0d %0d switches %0d %0d %0d, expected %p",
+                 position, switches, mismatches, code_events, restarts[0], restarts[1],
+                 restarts[2], flushes[0], flushes[1], flushes[2], counts);
         end
         if (raw_count != exp_raw_count || (raw_count > 0 && raw_last !== raw)) begin
           $fatal(1, "symbol %0d: raw frames %0d last %h, expected %0d %h", position, raw_count,
@@ -302,6 +313,7 @@ module tb_zk_tmcc;
 
     rst_n = 1'b0;
     dp_rst_n = 1'b0;
+    gi_lock = 1'b1;
     tm_valid = 1'b0;
     tm_item = '0;
     force_set = '0;
@@ -415,6 +427,10 @@ module tb_zk_tmcc;
         pilot_index = '0;
         force_seen = 1'b0;
         load_seen = 1'b0;
+      end else if (kind == "L") begin
+        void'($fscanf(items, "%d", data));
+        gi_lock <= 1'(data);
+        repeat (2) @(posedge clk);
       end else if (kind == "U") begin
         void'($fscanf(items, "%d %d", data, index));
         sync_tolerance = 4'(data);

@@ -284,7 +284,8 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_
     llr_writer = Writer(out, "llr.txt", "layer step frame_start epoch g1 g2 defined")
     steps = [[] for _ in range(3)]
     frame_list = []
-    tdi_frames = []
+    # frame numbers of each layer's frame starts out of zk_tdi
+    tdi_frames = [[] for _ in range(4)]
     defined_run = {}
     reports = []
 
@@ -302,7 +303,8 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_
             tdi_writer.row(tag["symbol"], tag["carrier"], btag["layer"], int(btag["frame_start"]),
                            btag["epoch"], int(btag["valid"]), *map(cell_text, shown))
             if btag["frame_start"]:
-                tdi_frames.append(frame_list[len(tdi_frames)])
+                started = tdi_frames[btag["layer"]]
+                started.append(frame_list[len(started)])
             # an undefined cell enters the demapper as an erasure and stays marked
             known = ti is not None and tcsi is not None and tdef
             # a step takes bits of cells up to the longest bit delay back, so it is
@@ -313,7 +315,7 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_
                     btag["layer"], btag["frame_start"], btag["epoch"], btag["valid"],
                     ti if known else 0, tq if known else 0, tcsi if known else 0):
                 span = run >= BIT_SPAN
-                steps[layer].append((g1, g2, fs, epoch, span, tdi_frames[-1] if fs else None))
+                steps[layer].append((g1, g2, fs, epoch, span, tdi_frames[layer][-1] if fs else None))
                 llr_writer.row(layer, len(steps[layer]) - 1, int(fs), epoch, g1, g2, int(span))
 
     def window_done(s, impulse, move):

@@ -98,10 +98,11 @@ class Tmcc:
         self.ac_bits = ac_bits
         self.force_set = dict(frame_en=0, frame_symbol=0, params_en=0, params=EMPTY_SET,
                               partial_rx=0)
-        self.counts = dict(switch=0, mismatch=0, code=0, restart=[0, 0, 0])
+        self.counts = dict(switch=0, mismatch=0, code=0, restart=[0, 0, 0], flush=[0, 0, 0])
         self.raw_count = 0
         self.raw = 0
         self.ram = [None] * ram_words
+        self.gi_lock = True
         self.dp_reset()
 
     # resets
@@ -245,9 +246,21 @@ class Tmcc:
                     if self.failures >= self.hysteresis:
                         # the search starts with the next symbol
                         self.state, self.failures = SEARCH, 0
+        # the search is held while zk_sync is unlocked
+        if not self.gi_lock and not self.force_set["frame_en"]:
+            self.state, self.failures, load = SEARCH, 0, None
         if was_tracked and not self.tracked():
             self.restart_readings()
         return load
+
+    def set_gi_lock(self, level):
+        """``i_gi_lock``; a fall holds the search at once."""
+        self.gi_lock = bool(level)
+        if not self.gi_lock and not self.force_set["frame_en"]:
+            was_tracked = self.tracked()
+            self.state, self.failures = SEARCH, 0
+            if was_tracked:
+                self.restart_readings()
 
     # parsing
 
@@ -328,7 +341,7 @@ class Tmcc:
 
     # switching
 
-    def _switch(self, new_set, marks, source, mismatch, tmcc):
+    def _switch(self, new_set, marks, source, mismatch, tmcc, planned):
         old = self.published[self.epoch & 1]
         self.in_use = new_set
         self.in_use_marks = marks
@@ -344,17 +357,25 @@ class Tmcc:
         old_first, new_first = first_segments(old), first_segments(published)
         # B and C start afresh when partial reception ends
         resumed = len(old) > 2 and old[2] == 1 and published[2] == 0
+        # a changed layer is flushed (o_layer_switch) at a countdown switch or a
+        # commit made at a frame boundary, and restarted otherwise
         restarts = []
+        flushes = []
         for layer in range(3):
-            if (old[1][layer] != published[1][layer] or old_first[layer] != new_first[layer]
-                    or (layer > 0 and resumed)):
+            changed = old[1][layer] != published[1][layer] or old_first[layer] != new_first[layer]
+            afresh = layer > 0 and resumed
+            if afresh or (changed and not planned):
                 self.counts["restart"][layer] += 1
                 restarts.append(layer)
+            elif changed:
+                self.counts["flush"][layer] += 1
+                flushes.append(layer)
         self.queued = None
         self.current_candidate = None
-        return dict(source=source, set=published, restarts=restarts, mismatch=mismatch)
+        return dict(source=source, set=published, restarts=restarts, flushes=flushes,
+                    mismatch=mismatch)
 
-    def _apply_commit(self):
+    def _apply_commit(self, planned):
         force = self.pending_commit
         self.pending_commit = None
         if force["params_en"]:
@@ -365,7 +386,7 @@ class Tmcc:
                 # handed back to the TMCC, which acquires it as at start
                 self.set_known = False
         self.forced_params = bool(force["params_en"])
-        return self._switch(new_set, 0, SOURCE_COMMIT, False, False)
+        return self._switch(new_set, 0, SOURCE_COMMIT, False, False, planned)
 
     def _boundary(self):
         armed = self.armed
@@ -376,14 +397,14 @@ class Tmcc:
         # the chapter puts no known-set condition on a countdown switch
         if armed and self.next_confirmed and not self.forced_params:
             self.set_known = True
-            return self._switch(self.next, self.next_marks, SOURCE_COUNTDOWN, False, True)
+            return self._switch(self.next, self.next_marks, SOURCE_COUNTDOWN, False, True, True)
         if self.pending_commit is not None:
-            return self._apply_commit()
+            return self._apply_commit(True)
         if self.queued is not None and not self.forced_params:
             new_set, marks = self.queued
             mismatch = self.set_known
             self.set_known = True
-            return self._switch(new_set, marks, SOURCE_COUNTDOWN, mismatch, True)
+            return self._switch(new_set, marks, SOURCE_COUNTDOWN, mismatch, True, False)
         return None
 
     def commit(self, force):
@@ -396,7 +417,7 @@ class Tmcc:
         self.pending_commit = dict(force)
         result = None
         if not self.frame_valid():
-            result = self._apply_commit()
+            result = self._apply_commit(False)
         if was_tracked and not self.tracked():
             self.restart_readings()
         return result
@@ -505,6 +526,8 @@ def replay_bench(folder):
             seq = 0
             pilot.update(force=None, load=None, index=0)
             symbol = 0
+        elif kind == "L":
+            model.set_gi_lock(int(fields[1]))
         elif kind == "U":
             model.tolerance = int(fields[1])
             model.hysteresis = int(fields[2]) or 1
@@ -526,7 +549,7 @@ def replay_bench(folder):
                          model.source[0] | (model.source[1] << 1), f"{pack(info['current']):x}",
                          f"{pack(info['next']):x}", info["countdown"], counts["switch"],
                          counts["mismatch"], counts["code"], *counts["restart"],
-                         model.raw_count, f"{model.raw:x}"])
+                         *counts["flush"], model.raw_count, f"{model.raw:x}"])
         elif kind == "K":
             frame_en, frame_symbol, params_en = (int(v) for v in fields[1:4])
             force = dict(frame_en=frame_en, frame_symbol=frame_symbol, params_en=params_en,
