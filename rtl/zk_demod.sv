@@ -121,7 +121,10 @@ module zk_demod
   zk_param_set_t    [             1:0]            param_sets_packed;
   logic             [             1:0]            switch_source;
   logic             [  LAYERS_MAX-1:0]            tmcc_restart;
+  // zk_tmcc counts three layers, the small build decodes layer A only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic             [  LAYERS_MAX-1:0]            tmcc_switch;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                           frame_lock;
   logic                                           param_switch;
   logic                                           param_mismatch;
@@ -534,6 +537,7 @@ module zk_demod
       .i_llr_data  (llr_data),
       .i_llr_tag   (llr_tag),
       .i_restart   (layer_restart[LAYERS-1:0]),
+      .i_switch    (tmcc_switch[LAYERS-1:0]),
       .o_byte_valid(byte_valid),
       .i_byte_ready(byte_ready),
       .o_byte_data (byte_data),
@@ -555,6 +559,7 @@ module zk_demod
       .o_pkt_data     (pkt_data),
       .o_pkt_tag      (pkt_tag),
       .i_restart      (layer_restart[LAYERS-1:0]),
+      .i_switch       (tmcc_switch[LAYERS-1:0]),
       .o_locked       (rs_locked),
       .o_corrected    (rs_corrected),
       .o_uncorrectable(rs_uncorrectable),
@@ -605,7 +610,7 @@ module zk_demod
       .i_sp_lock      (sp_lock),
       .i_frame_valid  (frame_valid),
       .i_param_set    (param_sets[epoch[0]]),
-      .i_tmcc_restart (tmcc_restart | tmcc_switch),
+      .i_tmcc_restart (tmcc_restart),
       .i_overrun      (overrun),
       .i_segment_error(segment_error),
       .o_layer_restart(layer_restart),
