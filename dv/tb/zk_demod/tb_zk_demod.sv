@@ -232,6 +232,14 @@ module tb_zk_demod;
         $display("scoreboard: output packet %0d is packet %0d of the model's frame", out_index, k);
         return;
       end
+    // zk_rs delivers the first frame of a start from its packet 11, so an error-free packet of
+    // an earlier frame of the model may come first, in its own slot
+    foreach (known[k])
+      if (same(got, known[k]) && k % slots == slot) begin
+        $display("scoreboard: output packet %0d is packet %0d of the model's frame %0d, before the compared frame",
+                 out_index, k % slots, known_first_frame + k / slots);
+        return;
+      end
     report_mismatch(slot, got, expected[slot]);
     $fatal(1, "scoreboard: error-free data packet %0d (slot %0d) is no packet of the model's frame",
            out_index, slot);
