@@ -137,6 +137,28 @@ differs from its copy, so every unit applies a new set from symbol 0 of the
 same frame whatever its latency. At most one switch happens per frame, and no
 unit is a frame behind zk_tmcc, so two published sets are enough.
 
+Layer restarts
+--------------
+
+A layer is restarted when its data can no longer be trusted: on a loss of
+lock, a dropped FFT symbol, a parameter mismatch switch of zk_tmcc, and for B
+and C when partial reception ends. The restart pulse reaches zk_tdi,
+zk_demap, zk_vit and zk_rs in the same cycle, and each drops what it holds of
+the layer, so the layer starts again from its next frame start with the
+refill of its delay lines.
+
+A planned switch (the countdown, or a commit taken at a frame boundary) must
+lose nothing of the frame before it, whose last symbols are still in zk_chest
+and zk_fdi when zk_tmcc switches. It is therefore made in-band at the layer's
+first frame start of the new epoch. There zk_tdi restarts the segments whose
+layer changed (doc/tdi.rst), and zk_demap starts the layer again when its
+modulation or rate changed (doc/demap.rst). zk_vit and zk_rs, which hold no parameters, get a switch
+pulse from zk_tmcc for each changed layer, which ends the layer's stream at
+its next frame start. zk_vit decodes the ended stream to its last byte
+(doc/vit.rst), zk_rs delivers the frame's last codeword and then hunts on
+the new stream (doc/rs.rst), and the new parameters apply from that frame
+start on.
+
 Table bus
 ---------
 
