@@ -235,7 +235,7 @@ tail       the decoded part's end + 1 to min(1024·n + 1087, L - 1)
 
 Traceback starts from the best state after step min(1024·n + 1087, L - 1).
 The ended stream delivers bytes 0 to floor(L / 8) - 1, and the bits of its
-last L mod 8 steps are dropped. A multiplex frame holds whole packets, so a
+last L mod 8 steps are dropped, with a frame start on one of them. A multiplex frame holds whole packets, so a
 stream that ends at a frame boundary loses nothing. The new stream's blocks
 wait until the ended stream's last block has run, and its steps share the
 ring's 4,096 places with the ended stream's.

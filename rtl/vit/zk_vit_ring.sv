@@ -54,7 +54,6 @@ module zk_vit_ring
   zk_frame_t                              mark_frame_r;
 
   logic             [VIT_RING_ADDR_W-1:0] mark_offset;
-  logic             [VIT_RING_ADDR_W-1:0] decoded_end;
   logic                                   mark_in_block;
   logic             [    VIT_COUNT_W-1:0] span;
   logic             [    VIT_COUNT_W-1:0] ahead;
@@ -82,10 +81,11 @@ module zk_vit_ring
 
   assign last_byte = (ahead >= DECODED_STEPS) ? LAST_BYTE : VIT_BYTE_IDX_W'(ahead[VIT_COUNT_W-1:3] - 1'b1);
 
-  // frame start inside the decoded part of the next block
+  // frame start inside the decoded part of the next block; the only one past an ended stream
+  // is the new stream's step 0
   assign mark_offset = mark_addr_r - decode_r;
-  assign decoded_end = {(VIT_RING_ADDR_W - 3)'(last_byte) + 1'b1, 3'b000};
-  assign mark_in_block = mark_pending_r && (mark_offset < decoded_end);
+  assign mark_in_block = mark_pending_r && (mark_offset < DECODED) &&
+      !(ending_r && mark_addr_r == end_addr_r);
 
   always_comb begin
     o_launch_block.layer      = LAYER_A;
