@@ -15,12 +15,10 @@ sanity: smtbmc bitwuzla
 [script]
 read_slang -D FORMAL zk_build_small_pkg.sv zk_pkg.sv zk_vit_pkg.sv zk_vit_trace.sv --top zk_vit_trace
 copy zk_vit_trace zk_vit_trace_mutant
-select -assert-count 1 zk_vit_trace_mutant/t:$logic_and zk_vit_trace_mutant/a:src=*zk_vit_trace.sv:134.9-134.38* %i
-chtype -set $logic_or zk_vit_trace_mutant/t:$logic_and zk_vit_trace_mutant/a:src=*zk_vit_trace.sv:134.9-134.38* %i
+select -assert-count 1 zk_vit_trace_mutant/t:$logic_and zk_vit_trace_mutant/a:src=*zk_vit_trace.sv:137.9-137.38* %i
+chtype -set $logic_or zk_vit_trace_mutant/t:$logic_and zk_vit_trace_mutant/a:src=*zk_vit_trace.sv:137.9-137.38* %i
 prove: read_slang -D FORMAL zk_build_small_pkg.sv zk_pkg.sv zk_vit_pkg.sv zk_vit_trace.sv m07_harness.sv --top m07_harness --blackboxed-module zk_vit_trace
 sanity: read_slang -D FORMAL -D M07_SANITY zk_build_small_pkg.sv zk_pkg.sv zk_vit_pkg.sv zk_vit_trace.sv m07_harness.sv --top m07_harness --blackboxed-module zk_vit_trace
-# the black-boxed cells carry the localparams as parameters
-setparam -unset LAST_ADDR -unset DECODED m07_harness/u_gold m07_harness/u_mutant
 chtype -set zk_vit_trace_mutant m07_harness/u_mutant
 hierarchy -check -top m07_harness
 flatten

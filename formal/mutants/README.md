@@ -12,7 +12,7 @@ copies with shared inputs.
 
 | file | row | result |
 |---|---|---|
-| `m07.sby` | M07, `rtl/vit/zk_vit_trace.sv` line 134, `&&` to `\|\|` | `prove` passes (abc pdr, unbounded), `sanity` fails as expected |
+| `m07.sby` | M07, `rtl/vit/zk_vit_trace.sv` line 137, `&&` to `\|\|` | `prove` passes (abc pdr, unbounded) for whole blocks (last survivor address 1,087, last byte 127), `sanity` fails as expected |
 
 For M07 the harness assumes what zk_vit guarantees: `i_start` is high only
 while `o_idle` is high, because `trace_start` in `zk_vit.sv` includes
