@@ -121,6 +121,10 @@ module zk_demod
   zk_param_set_t    [             1:0]            param_sets_packed;
   logic             [             1:0]            switch_source;
   logic             [  LAYERS_MAX-1:0]            tmcc_restart;
+  // zk_tmcc counts three layers, the small build decodes layer A only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic             [  LAYERS_MAX-1:0]            tmcc_switch;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                           frame_lock;
   logic                                           param_switch;
   logic                                           param_mismatch;
@@ -407,6 +411,7 @@ module zk_demod
       .o_param_sets      (param_sets),
       .o_switch_source   (switch_source),
       .o_layer_restart   (tmcc_restart),
+      .o_layer_switch    (tmcc_switch),
       .o_frame_lock      (frame_lock),
       .o_param_switch    (param_switch),
       .o_param_mismatch  (param_mismatch),
@@ -532,6 +537,7 @@ module zk_demod
       .i_llr_data  (llr_data),
       .i_llr_tag   (llr_tag),
       .i_restart   (layer_restart[LAYERS-1:0]),
+      .i_switch    (tmcc_switch[LAYERS-1:0]),
       .o_byte_valid(byte_valid),
       .i_byte_ready(byte_ready),
       .o_byte_data (byte_data),
@@ -553,6 +559,7 @@ module zk_demod
       .o_pkt_data     (pkt_data),
       .o_pkt_tag      (pkt_tag),
       .i_restart      (layer_restart[LAYERS-1:0]),
+      .i_switch       (tmcc_switch[LAYERS-1:0]),
       .o_locked       (rs_locked),
       .o_corrected    (rs_corrected),
       .o_uncorrectable(rs_uncorrectable),

@@ -250,6 +250,14 @@ module tb_zk_demod;
         $display("scoreboard: output packet %0d is packet %0d of the model's frame", out_index, k);
         return;
       end
+    // zk_rs delivers the first frame of a start from its packet 11, so an error-free packet of
+    // an earlier frame of the model may come first, in its own slot
+    foreach (known[k])
+      if (same(got, known[k]) && k % slots == slot) begin
+        $display("scoreboard: output packet %0d is packet %0d of the model's frame %0d, before the compared frame",
+                 out_index, k % slots, known_first_frame + k / slots);
+        return;
+      end
     report_mismatch(slot, got, expected[slot]);
     $fatal(1, "scoreboard: error-free data packet %0d (slot %0d) is no packet of the model's frame",
            out_index, slot);
@@ -1516,8 +1524,8 @@ module tb_zk_demod;
       "main_qpsk12", "main_qpsk23_offsets", "main_qpsk12_first", "main_16qam34", "main_64qam78",
           "acquire_dqpsk13", "acquire_dqpsk_a", "throughput_64qam78":
       group = GROUP_MAIN;
-      "boundary_qpsk12", "boundary_qpsk23_offsets", "ts_stall_2ms", "ts_stall_drop",
-          "rst_three_layers", "dp_reset_three_layers", "lock_loss", "overrun":
+      "boundary_qpsk12", "boundary_qpsk23_offsets", "boundary_mode2", "ts_stall_2ms",
+          "ts_stall_drop", "rst_three_layers", "dp_reset_three_layers", "lock_loss", "overrun":
       group = GROUP_TOPA;
       "path_echo500", "path_handover", "path_echo813": group = GROUP_PATH;
       "small_main_mode1", "small_main_mode2", "small_main_mode3", "small_acquire_mode1":

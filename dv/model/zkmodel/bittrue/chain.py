@@ -286,7 +286,8 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_
     llr_writer = Writer(out, "llr.txt", "layer step frame_start epoch g1 g2 defined")
     steps = [[] for _ in range(3)]
     frame_list = []
-    tdi_frames = {}
+    # frame numbers of each layer's frame starts out of zk_tdi
+    tdi_frames = [[] for _ in range(4)]
     defined_run = {}
     reports = []
 
@@ -304,8 +305,8 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_
             tdi_writer.row(tag["symbol"], tag["carrier"], btag["layer"], int(btag["frame_start"]),
                            btag["epoch"], int(btag["valid"]), *map(cell_text, shown))
             if btag["frame_start"]:
-                frames_seen = tdi_frames.setdefault(btag["layer"], [])
-                frames_seen.append(frame_list[len(frames_seen)])
+                started = tdi_frames[btag["layer"]]
+                started.append(frame_list[len(started)])
             # an undefined cell enters the demapper as an erasure and stays marked
             known = ti is not None and tcsi is not None and tdef
             # a step takes bits of cells up to the longest bit delay back, so it is
