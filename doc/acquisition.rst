@@ -37,6 +37,10 @@ partial reception or on the small build) clears the SP requirement. Its timing
 and window position are then tracked from the GI correlation and the CP, TMCC
 and AC carriers, and a loss of SP lock is not a loss of lock. In the same way,
 pruning to a differential center segment does not drop SP lock into a restart.
+Only a fall of the SP lock while it is required is a loss. An SP lock that
+becomes required while it is low, as when partial reception on a
+differential center segment ends, restarts nothing, so layer A streams on
+and B and C start with the switch as usual.
 
 Loss of lock
 ------------

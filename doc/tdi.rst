@@ -190,7 +190,7 @@ with ``frame_start`` whose epoch or mode differs from the loaded one. The load
 waits until the pipeline is empty, copies ``i_param_sets[epoch[0]]`` and
 ``i_mode``, and takes three cycles before the cell is issued. A segment is
 active when it is assigned to a layer whose modulation is not ``MOD_NONE``
-and, with the partial-reception flag set, only when that layer is A. Layers
+and, with the receive choice ``partial_rx`` set, only when that layer is A. Layers
 take consecutive segments from segment 0 in the order A, B, C. The partial flag
 is not part of a segment's comparison, so layer A streams on through a switch
 into partial reception.

@@ -33,7 +33,7 @@ module zk_demod_control
   logic                  locked;
   logic                  gi_lock_r;
   logic                  offset_lock_r;
-  logic                  sp_held_r;
+  logic                  sp_lock_r;
   logic                  frame_valid_r;
   logic                  lock_loss;
   logic                  restart_r;
@@ -51,7 +51,8 @@ module zk_demod_control
     end
   end
 
-  assign sp_required = i_param_set.partial_rx ? coherent[LAYER_A] : |coherent;
+  // the small build receives segment 0 alone, which carries layer A
+  assign sp_required = (SMALL_BUILD || i_param_set.partial_rx) ? coherent[LAYER_A] : |coherent;
   assign sp_held = i_sp_lock || !sp_required;
   assign locked = i_gi_lock && i_offset_lock && sp_held && i_frame_valid;
 
@@ -60,18 +61,20 @@ module zk_demod_control
     if (!dp_rst_n) begin
       gi_lock_r     <= 1'b0;
       offset_lock_r <= 1'b0;
-      sp_held_r     <= 1'b0;
+      sp_lock_r     <= 1'b0;
       frame_valid_r <= 1'b0;
     end else begin
       gi_lock_r     <= i_gi_lock;
       offset_lock_r <= i_offset_lock;
-      sp_held_r     <= sp_held;
+      sp_lock_r     <= i_sp_lock;
       frame_valid_r <= i_frame_valid;
     end
   end
 
+  // an sp lock that becomes required while low (leaving partial reception on a
+  // differential segment) is not a loss, so layer a streams on
   assign lock_loss = (gi_lock_r && !i_gi_lock) || (offset_lock_r && !i_offset_lock)
-      || (sp_held_r && !sp_held) || (frame_valid_r && !i_frame_valid);
+      || (sp_required && sp_lock_r && !i_sp_lock) || (frame_valid_r && !i_frame_valid);
 
   // a lost lock or a dropped symbol restarts every layer
   always_ff @(posedge i_clk) begin
