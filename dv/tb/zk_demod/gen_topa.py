@@ -17,7 +17,7 @@ UNUSED_LAYER = 0x77
 TESTS = {
     "boundary_qpsk12": ("mode1_qpsk12_awgn", 180, 250),
     "boundary_qpsk23_offsets": ("mode1_qpsk23_offsets", 180, 250),
-    "boundary_mode2": ("mode2_three_layers_ti", 186, 90),
+    "boundary_mode2": ("mode2_three_layers_ti", 186, 260),
     "ts_stall_2ms": ("mode1_qpsk12_awgn", 180, 460),
     "ts_stall_drop": ("mode1_qpsk78", 180, 720),
     "rst_three_layers": ("mode1_three_layers_qpsk", 180, 720),

@@ -609,6 +609,8 @@
   endtask
 
   task automatic test_hier();
+    // with +boundary_dump the unit boundaries are logged as in the boundary tests
+    if ($test$plusargs("boundary_dump")) boundary_open();
     hier_read();
     hier_check = 1'b1;
     vit_watch  = 1'b1;
