@@ -11,8 +11,8 @@ HERE = pathlib.Path(__file__).resolve().parent
 MOD_TESTS = {
     "main_16qam34": ("mode1_16qam34_awgn", 180, 460),
     "main_64qam78": ("mode1_64qam78_awgn", 180, 460),
-    "acquire_dqpsk13": ("mode1_dqpsk13_awgn", 180, 720),
-    "acquire_dqpsk_a": ("mode1_dqpsk_a_qpsk_b", 180, 720),
+    "acquire_dqpsk13": ("mode1_dqpsk13_awgn", 180, 850),
+    "acquire_dqpsk_a": ("mode1_dqpsk_a_qpsk_b", 180, 850),
     "throughput_64qam78": ("mode1_64qam78_gi32_nominal", 180, 460),
 }
 
