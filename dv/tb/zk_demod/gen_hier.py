@@ -12,7 +12,7 @@ MODEL = ROOT / "dv" / "model"
 CASES = ROOT / "dv" / "tests" / "cases"
 sys.path.insert(0, str(MODEL))
 
-from zkmodel import transmitter  # noqa: E402
+from zkmodel import params, transmitter  # noqa: E402
 
 # case, first symbol and symbols of the run, the first multiplex frame taken
 # into the expected TS, the frames in it, and options:
@@ -178,16 +178,21 @@ def generate(test, out, helpers):
             if partial_from is not None and user in (1, 2) and f >= partial_from - 1:
                 care[-1] = 2 if f >= partial_from else 0
 
-    # the frame before the first whole one, which zk_rs delivers from its
-    # deinterleaver fill on, with every packet free
-    if frames[0] > 0:
-        sent = transmitter.multiplex_frame(case.get("seed", 1), maps[0], frames[0] - 1)
-        prefix = []
+    # the frames before the first whole one, with every packet free: zk_rs
+    # delivers the frame before it from its deinterleaver fill on, and a layer
+    # that the transmitter holds back by whole frames to match the longest time
+    # interleave (a lag of up to that many frames) delivers older frames still
+    lag = max(params.ti_frames(case["mode"], layer.get("interleave", 0))
+              for layer in case["layers"])
+    prefix_frames = [f for f in range(frames[0] - 1 - lag, frames[0]) if frames[0] > 0]
+    prefix = []
+    for f in prefix_frames:
+        sent = transmitter.multiplex_frame(case.get("seed", 1), maps[0], f)
         for pkt, user in zip(sent, maps[0]):
             prefix += [f"{b:02x} {user:x} {int(k == 187):x}" for k, b in enumerate(pkt)]
-        ts = prefix + ts
-        care = [0] * slots + care
-        listed = [frames[0] - 1] + listed
+    ts = prefix + ts
+    care = [0] * (slots * len(prefix_frames)) + care
+    listed = prefix_frames + listed
     (out / "hier.ts").write_text("\n".join(ts) + "\n")
     (out / "hier_care.txt").write_text("".join(f"{c}\n" for c in care))
     # the first data packet of the first frame taken must be the output's

@@ -126,6 +126,8 @@ module tb_zk_demod;
   longint    out_first_sample = -1;
   longint    out_first_cycle = -1;
   int        aligned_at = -1;
+  // set once aligned; the offset is negative when the model's frames start later
+  bit        aligned = 1'b0;
   int        compared = 0;
   int        first_data_packet = -1;
   int count_null = 0, count_late = 0, count_data = 0, count_error = 0;
@@ -192,6 +194,7 @@ module tb_zk_demod;
   // the whole frame from its slot 0
   task automatic align_frame(input expected_t got, input longint at_cycle);
     aligned_at = out_index - first_expected_data;
+    aligned = 1'b1;
     // listed and failed at the end, so the order of the rest is still compared
     if (aligned_at % slots != 0) begin
       $display("scoreboard: the compared frame starts at slot %0d of an output frame, not slot 0",
@@ -226,6 +229,7 @@ module tb_zk_demod;
         if (k % slots != slot)
           $fatal(1, "scoreboard: packet %0d of the model's frame left in slot %0d", k, slot);
         aligned_at = out_index - k;
+        aligned = 1'b1;
         compared = k + 1;
         compare_first = k;
         if (compare_limit != 0) compare_limit += k;
@@ -327,7 +331,7 @@ module tb_zk_demod;
 
     // in-order comparison with the model
     if (content_check && !compare_done) begin
-      if (aligned_at < 0) begin
+      if (!aligned) begin
         history.push_back(got);
         if (history.size() > slots) void'(history.pop_front());
         if (compare_any) align_any(got);
@@ -340,7 +344,7 @@ module tb_zk_demod;
         end
         compared++;
       end
-      if (aligned_at >= 0 && (compared == expected.size() || compared == compare_limit)) begin
+      if (aligned && (compared == expected.size() || compared == compare_limit)) begin
         compare_done = 1'b1;
         $display("scoreboard: packets %0d to %0d of the frame equal to the model", compare_first,
                  compared - 1);
