@@ -340,7 +340,8 @@ the new set. Each changed layer gets one pulse, in the cycle of
 
 * ``o_layer_switch`` when the switch is a countdown switch or a commit made
   at a frame boundary. The old stream of the layer ends at the frame boundary,
-  so the units after zk_tdi finish it before they take the new frame.
+  so zk_vit and zk_rs finish it before they take the new frame, while zk_tdi
+  and zk_demap take the new set in band at the layer's first frame start.
 * ``o_layer_restart`` when the switch is a queued current set (acquisition or
   mismatch) or a commit made at once while ``o_frame_valid`` is low. The
   layer's stream in flight is discarded.
