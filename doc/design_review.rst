@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported the faults they could show.
 A second reading of the plan and the requirements added the findings from
-DR-14 on. Each row gives the failing case, its severity, the fix now in the
+DR-14 on. A review of the relative CSI, the two partial flags and the timing of
+the units, made after they were built, added DR-24 on. Each row gives the failing case, its severity, the fix now in the
 specification, and the test or run that covers it. A finding whose test does
 not exist yet says so, and the test is in the test plan
 (doc/verification.rst).
@@ -248,7 +249,77 @@ not exist yet says so, and the test is in the test plan
        layer's slot k (doc/rs.rst, doc/ts.rst).
      - ``zk_rs`` ``first_frame``, ``zk_ts`` ``part_frame``,
        ``late_frame_start`` and ``first_frame_missing``, ``zk_demod``
-       ``main_qpsk12_first`` and ``main_qpsk12``. At 16QAM and 64QAM the
-       frame-start byte can be erased by the bit-interleave fill, and the
-       first frame is then lost (``zk_rs`` ``first_frame_erased`` fails,
-       doc/verification.rst).
+       ``main_qpsk12_first`` and ``main_qpsk12``. At 16QAM, 64QAM and
+       punctured QPSK the bit-interleave fill can erase the frame-start byte,
+       so zk_rs takes a frame-start byte in hunt as a sync byte and confirms
+       the lock on two exact 0x47 bytes (``zk_rs`` ``first_frame_erased``,
+       ``zk_demod`` ``main_16qam34``, ``main_64qam78``, ``path_echo500``).
+       At DQPSK the first frame is still lost (doc/verification.rst).
+   * - DR-24 cell scale per received segment
+     - zk_chest scaled each carrier by the constellation of its received
+       segment's layer, but inter-segment interleaving spreads every coherent
+       layer's cells over the whole coherent group. With three layers of
+       QPSK, 16QAM and 64QAM, A's cells reached zk_demap at +-72 instead of
+       +-32 and C's cells from segment 0 at 0.44 of their grid.
+     - high
+     - A coherent group with one modulation keeps that modulation's scale. A
+       group that mixes modulations puts every cell on the 64QAM scale, and
+       zk_demap demaps a layer of such a group with a 16QAM step of 33 and a
+       QPSK shift of 18 (doc/chest.rst, doc/demap.rst). MER in a mixed group
+       reads low (doc/verification.rst).
+     - ``zk_chest`` ``spread_layers`` and ``mixed_groups``, ``zk_demap``
+       ``mixed3_groups``, ``zk_demod`` ``hier_three_layers_mixed``
+   * - DR-25 per-symbol CSI reference
+     - The CSI reference is the mean pilot power of one recent clear symbol,
+       so a fade longer than about two symbols lowers the reference with the
+       cells, and faded cells keep a CSI near 14 within the time
+       interleaver's span.
+     - medium
+     - Not changed, because the BER figures were measured with this rule.
+       Listed in doc/verification.rst.
+     - None. A model-level BER comparison against a reference averaged over
+       32 symbols, under flat fading at 39.5 Hz, is proposed.
+   * - DR-26 leaving partial reception
+     - With A in DQPSK and B and C coherent, SP lock becomes required when
+       ``PARTIAL_RX`` falls. A lock lost while pruned restarted every layer,
+       A included.
+     - medium
+     - An SP lock that becomes required while low no longer counts as a lock
+       loss (doc/acquisition.rst).
+     - None at the top. No test leaves partial reception.
+   * - DR-27 small build without a partial segment
+     - A small-build receiver of a broadcast with no partial-reception
+       segment decodes erasures in layer A and reports no configuration
+       error.
+     - low
+     - Open.
+     - None
+   * - DR-28 SP requirement on the small build
+     - The SP requirement ignored the small build, so an SP lock that came
+       and went could restart layer A.
+     - low
+     - On the small build only layer A's modulation decides whether SP lock
+       is required.
+     - ``zk_demod_small`` ``small_acquire_mode1``
+   * - DR-29 zero pilot reference
+     - A CSI reference can be committed with a zero pilot sum, which gives
+       CSI 15 to cells that are then near 0 themselves.
+     - note
+     - Not changed.
+     - None
+   * - DR-30 timing suspects
+     - The zk_demap ready chain (26 to 30 levels by count), the zk_ts queue
+       head path, the zk_fft order address and the zk_regs read decode were
+       read as the deepest paths of their units.
+     - medium
+     - None needed. Each of those units met 2,563 ps before placement with
+       more than 980 ps of slack, and none of these paths is among its 20
+       worst endpoints.
+     - ``make synth`` on both builds (doc/synthesis.rst)
+   * - DR-31 documents and waivers
+     - doc/demap.rst said the model comparison was off, doc/chest.rst called
+       90.5 the QPSK grid magnitude, doc/tdi.rst named the partial flag where
+       the RTL reads the receive choice, and a zk_fft waiver had no reason.
+     - low
+     - The chapters and the waiver were corrected.
+     - None

@@ -101,7 +101,9 @@ budget is the cycle watchdog of the bench's longest test.
      - acquisition, countdown switch at the wrap, the last frame's field erased
        or read wrong (DR-17), impulse over the sync word (DR-06), a wrong
        current set for one frame and for two, commit switch, reserved code, DP
-       reset
+       reset, GI lock low over a sync word and missed symbols with the search
+       held and the set and epoch kept (``gi_loss``), the planned-switch and
+       restart outputs kept apart
      - 4 M
    * - ``zk_chest``, ``zk_chest_small``
      - every IFFT job point, path report and cell bit-exact against the
@@ -111,7 +113,11 @@ budget is the cycle watchdog of the bench's longest test.
        the floating-point version of the same estimator at C/N 20 dB for the
        0/50, 0/500 and 5:3:2 profiles static and at 39.5 Hz Doppler, the fixed
        filter on the long profiles, CSI 0 in deep fades of the estimate and on
-       impulse symbols, DQPSK, modes 2 and 3, pruning, both resets. The
+       impulse symbols, DQPSK, modes 2 and 3, pruning and a switch into it
+       mid-stream with narrow jobs after whole-band ones (``switch_pruned``),
+       coherent groups of mixed modulation with the data carriers spread by
+       inter-segment interleaving (``spread_layers``, ``mixed_groups``), both
+       resets. The
        generator's expected jobs, reports and cells were compared job by job
        with the separate bit-true model (``test_bittrue_chest``) on five tests
      - 1.2 M
@@ -130,7 +136,8 @@ budget is the cycle watchdog of the bench's longest test.
    * - ``zk_demap``, ``zk_demap_small``
      - every LLR pair bit-exact for QPSK, 16QAM, 64QAM and DQPSK at each code
        rate, DQPSK in modes 1 to 3 and behind another layer, one and three
-       layers of mixed modulation, restarts, epoch changes between
+       layers of mixed modulation, three layers of one mixed coherent group on
+       the 64QAM scale (``mixed3_groups``), restarts, epoch changes between
        modulations, backpressure, both resets, table writes refused while in
        use (also during full-rate streaming), frame number and epoch on every
        step, clocks per cell for each modulation
@@ -138,15 +145,19 @@ budget is the cycle watchdog of the bench's longest test.
    * - ``zk_vit``, ``zk_vit_small``
      - error-free decoding at each code rate with erasures, bit-exact against
        the bit-true model at moderate C/N, layer contexts under random
-       valid/ready, ring-full backpressure, restarts, both resets, traceback
-       tie-break, occupancy
+       valid/ready, ring-full backpressure, restarts and a step held across
+       one (``restart_held``), a stream ended by a planned switch decoded to
+       its last byte against the bit-true model and a restart that drops the
+       partial block (``switch``), both resets, traceback tie-break, occupancy
      - 6 M
    * - ``zk_rs``, ``zk_rs_small``
      - every byte and flag against reedsolo and the chapter with 0 to 8 and 9
        or more symbol errors, miscorrection, sync lock and its loss, byte
        deinterleaver fill and the first frame delivered from it
-       (``first_frame``), restart, tables, both resets, backpressure, bytes
-       per clock
+       (``first_frame``), a frame-start byte erased to 0x00 taken in hunt
+       (``first_frame_erased``), the last codeword of a stream ended by a
+       planned switch and the new stream from its frame start (``switch``),
+       restart, tables, both resets, backpressure, bytes per clock
      - 4 M
    * - ``zk_ts``, ``zk_ts_small``
      - TS order, nulls and flags against a slot-level model, random tready,
@@ -174,7 +185,9 @@ budget is the cycle watchdog of the bench's longest test.
        the first multiplex frame, with AXI4-Stream and APB checks in the sink
        and driver. ``main_qpsk12``, ``main_16qam34`` and ``main_64qam78``
        also replay the bit-true zk_demap and zk_vit models on the cells and
-       steps each unit saw (``+unit_check``). ``ts_stall_2ms`` stalls the sink
+       steps each unit saw (``+unit_check``) and fail if more than 1% of LLRs
+       could have been changed by the +-127 limit, a bound because the cell
+       before the limit is not seen at the top. ``ts_stall_2ms`` stalls the sink
        for 780,200 clocks with no loss. ``hier_three_layers_mixed`` and
        ``hier_ppm100`` are described below. In ``tests_long``: every unit
        boundary against the bit-true chain (``boundary_*``), a stall past the
@@ -186,9 +199,11 @@ budget is the cycle watchdog of the bench's longest test.
      - register map and both resets in mid-traffic, and the main path on
        partial reception (layer A QPSK 1/2 on the center segment, B on the
        other 12, forced parameters and frame timing) in mode 2 against the
-       model's TS. Modes 1 and 3 and acquisition with nothing forced but
-       ``PARTIAL_RX`` at a -20-carrier offset (DR-03) are in ``tests_long``
-     - 10 M (CI), 18 M (long)
+       model's TS with multiplex frame 1 compared whole. Modes 1 and 3 (frame 1
+       whole) and acquisition with nothing forced but ``PARTIAL_RX`` at a
+       -20-carrier offset (DR-03, a frame of slots compared from the first
+       decoded packet) are in ``tests_long``
+     - 13.5 M (CI), 26 M (long)
    * - model self-tests
      - transmit then receive error-free for every mode, GI, modulation and
        rate, interleaver inverses, RS against reedsolo, TMCC round trip,
@@ -321,7 +336,8 @@ again. ``overrun`` overloads zk_vit until the FFT drops a symbol.
 with the RTL's loop words and path reports replayed.
 
 The long runs were made on the trees of the separate changes that make up
-this release, not on the final merged tree. Their results are below.
+this release, most of them on the RTL of the release's starting point, and
+not on the final merged tree. Each row names its tree.
 
 .. list-table::
    :header-rows: 1
@@ -330,44 +346,71 @@ this release, not on the final merged tree. Their results are below.
    * - test
      - result
      - tree and figures
-   * - ``boundary_qpsk12``, ``boundary_qpsk23_offsets``
-     - pass
-     - RTL before the CSI, TMCC and back-end changes of this release. All
-       nine boundaries equal, 221 and 220 path reports replayed.
-   * - ``path_echo500``
-     - pass
-     - the same RTL. RTL and chain report (-12, 488) and move once by -24.
-   * - ``path_handover``
-     - pass
-     - the same RTL. One move after the handover (+12, offset 8), lock held,
-       TS exact from symbol 466.
    * - ``path_echo813``
      - pass
-     - the same RTL. One move of -33 as in the chain, 18 data packets equal.
+     - starting RTL, before zk_rs took a frame-start byte in hunt. Slots 0 to
+       99 of frame 1 equal (18 data packets), one move of -33 as in the
+       bit-true chain, 230 path reports, no GI lock loss. Output frame 0
+       carried no layer-A packet.
+   * - ``path_echo500``
+     - pass
+     - with the zk_rs hunt rule and the planned-switch changes. The first
+       frame is delivered from packet 11.
+   * - ``boundary_qpsk12``, ``boundary_qpsk23_offsets``, ``path_handover``
+     - pass
+     - RTL before the CSI, TMCC and back-end changes of the previous
+       release. All nine boundaries equal.
+   * - ``boundary_mode2``
+     - pass
+     - with the TMCC switch output. Every boundary from zk_sync to zk_rs
+       equal to the bit-true chain in 13-segment mode 2 to symbol 446.
+   * - ``hier_mode2_ti``
+     - pass
+     - with the TMCC switch output. Packets 4352 to 4751 of frame 1 equal,
+       bank sleep as expected, 50.3 M clocks.
+   * - ``acquire_dqpsk13``
+     - pass
+     - with the TMCC switch output. Frame lock at symbol 425,
+       ``PARAM_SWITCH`` at 612, no lock cycling, 300 slots of multiplex frame
+       3 equal (the first frame after the start is lost at DQPSK, see Known
+       issues), 39.2 M clocks.
    * - ``throughput_64qam78``
      - pass
-     - the same RTL. zk_vit occupancy 58.62% over 2,676 blocks, no drop or
-       overrun, zk_demap and zk_vit equal to their bit-true models.
+     - starting RTL. zk_vit occupancy 58.62% over 2,676 blocks, no drop or
+       overrun, zk_demap and zk_vit equal to their bit-true models, at most
+       0.001% of LLRs changed by the limit.
+   * - ``overrun``
+     - pass
+     - starting RTL with the bench's spacing fixes. Overrun at symbol 230,
+       locks held, 300 packets of frame 2 equal, 2,412 slots due and started.
+   * - ``dp_reset_three_layers``
+     - pass
+     - starting RTL. DP_RESET in mid-packet, registers kept, the packet in
+       flight completed, 714 packets equal in order afterwards.
    * - ``hier_impulse_i4``
      - pass
-     - the same RTL, before the impulse-flag check was added. Frame 1 whole,
-       206 data packets.
+     - starting RTL, with the impulse-flag check. 3,744 flagged cells all at
+       CSI 0, frame 1 whole with 206 data packets, banks asleep 0xC000.
+   * - ``hier_three_layers_mixed`` (CI)
+     - pass
+     - with the mixed-group scale. zk_demap and zk_vit equal to their
+       bit-true models on every layer.
+   * - ``small_main_mode1``, ``small_main_mode3``, ``small_acquire_mode1``
+     - pass
+     - starting RTL with the scoreboard fix. Multiplex frame 1 whole in each
+       mode; acquisition with nothing forced but ``PARTIAL_RX`` finds the
+       -20-carrier offset and compares 1,152 slots.
    * - ``hier_three_layers``, ``hier_three_layers_full``, ``lock_loss``,
-       ``hier_acquire``
+       ``hier_acquire``, ``ts_stall_drop``, ``rst_three_layers``
      - pass
-     - with the TMCC and partial-flag changes, before the CSI and back-end
-       changes
-   * - ``ts_stall_drop``, ``rst_three_layers``
-     - pass
-     - with the back-end changes, before the CSI and TMCC changes
-   * - ``hier_switch_b``, ``hier_partial_switch``, ``hier_mode2_ti``,
-       ``acquire_dqpsk13``, ``acquire_dqpsk_a``, ``overrun``
+     - on the trees of the previous release
+   * - ``hier_switch_b``, ``hier_partial_switch``
      - fail
      - see Known issues
-   * - ``dp_reset_three_layers``, ``hier_mode3_ti``,
-       ``hier_switch_b_erased``, ``hier_switch_b_mixed``
+   * - ``acquire_dqpsk_a``, ``hier_mode3_ti``, ``hier_switch_b_erased``,
+       ``hier_switch_b_mixed``
      - not run to completion
-     -
+     - ``hier_mode3_ti`` was stopped at symbol 268 of 97 M clocks.
 
 The CI tests of ``zk_demod`` and ``zk_demod_small`` take 6 to 35 M clocks
 each and run in parallel with the other benches. On the 8-core machine,
@@ -462,88 +505,71 @@ built yet.
        model before the leading-edge timing was added to the bit-true zk_sync
        model. Each crossing rests on one set of seeds. The double-precision
        receiver uses zk_chest's shifted eight-column filter, so the 0.5 dB
-       margin covers the fixed-point loss only.
+       margin covers the fixed-point loss only. The BER of a layer in a mixed
+       coherent group was not measured.
    * - DR-01 range
      - At the BER target points 0.21%, 2.44% and 0.78% of QPSK, 16QAM and
        64QAM cell axis values sit at +-127, and 0.06%, 0.31% and 0.03% of the
        LLRs differ from those of the same cells without the limit (``make
        ber``). doc/demap.rst allows 1%.
-   * - CSI clamp
+   * - CSI clamp and reference
      - CSI clamps at 15 on 25% of QPSK cells at 5.2 dB, 10% of 16QAM cells at
        14.2 dB and 0.4% of 64QAM cells at 21.9 dB. Its BER cost was not
        measured. Pilot noise raises the CSI reference by log2(1 + 9/(16 C/N))
-       bits.
+       bits. The reference is the mean pilot power of one recent symbol, so
+       a fade longer than about two symbols lowers the reference with the
+       cells and the faded cells keep a CSI near 14 (DR-25). A reference can
+       be committed with a zero pilot sum, and the CSI is undefined when the
+       first seven symbols after ``i_rst_n`` are all impulse-flagged.
+   * - mixed coherent groups
+     - In a coherent group that mixes modulations every cell is on the 64QAM
+       scale, so ``MER_A`` to ``MER_C`` are measured against the 64QAM grid
+       and read far below the true MER. When another layer's change makes a
+       group mixed or single, the cells of a streaming layer still inside
+       zk_tdi keep the old scale for up to the interleaving delay; this is
+       not tested. The 16QAM step of 33 on that scale puts the thresholds 0.4
+       LSB from the exact ones.
    * - low input level
      - At an input 12 dB below normal with a fixed block exponent
        (``zk_chest:level_down``) the 11-bit data storage costs 5.6 dB of SDR
        against the double-precision estimator (43.08 against 48.67 dB).
    * - countdown switch
-     - ``zk_demod:hier_switch_b`` fails. After the switch the last layer-B
-       packets of the multiplex frame before it leave as late nulls, because
-       zk_tmcc restarts B at the switch and zk_vit discards the partial block
-       of a restarted layer, while the model expects that frame whole.
-       ``TMCC_INFO.COUNTDOWN`` now reads 15 at ``PARAM_SWITCH``.
+     - ``zk_demod:hier_switch_b`` fails before its switch. zk_tmcc restarts
+       the three layers at the acquisition switch at symbol 612, and the run
+       stops at expected packet 2279 (multiplex frame 2, layer C, a late
+       null). Not diagnosed. The flush of the old stream at a planned switch
+       is shown in the ``zk_vit`` ``switch`` and ``zk_rs`` ``switch`` tests
+       only, so DR-04, DR-16 and DR-17 are not shown at the top.
    * - switch into partial reception
-     - ``zk_demod:hier_partial_switch`` fails. The zk_chest assertion
-       ``a_job_length`` fires when FFT pruning starts under a whole-band
-       profile job. B's and C's last packets before such a switch are lost
-       because zk_vit does not flush a partial block.
-   * - time interleaving in mode 2
-     - ``zk_demod:hier_mode2_ti`` fails. No layer decodes in 13-segment mode
-       2: layer B (I = 0) delivers only uncorrectable packets, and layers A
-       and C (I = 2) never start in zk_rs. The model's receiver decodes the
-       case. Not diagnosed.
-   * - DQPSK at the top
-     - ``zk_demod:acquire_dqpsk13`` and ``acquire_dqpsk_a`` fail. Acquisition
-       and the locks are as specified with no cycling (DR-14), but no packet
-       left in the 83 symbols after the parameter switch at symbol 816. The
-       runs were made before the set switched in one frame earlier after
-       acquisition, and were not repeated. DQPSK decoding is shown in the
-       zk_demap bench only.
-   * - overrun
-     - ``zk_demod:overrun`` found a zk_vit fault (a step held at the input
-       across its layer's restart was written into the new stream), now
-       fixed and covered by ``zk_vit:restart_held``. Its last run then armed
-       the exact comparison on a packet decoded before the overrun. The
-       comparison start was moved to a later frame, and the test has not run
-       since.
+     - ``zk_demod:hier_partial_switch`` fails on the bench's pacing check.
+       Every compared packet equals the model across the parameter switch at
+       symbol 612 and the slot-map switch at 639, then packet 3456 leaves 161
+       samples before its slot. zk_ts starts each output frame from zk_pilot's
+       frame-start carrier, whose latency in samples drops when zk_fft
+       prunes, and the bench takes its pacing grid again only after a spacing
+       change. Whether the bench or zk_ts should follow the other is not
+       decided. Leaving partial reception is not tested at the top (DR-26).
+   * - first frame at DQPSK
+     - At DQPSK the first multiplex frame after decoding starts is lost,
+       because zk_demap erases the first symbol of a start and zk_rs cannot
+       lock on its frame-start byte. The bit-true chain shows the same.
+       ``acquire_dqpsk13`` compares multiplex frame 3 for this reason.
    * - long tests not run
-     - ``dp_reset_three_layers``, ``hier_mode3_ti``, ``hier_switch_b_erased``
-       and ``hier_switch_b_mixed`` have not run to completion, so DR-17 and
-       time interleaving in mode 3 at the top are not shown. No long run was
-       made on the final merged tree (see the table above).
-   * - small-build acquisition
-     - ``zk_demod_small:small_acquire_mode1`` fails. Mode, GI, the
-       -20-carrier offset, SP, frame and TMCC set are found unforced and
-       layer A decodes without error, but the 300 compared packets are not
-       all out before the stimulus ends at symbol 1428.
-   * - first frame at 16QAM and 64QAM
-     - ``zk_rs:first_frame_erased`` fails. When decoding starts at a frame
-       boundary, zk_demap's bit-interleave fill can erase the frame-start
-       byte, and zk_rs, which hunts for 0x47 only, loses the first frame
-       that doc/rs.rst delivers from packet 11. A rule that took a
-       frame-start byte in hunt as a sync byte was withdrawn, because
-       ``path_echo500`` and ``path_echo813`` failed on the tree that had it.
-       That it caused those failures was not established.
-   * - three mixed layers
-     - ``zk_demod:hier_three_layers_mixed`` fails. Layer C (64QAM 7/8 on 6
-       segments beside a QPSK and a 16QAM layer) delivers only errored
-       packets at 32 dB, while 13 segments of 64QAM 7/8 decode
-       (``main_64qam78``). It passed before the relative CSI and the QPSK
-       grid step of 32 came in, with the rest of the chain unchanged, so a
-       per-layer scale in zk_chest or zk_demap is the place to look. Not
-       diagnosed.
-   * - echo paths on the merged tree
-     - On the tree with the withdrawn zk_rs rule, ``path_echo500`` and
-       ``path_echo813`` sent an error-free packet of the first frame in the
-       wrong slot (its continuity counter 4 off). Both passed on the RTL
-       before this release's merges. ``path_echo500`` passes on this tree
-       (100 slots equal, no lock loss), and ``path_echo813`` has not run
-       since.
+     - ``acquire_dqpsk_a`` (stimulus lengthened, not run since),
+       ``hier_mode3_ti`` (stopped at symbol 268 of 97 M clocks),
+       ``hier_switch_b_erased`` and ``hier_switch_b_mixed`` have not run to
+       completion, so a DQPSK layer beside a coherent one, time interleaving
+       in mode 3 and DR-17 are not shown at the top. No long run was made on
+       the final merged tree (see the table above).
    * - first frame after a restart
      - A byte that zk_vit holds on its output when a layer restarts is taken
        by zk_rs as the first byte of the new stream. If that byte is 0x47
        (about 1 time in 256) the layer's first frame can be lost.
+   * - pacing grid of the bench
+     - The top bench's slot-pacing check assumes a chain latency fixed in
+       samples and takes its grid again only after a spacing change (in
+       ``overrun``). A change of latency for another reason reads as a
+       pacing fault, as in ``hier_partial_switch``.
    * - window moves
      - At start-up, path jobs whose time interpolation reaches pilots from
        before the window settled report a last path of 512 or 683 samples,
@@ -557,10 +583,6 @@ built yet.
        position tolerance in about 3% of blocks (6 of 192 at C/N 30 dB in
        the bit-true model), so ``LOCK_HYSTERESIS`` = 1 would lose lock there.
        The reset value of 4 holds.
-   * - zk_tmcc search during a GI loss
-     - zk_tmcc holds its sync search while GI lock is low. No test covers
-       it: the zk_tmcc bench keeps GI lock high and ``lock_loss`` forces the
-       frame timing.
    * - long-echo SDR
      - The shifted eight-column filter reaches 11.7 dB (0/500) and 15.2 dB
        (5:3:2) static at C/N 20 dB, within 1 dB of the floating-point
@@ -570,23 +592,28 @@ built yet.
        count of enabled flop-cycles and the clock gates are not built in
        this tree, and the GI search is not gated after lock (DR-11). zk_fft
        enables no flop group while idle.
+   * - small build
+     - The small-build top tests feed samples 48 clocks apart, eight times
+       faster than the nominal 384, and none runs time interleaving. A set
+       without a partial-reception segment gives no configuration error on
+       the small build (DR-27).
    * - synthesis of this release
-     - zk_chest and zk_demap were changed (CSI reference, 1.5 dB steps,
-       weight multiply) and not synthesized again. The top was not
-       synthesized again. The small build's units were synthesized before
-       these changes (doc/synthesis.rst).
+     - Every unit of both builds met 2,563 ps on the RTL at the start of this
+       release (doc/synthesis.rst). zk_chest, zk_demap, zk_vit, zk_rs,
+       zk_tmcc and the top changed after that run. Neither top was
+       synthesized.
    * - FFT pruning
      - Pruned outputs are bit-exact with the chapter's pruning rule, not with
        the unpruned transform, because the block exponent is measured over
        the values a pruned pass writes. The SQNR of the ten bins around DC
        was 55.8 dB in a probe on the bit-true model, against 64 to 69 dB
        elsewhere.
-   * - design review of this release's changes
-     - The frame number in the stream tag, the zk_ts pool in linked lists,
-       the first frame from zk_rs's fill, path selection, the relative CSI
-       with its 1.5 dB steps, the two partial flags of a parameter set and
-       zk_rs taking a ``frame_start`` byte as a sync byte changed the
-       architecture without an independent review.
+   * - design review
+     - The relative CSI, the two partial flags and the unit timing had an
+       independent review in this release (DR-24 to DR-31). The frame number
+       in the stream tag, the zk_ts pool in linked lists, the first frame
+       from zk_rs's fill, path selection, zk_rs taking a ``frame_start`` byte
+       in hunt, the mixed-group scale and the planned-switch flush had none.
    * - top-level control glue
      - Layer restarts on symbol overrun and on loss of lock, FFT pruning and
        the region event are made by ``zk_demod_control`` in ``rtl/top``

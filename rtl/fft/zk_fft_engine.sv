@@ -288,6 +288,7 @@ module zk_fft_engine
   logic write_keep;
   zk_fft_addr_t write_count;
   logic write_en;
+  // the butterfly's twiddle index travels with the read, so the write order's copy is unused
   /* verilator lint_off UNUSEDSIGNAL */
   (* unused *) logic [1:0] write_k;
   (* unused *) logic [JOINT_W-1:0] write_j;
