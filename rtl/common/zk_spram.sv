@@ -28,50 +28,74 @@ module zk_spram #(
   localparam bit TILED = TILING && (BITS > 4096);
 
   if (!TILED) begin : g_array
-    logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] mem_r     [DEPTH];
     logic [WIDTH-1:0] rdata_r;
+    logic             write_clk;
+    logic             read_clk;
 
-`ifndef SYNTHESIS
-    logic sleep_r;
-    always_ff @(posedge i_clk) begin
-      sleep_r <= i_sleep;
-      // contents are lost in sleep, so a woken array reads as noise
-      if (sleep_r && !i_sleep) begin
-        for (int word = 0; word < DEPTH; word++) begin
-          mem_r[word] <= WIDTH'({
-            $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
-          });
-        end
-      end else if (access && i_we) begin
-        mem_r[i_addr] <= i_wdata;
-      end
-    end
+    // an array this small is flops, clocked only when written or read
+    zk_cg u_write_cg (
+        .i_clk        (i_clk),
+        .i_enable     (access && i_we),
+        .i_test_enable(1'b0),
+        .o_clk        (write_clk)
+    );
 
-    // data out is defined only after a read
-    always_ff @(posedge i_clk) begin
-      if (access && !i_we) begin
-        rdata_r <= mem_r[i_addr];
-      end else begin
-        rdata_r <= WIDTH'({
-          $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
-        });
-      end
-    end
-`else
-    always_ff @(posedge i_clk) begin
+    zk_cg u_read_cg (
+        .i_clk        (i_clk),
+        .i_enable     (access && !i_we),
+        .i_test_enable(1'b0),
+        .o_clk        (read_clk)
+    );
+
+    always_ff @(posedge write_clk) begin
       if (access && i_we) begin
         mem_r[i_addr] <= i_wdata;
       end
     end
 
+`ifndef SYNTHESIS
+    // contents are lost in sleep, so a woken word reads as noise until written
+    logic             sleep_r;
+    logic             read_r;
+    logic             lost_r    [DEPTH];
+    logic [WIDTH-1:0] noise_r;
+    logic [WIDTH-1:0] read_word;
+
     always_ff @(posedge i_clk) begin
+      sleep_r <= i_sleep;
+      read_r <= access && !i_we;
+      noise_r <= WIDTH'({
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      });
+      if (sleep_r && !i_sleep) begin
+        for (int word = 0; word < DEPTH; word++) begin
+          lost_r[word] <= 1'b1;
+        end
+      end else if (access && i_we) begin
+        lost_r[i_addr] <= 1'b0;
+      end
+    end
+
+    assign read_word = lost_r[i_addr] ? noise_r : mem_r[i_addr];
+
+    always_ff @(posedge read_clk) begin
+      if (access && !i_we) begin
+        rdata_r <= read_word;
+      end
+    end
+
+    // data out is defined only after a read
+    assign o_rdata = read_r ? rdata_r : noise_r;
+`else
+    always_ff @(posedge read_clk) begin
       if (access && !i_we) begin
         rdata_r <= mem_r[i_addr];
       end
     end
-`endif
 
     assign o_rdata = rdata_r;
+`endif
   end else begin : g_macros
     // macro shape by depth
     localparam int MACRO_DEPTH = (DEPTH > 256) ? 2048 : (DEPTH > 64) ? 256 : 64;

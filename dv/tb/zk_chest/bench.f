@@ -1,6 +1,7 @@
 rtl/pkg/zk_build_large_pkg.sv
 rtl/pkg/zk_pkg.sv
 rtl/common/zk_spram.sv
+rtl/common/zk_cg.sv
 rtl/chest/zk_chest_pkg.sv
 rtl/chest/zk_chest_rom_pkg.sv
 rtl/chest/zk_chest_equalize.sv
