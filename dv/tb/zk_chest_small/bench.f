@@ -2,6 +2,7 @@ rtl/pkg/zk_build_small_pkg.sv
 rtl/pkg/zk_pkg.sv
 rtl/common/zk_spram.sv
 rtl/common/zk_cg.sv
+rtl/common/zk_idle_cg.sv
 rtl/chest/zk_chest_pkg.sv
 rtl/chest/zk_chest_rom_pkg.sv
 rtl/chest/zk_chest_equalize.sv

@@ -2,6 +2,7 @@ rtl/pkg/zk_build_small_pkg.sv
 rtl/pkg/zk_pkg.sv
 rtl/common/zk_spram.sv
 rtl/common/zk_cg.sv
+rtl/common/zk_idle_cg.sv
 rtl/fft/zk_fft_pkg.sv
 rtl/fft/zk_fft_twiddle_rom.sv
 rtl/fft/zk_fft_twiddle.sv

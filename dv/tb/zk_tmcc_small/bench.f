@@ -4,6 +4,7 @@ rtl/pkg/zk_regs_pkg.sv
 rtl/pilot/zk_pilot_pkg.sv
 rtl/common/zk_spram.sv
 rtl/common/zk_cg.sv
+rtl/common/zk_idle_cg.sv
 rtl/tmcc/zk_tmcc_pkg.sv
 rtl/tmcc/zk_tmcc_detect.sv
 rtl/tmcc/zk_tmcc_frame.sv

@@ -2,6 +2,7 @@ rtl/pkg/zk_build_large_pkg.sv
 rtl/pkg/zk_pkg.sv
 rtl/common/zk_spram.sv
 rtl/common/zk_cg.sv
+rtl/common/zk_idle_cg.sv
 rtl/vit/zk_vit_pkg.sv
 rtl/vit/zk_vit_ring.sv
 rtl/vit/zk_vit_acs.sv

@@ -1,0 +1,30 @@
+module zk_idle_cg #(
+    parameter  int HOLD   = 1024,
+    localparam int HOLD_W = $clog2(HOLD + 1)
+) (
+    input  logic i_clk,
+    input  logic i_rst_n,
+    input  logic i_activity,
+    output logic o_clk
+);
+
+  logic [HOLD_W-1:0] hold_r;
+
+  // the clock runs HOLD cycles past the last activity, so that work already
+  // inside the unit drains before its flops stop
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_activity) begin
+      hold_r <= HOLD_W'(HOLD);
+    end else if (hold_r != '0) begin
+      hold_r <= hold_r - 1'b1;
+    end
+  end
+
+  zk_cg u_cg (
+      .i_clk        (i_clk),
+      .i_enable     (!i_rst_n || i_activity || hold_r != '0),
+      .i_test_enable(1'b0),
+      .o_clk        (o_clk)
+  );
+
+endmodule
