@@ -31,6 +31,25 @@ module zk_rs
   logic dp_rst_n;
   assign dp_rst_n = i_rst_n && i_dp_rst_n;
 
+  // unit clock, held four times the longest packet latency past the last activity
+  localparam int IDLE_HOLD = 1024;
+
+  logic clk;
+  logic activity;
+  logic pkt_valid;
+
+  assign activity = !dp_rst_n || i_byte_valid || pkt_valid || (|i_restart) || i_tbus_req.valid
+      || o_tbus_rsp.ack;
+
+  zk_idle_cg #(
+      .HOLD(IDLE_HOLD)
+  ) u_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_activity(activity),
+      .o_clk     (clk)
+  );
+
   logic [PRBS_W-1:0] seed_r;
   logic [LAYERS-1:0] active;
 
@@ -43,7 +62,6 @@ module zk_rs
   logic clear_valid;
   rs_clear_t clear_byte;
   logic byte_ready;
-  logic pkt_valid;
 
   syndromes_t syndromes[LAYERS];
   cw_meta_t syndrome_meta[LAYERS];
@@ -72,7 +90,7 @@ module zk_rs
   zk_rs_deint #(
       .LAYERS(LAYERS)
   ) u_deint (
-      .i_clk       (i_clk),
+      .i_clk       (clk),
       .i_rst_n     (dp_rst_n),
       .i_byte_valid(i_byte_valid && i_dp_rst_n),
       .o_byte_ready(byte_ready),
@@ -94,7 +112,7 @@ module zk_rs
   zk_rs_descramble #(
       .LAYERS(LAYERS)
   ) u_descramble (
-      .i_clk  (i_clk),
+      .i_clk  (clk),
       .i_rst_n(dp_rst_n),
       .i_seed (seed_r),
       .i_valid(deint_valid),
@@ -106,7 +124,7 @@ module zk_rs
   zk_rs_syndrome #(
       .LAYERS(LAYERS)
   ) u_syndrome (
-      .i_clk      (i_clk),
+      .i_clk      (clk),
       .i_rst_n    (dp_rst_n),
       .i_valid    (clear_valid),
       .i_layer    (clear_byte.layer[LAYER_W-1:0]),
@@ -123,7 +141,7 @@ module zk_rs
   zk_rs_bm #(
       .LAYERS(LAYERS)
   ) u_bm (
-      .i_clk      (i_clk),
+      .i_clk      (clk),
       .i_rst_n    (dp_rst_n),
       .i_done     (slot_busy),
       .i_free     (result_free),
@@ -142,7 +160,7 @@ module zk_rs
   zk_rs_chien #(
       .LAYERS(LAYERS)
   ) u_chien (
-      .i_clk        (i_clk),
+      .i_clk        (clk),
       .i_rst_n      (dp_rst_n),
       .i_start      (bm_valid),
       .i_layer      (bm_layer),
@@ -156,7 +174,7 @@ module zk_rs
   );
 
   zk_rs_forney u_forney (
-      .i_clk   (i_clk),
+      .i_clk   (clk),
       .i_rst_n (dp_rst_n),
       .i_load  (forney_load),
       .i_lambda(forney_lambda),
@@ -168,7 +186,7 @@ module zk_rs
   zk_rs_pktbuf #(
       .LAYERS(LAYERS)
   ) u_pktbuf (
-      .i_clk                (i_clk),
+      .i_clk                (clk),
       .i_rst_n              (dp_rst_n),
       .i_valid              (clear_valid),
       .i_layer              (clear_byte.layer[LAYER_W-1:0]),
@@ -204,7 +222,7 @@ module zk_rs
   for (genvar layer_index = 0; layer_index < LAYERS; layer_index++) begin : g_event
     logic hit;
     assign hit = verdict_valid && (verdict_layer == LAYER_W'(unsigned'(layer_index)));
-    always_ff @(posedge i_clk) begin
+    always_ff @(posedge clk) begin
       if (!dp_rst_n) begin
         o_corrected[layer_index]     <= 1'b0;
         o_uncorrectable[layer_index] <= 1'b0;
@@ -224,7 +242,7 @@ module zk_rs
   assign table_hit = i_tbus_req.valid && (i_tbus_req.table_id == TABLE_ED_SEED) && !o_tbus_rsp.ack;
   assign index_ok  = i_tbus_req.index == TABLE_INDEX_W'(unsigned'(SEED_INDEX));
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!i_rst_n) begin
       seed_r <= '0;
     end else if (table_hit && i_tbus_req.write && index_ok && !running) begin
@@ -232,7 +250,7 @@ module zk_rs
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!i_rst_n) begin
       o_tbus_rsp <= TBUS_RSP_IDLE;
     end else if (table_hit || o_tbus_rsp.ack) begin
