@@ -86,6 +86,23 @@ module zk_vit
   logic [7:0] trace_byte_data;
   logic trace_commit;
 
+  // unit clock, held past a whole traceback so that a block in flight finishes
+  localparam int IDLE_HOLD = 2048;
+
+  logic clk;
+  logic activity;
+
+  assign activity = !rst_n || i_llr_valid || (|i_restart) || o_busy || !trace_idle || o_byte_valid;
+
+  zk_idle_cg #(
+      .HOLD(IDLE_HOLD)
+  ) u_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_activity(activity),
+      .o_clk     (clk)
+  );
+
   // input side
   always_comb begin
     for (int l = 0; l < VIT_LAYERS; l++) begin
@@ -100,7 +117,7 @@ module zk_vit
 
   for (genvar l = 0; l < VIT_LAYERS; l++) begin : g_layer
     zk_vit_ring u_ring (
-        .i_clk              (i_clk),
+        .i_clk              (clk),
         .i_rst_n            (rst_n),
         .i_restart          (i_restart[l]),
         .i_write            (ring_write[l]),
@@ -159,7 +176,7 @@ module zk_vit
   assign job_restarted = |(i_restart & job_select_r);
   assign ring_consume = (acs_done && job_keep_r) ? (job_select_r & ~i_restart) : '0;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       sched_r <= SCHED_IDLE;
     end else begin
@@ -175,7 +192,7 @@ module zk_vit
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       last_served_r <= '0;
       job_select_r  <= '0;
@@ -195,7 +212,7 @@ module zk_vit
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (launch) begin
       job_block_r <= launch_block;
     end
@@ -220,7 +237,7 @@ module zk_vit
   end
 
   zk_vit_acs u_acs (
-      .i_clk       (i_clk),
+      .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_start     (launch),
       .i_first     (launch_first),
@@ -246,7 +263,7 @@ module zk_vit
         .DEPTH(VIT_SURV_WORDS),
         .WIDTH(VIT_STATES)
     ) u_surv (
-        .i_clk  (i_clk),
+        .i_clk  (clk),
         .i_ce   (rst_n && (acs_access || trace_access)),
         .i_we   (acs_access),
         .i_addr (acs_access ? acs_surv_addr : trace_surv_addr),
@@ -274,7 +291,7 @@ module zk_vit
   end
 
   zk_vit_trace u_trace (
-      .i_clk        (i_clk),
+      .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_start      (trace_start),
       .i_start_bank (acs_bank_r),
@@ -296,7 +313,7 @@ module zk_vit
   );
 
   zk_vit_out u_out (
-      .i_clk         (i_clk),
+      .i_clk         (clk),
       .i_rst_n       (rst_n),
       .i_restart     (i_restart),
       .o_half_free   (half_free),
@@ -319,7 +336,7 @@ module zk_vit
   for (genvar l = 0; l < VIT_LAYERS; l++) begin : g_wait
     logic waiting;
     assign waiting = ring_eligible[l] && !((sched_r != SCHED_IDLE) && job_select_r[l]);
-    always_ff @(posedge i_clk) begin
+    always_ff @(posedge clk) begin
       if (!rst_n || !waiting || ring_launch[l]) begin
         wait_blocks_r[l] <= '0;
       end else if (launch && wait_blocks_r[l] != 2'd3) begin
