@@ -89,11 +89,29 @@ module zk_demap
   logic in_take;
   logic in_done;
 
+  // unit clock, held well past the few clocks a cell takes to leave
+  localparam int IDLE_HOLD = 256;
+
+  logic clk;
+  logic activity;
+
+  assign activity = !dp_rst_n || i_cell_valid || in_valid_r || o_llr_valid || (|i_layer_restart)
+      || i_tbus_req.valid || o_tbus_rsp.ack;
+
+  zk_idle_cg #(
+      .HOLD(IDLE_HOLD)
+  ) u_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_activity(activity),
+      .o_clk     (clk)
+  );
+
   // ready comes from flops only, so the input takes at most a cell every other clock
   assign in_take = dp_rst_n && !in_valid_r;
   assign o_cell_ready = in_take;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       in_valid_r <= 1'b0;
     end else if (in_take || in_done) begin
@@ -101,7 +119,7 @@ module zk_demap
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (in_take && i_cell_valid) begin
       in_data_r    <= i_cell_data;
       in_tag_r     <= i_cell_tag;
@@ -114,7 +132,7 @@ module zk_demap
   end
 
   // a restart drops every accepted cell of the layer
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (in_take && i_cell_valid) begin
       in_live_r <= !restart_of(i_cell_tag.layer, i_layer_restart);
     end else if (in_valid_r && restart_of(in_tag_r.layer, i_layer_restart)) begin
@@ -225,7 +243,7 @@ module zk_demap
   assign in_done = in_valid_r && (!keep || !s1_valid_r || s1_move);
 
   for (genvar layer = 0; layer < DEMAP_LAYERS; layer++) begin : g_front
-    always_ff @(posedge i_clk) begin
+    always_ff @(posedge clk) begin
       if (!dp_rst_n) begin
         front_r[layer] <= FRONT_IDLE;
       end else if (i_layer_restart[layer]) begin
@@ -238,7 +256,7 @@ module zk_demap
     assign o_running[layer] = front_r[layer].running;
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       s1_valid_r <= 1'b0;
     end else if ((in_done && keep) || s1_move) begin
@@ -246,14 +264,14 @@ module zk_demap
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (in_done && keep) begin
       s1_item_r <= item;
       s1_cell_r <= in_data_r;
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (in_done && keep) begin
       s1_live_r <= !restart_of(in_tag_r.layer, i_layer_restart);
     end else if (s1_valid_r && restart_of(s1_item_r.tag.layer, i_layer_restart)) begin
@@ -269,7 +287,7 @@ module zk_demap
 
   assign prev_read = in_done && is_dqpsk && in_live_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       hold_r <= 1'b0;
     end else if (prev_read || hold_r) begin
@@ -277,13 +295,13 @@ module zk_demap
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (prev_read) begin
       prev_addr_r <= position;
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (hold_r) begin
       s1_prev_r <= prev_rdata;
     end
@@ -301,7 +319,7 @@ module zk_demap
       .DEPTH(PREV_DEPTH),
       .WIDTH($bits(zk_cell_t))
   ) u_prev (
-      .i_clk  (i_clk),
+      .i_clk  (clk),
       .i_ce   (dp_rst_n && (prev_read || hold_r)),
       .i_we   (hold_r),
       .i_addr (hold_r ? prev_addr_r : position),
@@ -321,7 +339,7 @@ module zk_demap
   logic soft_qam64;
 
   zk_demap_soft u_soft (
-      .i_clk          (i_clk),
+      .i_clk          (clk),
       .i_rst_n        (dp_rst_n),
       .i_valid        (s1_valid_r && !hold_r),
       .o_ready        (soft_ready),
@@ -353,7 +371,7 @@ module zk_demap
   zk_llr_t [CELL_BITS_MAX-1:0] punct_bits;
 
   zk_demap_line u_line (
-      .i_clk         (i_clk),
+      .i_clk         (clk),
       .i_rst_n       (dp_rst_n),
       .i_valid       (soft_valid),
       .o_ready       (line_ready),
@@ -375,7 +393,7 @@ module zk_demap
 
   // depuncturing and output buffer
   zk_demap_punct u_punct (
-      .i_clk      (i_clk),
+      .i_clk      (clk),
       .i_rst_n    (dp_rst_n),
       .i_load     (punct_load),
       .i_tag      (punct_tag),
@@ -419,7 +437,7 @@ module zk_demap
       (!dqpsk_in_use && (soft_dqpsk || (s1_valid_r && s1_item_r.modulation == MOD_DQPSK)));
 
   zk_demap_table u_table (
-      .i_clk           (i_clk),
+      .i_clk           (clk),
       .i_rst_n         (i_rst_n),
       .i_tbus_req      (i_tbus_req),
       .o_tbus_rsp      (o_tbus_rsp),
