@@ -65,6 +65,25 @@ module zk_chest
   logic dp_rst_n;
   assign dp_rst_n = i_rst_n && i_dp_rst_n;
 
+  // unit clock, held well past the equalizer pipeline once the unit is not busy
+  localparam int IDLE_HOLD = 256;
+
+  logic clk;
+  logic activity;
+
+  assign activity = i_fd_valid || o_busy || o_cell_valid || o_job_valid
+      || i_prof_valid || o_path_valid;
+
+  zk_idle_cg #(
+      .HOLD(IDLE_HOLD)
+  ) u_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(dp_rst_n),
+      .i_activity(activity),
+      .o_clk     (clk)
+  );
+
   // step control
   logic [INFLIGHT_W-1:0] inflight_r;
   logic [FIFO_AW:0] fifo_count_r;
@@ -93,7 +112,7 @@ module zk_chest
       .SMALL   (SMALL),
       .SEGMENTS(SEGMENTS)
   ) u_step (
-      .i_clk           (i_clk),
+      .i_clk           (clk),
       .i_rst_n         (dp_rst_n),
       .i_mode          (i_mode),
       .i_param_sets    (i_param_sets),
@@ -132,7 +151,7 @@ module zk_chest
         .DEPTH(DATA_DEPTH),
         .WIDTH(WORD_W)
     ) u_data (
-        .i_clk  (i_clk),
+        .i_clk  (clk),
         .i_ce   (data_we[bank] || data_re[bank]),
         .i_we   (data_we[bank]),
         .i_addr (data_we[bank] ? data_waddr : data_raddr),
@@ -147,7 +166,7 @@ module zk_chest
   zk_chest_step_t step_q[COL_STAGES];
   logic [1:0] read_bank_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       for (int stage = 0; stage < STAGES; stage++) valid_r[stage] <= 1'b0;
     end else begin
@@ -156,7 +175,7 @@ module zk_chest
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (step) begin
       step_q[0]   <= step_nxt;
       read_bank_r <= data_rbank;
@@ -182,7 +201,7 @@ module zk_chest
   zk_chest_column #(
       .SMALL(SMALL)
   ) u_column (
-      .i_clk      (i_clk),
+      .i_clk      (clk),
       .i_rst_n    (dp_rst_n),
       .i_col_we   (col_we),
       .i_col_re   (col_re),
@@ -198,7 +217,7 @@ module zk_chest
   // data word, registered at the RAM output and carried to stage 4
   logic [WORD_W-1:0] word_r;
   logic [WORD_W-1:0] word_q [3];
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (valid_r[0] && step_q[0].has_out) word_r <= data_rdata[read_bank_r];
     if (valid_r[1]) word_q[0] <= word_r;
     if (valid_r[2]) word_q[1] <= word_q[0];
@@ -222,7 +241,7 @@ module zk_chest
   assign rank = (sym_pending_r || rank_segment_r != step_q[4].out_segment) ? '0 : rank_r + 1'b1;
   assign cell_index = ((13'(step_q[4].out_segment) * 13'd96) << mode_shift) + 13'(rank);
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       sym_pending_r <= 1'b0;
       rank_r <= '0;
@@ -253,7 +272,7 @@ module zk_chest
   zk_segment_t use_segment_r;
   logic use_loaded_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (valid_r[0] && step_q[0].has_in) begin
       square_re_r <= step_q[0].in_data ?
           unsigned'(22'(step_q[0].in_y.re) * 22'(step_q[0].in_y.re)) : '0;
@@ -271,7 +290,7 @@ module zk_chest
       (step_q[2].in_segment != acc_segment_r);
   assign acc_sum = (acc_restart ? '0 : acc_r) + power_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       acc_active_r <= 1'b0;
       use_loaded_r <= 1'b0;
@@ -282,7 +301,7 @@ module zk_chest
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (valid_r[2] && step_q[2].has_in) begin
       acc_r <= acc_sum;
       acc_segment_r <= step_q[2].in_segment;
@@ -307,7 +326,7 @@ module zk_chest
   logic out_seg_in_build;
   assign out_seg_in_build = 32'(step_q[4].out_segment) < unsigned'(SEGMENTS);
   assign use_load = out_cell && (!use_loaded_r || use_segment_r != step_q[4].out_segment);
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (use_load && out_seg_in_build) begin
       use_sum_r <= seg_sum_r[SEG_IDX_W'(step_q[4].out_segment)];
       use_exp_r <= seg_exp_r[SEG_IDX_W'(step_q[4].out_segment)];
@@ -340,7 +359,7 @@ module zk_chest
   assign dq_exp_diff = DQ_W'(dq_exp) - DQ_W'(step_q[4].out_exp);
   assign dq_offset   = (dq_exp_diff <<< 1) - $signed(DQ_W'(mode_shift)) - DQ_W'(DQ_CONSTANT);
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (valid_r[4]) begin
       dq_log_r    <= msb_index(32'(dq_sum));
       dq_offset_r <= dq_offset;
@@ -376,7 +395,7 @@ module zk_chest
     meta.tag.valid = step_q[4].out_valid;
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (valid_r[4]) begin
       meta_r <= meta;
       y_r <= word_q[2][2*Y_W-1:0];
@@ -396,7 +415,7 @@ module zk_chest
   /* verilator lint_on UNUSEDSIGNAL */
 
   zk_chest_equalize u_equalize (
-      .i_clk    (i_clk),
+      .i_clk    (clk),
       .i_rst_n  (dp_rst_n),
       .i_valid  (valid_r[5]),
       .i_columns(window),
@@ -409,7 +428,7 @@ module zk_chest
   );
 
   // tokens in flight, counted for the FIFO credit
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       inflight_r <= '0;
     end else begin
@@ -428,7 +447,7 @@ module zk_chest
   assign push = eq_valid && eq_meta.out;
   assign pop  = o_cell_valid && i_cell_ready;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       wr_ptr_r <= '0;
       rd_ptr_r <= '0;
@@ -440,7 +459,7 @@ module zk_chest
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (push) begin
       fifo_cell_r[wr_ptr_r] <= eq_cell;
       fifo_tag_r[wr_ptr_r]  <= eq_meta.tag;
@@ -453,7 +472,7 @@ module zk_chest
 
   // MER of coherent cells
   zk_chest_mer u_mer (
-      .i_clk       (i_clk),
+      .i_clk       (clk),
       .i_rst_n     (dp_rst_n),
       .i_valid     (push && eq_meta.coherent && eq_cell.csi != '0 && eq_meta.tag.valid),
       .i_cell_i    (eq_cell.i),
@@ -471,7 +490,7 @@ module zk_chest
   zk_chest_profile #(
       .SMALL(SMALL)
   ) u_profile (
-      .i_clk           (i_clk),
+      .i_clk           (clk),
       .i_rst_n         (dp_rst_n),
       .i_mode_shift    (mode_shift),
       .i_gi            (i_gi),
@@ -514,7 +533,7 @@ module zk_chest
   logic held_r;
   zk_cell_t held_cell_r;
   zk_tag_t held_tag_r;
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) held_r <= 1'b0;
     else held_r <= o_cell_valid && !i_cell_ready;
     held_cell_r <= o_cell_data;
