@@ -191,13 +191,44 @@ module zk_pilot
   logic [1:0] out_code_coh;
   logic [1:0] out_code_dif;
 
+  // unit clock, held past the last phase of a symbol; frame timing is a level,
+  // so its edges count as activity
+  localparam int IDLE_HOLD = 512;
+
+  logic clk;
+  logic activity;
+  logic frame_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_valid_r <= 1'b0;
+    end else begin
+      frame_valid_r <= i_frame_valid;
+    end
+  end
+
+  assign activity = i_fd_valid || o_busy || (state_r != P_IDLE) || pend_valid_r
+      || o_fd_valid || o_tm_valid || o_offset_valid || o_cfo_valid || o_sfo_valid
+      || (i_frame_valid != frame_valid_r) || i_frame_load || i_frame_force || i_tbus_req.valid
+      || o_tbus_rsp.ack;
+
+  zk_idle_cg #(
+      .HOLD(IDLE_HOLD)
+  ) u_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(rst_n),
+      .i_activity(activity),
+      .o_clk     (clk)
+  );
+
   // phase sequencing
   logic [CAND_W-1:0] prime_r;
   logic [2:0] cpe_wait_r;
   logic in_last;
   assign in_last = accept && (state_r == P_IN) && (i_fd_tag.carrier == c1_r);
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_r <= P_IDLE;
       ready_r <= 1'b0;
@@ -290,7 +321,7 @@ module zk_pilot
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (capture_first) begin
       pend_data_r    <= i_fd_data;
       pend_carrier_r <= i_fd_tag.carrier;
@@ -305,7 +336,7 @@ module zk_pilot
   logic seek_in_entry;
   assign seek_in_entry = ((state_r == P_IDLE) && pend_valid_r) || ((state_r == P_ABORT) && !in_busy);
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (seek_in_entry) begin
       mode_r    <= pend_mode_r;
       c0_r      <= pend_carrier_r;
@@ -315,7 +346,7 @@ module zk_pilot
   end
 
   // range end from the first carrier
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (state_r == P_SEEK_IN) begin
       c1_r <= (c0_r == '0) ? band_last : band_last - 13'd1 - c0_r;
       usable_r <= prev_ok_r && (prev_mode_r == mode_r) && (prev_c0_r == c0_r);
@@ -330,7 +361,7 @@ module zk_pilot
   ) - 15'sd32;
 
   zk_pilot_ramp u_ramp (
-      .i_clk     (i_clk),
+      .i_clk     (clk),
       .i_rst_n   (rst_n),
       .i_start   (seek_in_entry),
       .i_seek    (state_r == P_SEEK_IN),
@@ -353,7 +384,7 @@ module zk_pilot
   assign in_clear = seek_in_entry;
 
   zk_pilot_walk u_walk (
-      .i_clk     (i_clk),
+      .i_clk     (clk),
       .i_rst_n   (rst_n),
       .i_start   (walk_start),
       .i_mode    ((state_r == P_CPE) ? mode_r : pend_mode_r),
@@ -397,7 +428,7 @@ module zk_pilot
   );
 
   zk_pilot_tables u_tables (
-      .i_clk     (i_clk),
+      .i_clk     (clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(i_dp_rst_n),
       .i_pos_rd  (pos_rd),
@@ -415,14 +446,14 @@ module zk_pilot
   assign twiddle_angle = (state_r == P_CPE) ? 13'(({3'b000, theta} + 19'd4) >> 3) : angle;
 
   zk_fft_twiddle u_twiddle (
-      .i_clk  (i_clk),
+      .i_clk  (clk),
       .i_en   (state_r != P_IDLE),
       .i_angle(twiddle_angle),
       .o_re   (w_re),
       .o_im   (w_im)
   );
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (state_r == P_CPE && cpe_wait_r == CPE_LAST) begin
       cpe_re_r <= w_re;
       cpe_im_r <= w_im;
@@ -430,7 +461,7 @@ module zk_pilot
   end
 
   zk_pilot_in u_in (
-      .i_clk         (i_clk),
+      .i_clk         (clk),
       .i_rst_n       (rst_n),
       .i_clear       (in_clear),
       .i_clear_metric(in_clear && group_start),
@@ -467,7 +498,7 @@ module zk_pilot
   assign out_addr = BANK_ADDR_W'(out_x_r - c0_r);
 
   zk_pilot_bank u_bank (
-      .i_clk       (i_clk),
+      .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_bank      (bank_r),
       .i_prev_ok   (usable_r),
@@ -482,7 +513,7 @@ module zk_pilot
 
   // decisions of the symbol
   zk_pilot_decide u_decide (
-      .i_clk            (i_clk),
+      .i_clk            (clk),
       .i_rst_n          (rst_n),
       .i_drain          (state_r == P_DRAIN_IN),
       .i_decide         (state_r == P_DECIDE),
@@ -522,7 +553,7 @@ module zk_pilot
   assign sfo_shift = ((c0_r == '0) ? 4'd6 : 4'd10) - 4'(mode_index);
 
   zk_pilot_estimate u_estimate (
-      .i_clk        (i_clk),
+      .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_start      (state_r == P_DRAIN_IN && !in_busy),
       .i_decide     (state_r == P_DECIDE),
@@ -545,7 +576,7 @@ module zk_pilot
   );
 
   // bank swap and history
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       prev_ok_r <= 1'b0;
       bank_r <= 1'b0;
@@ -562,7 +593,7 @@ module zk_pilot
   assign out_issue = rst_n && (state_r == P_OUT) && walk_ready && !out_done_r && out_can_issue;
   assign out_close = (state_r == P_CLOSE);
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (state_r == P_SEEK_OUT) begin
       out_x_r <= c0_r;
     end else if (out_issue) begin
@@ -574,7 +605,7 @@ module zk_pilot
   end
 
   zk_pilot_out u_out (
-      .i_clk      (i_clk),
+      .i_clk      (clk),
       .i_rst_n    (rst_n),
       .i_issue    (out_issue),
       .o_can_issue(out_can_issue),
@@ -601,7 +632,7 @@ module zk_pilot
       .o_tm_item  (o_tm_item)
   );
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       o_busy <= 1'b0;
     end else begin
