@@ -53,6 +53,35 @@ module zk_fft
   logic rst_n;
   assign rst_n = i_rst_n && i_dp_rst_n;
 
+  // unit clock, held past a pass once nothing is collected, computed or read out;
+  // the enable is a level, so its edges count as activity
+  localparam int IDLE_HOLD = 256;
+
+  logic clk;
+  logic activity;
+  logic enable_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enable_r <= 1'b0;
+    end else begin
+      enable_r <= i_enable;
+    end
+  end
+
+  assign activity = i_td_valid || i_job_valid || o_busy || o_fd_valid || o_prof_valid
+      || o_overrun || (i_enable != enable_r);
+
+  zk_idle_cg #(
+      .HOLD(IDLE_HOLD)
+  ) u_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(rst_n),
+      .i_activity(activity),
+      .o_clk     (clk)
+  );
+
   buf_state_e buf_state_r[FFT_BUFFERS];
   zk_fft_buf_t collect_buf_r;
   zk_fft_buf_t full_buf_r;
@@ -96,7 +125,7 @@ module zk_fft
   logic signed [SAMPLE_W:0] collect_move;
 
   zk_fft_collect u_collect (
-      .i_clk     (i_clk),
+      .i_clk     (clk),
       .i_rst_n   (rst_n),
       .i_enable  (i_enable),
       .i_mode    (i_mode),
@@ -124,7 +153,7 @@ module zk_fft
   logic full_impulse_r;
   logic signed [SAMPLE_W:0] full_move_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (collect_complete && free_found) begin
       full_mode_r <= collect_mode;
       full_prune_r <= collect_prune;
@@ -192,7 +221,7 @@ module zk_fft
   assign engine_bits   = symbol_start ? full_bits_r : job_bits_r;
 
   zk_fft_engine u_engine (
-      .i_clk        (i_clk),
+      .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_start      (engine_start),
       .i_in_place   (job_run_start),
@@ -222,7 +251,7 @@ module zk_fft
   zk_carrier_t symbol_last_r;
   zk_fft_addr_t symbol_bin_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (symbol_start) begin
       symbol_mode_r <= full_mode_r;
       symbol_first_r <= range_first;
@@ -250,7 +279,7 @@ module zk_fft
 
   assign symbol_out_start = engine_done && !engine_job_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (symbol_out_start) begin
       out_exp_r <= engine_exp;
       out_impulse_r <= symbol_impulse_r;
@@ -262,7 +291,7 @@ module zk_fft
   zk_fft_readout #(
       .SWAP(1'b0)
   ) u_symbol_out (
-      .i_clk       (i_clk),
+      .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_start     (symbol_out_start),
       .i_log2      (symbol_log2(symbol_mode_r)),
@@ -312,7 +341,7 @@ module zk_fft
   assign job_load_last = job_take && (job_count_r == job_mask);
 
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       job_wr_en_r <= 1'b0;
     end else if (job_take || job_wr_en_r) begin
@@ -320,7 +349,7 @@ module zk_fft
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (job_alloc) begin
       job_log2_r  <= symbol_log2(i_mode) - (job_narrow ? JOB_NARROW_LOG2 : JOB_LOG2);
       job_count_r <= '0;
@@ -334,7 +363,7 @@ module zk_fft
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (engine_done && engine_job_r) begin
       job_exp_r <= engine_exp;
     end
@@ -358,7 +387,7 @@ module zk_fft
   zk_fft_readout #(
       .SWAP(1'b1)
   ) u_job_out (
-      .i_clk       (i_clk),
+      .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_start     (job_out_start),
       .i_log2      (job_log2_r),
@@ -384,7 +413,7 @@ module zk_fft
   assign o_prof_exp   = job_exp_r;
 
   // buffer ownership
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       buf_state_r[0] <= BUF_COLLECT;
       for (int index = 1; index < FFT_BUFFERS; index++) begin
@@ -435,7 +464,7 @@ module zk_fft
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (collect_complete && free_found) begin
       full_buf_r <= collect_buf_r;
     end
@@ -511,7 +540,7 @@ module zk_fft
         .DEPTH(DEPTH),
         .WIDTH($bits(zk_fft_word_t))
     ) u_buffer (
-        .i_clk  (i_clk),
+        .i_clk  (clk),
         .i_ce   (ram_ce[index]),
         .i_we   (ram_we[index]),
         .i_addr (ram_addr[index]),
