@@ -78,11 +78,27 @@ module zk_sync
 
   // the whole unit is datapath
   assign rst_n = i_rst_n && i_dp_rst_n;
+
+  // unit clock, held well past the processing of a sample or an estimate
+  localparam int IDLE_HOLD = 256;
+
+  logic clk;
+
+  zk_idle_cg #(
+      .HOLD(IDLE_HOLD)
+  ) u_gate (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_dp_rst_n(i_dp_rst_n),
+      .i_activity((rst_n && i_bb_valid) || i_offset_valid || i_cfo_valid || i_sfo_valid
+                  || i_path_valid),
+      .o_clk(clk)
+  );
   assign bb_sample.i = i_bb_i;
   assign bb_sample.q = i_bb_q;
 
   zk_sync_nco u_nco (
-      .i_clk   (i_clk),
+      .i_clk   (clk),
       .i_rst_n (rst_n),
       .i_valid (i_bb_valid),
       .i_sample(bb_sample),
@@ -92,14 +108,14 @@ module zk_sync
   );
 
   // the ratio word travels with its input sample
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (i_bb_valid) begin
       sample_ratio_r <= ratio;
     end
   end
 
   zk_sync_farrow u_farrow (
-      .i_clk   (i_clk),
+      .i_clk   (clk),
       .i_rst_n (rst_n),
       .i_valid (mixed_valid),
       .i_sample(mixed),
@@ -110,7 +126,7 @@ module zk_sync
       .o_skip  (o_slip_skip)
   );
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       strobe_r <= 1'b0;
     end else begin
@@ -119,7 +135,7 @@ module zk_sync
   end
 
   zk_sync_corr u_corr (
-      .i_clk    (i_clk),
+      .i_clk    (clk),
       .i_rst_n  (rst_n),
       .i_valid  (resampled_valid),
       .i_sample (resampled),
@@ -137,7 +153,7 @@ module zk_sync
   );
 
   zk_sync_impulse u_impulse (
-      .i_clk      (i_clk),
+      .i_clk      (clk),
       .i_rst_n    (rst_n),
       .i_valid    (corr_valid),
       .i_power    (corr_power),
@@ -148,7 +164,7 @@ module zk_sync
   );
 
   zk_sync_search u_search (
-      .i_clk          (i_clk),
+      .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_valid        (corr_valid),
       .i_mag          (corr_mag),
@@ -179,7 +195,7 @@ module zk_sync
   );
 
   zk_sync_cordic u_cordic (
-      .i_clk   (i_clk),
+      .i_clk   (clk),
       .i_rst_n (rst_n),
       .i_start (accept),
       .i_vector(peak_sum),
@@ -188,7 +204,7 @@ module zk_sync
   );
 
   zk_sync_loops u_loops (
-      .i_clk         (i_clk),
+      .i_clk         (clk),
       .i_rst_n       (rst_n),
       .i_clear       (lost),
       .i_lock        (lock),
@@ -206,7 +222,7 @@ module zk_sync
   );
 
   // line up with the impulse flag
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       window_valid_r <= 1'b0;
     end else begin
@@ -214,14 +230,14 @@ module zk_sync
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (position_valid) begin
       window_position_r <= position;
     end
   end
 
   zk_sync_window u_window (
-      .i_clk       (i_clk),
+      .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_lock      (lock),
       .i_n_log2    (n_log2),
