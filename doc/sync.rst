@@ -425,10 +425,13 @@ it, so in the small build a loss takes K times as many periods as the
 count. When the count reaches ``i_lock_hysteresis`` (0 acts as 1), the
 lock is lost: ``o_gi_lock`` falls, the loops, window offset and impulse hold
 are cleared, and the search restarts with the first allowed hypothesis at the
-next sample. While locked, the hypothesis and run counters of the search hold
-with their enables low, and only the tracking correlator, its block sums and
-its block check run. There is one correlator, used for the search and then for
-tracking, so no separate search correlator is left to stop.
+next sample. There is one correlator, used for the search and then for
+tracking. While locked, only the tracking correlator, its block sums and its
+block check run. The search group (the hypothesis, the confirmation count, the
+first-period flag and the period, guard, tolerance and block geometry derived
+from the hypothesis) sits behind its own clock gate, which is enabled for 64
+clocks after every sample while unlocked and on the block that loses the lock,
+so it stops clocking once GI lock is reached (DR-11).
 
 Window generation
 ~~~~~~~~~~~~~~~~~

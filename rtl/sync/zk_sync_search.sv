@@ -140,8 +140,67 @@ module zk_sync_search
     end
   end
 
+  // search group, clocked around the samples of a search and on the block that
+  // loses the lock, so only the tracking correlator and its block check run once
+  // locked; the hold covers the decision pipeline after a sample
+  localparam int SEARCH_HOLD = 64;
+
+  logic search_clk;
+  logic lose;
+
+  assign lose = (state_r == SEARCH_LOCKED) && end_b_r && !good_b_r
+      && (fail_r + FAIL_W'(1'b1) >= fail_limit);
+
+  zk_idle_cg #(
+      .HOLD(SEARCH_HOLD)
+  ) u_search_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(1'b1),
+      .i_activity(lose || (state_r != SEARCH_LOCKED && i_valid)),
+      .o_clk     (search_clk)
+  );
+
+  always_ff @(posedge search_clk) begin
+    if (!i_rst_n) begin
+      hyp_r          <= '0;
+      first_period_r <= 1'b1;
+      confirm_r      <= '0;
+    end else begin
+      case (state_r)
+        SEARCH_WAIT: begin
+          if (!(i_valid && i_full)) begin
+            hyp_r <= first_hyp;
+          end
+        end
+        SEARCH_RUN: begin
+          if (end_b_r) begin
+            if (!first_period_r && good_b_r) begin
+              confirm_r <= confirm_r + CONFIRM_W'(1'b1);
+            end else if (pass_b_r && first_period_r) begin
+              first_period_r <= 1'b0;
+            end else begin
+              hyp_r          <= next_hyp;
+              first_period_r <= 1'b1;
+              confirm_r      <= '0;
+            end
+          end
+        end
+        SEARCH_LOCKED: begin
+          if (lose) begin
+            hyp_r          <= first_hyp;
+            first_period_r <= 1'b1;
+            confirm_r      <= '0;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
   // hypothesis geometry
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge search_clk) begin
     logic [3:0] n_log2;
     logic [3:0] g_log2;
     n_log2 = 4'(unsigned'(FFT_LOG2_MIN)) + 4'(hyp_r[3:2]);
@@ -378,19 +437,16 @@ module zk_sync_search
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r        <= SEARCH_WAIT;
-      hyp_r          <= '0;
-      pc_r           <= '0;
-      block_r        <= '0;
-      first_period_r <= 1'b1;
-      confirm_r      <= '0;
-      fail_r         <= '0;
-      reference_r    <= '0;
-      o_restart      <= 1'b0;
-      o_accept       <= 1'b0;
-      o_lost         <= 1'b0;
-      o_lock         <= 1'b0;
-      o_timing       <= '0;
+      state_r     <= SEARCH_WAIT;
+      pc_r        <= '0;
+      block_r     <= '0;
+      fail_r      <= '0;
+      reference_r <= '0;
+      o_restart   <= 1'b0;
+      o_accept    <= 1'b0;
+      o_lost      <= 1'b0;
+      o_lock      <= 1'b0;
+      o_timing    <= '0;
     end else begin
       o_restart <= 1'b0;
       o_accept  <= 1'b0;
@@ -405,14 +461,11 @@ module zk_sync_search
         SEARCH_WAIT: begin
           if (i_valid && i_full) begin
             state_r <= SEARCH_RUN;
-          end else begin
-            hyp_r <= first_hyp;
           end
         end
         SEARCH_RUN: begin
           if (end_b_r) begin
             if (!first_period_r && good_b_r) begin
-              confirm_r   <= confirm_r + CONFIRM_W'(1'b1);
               reference_r <= pos_b_r;
               if (confirm_r == CONFIRM_W'(unsigned'(CONFIRM_PERIODS - 1))) begin
                 state_r <= SEARCH_LOCKED;
@@ -422,15 +475,11 @@ module zk_sync_search
                 o_timing <= (pos_b_r == period_r - PERIOD_W'(1'b1)) ? '0 : pos_b_r + PERIOD_W'(1'b1);
               end
             end else if (pass_b_r && first_period_r) begin
-              first_period_r <= 1'b0;
-              reference_r    <= pos_b_r;
+              reference_r <= pos_b_r;
             end else begin
-              hyp_r          <= next_hyp;
-              pc_r           <= '0;
-              block_r        <= '0;
-              first_period_r <= 1'b1;
-              confirm_r      <= '0;
-              o_restart      <= 1'b1;
+              pc_r      <= '0;
+              block_r   <= '0;
+              o_restart <= 1'b1;
             end
           end
         end
@@ -440,16 +489,13 @@ module zk_sync_search
           if (end_b_r) begin
             if (good_b_r) begin
               fail_r <= '0;
-            end else if (fail_r + FAIL_W'(1'b1) >= fail_limit) begin
-              state_r        <= SEARCH_RUN;
-              o_lock         <= 1'b0;
-              o_lost         <= 1'b1;
-              hyp_r          <= first_hyp;
-              pc_r           <= '0;
-              block_r        <= '0;
-              first_period_r <= 1'b1;
-              confirm_r      <= '0;
-              o_restart      <= 1'b1;
+            end else if (lose) begin
+              state_r   <= SEARCH_RUN;
+              o_lock    <= 1'b0;
+              o_lost    <= 1'b1;
+              pc_r      <= '0;
+              block_r   <= '0;
+              o_restart <= 1'b1;
             end else begin
               fail_r <= fail_r + FAIL_W'(1'b1);
             end
