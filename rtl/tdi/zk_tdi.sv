@@ -146,11 +146,30 @@ module zk_tdi
   logic [OFFSET_W-1:0] prefix_r;
   logic [STAGES:3] use_ram_r;
 
+  // unit clock, held well past the pipeline and the output buffer
+  localparam int IDLE_HOLD = 256;
+
+  logic clk;
+  logic activity;
+
+  assign activity = i_in_valid || in_valid_r || (stage_valid_r != '0) || config_busy
+      || o_out_valid || (|i_layer_restart) || i_tbus_req.valid || o_tbus_rsp.ack;
+
+  zk_idle_cg #(
+      .HOLD(IDLE_HOLD)
+  ) u_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(dp_rst_n),
+      .i_activity(activity),
+      .o_clk     (clk)
+  );
+
   // input register, the carrier within the segment is formed in the second cycle and
   // again after a configuration load, because the mode may have changed
   assign o_in_ready = dp_rst_n && table_ready && !in_valid_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       in_valid_r   <= 1'b0;
       in_indexed_r <= 1'b0;
@@ -161,7 +180,7 @@ module zk_tdi
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (i_in_valid && o_in_ready) begin
       in_data_r <= i_in_data;
       in_cell_index_r <= i_in_tag.carrier;
@@ -178,7 +197,7 @@ module zk_tdi
   assign in_seg_base = seg_first_carrier[in_segment] << mode;
   assign in_offset   = J_W'(in_cell_index_r - in_seg_base);
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (in_valid_r && !in_indexed_r) begin
       in_carrier_r <= in_offset;
     end
@@ -198,7 +217,7 @@ module zk_tdi
       .REGION    (REGION),
       .KSUM_W    (KSUM_W)
   ) u_config (
-      .i_clk       (i_clk),
+      .i_clk       (clk),
       .i_rst_n     (dp_rst_n),
       .i_load      (config_load),
       .i_mode      (i_mode),
@@ -221,7 +240,7 @@ module zk_tdi
   assign issue = dp_rst_n && in_valid_r && in_indexed_r && !need_load && !config_busy && (gap_r == '0) &&
       (int'(credits_r) < FIFO_DEPTH);
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       gap_r <= '0;
     end else if (issue || gap_r != '0) begin
@@ -229,7 +248,7 @@ module zk_tdi
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       credits_r <= '0;
     end else if (issue != out_pop) begin
@@ -272,7 +291,7 @@ module zk_tdi
     assign layer_restart = seg_active[segment] && restart_of_layer(seg_layer[segment]);
 
     // an invalid input cell restarts its segment so that it never leaves as valid
-    always_ff @(posedge i_clk) begin
+    always_ff @(posedge clk) begin
       if (!dp_rst_n) begin
         seg_pending_r[segment] <= 1'b1;
       end else if (issued_here || config_restart[segment] || layer_restart) begin
@@ -281,7 +300,7 @@ module zk_tdi
       end
     end
 
-    always_ff @(posedge i_clk) begin
+    always_ff @(posedge clk) begin
       if (!dp_rst_n) begin
         seg_age_r[segment] <= '0;
       end else if (issued_here && issue_first) begin
@@ -291,7 +310,7 @@ module zk_tdi
   end
 
   // stage 1: the table read was issued with the cell
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       stage_valid_r <= '0;
     end else if (issue || stage_valid_r != '0) begin
@@ -299,7 +318,7 @@ module zk_tdi
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (issue) begin
       cell_r[1] <= in_data_r;
       btag_r[1].layer <= in_layer_r;
@@ -319,7 +338,7 @@ module zk_tdi
   end
 
   for (genvar stage = 2; stage <= STAGES; stage++) begin : g_carry
-    always_ff @(posedge i_clk) begin
+    always_ff @(posedge clk) begin
       if (stage_valid_r[stage-1]) begin
         cell_r[stage] <= cell_r[stage-1];
         btag_r[stage] <= btag_r[stage-1];
@@ -333,7 +352,7 @@ module zk_tdi
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (stage_valid_r[1]) first_r[2] <= first_r[1];
     if (stage_valid_r[2]) first_r[3] <= first_r[2];
     for (int stage = 2; stage <= 4; stage++) begin
@@ -342,7 +361,7 @@ module zk_tdi
   end
 
   // stage 2: delay factor registered from the table
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (stage_valid_r[1]) begin
       factor_r <= table_factor;
     end
@@ -352,7 +371,7 @@ module zk_tdi
   logic [DELAY_W-1:0] delay;
   assign delay = (icode_r[2] == '0) ? '0 : DELAY_W'(factor_r) << interleave_shift(mode, icode_r[2]);
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (stage_valid_r[2]) begin
       delay_r[3]   <= delay;
       use_ram_r[3] <= run_r[2] && (delay != '0);
@@ -360,7 +379,7 @@ module zk_tdi
   end
 
   for (genvar stage = 4; stage <= STAGES; stage++) begin : g_carry_delay
-    always_ff @(posedge i_clk) begin
+    always_ff @(posedge clk) begin
       if (stage_valid_r[stage-1]) begin
         delay_r[stage]   <= delay_r[stage-1];
         use_ram_r[stage] <= use_ram_r[stage-1];
@@ -377,7 +396,7 @@ module zk_tdi
   logic [OFFSET_W-1:0] prefix_base;
   assign prefix_base = first_r[3] ? '0 : prefix_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       prefix_r <= '0;
     end else if (stage_valid_r[3]) begin
@@ -385,7 +404,7 @@ module zk_tdi
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (stage_valid_r[3]) begin
       pointer_raw_r <= pointer_rdata;
       base_r <= prefix_base;
@@ -398,7 +417,7 @@ module zk_tdi
   assign pointer = fresh_r[4] ? '0 : pointer_raw_r;
   assign pointer_step = pointer + 1'b1;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (stage_valid_r[4]) begin
       pointer_next_r <= (pointer_step == delay_r[4]) ? '0 : pointer_step;
       offset_r <= base_r + OFFSET_W'(pointer);
@@ -411,14 +430,14 @@ module zk_tdi
   logic [ADDR_W-1:0] address;
   assign address = seg_start[segment_r[5]] + offset_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (stage_valid_r[5]) begin
       address_r[6] <= address;
     end
   end
 
   for (genvar stage = 7; stage <= STAGES; stage++) begin : g_carry_address
-    always_ff @(posedge i_clk) begin
+    always_ff @(posedge clk) begin
       if (stage_valid_r[stage-1]) begin
         address_r[stage] <= address_r[stage-1];
       end
@@ -429,7 +448,7 @@ module zk_tdi
       .DEPTH(POINTER_DEPTH),
       .WIDTH(POINTER_W)
   ) u_pointer_ram (
-      .i_clk  (i_clk),
+      .i_clk  (clk),
       .i_ce   (pointer_read || pointer_write),
       .i_we   (pointer_write),
       .i_addr (pointer_write ? carrier_r[5][POINTER_ADDR_W-1:0] : carrier_r[2][POINTER_ADDR_W-1:0]),
@@ -462,7 +481,7 @@ module zk_tdi
     logic selected;
     assign selected = (read_next || write_next) && int'(access_bank) == bank;
 
-    always_ff @(posedge i_clk) begin
+    always_ff @(posedge clk) begin
       if (!dp_rst_n) begin
         bank_ce_r[bank] <= 1'b0;
         bank_we_r[bank] <= 1'b0;
@@ -472,7 +491,7 @@ module zk_tdi
       end
     end
 
-    always_ff @(posedge i_clk) begin
+    always_ff @(posedge clk) begin
       if (selected) begin
         bank_word_r[bank] <= WORD_ADDR_W'(access_address >> LANE_W);
       end
@@ -485,7 +504,7 @@ module zk_tdi
         .DEPTH(WORDS),
         .WIDTH(WORD_W)
     ) u_cells (
-        .i_clk  (i_clk),
+        .i_clk  (clk),
         .i_ce   (bank_ce[bank]),
         .i_we   (bank_we_r[bank]),
         .i_addr (bank_word_r[bank]),
@@ -495,13 +514,13 @@ module zk_tdi
     );
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (stage_valid_r[7] && use_ram_r[7]) begin
       word_r <= bank_rdata[BANK_W'(address_r[7]>>$clog2(BANK_CELLS))];
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (stage_valid_r[8] && use_ram_r[8]) begin
       word_new_r <= word_r;
       word_new_r[int'(merge_lane)*CELL_W+:CELL_W] <= cell_r[8];
@@ -528,14 +547,14 @@ module zk_tdi
   assign fifo_push = stage_valid_r[STAGES];
   assign out_pop   = o_out_valid && i_out_ready;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (fifo_push) begin
       fifo_cell_r[fifo_write_r] <= out_cell;
       fifo_btag_r[fifo_write_r] <= out_btag;
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       fifo_write_r <= '0;
       fifo_read_r  <= '0;
@@ -557,7 +576,7 @@ module zk_tdi
       .STRIDE        (STRIDE),
       .CARRIERS_MODE1(CARRIERS_MODE1)
   ) u_table (
-      .i_clk       (i_clk),
+      .i_clk       (clk),
       .i_rst_n     (i_rst_n),
       .i_tbus_req  (i_tbus_req),
       .o_tbus_rsp  (o_tbus_rsp),
@@ -578,7 +597,7 @@ module zk_tdi
   assign access_step = 3'(table_access) + 3'(pointer_read || pointer_write) + 3'(|bank_ce);
 
   logic [31:0] access_count_r;
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!i_rst_n) begin
       access_count_r <= '0;
     end else if (access_step != '0) begin
@@ -595,7 +614,7 @@ module zk_tdi
   logic last_known_r;
   logic [SEG_W-1:0] last_segment_r;
   logic [J_W-1:0] last_carrier_r;
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       last_known_r <= 1'b0;
     end else if (issue) begin
