@@ -38,6 +38,8 @@ module zk_fdi
   logic dp_rst_n;
   assign dp_rst_n = i_rst_n && i_dp_rst_n;
 
+  logic clk;
+
   // input register
   logic in_valid_r;
   zk_cell_t in_data_r;
@@ -46,7 +48,7 @@ module zk_fdi
 
   assign o_in_ready = dp_rst_n && (!in_valid_r || in_take);
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       in_valid_r <= 1'b0;
     end else if (o_in_ready && (i_in_valid || in_valid_r)) begin
@@ -54,7 +56,7 @@ module zk_fdi
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (i_in_valid && o_in_ready) begin
       in_data_r <= i_in_data;
       in_tag_r <= '{
@@ -96,6 +98,24 @@ module zk_fdi
   logic [SEGMENTS-1:0] received_next;
   logic [SEGMENTS-1:0] segment_bit;
   logic [CARRIER_W-1:0] last_carrier;
+
+  // unit clock, held past the readout of a half once nothing is full or queued
+  localparam int IDLE_HOLD = 256;
+
+  logic activity;
+
+  assign activity = i_in_valid || in_valid_r || (|full_r) || o_out_valid
+      || i_tbus_req.valid || o_tbus_rsp.ack;
+
+  zk_idle_cg #(
+      .HOLD(IDLE_HOLD)
+  ) u_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(dp_rst_n),
+      .i_activity(activity),
+      .o_clk     (clk)
+  );
 
   // a symbol_start meeting an open half closes it and waits one cycle
   assign close_early = dp_rst_n && in_valid_r && open_r && in_tag_r.symbol_start;
@@ -150,7 +170,7 @@ module zk_fdi
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       write_half_r <= 1'b0;
       read_half_r  <= 1'b0;
@@ -182,21 +202,21 @@ module zk_fdi
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (load) begin
       config_r       <= config_next;
       config_epoch_r <= in_tag_r.epoch;
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (write) begin
       fill_meta_r     <= meta_next;
       fill_received_r <= received_next;
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     for (int half = 0; half < 2; half++) begin
       if (close && write_half_r == half[0]) begin
         half_config_r[half]   <= config_next;
@@ -237,7 +257,7 @@ module zk_fdi
   zk_fdi_order #(
       .SEGMENTS(SEGMENTS)
   ) u_order (
-      .i_clk           (i_clk),
+      .i_clk           (clk),
       .i_dp_rst_n      (dp_rst_n),
       .i_pending       (full_r[read_half_r]),
       .i_config        (half_config_r[read_half_r]),
@@ -257,7 +277,7 @@ module zk_fdi
   );
 
   zk_fdi_table u_table (
-      .i_clk        (i_clk),
+      .i_clk        (clk),
       .i_rst_n      (i_rst_n),
       .i_tbus_req   (i_tbus_req),
       .o_tbus_rsp   (o_tbus_rsp),
@@ -281,7 +301,7 @@ module zk_fdi
         .DEPTH(DEPTH),
         .WIDTH($bits(zk_cell_t))
     ) u_ram (
-        .i_clk  (i_clk),
+        .i_clk  (clk),
         .i_ce   (half_write || half_read),
         .i_we   (half_write),
         .i_addr (half_write ? ADDR_W'(in_tag_r.carrier) : ram_addr),
@@ -291,7 +311,7 @@ module zk_fdi
     );
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (ram_read) begin
       rdata_half_r <= read_half_r;
     end
@@ -311,7 +331,7 @@ module zk_fdi
   assign out_pop = o_out_valid && i_out_ready;
   assign credit = (int'(credit_used_r) < OUT_FIFO_DEPTH);
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (cell_valid) begin
       fifo_cell_r[fifo_write_r] <= push_cell;
       fifo_tag_r[fifo_write_r]  <= cell_tag;
@@ -322,7 +342,7 @@ module zk_fdi
     return (int'(pointer) == OUT_FIFO_DEPTH - 1) ? '0 : pointer + 1'b1;
   endfunction
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       fifo_write_r  <= '0;
       fifo_read_r   <= '0;
