@@ -46,8 +46,27 @@ module zk_tmcc
   logic            boundary;
   zk_tmcc_erased_t erased;
 
+  // unit clock, held past the parsing of a symbol's bits and a commit
+  localparam int IDLE_HOLD = 512;
+
+  logic clk;
+  logic activity;
+
+  assign activity = i_tm_valid || i_commit || symbol_valid || parse
+      || boundary || i_tbus_req.valid || o_tbus_rsp.ack;
+
+  zk_idle_cg #(
+      .HOLD(IDLE_HOLD)
+  ) u_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(i_dp_rst_n),
+      .i_activity(activity),
+      .o_clk     (clk)
+  );
+
   zk_tmcc_detect u_detect (
-      .i_clk         (i_clk),
+      .i_clk         (clk),
       .i_rst_n       (i_rst_n),
       .i_dp_rst_n    (i_dp_rst_n),
       .i_tm_valid    (i_tm_valid),
@@ -62,7 +81,7 @@ module zk_tmcc
   );
 
   zk_tmcc_frame u_frame (
-      .i_clk           (i_clk),
+      .i_clk           (clk),
       .i_rst_n         (i_rst_n),
       .i_dp_rst_n      (i_dp_rst_n),
       .i_symbol_valid  (symbol_valid),
@@ -87,7 +106,7 @@ module zk_tmcc
   assign o_frame_valid = frame_valid;
 
   zk_tmcc_params u_params (
-      .i_clk           (i_clk),
+      .i_clk           (clk),
       .i_rst_n         (i_rst_n),
       .i_dp_rst_n      (i_dp_rst_n),
       .i_frame_valid   (frame_valid),
