@@ -83,17 +83,21 @@ module zk_sync
   localparam int IDLE_HOLD = 256;
 
   logic clk;
+  logic activity;
+
+  assign activity = (rst_n && i_bb_valid) || i_offset_valid || i_cfo_valid || i_sfo_valid
+      || i_path_valid;
 
   zk_idle_cg #(
       .HOLD(IDLE_HOLD)
   ) u_gate (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
       .i_dp_rst_n(i_dp_rst_n),
-      .i_activity((rst_n && i_bb_valid) || i_offset_valid || i_cfo_valid || i_sfo_valid
-                  || i_path_valid),
-      .o_clk(clk)
+      .i_activity(activity),
+      .o_clk     (clk)
   );
+
   assign bb_sample.i = i_bb_i;
   assign bb_sample.q = i_bb_q;
 
