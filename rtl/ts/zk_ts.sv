@@ -61,6 +61,26 @@ module zk_ts
   logic dp_rst_n;
   assign dp_rst_n = i_rst_n && i_dp_rst_n;
 
+  // unit clock, held past a packet and a slot-map access; the slot timer runs on the
+  // recovered samples, so the unit idles only when they stop
+  localparam int IDLE_HOLD = 256;
+
+  logic clk;
+  logic activity;
+
+  assign activity = i_pkt_valid || i_sample_strobe || i_frame_start || o_ts_tvalid
+      || i_tbus_req.valid || o_tbus_rsp.ack;
+
+  zk_idle_cg #(
+      .HOLD(IDLE_HOLD)
+  ) u_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(dp_rst_n),
+      .i_activity(activity),
+      .o_clk     (clk)
+  );
+
   logic pool_full;
   logic alloc;
   logic wr_done;
@@ -126,7 +146,7 @@ module zk_ts
 
   assign pend_written = wr_done;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       in_odd_r <= 1'b0;
       in_accept_r <= 1'b0;
@@ -138,13 +158,13 @@ module zk_ts
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (xfer && !in_odd_r) begin
       hold_r <= i_pkt_data;
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       pend_valid_r <= 1'b0;
       pend_layer_r <= '0;
@@ -158,14 +178,14 @@ module zk_ts
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (xfer && in_odd_r) begin
       pend_data_r <= {hold_r, i_pkt_data};
     end
   end
 
   // epoch of the newest frame-start tag, dropped packets included
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       epoch_valid_r <= 1'b0;
       epoch_r <= '0;
@@ -177,7 +197,7 @@ module zk_ts
 
   assign drop_en = first_byte || (drop_r != '0);
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       drop_r <= '0;
     end else if (drop_en) begin
@@ -205,7 +225,7 @@ module zk_ts
       .PLACES(PLACES),
       .FLAG_W(FLAG_W)
   ) u_queue (
-      .i_clk        (i_clk),
+      .i_clk        (clk),
       .i_rst_n      (i_rst_n),
       .i_dp_rst_n   (i_dp_rst_n),
       .i_alloc      (alloc),
@@ -233,7 +253,7 @@ module zk_ts
   logic [SLOT_W-1:0] slots_per_frame;
 
   zk_ts_timer u_timer (
-      .i_clk            (i_clk),
+      .i_clk            (clk),
       .i_rst_n          (i_rst_n),
       .i_dp_rst_n       (i_dp_rst_n),
       .i_sample_strobe  (i_sample_strobe),
@@ -258,7 +278,7 @@ module zk_ts
   logic bank_in_use;
 
   zk_ts_slot_map u_slot_map (
-      .i_clk        (i_clk),
+      .i_clk        (clk),
       .i_rst_n      (i_rst_n),
       .i_tbus_req   (i_tbus_req),
       .o_tbus_rsp   (o_tbus_rsp),
@@ -271,7 +291,7 @@ module zk_ts
   );
 
   zk_ts_sender u_sender (
-      .i_clk            (i_clk),
+      .i_clk            (clk),
       .i_rst_n          (i_rst_n),
       .i_dp_rst_n       (i_dp_rst_n),
       .i_slot_pending   (slot_pending),
@@ -314,7 +334,7 @@ module zk_ts
   // packet framing on the input
   logic [7:0] in_count_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       in_count_r <= '0;
     end else if (xfer) begin
