@@ -95,7 +95,7 @@ module zk_demap
   logic clk;
   logic activity;
 
-  assign activity = !dp_rst_n || i_cell_valid || in_valid_r || o_llr_valid || (|i_layer_restart)
+  assign activity = i_cell_valid || in_valid_r || o_llr_valid || (|i_layer_restart)
       || i_tbus_req.valid || o_tbus_rsp.ack;
 
   zk_idle_cg #(
@@ -103,6 +103,7 @@ module zk_demap
   ) u_gate (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(dp_rst_n),
       .i_activity(activity),
       .o_clk     (clk)
   );

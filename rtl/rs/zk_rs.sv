@@ -38,14 +38,14 @@ module zk_rs
   logic activity;
   logic pkt_valid;
 
-  assign activity = !dp_rst_n || i_byte_valid || pkt_valid || (|i_restart) || i_tbus_req.valid
-      || o_tbus_rsp.ack;
+  assign activity = i_byte_valid || pkt_valid || (|i_restart) || i_tbus_req.valid || o_tbus_rsp.ack;
 
   zk_idle_cg #(
       .HOLD(IDLE_HOLD)
   ) u_gate (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(dp_rst_n),
       .i_activity(activity),
       .o_clk     (clk)
   );

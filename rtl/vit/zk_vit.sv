@@ -92,13 +92,14 @@ module zk_vit
   logic clk;
   logic activity;
 
-  assign activity = !rst_n || i_llr_valid || (|i_restart) || o_busy || !trace_idle || o_byte_valid;
+  assign activity = i_llr_valid || (|i_restart) || o_busy || !trace_idle || o_byte_valid;
 
   zk_idle_cg #(
       .HOLD(IDLE_HOLD)
   ) u_gate (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(rst_n),
       .i_activity(activity),
       .o_clk     (clk)
   );
