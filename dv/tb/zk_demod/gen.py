@@ -19,6 +19,7 @@ from zkmodel import files  # noqa: E402
 import gen_mod  # noqa: E402
 import gen_path  # noqa: E402
 import gen_hier  # noqa: E402
+import gen_power  # noqa: E402
 
 SLOT_MAP_WINDOW = 0x280
 SMALL_DECIMATION = 8
@@ -124,6 +125,8 @@ def main():
         return gen_path.generate(args.test, out, sys.modules[__name__])
     if args.test in gen_hier.TESTS:
         return gen_hier.generate(args.test, out, sys.modules[__name__])
+    if args.test in gen_power.TESTS:
+        return gen_power.generate(args.test, out, sys.modules[__name__])
     if args.test not in TESTS:
         raise SystemExit(f"unknown test {args.test}")
     small = args.test.startswith("small_")

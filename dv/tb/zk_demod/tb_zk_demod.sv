@@ -1380,6 +1380,7 @@ module tb_zk_demod;
   `include "zk_demod_boundary.svh"
   `include "zk_demod_topa_tests.svh"
   `include "tb_zk_demod_partial.svh"
+  `include "zk_demod_power_tests.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test");
@@ -1434,6 +1435,7 @@ module tb_zk_demod;
       "path_echo500", "path_handover", "path_echo813": test_path();
       "small_main_mode1", "small_main_mode2", "small_main_mode3": test_partial_main();
       "small_acquire_mode1": test_partial_acquire();
+      "power_partial": test_power();
       default:
       if (test_name.substr(0, 4) == "hier_") test_hier();
       else $fatal(1, "unknown test %s", test_name);

@@ -1,0 +1,48 @@
+"""Inputs of the zk_demod power test: the full 13-segment 64QAM case and the
+partial-reception case, each in its own folder."""
+
+import json
+import pathlib
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[3]
+MODEL = ROOT / "dv" / "model"
+CASES = ROOT / "dv" / "tests" / "cases"
+
+import gen_hier  # noqa: E402
+
+# folder, case, first symbol, symbols; decoding starts at the frame boundary of
+# symbol 204, and the partial-reception layer of 16 bytes a symbol fills the
+# zk_rs byte deinterleaver about 140 symbols later
+TESTS = {
+    "power_partial": [("full", "mode1_64qam78_awgn", 190, 64),
+                      ("partial", "mode1_three_layers_partial_qpsk", 190, 200)],
+}
+
+
+def generate(test, out, helpers):
+    for folder, name, first, symbols in TESTS[test]:
+        work = out / folder
+        work.mkdir(parents=True, exist_ok=True)
+        case = json.loads((CASES / f"{name}.json").read_text())
+        case["first_symbol"] = first
+        case["symbols"] = symbols
+        case["model_decodes"] = False
+        case_path = work / f"{name}.json"
+        case_path.write_text(json.dumps(case, indent=1))
+        subprocess.run([sys.executable, str(MODEL / "make_case.py"), "--case", str(case_path),
+                        "--out", str(work)], cwd=ROOT, check=True)
+        subprocess.run([sys.executable, str(MODEL / "write_tables.py"), "--out",
+                        str(work / "tables_model.txt"), "--case", str(case_path)], cwd=ROOT,
+                       check=True)
+        helpers.strip_load_file(work / "tables_model.txt", work / "tables.apb")
+        mode = case["mode"]
+        symbol_samples = (1024 << mode) + (1024 << mode) // (4 << case["gi"])
+        words = gen_hier.layer_words(case["layers"])
+        values = [first, symbol_samples, mode, case["gi"], int(case.get("partial", False)),
+                  *words, gen_hier.output_delay(case)]
+        (work / "power.txt").write_text(" ".join(str(v) for v in values) + "\n")
+        print(f"{test}: {folder} {name}, symbols {first} to {first + symbols}, layer words "
+              f"{' '.join(f'{w:04x}' for w in words)}")
+    (out / "stim.txt").write_text("0 0 0 0 0 0 0 0\n")
