@@ -12,23 +12,32 @@ CASES = ROOT / "dv" / "tests" / "cases"
 
 import gen_hier  # noqa: E402
 
-# folder, case, first symbol, symbols; decoding starts at the frame boundary of
-# symbol 204, and the partial-reception layer of 16 bytes a symbol fills the
-# zk_rs byte deinterleaver about 140 symbols later
+# folder, case, first symbol, symbols, interleaving code of every layer (None
+# keeps the case's). The locks take about 17 symbols, so decoding starts at
+# the frame boundary of symbol 204, and the partial-reception layer of 16
+# bytes a symbol fills the zk_rs byte deinterleaver about 140 symbols after
+# that. zk_tdi accesses need time interleaving, whose delay lines take up to
+# 380 symbols to fill, so they are counted on copies of the two cases with
+# I = 4 from the frame boundary on, without waiting for decoded packets.
 TESTS = {
-    "power_partial": [("full", "mode1_64qam78_awgn", 190, 64),
-                      ("partial", "mode1_three_layers_partial_qpsk", 190, 200)],
+    "power_partial": [("full", "mode1_64qam78_awgn", 180, 80, None),
+                      ("partial", "mode1_three_layers_partial_qpsk", 180, 220, None),
+                      ("full_ti", "mode1_64qam78_awgn", 180, 48, 1),
+                      ("partial_ti", "mode1_three_layers_partial_qpsk", 180, 48, 1)],
 }
 
 
 def generate(test, out, helpers):
-    for folder, name, first, symbols in TESTS[test]:
+    for folder, name, first, symbols, interleave in TESTS[test]:
         work = out / folder
         work.mkdir(parents=True, exist_ok=True)
         case = json.loads((CASES / f"{name}.json").read_text())
         case["first_symbol"] = first
         case["symbols"] = symbols
         case["model_decodes"] = False
+        if interleave is not None:
+            for layer in case["layers"]:
+                layer["interleave"] = interleave
         case_path = work / f"{name}.json"
         case_path.write_text(json.dumps(case, indent=1))
         subprocess.run([sys.executable, str(MODEL / "make_case.py"), "--case", str(case_path),

@@ -66,14 +66,12 @@
              POWER_IDLE_CLOCKS, POWER_FLOPS_UNGATED);
   endtask
 
-  // one case from its folder: forced mode, GI, parameters and frame timing, then the
-  // flop-cycles of a window of whole symbols of steady decoding
-  task automatic power_run(input string folder, output real flop_cycles, output real tdi_accesses);
-    int fd, n, first, partial, delay, refused, start_symbol, lines;
+  // one case from its folder: forced mode, GI, parameters and frame timing
+  task automatic power_bring_up(input string folder);
+    int fd, n, first, partial, delay, lines;
     logic [31:0] words[3];
     logic [15:0] addr;
     logic [31:0] data;
-    longint total, clocks, accesses, bytes;
     fd = $fopen({folder, "/power.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/power.txt", folder);
     n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d", first, symbol_samples, case_mode, case_gi, partial,
@@ -112,17 +110,11 @@
              symbol_now(), words[0], words[1], words[2], partial);
     wait_locks(40);
     commit_frame(1'b1);
+  endtask
 
-    // steady decoding: packets leave zk_rs, whose byte deinterleaver takes 11 packets
-    // of the layer to fill
-    bytes = transfers_packet;
-    while (transfers_packet == bytes) begin
-      repeat (1000) @(negedge clk);
-      if (player.remaining() < (POWER_SETTLE_SYMBOLS + POWER_WINDOW_SYMBOLS + 2) * symbol_samples)
-        $fatal(1, "%s: no packet left zk_rs by symbol %0d", folder, symbol_now());
-    end
-    start_symbol = symbol_now() + POWER_SETTLE_SYMBOLS;
-    $display("%s: first packet bytes from zk_rs in symbol %0d", folder, symbol_now());
+  task automatic power_window(input string folder, input int start_symbol, output real flop_cycles,
+                              output real tdi_accesses, output longint bytes);
+    longint total, clocks, accesses;
     while (symbol_now() < start_symbol) @(negedge clk);
     power_mark();
     while (symbol_now() < start_symbol + POWER_WINDOW_SYMBOLS) @(negedge clk);
@@ -130,9 +122,6 @@
              start_symbol + POWER_WINDOW_SYMBOLS - 1);
     power_since_mark(total, clocks, accesses, 1'b1);
     bytes = transfers_packet - power_mark_bytes;
-    if (bytes < POWER_WINDOW_SYMBOLS)
-      $fatal(1, "%s: %0d bytes left zk_rs in %0d symbols, decoding has not started", folder, bytes,
-             POWER_WINDOW_SYMBOLS);
     flop_cycles  = real'(total) / POWER_WINDOW_SYMBOLS;
     tdi_accesses = real'(accesses) / POWER_WINDOW_SYMBOLS;
     $display(
@@ -140,17 +129,53 @@
         folder, flop_cycles, tdi_accesses, clocks, bytes);
   endtask
 
+  // flop-cycles of a window of whole symbols of steady decoding, from a few symbols
+  // after packets leave zk_rs, whose byte deinterleaver takes 11 packets of the
+  // layer to fill
+  task automatic power_run(input string folder, output real flop_cycles);
+    longint bytes;
+    real tdi_accesses;
+    power_bring_up(folder);
+    bytes = transfers_packet;
+    while (transfers_packet == bytes) begin
+      repeat (1000) @(negedge clk);
+      if (player.remaining() < (POWER_SETTLE_SYMBOLS + POWER_WINDOW_SYMBOLS + 2) * symbol_samples)
+        $fatal(1, "%s: no packet left zk_rs by symbol %0d", folder, symbol_now());
+    end
+    $display("%s: first packet bytes from zk_rs in symbol %0d", folder, symbol_now());
+    power_window(folder, symbol_now() + POWER_SETTLE_SYMBOLS, flop_cycles, tdi_accesses, bytes);
+    if (bytes < POWER_WINDOW_SYMBOLS)
+      $fatal(1, "%s: %0d bytes left zk_rs in %0d symbols, decoding is not steady", folder, bytes,
+             POWER_WINDOW_SYMBOLS);
+  endtask
+
+  // zk_tdi accesses of a window from the symbol after decoding starts; the delay
+  // lines are read and written from their first symbol on, full or not
+  task automatic power_tdi_run(input string folder, output real tdi_accesses);
+    longint bytes;
+    real flop_cycles;
+    int start;
+    power_bring_up(folder);
+    start = ((symbol_now() + FRAME_SYMBOLS - 1) / FRAME_SYMBOLS) * FRAME_SYMBOLS + 1;
+    if (player.remaining() < (start - symbol_now() + POWER_WINDOW_SYMBOLS + 1) * symbol_samples)
+      $fatal(1, "%s: too few samples for a window from symbol %0d", folder, start);
+    power_window(folder, start, flop_cycles, tdi_accesses, bytes);
+  endtask
+
   task automatic test_power();
     real full_flops, full_tdi, partial_flops, partial_tdi;
     real flop_ratio, tdi_ratio;
     if (SMALL_BUILD) $fatal(1, "the power target is set on the large build");
 
-    // idle states: after i_rst_n with DP_RESET set, and after DP_RESET during traffic
+    // idle states: after i_rst_n with DP_RESET set, and under and after DP_RESET with
+    // the input stopped
     reset_block(10);
     power_idle_check("after i_rst_n, DP_RESET set");
 
-    power_run("full", full_flops, full_tdi);
-    power_run("partial", partial_flops, partial_tdi);
+    power_run("full", full_flops);
+    power_run("partial", partial_flops);
+    power_tdi_run("full_ti", full_tdi);
+    power_tdi_run("partial_ti", partial_tdi);
 
     player.running = 1'b0;
     apb.write_ok(ADDR_CTRL, 32'h1);
