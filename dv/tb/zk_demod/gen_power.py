@@ -24,6 +24,12 @@ TESTS = {
                       ("partial", "mode1_three_layers_partial_qpsk", 180, 220, None),
                       ("full_ti", "mode1_64qam78_awgn", 180, 48, 1),
                       ("partial_ti", "mode1_three_layers_partial_qpsk", 180, 48, 1)],
+    # the same against 13-segment QPSK 1/2 full decoding, whose first packets
+    # leave zk_rs about symbol 235
+    "power_partial_qpsk12": [("full", "mode1_qpsk12_awgn", 180, 90, None),
+                             ("partial", "mode1_three_layers_partial_qpsk", 180, 220, None),
+                             ("full_ti", "mode1_64qam78_awgn", 180, 48, 1),
+                             ("partial_ti", "mode1_three_layers_partial_qpsk", 180, 48, 1)],
 }
 
 

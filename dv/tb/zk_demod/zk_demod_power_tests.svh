@@ -138,9 +138,14 @@
     power_bring_up(folder);
     bytes = transfers_packet;
     while (transfers_packet == bytes) begin
-      repeat (1000) @(negedge clk);
+      logic [31:0] status;
+      repeat (5000) @(negedge clk);
+      poll_status(status);
       if (player.remaining() < (POWER_SETTLE_SYMBOLS + POWER_WINDOW_SYMBOLS + 2) * symbol_samples)
+      begin
+        show_transfers();
         $fatal(1, "%s: no packet left zk_rs by symbol %0d", folder, symbol_now());
+      end
     end
     $display("%s: first packet bytes from zk_rs in symbol %0d", folder, symbol_now());
     power_window(folder, symbol_now() + POWER_SETTLE_SYMBOLS, flop_cycles, tdi_accesses, bytes);
