@@ -103,9 +103,9 @@ example the drain of dropped bytes from the zk_vit output buffer after a
 restart, or the BM, Chien and Forney steps inside zk_rs). For zk_rs the hold
 is four times the longest packet latency of the zk_rs chapter (271 clocks),
 and for zk_vit twice the 1,090-clock traceback, which is also an activity
-term. The other holds were set without such a bound. Every large-build unit
-bench passes with the gates in place. The small-build benches have not been
-run with them.
+term. The other holds were set without such a bound. Every unit bench of
+both builds passes with the gates in place, except zk_tdi and zk_fdi, which
+have no small-build bench, and zk_regs, which has no gate.
 
 Register groups that are not listed run on ``i_clk`` and count as enabled on
 every clock: the register block (zk_regs), the layer restart and pruning
