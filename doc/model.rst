@@ -460,20 +460,38 @@ against C/N for 13 segments of QPSK 1/2, 16QAM 3/4 and 64QAM 7/8 in mode 1,
 GI 1/8 and AWGN, without time interleaving. Each run transmits one case and
 scores three receivers on the same transmitted bits: the double-precision
 receiver with the path-selected estimator on the channel output, the same
-receiver with the ``sinc8`` estimator, and the bit-true chain on the 12-bit
-samples. The double-precision runs are 600 symbols long. The bit-true runs
-are 1,400 symbols long and are scored from the second frame boundary, where
-the chain's decoding starts, to the end. The C/N grid of each receiver was
-placed around its crossing by a coarse scan. The two points around a
-crossing are run again until each holds 500 bit errors or 8 million bits.
-The crossing is interpolated in log BER between them, and it counts only
-when both hold 500 errors. Bit-true runs of 600 symbols at the target C/N
-(the measured double-precision crossing plus 0.5 dB, rounded down) give the
-bit-true BER there and the DR-01 figures: cells at the 8-bit limit, cell RMS,
-CSI and LLR histograms. Every run records the LLR shift of the bit-true
-model, and bit-true results made with another shift than the model's are
-left out of the summary. Results are kept in ``build/ber/runs.jsonl`` and
-summarized in ``build/ber/ber.txt``.
+receiver with the unshifted ``sinc8`` estimator, and the bit-true chain on the
+12-bit samples. Runs for the double-precision crossing leave the bit-true
+chain out and are 600 symbols long. The bit-true runs are 1,400 symbols long
+unless ``--bittrue-symbols`` gives another length, and are scored from the
+second frame boundary, where the chain's decoding starts, to the end. Every
+run of a C/N point has its own seed.
+
+The C/N grid of each receiver was placed around its crossing by a coarse
+scan. The two points around a crossing are run again until each holds 500 bit
+errors or 8 million bits. The crossing is interpolated in log BER between
+them, and it counts only when both hold 500 errors. The target point is the
+double-precision crossing plus 0.5 dB, rounded down to 0.1 dB. The bit-true
+chain always runs there, which gives its BER at the target and the DR-01
+figures.
+
+=====================  ==================================================================
+DR-01 figure           meaning
+=====================  ==================================================================
+at +-127               share of cell axis values (I and Q) at the 8-bit limit
+cell RMS               RMS of the axis values
+CSI                    most common CSI and its share
+LLR 0, LLR +-7         shares of the LLRs of every coded bit
+changed by the limit   share of LLRs that differ from those of the same cells computed
+                       without the +-127 limit, at the same CSI
+=====================  ==================================================================
+
+The figures are taken over the valid cells of zk_chest under the forced
+parameter set, 24 symbols per run. Every result records a fingerprint of the
+model sources that made it (``zkmodel`` for the double-precision receiver,
+``zkmodel`` and ``zkmodel/bittrue`` for the chain), and only results whose
+fingerprint matches the sources as they are enter the summary. Results are
+kept in ``build/ber/runs.jsonl`` and summarized in ``build/ber/ber.txt``.
 
 Self-tests
 ----------
@@ -620,10 +638,14 @@ Symbol timing is still found by the zk_sync search. The frame timing gives the
 first window the index of its symbol in the case (global symbol modulo 204),
 and the forced set takes effect at the first frame boundary with epoch 1,
 as doc/tmcc.rst gives it for a commit with ``FRAME_EN`` set. Before that
-boundary every unit sees the empty set of epoch 0. The frequency word, the
-ratio word and the window offset stay at 0, because the loops and the path
-reports are not closed in the chain. The tables are those of
-``apb.all_tables``.
+boundary every unit sees the empty set of epoch 0. The frequency and ratio
+words stay at 0, because the loops are not closed in the chain. The path
+reports of the chain's own zk_chest place the window, each reaching zk_sync
+half a symbol after the window of its job ends. A bench can replace the words
+and the reports with those the RTL produced (``cfo_words``, ``sfo_words`` and
+``path_reports``). ``run_symbols`` limits the run to the first symbols of the
+case's samples, which keep the noise of the whole case. The tables are those
+of ``apb.all_tables``.
 
 .. list-table::
    :header-rows: 1
@@ -697,12 +719,20 @@ The chain differs from the RTL, or cannot be made exact, in these places.
 * zk_tmcc is not in the chain, since the frame timing and set are forced.
 * zk_rs counts a frame start only once its delay line is full, so nothing
   leaves zk_rs before the second frame boundary the chain receives.
+* A path-selection job whose pilots zk_chest never stored has an open
+  report, so the chain's own zk_sync gets no report from it. The RTL reports
+  whatever its RAM held for such a job (a last path of 512 or 683 samples in
+  ``boundary_qpsk12``), which can move its window to the upper bound until
+  the first complete job moves it back. In ``boundary_qpsk12`` both end at
+  offset -4, the RTL after two moves and the chain after one. The boundary
+  tests replay the RTL's reports.
 
 ``dv/model/tests/test_bittrue_chain.py`` runs 450 symbols of
 ``mode1_qpsk12_awgn`` from symbol 184 at 30 dB C/N. It checks that every
 file is written, that the presented samples are the input samples two
-samples late at zero words, N + G apart, with the window G/8 into the guard,
-the FFT output against a double-precision transform (above 40 dB), that open
+samples late at zero words, that window starts are N + G (+ move) apart with
+the first one G/8 into the guard, the FFT output against a double-precision
+transform (above 40 dB), that open
 cells occur only in the first eight symbols after the commit, that the
 decoded packets of frame 0 past the fill and every codeword of zk_rs equal
 the sent packets without errors, and that the TS of multiplex frame 1 equals
@@ -712,4 +742,8 @@ reading of doc/sync.rst, the resampler's delay at ratio 0, its error on a
 cubic and the slip counts at +-100 and 37 ppm, the CORDIC angle, lock,
 coarse timing and window spacing for forced and searched mode and GI, the
 window moves +6, none and -16 for reports of +6, +6 and -10, an impulse that
-flags only its own window, and the fractional frequency step at lock.
+flags only its own window, and the fractional frequency step at lock. The
+leading-edge timing is checked on a 1:1 echo 500 samples late at GI 1/4 in
+mode 1 (lock with the coarse timing on the first path and no loss, with a
+lock hysteresis of 4 and of 1), where timing on the peak alone loses the
+lock, and on a single path at G = 256 and 128.

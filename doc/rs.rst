@@ -283,28 +283,31 @@ testbench drives the layers interleaved in random bursts, with random valid
 and ready unless measuring the rate, and checks every byte and flag of every
 packet, the event counts and the table answers.
 
-================  ==============================================================
-test              case
-================  ==============================================================
-``single``        one layer, 0 to 12 errors per codeword
-``three``         three layers
-``errors``        two layers, mostly 7 to 30 errors per codeword
-``miscorrect``    codewords 9 errors from the sent one and 8 from another, and
-                  codewords whose locator length is 16
-``lock``          one-bit errors in sync bytes while held, five in a row once
-``lock_loss``     four bad sync bytes in a row (lock lost and found again), and
-                  three in a row (lock kept)
-``fill``          first frame start one codeword before the delay line is full
-                  (delivered from codeword 1 with skip count 1) and when it is
-                  just full (skip count 0)
-``restart``       restart of one layer in mid-traffic
-``table``         seed writes while running (refused) and reads
-``dp_reset``      datapath reset in mid-traffic, a byte in the first clock after
-``reset``         reset in mid-traffic, seed reloaded after it
-``backpressure``  three layers with the output ready 12% of clocks
-``throughput``    rate, one layer
-``throughput3``   rate, three layers
-================  ==============================================================
+========================  ==============================================================
+test                      case
+========================  ==============================================================
+``single``                one layer, 0 to 12 errors per codeword
+``three``                 three layers
+``errors``                two layers, mostly 7 to 30 errors per codeword
+``miscorrect``            codewords 9 errors from the sent one and 8 from another, and
+                          codewords whose locator length is 16
+``lock``                  one-bit errors in sync bytes while held, five in a row once
+``lock_loss``             four bad sync bytes in a row (lock lost and found again), and
+                          three in a row (lock kept)
+``fill``                  first frame start one codeword before the delay line is full
+                          (delivered from codeword 1 with skip count 1) and when it is
+                          just full (skip count 0)
+``first_frame``           the lock begins on a frame-start byte, packets 11 onwards of
+                          the first frame delivered
+``first_frame_erased``    the same with the frame-start byte received as 0x00
+``restart``               restart of one layer in mid-traffic
+``table``                 seed writes while running (refused) and reads
+``dp_reset``              datapath reset in mid-traffic, a byte in the first clock after
+``reset``                 reset in mid-traffic, seed reloaded after it
+``backpressure``          three layers with the output ready 12% of clocks
+``throughput``            rate, one layer
+``throughput3``           rate, three layers
+========================  ==============================================================
 
 The small build (one layer) was run by hand with the ``single``,
 ``miscorrect`` and ``throughput`` tests and passed. It has no bench of its own

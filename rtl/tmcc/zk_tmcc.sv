@@ -8,6 +8,7 @@ module zk_tmcc
     input  logic                           i_clk,
     input  logic                           i_rst_n,
     input  logic                           i_dp_rst_n,
+    input  logic                           i_gi_lock,
     input  logic                           i_tm_valid,
     output logic                           o_tm_ready,
     input  zk_pilot_tm_t                   i_tm_item,
@@ -42,6 +43,7 @@ module zk_tmcc
   logic            symbol_valid;
   zk_tmcc_symbol_t symbol;
   logic            frame_valid;
+  logic            frame_tracked;
   logic            parse;
   logic            boundary;
   zk_tmcc_erased_t erased;
@@ -84,6 +86,7 @@ module zk_tmcc
       .i_clk           (clk),
       .i_rst_n         (i_rst_n),
       .i_dp_rst_n      (i_dp_rst_n),
+      .i_gi_lock       (i_gi_lock),
       .i_symbol_valid  (symbol_valid),
       .i_symbol        (symbol),
       .i_sync_tolerance(i_sync_tolerance),
@@ -91,6 +94,7 @@ module zk_tmcc
       .i_force         (i_force),
       .i_commit        (i_commit),
       .o_frame_valid   (frame_valid),
+      .o_frame_tracked (frame_tracked),
       .o_frame_load    (o_frame_load),
       .o_frame_force   (o_frame_force),
       .o_frame_seq     (o_frame_seq),
@@ -110,6 +114,7 @@ module zk_tmcc
       .i_rst_n         (i_rst_n),
       .i_dp_rst_n      (i_dp_rst_n),
       .i_frame_valid   (frame_valid),
+      .i_frame_tracked (frame_tracked),
       .i_parse         (parse),
       .i_boundary      (boundary),
       .i_bits          (o_tmcc_frame),
