@@ -1,6 +1,5 @@
 module zk_idle_cg #(
-    parameter  int HOLD   = 1024,
-    localparam int HOLD_W = $clog2(HOLD + 1)
+    parameter int HOLD = 0
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
@@ -9,33 +8,46 @@ module zk_idle_cg #(
     output logic o_clk
 );
 
-  logic [HOLD_W-1:0] hold_r;
-  logic              dp_rst_n_r;
-  logic              wake;
+  logic dp_rst_n_r;
+  logic wake;
+  logic enable;
 
-  // an edge of the datapath reset wakes the unit, so synchronous resets take effect
-  // and a unit held in reset stops once HOLD clocks have passed
+  // an edge of the datapath reset wakes the group for one clock, so its
+  // synchronous resets take effect and a group held in reset then stops
   assign wake = i_activity || (i_dp_rst_n != dp_rst_n_r);
 
-  // the clock runs HOLD cycles past the last activity, so that work already
-  // inside the unit drains before its flops stop
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hold_r     <= HOLD_W'(HOLD);
       dp_rst_n_r <= 1'b0;
     end else begin
       dp_rst_n_r <= i_dp_rst_n;
-      if (wake) begin
+    end
+  end
+
+  // registers written one or more clocks after the last activity
+  if (HOLD > 0) begin : g_hold
+    localparam int HOLD_W = $clog2(HOLD + 1);
+
+    logic [HOLD_W-1:0] hold_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        hold_r <= '0;
+      end else if (wake) begin
         hold_r <= HOLD_W'(HOLD);
       end else if (hold_r != '0) begin
         hold_r <= hold_r - 1'b1;
       end
     end
+
+    assign enable = wake || (hold_r != '0);
+  end else begin : g_exact
+    assign enable = wake;
   end
 
   zk_cg u_cg (
       .i_clk        (i_clk),
-      .i_enable     (!i_rst_n || wake || hold_r != '0),
+      .i_enable     (!i_rst_n || enable),
       .i_test_enable(1'b0),
       .o_clk        (o_clk)
   );
