@@ -79,47 +79,80 @@ module zk_sync
   // the whole unit is datapath
   assign rst_n = i_rst_n && i_dp_rst_n;
 
-  // unit clock, held well past the processing of a sample or an estimate
-  localparam int IDLE_HOLD = 256;
+  // clock groups along the sample path, each running while it holds a sample
+  logic nco_clk;
+  logic farrow_clk;
+  logic corr_clk;
+  logic track_clk;
+  logic nco_busy;
+  logic farrow_busy;
+  logic corr_active;
+  logic impulse_busy;
+  logic search_busy;
+  logic cordic_busy;
+  logic loops_busy;
+  logic window_busy;
+  logic track_activity;
 
-  logic clk;
-  logic activity;
+  assign track_activity = window_valid_r || corr_valid || corr_busy || impulse_busy || search_busy
+      || cordic_busy || angle_valid || loops_busy || window_busy || i_offset_valid || i_cfo_valid
+      || i_sfo_valid || i_path_valid;
 
-  assign activity = (rst_n && i_bb_valid) || i_offset_valid || i_cfo_valid || i_sfo_valid
-      || i_path_valid;
-
-  zk_idle_cg #(
-      .HOLD(IDLE_HOLD)
-  ) u_gate (
+  zk_idle_cg u_nco_gate (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_dp_rst_n(i_dp_rst_n),
-      .i_activity(activity),
-      .o_clk     (clk)
+      .i_dp_rst_n(rst_n),
+      .i_activity((rst_n && i_bb_valid) || nco_busy),
+      .o_clk     (nco_clk)
+  );
+
+  zk_idle_cg u_farrow_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(rst_n),
+      .i_activity(mixed_valid || farrow_busy),
+      .o_clk     (farrow_clk)
+  );
+
+  zk_idle_cg u_corr_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(rst_n),
+      .i_activity(resampled_valid || restart || corr_active),
+      .o_clk     (corr_clk)
+  );
+
+  zk_idle_cg u_track_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(rst_n),
+      .i_activity(track_activity),
+      .o_clk     (track_clk)
   );
 
   assign bb_sample.i = i_bb_i;
   assign bb_sample.q = i_bb_q;
 
   zk_sync_nco u_nco (
-      .i_clk   (clk),
+      .i_clk   (nco_clk),
       .i_rst_n (rst_n),
       .i_valid (i_bb_valid),
       .i_sample(bb_sample),
       .i_freq  (freq),
       .o_valid (mixed_valid),
-      .o_sample(mixed)
+      .o_sample(mixed),
+      .o_busy  (nco_busy)
   );
 
   // the ratio word travels with its input sample
-  always_ff @(posedge clk) begin
+  always_ff @(posedge nco_clk) begin
     if (i_bb_valid) begin
       sample_ratio_r <= ratio;
     end
   end
 
   zk_sync_farrow u_farrow (
-      .i_clk   (clk),
+      .i_clk   (farrow_clk),
       .i_rst_n (rst_n),
       .i_valid (mixed_valid),
       .i_sample(mixed),
@@ -127,10 +160,11 @@ module zk_sync
       .o_valid (resampled_valid),
       .o_sample(resampled),
       .o_insert(o_slip_insert),
-      .o_skip  (o_slip_skip)
+      .o_skip  (o_slip_skip),
+      .o_busy  (farrow_busy)
   );
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge corr_clk) begin
     if (!rst_n) begin
       strobe_r <= 1'b0;
     end else begin
@@ -139,7 +173,7 @@ module zk_sync
   end
 
   zk_sync_corr u_corr (
-      .i_clk    (clk),
+      .i_clk    (corr_clk),
       .i_rst_n  (rst_n),
       .i_valid  (resampled_valid),
       .i_sample (resampled),
@@ -153,22 +187,24 @@ module zk_sync
       .o_power  (corr_power),
       .o_full   (corr_full),
       .o_counted(corr_counted),
-      .o_busy   (corr_busy)
+      .o_busy   (corr_busy),
+      .o_active (corr_active)
   );
 
   zk_sync_impulse u_impulse (
-      .i_clk      (clk),
+      .i_clk      (track_clk),
       .i_rst_n    (rst_n),
       .i_valid    (corr_valid),
       .i_power    (corr_power),
       .i_busy     (corr_busy),
       .i_threshold(i_impulse_threshold),
       .o_average  (average),
-      .o_flag     (impulse)
+      .o_flag     (impulse),
+      .o_busy     (impulse_busy)
   );
 
   zk_sync_search u_search (
-      .i_clk          (clk),
+      .i_clk          (track_clk),
       .i_rst_n        (rst_n),
       .i_valid        (corr_valid),
       .i_mag          (corr_mag),
@@ -195,20 +231,22 @@ module zk_sync
       .o_period       (period),
       .o_timing       (timing),
       .o_sample_valid (position_valid),
-      .o_position     (position)
+      .o_position     (position),
+      .o_busy         (search_busy)
   );
 
   zk_sync_cordic u_cordic (
-      .i_clk   (clk),
+      .i_clk   (track_clk),
       .i_rst_n (rst_n),
       .i_start (accept),
       .i_vector(peak_sum),
       .o_done  (angle_valid),
-      .o_angle (angle)
+      .o_angle (angle),
+      .o_busy  (cordic_busy)
   );
 
   zk_sync_loops u_loops (
-      .i_clk         (clk),
+      .i_clk         (track_clk),
       .i_rst_n       (rst_n),
       .i_clear       (lost),
       .i_lock        (lock),
@@ -222,11 +260,12 @@ module zk_sync
       .i_sfo_valid   (i_sfo_valid),
       .i_sfo         (i_sfo),
       .o_freq        (freq),
-      .o_ratio       (ratio)
+      .o_ratio       (ratio),
+      .o_busy        (loops_busy)
   );
 
   // line up with the impulse flag
-  always_ff @(posedge clk) begin
+  always_ff @(posedge track_clk) begin
     if (!rst_n) begin
       window_valid_r <= 1'b0;
     end else begin
@@ -234,14 +273,14 @@ module zk_sync
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge track_clk) begin
     if (position_valid) begin
       window_position_r <= position;
     end
   end
 
   zk_sync_window u_window (
-      .i_clk       (clk),
+      .i_clk       (track_clk),
       .i_rst_n     (rst_n),
       .i_lock      (lock),
       .i_n_log2    (n_log2),
@@ -258,7 +297,8 @@ module zk_sync
       .i_last_path (i_last_path),
       .o_td_valid  (td_valid),
       .o_td_data   (o_td_data),
-      .o_td_tag    (o_td_tag)
+      .o_td_tag    (o_td_tag),
+      .o_busy      (window_busy)
   );
 
   // nothing is presented from the first cycle of a reset

@@ -6,7 +6,8 @@ module zk_sync_cordic
     input  logic                       i_start,
     input  zk_sync_sum_t               i_vector,
     output logic                       o_done,
-    output logic signed  [ANGLE_W-1:0] o_angle
+    output logic signed  [ANGLE_W-1:0] o_angle,
+    output logic                       o_busy
 );
 
   localparam int STEP_W = 4;
@@ -90,5 +91,6 @@ module zk_sync_cordic
   end
 
   assign o_angle = $signed(z_r);
+  assign o_busy  = busy_r;
 
 endmodule

@@ -17,7 +17,8 @@ module zk_sync_corr
     output logic         [POWER_W-1:0] o_power,
     output logic                       o_full,
     output logic                       o_counted,
-    output logic                       o_busy
+    output logic                       o_busy,
+    output logic                       o_active
 );
 
   localparam int FIFO_DEPTH = 4;
@@ -323,6 +324,7 @@ module zk_sync_corr
   end
 
   assign o_busy = busy_r;
+  assign o_active = (fifo_count_r != '0) || busy_r || o_valid;
 
 `ifndef SYNTHESIS
   a_fifo_overflow :

@@ -10,7 +10,8 @@ module zk_sync_farrow
     output logic                      o_valid,
     output zk_sample_t                o_sample,
     output logic                      o_insert,
-    output logic                      o_skip
+    output logic                      o_skip,
+    output logic                      o_busy
 );
 
   localparam int TIME_W = 34;
@@ -195,6 +196,7 @@ module zk_sync_farrow
   end
 
   assign o_valid = valid_r[7];
+  assign o_busy  = (state_r != FARROW_IDLE) || (valid_r != '0) || o_insert || o_skip;
 
 `ifndef SYNTHESIS
   // the pipeline drains before the next input changes the coefficients

@@ -8,7 +8,8 @@ module zk_sync_impulse
     input  logic                i_busy,
     input  logic [         7:0] i_threshold,
     output logic [ENERGY_W-1:0] o_average,
-    output logic                o_flag
+    output logic                o_flag,
+    output logic                o_busy
 );
 
   localparam int WARM_W = 5;
@@ -88,5 +89,7 @@ module zk_sync_impulse
       end
     end
   end
+
+  assign o_busy = check_r || last_r;
 
 endmodule

@@ -15,7 +15,8 @@ module zk_sync_loops
     input  logic                       i_sfo_valid,
     input  logic signed [SFO_IN_W-1:0] i_sfo,
     output logic signed [  FREQ_W-1:0] o_freq,
-    output logic signed [ RATIO_W-1:0] o_ratio
+    output logic signed [ RATIO_W-1:0] o_ratio,
+    output logic                       o_busy
 );
 
   localparam int WIDE_W = FREQ_W + 4;
@@ -125,5 +126,7 @@ module zk_sync_loops
       end
     end
   end
+
+  assign o_busy = freq_update_r || ratio_update_r || freq_apply_r || ratio_apply_r;
 
 endmodule

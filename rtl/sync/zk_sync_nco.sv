@@ -9,7 +9,8 @@ module zk_sync_nco
     input  zk_sample_t               i_sample,
     input  logic signed [FREQ_W-1:0] i_freq,
     output logic                     o_valid,
-    output zk_sample_t               o_sample
+    output zk_sample_t               o_sample,
+    output logic                     o_busy
 );
 
   localparam int STEP_W = 3;
@@ -114,6 +115,8 @@ module zk_sync_nco
           (rounded_im < SAMPLE_MIN) ? SAMPLE_W'(SAMPLE_MIN) : SAMPLE_W'(rounded_im);
     end
   end
+
+  assign o_busy = busy_r;
 
 `ifndef SYNTHESIS
   // strobes closer than one lookup would overwrite the sample in flight

@@ -30,7 +30,8 @@ module zk_sync_search
     output logic         [PERIOD_W-1:0] o_period,
     output logic         [PERIOD_W-1:0] o_timing,
     output logic                        o_sample_valid,
-    output logic         [PERIOD_W-1:0] o_position
+    output logic         [PERIOD_W-1:0] o_position,
+    output logic                        o_busy
 );
 
   localparam int HYPOTHESES = 12;
@@ -140,24 +141,29 @@ module zk_sync_search
     end
   end
 
-  // search group, clocked around the samples of a search and on the block that
-  // loses the lock, so only the tracking correlator and its block check run once
-  // locked; the hold covers the decision pipeline after a sample
-  localparam int SEARCH_HOLD = 64;
-
+  // search group, clocked on the blocks of a search, on the block that loses the
+  // lock and while the geometry or the waiting hypothesis is behind, so only the
+  // tracking correlator and its block check run once locked
   logic search_clk;
   logic lose;
+  logic [3:0] hyp_n_log2;
+  logic [3:0] hyp_g_log2;
+  logic stale;
 
   assign lose = (state_r == SEARCH_LOCKED) && end_b_r && !good_b_r
       && (fail_r + FAIL_W'(1'b1) >= fail_limit);
 
-  zk_idle_cg #(
-      .HOLD(SEARCH_HOLD)
-  ) u_search_gate (
+  // the geometry registers follow hyp_r one clock later
+  assign hyp_n_log2 = 4'(unsigned'(FFT_LOG2_MIN)) + 4'(hyp_r[3:2]);
+  assign hyp_g_log2 = hyp_n_log2 - 4'd5 + 4'(hyp_r[1:0]);
+  assign stale = i_rst_n && ((o_n_log2 != hyp_n_log2) || (o_g_log2 != hyp_g_log2)
+      || (state_r == SEARCH_WAIT && hyp_r != first_hyp));
+
+  zk_idle_cg u_search_gate (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(1'b1),
-      .i_activity(lose || (state_r != SEARCH_LOCKED && i_valid)),
+      .i_activity(lose || (state_r == SEARCH_RUN && end_b_r) || stale),
       .o_clk     (search_clk)
   );
 
@@ -527,6 +533,9 @@ module zk_sync_search
   assign o_mode = hyp_mode(hyp_r[3:2]);
   assign o_gi = hyp_gi(hyp_r[1:0]);
   assign o_period = period_r;
+
+  assign o_busy = sum_valid_r || fetch_r || fetched_r || end_a_r || end_b_r || o_restart
+      || o_accept || o_lost || o_sample_valid || stale;
 
 `ifndef SYNTHESIS
   a_position_range :

@@ -19,7 +19,8 @@ module zk_sync_window
     input  logic signed [  PATH_W-1:0] i_last_path,
     output logic                       o_td_valid,
     output zk_sample_t                 o_td_data,
-    output zk_td_tag_t                 o_td_tag
+    output zk_td_tag_t                 o_td_tag,
+    output logic                       o_busy
 );
 
   localparam int MOVE_W = PATH_W + 2;
@@ -157,6 +158,8 @@ module zk_sync_window
       );
     end
   end
+
+  assign o_busy = path_r || want_valid_r || o_td_valid;
 
 `ifndef SYNTHESIS
   a_window_in_guard :
