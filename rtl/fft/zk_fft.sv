@@ -53,34 +53,13 @@ module zk_fft
   logic rst_n;
   assign rst_n = i_rst_n && i_dp_rst_n;
 
-  // unit clock, held past a pass once nothing is collected, computed or read out;
-  // the enable is a level, so its edges count as activity
-  localparam int IDLE_HOLD = 256;
-
-  logic clk;
-  logic activity;
-  logic enable_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      enable_r <= 1'b0;
-    end else begin
-      enable_r <= i_enable;
-    end
-  end
-
-  assign activity = i_td_valid || i_job_valid || o_busy || o_fd_valid || o_prof_valid
-      || o_overrun || (i_enable != enable_r);
-
-  zk_idle_cg #(
-      .HOLD(IDLE_HOLD)
-  ) u_gate (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_dp_rst_n(rst_n),
-      .i_activity(activity),
-      .o_clk     (clk)
-  );
+  // clock groups, see the gates below
+  logic collect_clk;
+  logic engine_clk;
+  logic symbol_out_clk;
+  logic job_out_clk;
+  logic control_clk;
+  logic collect_busy;
 
   buf_state_e buf_state_r[FFT_BUFFERS];
   zk_fft_buf_t collect_buf_r;
@@ -125,7 +104,7 @@ module zk_fft
   logic signed [SAMPLE_W:0] collect_move;
 
   zk_fft_collect u_collect (
-      .i_clk     (clk),
+      .i_clk     (collect_clk),
       .i_rst_n   (rst_n),
       .i_enable  (i_enable),
       .i_mode    (i_mode),
@@ -143,7 +122,8 @@ module zk_fft
       .o_margin  (collect_margin),
       .o_bits    (collect_bits),
       .o_impulse (collect_impulse),
-      .o_move    (collect_move)
+      .o_move    (collect_move),
+      .o_busy    (collect_busy)
   );
 
   zk_mode_e full_mode_r;
@@ -153,7 +133,7 @@ module zk_fft
   logic full_impulse_r;
   logic signed [SAMPLE_W:0] full_move_r;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge control_clk) begin
     if (collect_complete && free_found) begin
       full_mode_r <= collect_mode;
       full_prune_r <= collect_prune;
@@ -221,7 +201,7 @@ module zk_fft
   assign engine_bits   = symbol_start ? full_bits_r : job_bits_r;
 
   zk_fft_engine u_engine (
-      .i_clk        (clk),
+      .i_clk        (engine_clk),
       .i_rst_n      (rst_n),
       .i_start      (engine_start),
       .i_in_place   (job_run_start),
@@ -251,7 +231,7 @@ module zk_fft
   zk_carrier_t symbol_last_r;
   zk_fft_addr_t symbol_bin_r;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge control_clk) begin
     if (symbol_start) begin
       symbol_mode_r <= full_mode_r;
       symbol_first_r <= range_first;
@@ -279,7 +259,7 @@ module zk_fft
 
   assign symbol_out_start = engine_done && !engine_job_r;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge control_clk) begin
     if (symbol_out_start) begin
       out_exp_r <= engine_exp;
       out_impulse_r <= symbol_impulse_r;
@@ -291,7 +271,7 @@ module zk_fft
   zk_fft_readout #(
       .SWAP(1'b0)
   ) u_symbol_out (
-      .i_clk       (clk),
+      .i_clk       (symbol_out_clk),
       .i_rst_n     (rst_n),
       .i_start     (symbol_out_start),
       .i_log2      (symbol_log2(symbol_mode_r)),
@@ -341,7 +321,7 @@ module zk_fft
   assign job_load_last = job_take && (job_count_r == job_mask);
 
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge control_clk) begin
     if (!rst_n) begin
       job_wr_en_r <= 1'b0;
     end else if (job_take || job_wr_en_r) begin
@@ -349,7 +329,7 @@ module zk_fft
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge control_clk) begin
     if (job_alloc) begin
       job_log2_r  <= symbol_log2(i_mode) - (job_narrow ? JOB_NARROW_LOG2 : JOB_LOG2);
       job_count_r <= '0;
@@ -363,7 +343,7 @@ module zk_fft
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge control_clk) begin
     if (engine_done && engine_job_r) begin
       job_exp_r <= engine_exp;
     end
@@ -387,7 +367,7 @@ module zk_fft
   zk_fft_readout #(
       .SWAP(1'b1)
   ) u_job_out (
-      .i_clk       (clk),
+      .i_clk       (job_out_clk),
       .i_rst_n     (rst_n),
       .i_start     (job_out_start),
       .i_log2      (job_log2_r),
@@ -413,7 +393,7 @@ module zk_fft
   assign o_prof_exp   = job_exp_r;
 
   // buffer ownership
-  always_ff @(posedge clk) begin
+  always_ff @(posedge control_clk) begin
     if (!rst_n) begin
       buf_state_r[0] <= BUF_COLLECT;
       for (int index = 1; index < FFT_BUFFERS; index++) begin
@@ -464,7 +444,7 @@ module zk_fft
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge control_clk) begin
     if (collect_complete && free_found) begin
       full_buf_r <= collect_buf_r;
     end
@@ -540,7 +520,7 @@ module zk_fft
         .DEPTH(DEPTH),
         .WIDTH($bits(zk_fft_word_t))
     ) u_buffer (
-        .i_clk  (clk),
+        .i_clk  (i_clk),
         .i_ce   (ram_ce[index]),
         .i_we   (ram_we[index]),
         .i_addr (ram_addr[index]),
@@ -560,6 +540,50 @@ module zk_fft
   assign engine_rd_data = ram_rdata[engine_rd_phys];
   assign symbol_out_rd_data = ram_rdata[drain_buf_r];
   assign job_out_rd_data = ram_rdata[job_buf_r];
+
+  // a group runs while it holds work, and the control registers only on the
+  // clocks that change them; the buffer macros take the free-running clock, since
+  // their chip enables already mark every access
+  zk_idle_cg u_collect_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(rst_n),
+      .i_activity(i_td_valid || collect_busy),
+      .o_clk     (collect_clk)
+  );
+
+  zk_idle_cg u_engine_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(rst_n),
+      .i_activity(engine_start || engine_busy),
+      .o_clk     (engine_clk)
+  );
+
+  zk_idle_cg u_symbol_out_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(rst_n),
+      .i_activity(symbol_out_start || symbol_out_busy),
+      .o_clk     (symbol_out_clk)
+  );
+
+  zk_idle_cg u_job_out_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(rst_n),
+      .i_activity(job_out_start || job_out_busy),
+      .o_clk     (job_out_clk)
+  );
+
+  zk_idle_cg u_control_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(rst_n),
+      .i_activity(collect_complete || overrun_r || symbol_start || job_alloc || job_take
+          || job_wr_en_r || job_run_start || engine_done || symbol_out_done || job_out_done),
+      .o_clk     (control_clk)
+  );
 
   assign o_overrun = overrun_r;
   assign o_busy = engine_busy || symbol_out_busy || job_out_busy || (job_state_r != JOB_NONE);

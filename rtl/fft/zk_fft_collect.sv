@@ -20,7 +20,8 @@ module zk_fft_collect
     output logic         [FFT_MARGIN_W-1:0] o_margin,
     output logic         [  FFT_BITS_W-1:0] o_bits,
     output logic                            o_impulse,
-    output logic signed  [      SAMPLE_W:0] o_move
+    output logic signed  [      SAMPLE_W:0] o_move,
+    output logic                            o_busy
 );
 
   logic open_r;
@@ -108,6 +109,7 @@ module zk_fft_collect
   assign o_bits = bits_r;
   assign o_impulse = impulse_r;
   assign o_move = move_r;
+  assign o_busy = wr_en_r || (open_r && !i_enable);
 
 `ifndef SYNTHESIS
   a_complete_with_write :
