@@ -61,25 +61,13 @@ module zk_ts
   logic dp_rst_n;
   assign dp_rst_n = i_rst_n && i_dp_rst_n;
 
-  // unit clock, held past a packet and a slot-map access; the slot timer runs on the
-  // recovered samples, so the unit idles only when they stop
-  localparam int IDLE_HOLD = 256;
-
+  // clock groups, see the gates below
   logic clk;
-  logic activity;
-
-  assign activity = i_pkt_valid || i_sample_strobe || i_frame_start || o_ts_tvalid
-      || i_tbus_req.valid || o_tbus_rsp.ack;
-
-  zk_idle_cg #(
-      .HOLD(IDLE_HOLD)
-  ) u_gate (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_dp_rst_n(dp_rst_n),
-      .i_activity(activity),
-      .o_clk     (clk)
-  );
+  logic queue_clk;
+  logic timer_clk;
+  logic queue_busy;
+  logic sender_busy;
+  logic map_busy;
 
   logic pool_full;
   logic alloc;
@@ -225,7 +213,7 @@ module zk_ts
       .PLACES(PLACES),
       .FLAG_W(FLAG_W)
   ) u_queue (
-      .i_clk        (clk),
+      .i_clk        (queue_clk),
       .i_rst_n      (i_rst_n),
       .i_dp_rst_n   (i_dp_rst_n),
       .i_alloc      (alloc),
@@ -242,7 +230,8 @@ module zk_ts
       .i_purge      (purge),
       .i_rd_issue   (rd_issue),
       .o_rd_data    (rd_data),
-      .i_exempt     (exempt)
+      .i_exempt     (exempt),
+      .o_busy       (queue_busy)
   );
 
   // slot timer
@@ -253,7 +242,7 @@ module zk_ts
   logic [SLOT_W-1:0] slots_per_frame;
 
   zk_ts_timer u_timer (
-      .i_clk            (clk),
+      .i_clk            (timer_clk),
       .i_rst_n          (i_rst_n),
       .i_dp_rst_n       (i_dp_rst_n),
       .i_sample_strobe  (i_sample_strobe),
@@ -287,7 +276,8 @@ module zk_ts
       .i_read       (map_read),
       .i_read_bank  (map_bank),
       .i_read_slot  (map_slot),
-      .o_layer      (map_layer)
+      .o_layer      (map_layer),
+      .o_busy       (map_busy)
   );
 
   zk_ts_sender u_sender (
@@ -327,7 +317,40 @@ module zk_ts
       .i_ts_tready      (i_ts_tready),
       .o_ts_tdata       (o_ts_tdata),
       .o_ts_tlast       (o_ts_tlast),
-      .o_ts_tuser       (o_ts_tuser)
+      .o_ts_tuser       (o_ts_tuser),
+      .o_busy           (sender_busy)
+  );
+
+  // The timer runs on recovered samples and frame starts, the queue on its list
+  // moves and reads. The queue holds one clock past its last move, because a
+  // datapath reset rewrites the lists from the place still in flight, and that
+  // place can be released in the clock before.
+  zk_idle_cg u_timer_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(dp_rst_n),
+      .i_activity(i_sample_strobe || i_frame_start || slot_take),
+      .o_clk     (timer_clk)
+  );
+
+  zk_idle_cg #(
+      .HOLD(1)
+  ) u_queue_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(dp_rst_n),
+      .i_activity(alloc || pend_valid_r || (rd_issue != '0) || (purge != '0) || queue_busy
+          || (!dp_rst_n && exempt != '0)),
+      .o_clk     (queue_clk)
+  );
+
+  zk_idle_cg u_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(dp_rst_n),
+      .i_activity(i_pkt_valid || pend_valid_r || (drop_r != '0) || sender_busy || map_busy
+          || i_tbus_req.valid || map_read || frame_due),
+      .o_clk     (clk)
   );
 
 `ifndef SYNTHESIS

@@ -35,7 +35,8 @@ module zk_ts_queue #(
     // reads of one layer's head packet, in order
     input  logic [LAYERS-1:0]             i_rd_issue,
     output logic [LAYERS-1:0][WORD_W-1:0] o_rd_data,
-    input  logic [LAYERS-1:0]             i_exempt
+    input  logic [LAYERS-1:0]             i_exempt,
+    output logic                          o_busy
 );
 
   localparam logic [PLACE_W-1:0] LAST_PLACE = PLACE_W'(PLACES - 1);
@@ -352,6 +353,8 @@ module zk_ts_queue #(
       o_rd_data[layer] = rd_data;
     end
   end
+
+  assign o_busy = base_pending_r || (head_moved_r != '0);
 
 `ifndef SYNTHESIS
   // place ownership, kept for checking only

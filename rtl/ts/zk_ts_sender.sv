@@ -54,7 +54,8 @@ module zk_ts_sender
     input  logic       i_ts_tready,
     output logic [7:0] o_ts_tdata,
     output logic       o_ts_tlast,
-    output logic [2:0] o_ts_tuser
+    output logic [2:0] o_ts_tuser,
+    output logic       o_busy
 );
 
   localparam logic [BYTE_W-1:0] LAST_BYTE = BYTE_W'(TS_PACKET_BYTES - 1);
@@ -481,6 +482,9 @@ module zk_ts_sender
       tuser_r <= {send_error_r, send_layer_r};
     end
   end
+
+  assign o_busy = engine_en || pulse_en || i_frame_due || start_send || send_active_r
+      || read_pending_r || out_en;
 
   // no transfer while in reset
   assign o_ts_tvalid = tvalid_r && i_rst_n;

@@ -22,7 +22,8 @@ module zk_ts_slot_map
     input  logic                   i_read,
     input  logic                   i_read_bank,
     input  logic      [SLOT_W-1:0] i_read_slot,
-    output zk_layer_e              o_layer
+    output zk_layer_e              o_layer,
+    output logic                   o_busy
 );
 
   typedef enum logic [2:0] {
@@ -186,6 +187,7 @@ module zk_ts_slot_map
   end
 
   assign o_layer = zk_layer_e'(ram_rdata[{read_entry_r, 1'b0}+:ENTRY_W]);
+  assign o_busy  = request || (state_r != T_IDLE) || ack_r;
 
   zk_spram #(
       .DEPTH(WORDS),
