@@ -610,11 +610,49 @@ module zk_regs
     end
   end
 
+  // the counters and the capture buffers run only on their events and writes
+  logic counters_clk;
+  logic tmcc_capture_clk;
+  logic ac_capture_clk;
+  logic tmcc_release;
+  logic tmcc_clear_missed;
+  logic ac_release;
+  logic ac_clear_missed;
+
+  assign tmcc_release = write_to(ADDR_TMCC_RAW_STATUS) && wdata_set[CAPTURE_VALID];
+  assign tmcc_clear_missed = write_to(ADDR_TMCC_RAW_STATUS) && wdata_set[CAPTURE_MISSED];
+  assign ac_release = write_to(ADDR_AC_STATUS) && wdata_set[CAPTURE_VALID];
+  assign ac_clear_missed = write_to(ADDR_AC_STATUS) && wdata_set[CAPTURE_MISSED];
+
+  zk_idle_cg u_counters_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(1'b1),
+      .i_activity((count_increment != '0) || (count_clear != '0)),
+      .o_clk     (counters_clk)
+  );
+
+  zk_idle_cg u_tmcc_capture_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(1'b1),
+      .i_activity(i_tmcc_frame_valid || tmcc_release || tmcc_clear_missed || tmcc_captured),
+      .o_clk     (tmcc_capture_clk)
+  );
+
+  zk_idle_cg u_ac_capture_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(1'b1),
+      .i_activity(i_ac_valid || ac_release || ac_clear_missed || ac_captured),
+      .o_clk     (ac_capture_clk)
+  );
+
   zk_regs_counters #(
       .COUNTERS(COUNTERS),
       .WIDTH   (COUNT_W)
   ) u_counters (
-      .i_clk      (i_clk),
+      .i_clk      (counters_clk),
       .i_rst_n    (i_rst_n),
       .i_increment(count_increment),
       .i_clear    (count_clear),
@@ -625,12 +663,12 @@ module zk_regs
   zk_regs_capture #(
       .WIDTH(TMCC_BITS)
   ) u_tmcc_capture (
-      .i_clk         (i_clk),
+      .i_clk         (tmcc_capture_clk),
       .i_rst_n       (i_rst_n),
       .i_valid       (i_tmcc_frame_valid),
       .i_data        (i_tmcc_frame),
-      .i_release     (write_to(ADDR_TMCC_RAW_STATUS) && wdata_set[CAPTURE_VALID]),
-      .i_clear_missed(write_to(ADDR_TMCC_RAW_STATUS) && wdata_set[CAPTURE_MISSED]),
+      .i_release     (tmcc_release),
+      .i_clear_missed(tmcc_clear_missed),
       .o_captured    (tmcc_captured),
       .o_valid       (tmcc_valid),
       .o_missed      (tmcc_missed),
@@ -640,12 +678,12 @@ module zk_regs
   zk_regs_capture #(
       .WIDTH(AC_CAPTURE_W)
   ) u_ac_capture (
-      .i_clk         (i_clk),
+      .i_clk         (ac_capture_clk),
       .i_rst_n       (i_rst_n),
       .i_valid       (i_ac_valid),
       .i_data        ({i_ac_count, i_ac_symbol, i_ac_bits}),
-      .i_release     (write_to(ADDR_AC_STATUS) && wdata_set[CAPTURE_VALID]),
-      .i_clear_missed(write_to(ADDR_AC_STATUS) && wdata_set[CAPTURE_MISSED]),
+      .i_release     (ac_release),
+      .i_clear_missed(ac_clear_missed),
       .o_captured    (ac_captured),
       .o_valid       (ac_valid),
       .o_missed      (ac_missed),
