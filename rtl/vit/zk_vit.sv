@@ -87,21 +87,15 @@ module zk_vit
   logic [7:0] trace_byte_data;
   logic trace_commit;
 
-  // unit clock, held past a whole traceback so that a block in flight finishes
-  localparam int IDLE_HOLD = 2048;
-
+  // unit clock, while a block is written, launched, decoded, traced or drained
   logic clk;
-  logic activity;
+  logic out_busy;
 
-  assign activity = i_llr_valid || (|i_restart) || o_busy || !trace_idle || o_byte_valid;
-
-  zk_idle_cg #(
-      .HOLD(IDLE_HOLD)
-  ) u_gate (
+  zk_idle_cg u_gate (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(rst_n),
-      .i_activity(activity),
+      .i_activity(i_llr_valid || (|i_restart) || o_busy || launch || !trace_idle || out_busy),
       .o_clk     (clk)
   );
 
@@ -134,9 +128,22 @@ module zk_vit
     end
   end
 
+  // each layer's ring runs on its own writes, reads and restarts only, so an
+  // unselected layer's ring stays stopped
   for (genvar l = 0; l < VIT_LAYERS; l++) begin : g_layer
+    logic ring_clk;
+
+    zk_idle_cg u_ring_gate (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_dp_rst_n(rst_n),
+        .i_activity(i_restart[l] || ring_write[l] || ring_consume[l] || ring_launch[l]
+            || ring_reading[l]),
+        .o_clk     (ring_clk)
+    );
+
     zk_vit_ring u_ring (
-        .i_clk              (clk),
+        .i_clk              (ring_clk),
         .i_rst_n            (rst_n),
         .i_restart          (i_restart[l]),
         .i_write            (ring_write[l]),
@@ -346,7 +353,8 @@ module zk_vit
       .o_byte_valid  (o_byte_valid),
       .i_byte_ready  (i_byte_ready),
       .o_byte_data   (o_byte_data),
-      .o_byte_tag    (o_byte_tag)
+      .o_byte_tag    (o_byte_tag),
+      .o_busy        (out_busy)
   );
 
 `ifndef SYNTHESIS

@@ -20,7 +20,8 @@ module zk_vit_out
     output logic           o_byte_valid,
     input  logic           i_byte_ready,
     output logic     [7:0] o_byte_data,
-    output zk_btag_t       o_byte_tag
+    output zk_btag_t       o_byte_tag,
+    output logic           o_busy
 );
 
   typedef enum logic [1:0] {
@@ -213,6 +214,8 @@ module zk_vit_out
   assign o_byte_valid = out_valid_r;
   assign o_byte_data  = out_data_r;
   assign o_byte_tag   = out_tag_r;
+  assign o_busy       = draining_r || (half_full != '0) || (half_dropped != '0) || pending_r
+      || out_valid_r;
 
 `ifndef SYNTHESIS
   a_claim_free :
