@@ -107,7 +107,7 @@ def table(build, always, groups):
     ]
     for k, (cell, bits) in enumerate(sorted(groups.items(), key=lambda g: instance_path(g[0]))):
         path = instance_path(cell)
-        lines.append(f"  cycles[{k}] = longint'(dut.{path}.enabled_cycles);")
+        lines.append(f"  cycles[{k}] = dut.{path}.u_count.count;")
         lines.append(f"  flops[{k}] = {bits};  // {path}")
     lines += ["endfunction", "", "function automatic string power_gate_name(input int index);",
               "  case (index)"]

@@ -23,13 +23,6 @@ module zk_cg (
   end
 
   assign o_clk = i_clk && enable_latch;
-
-  // enabled cycles for the testbench power count, which reads differences only
-  logic [63:0] enabled_cycles;
-
-  always_ff @(posedge o_clk) begin
-    enabled_cycles <= enabled_cycles + 64'd1;
-  end
 `endif
 
 endmodule

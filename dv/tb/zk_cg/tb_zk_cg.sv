@@ -47,6 +47,8 @@ module tb_zk_cg;
 
   always @(posedge clk) if (enable) enabled++;
 
+  bind zk_cg zk_cg_count u_count (.i_clk(o_clk));
+
   initial begin
     enable   = 1'b1;
     source_r = '0;
@@ -55,7 +57,7 @@ module tb_zk_cg;
     model_gated_r = '0;
     model_return_r = '0;
     repeat (2) @(negedge clk);
-    start_count = u_cg.enabled_cycles;
+    start_count = u_cg.u_count.count;
     enabled = 0;
 
     // enable changed at both edges and with glitches inside the high phase
@@ -72,9 +74,9 @@ module tb_zk_cg;
       endcase
     end
     @(negedge clk);
-    if (u_cg.enabled_cycles - start_count != 64'(enabled))
+    if (u_cg.u_count.count - start_count != 64'(enabled))
       $fatal(1, "zk_cg counted %0d enabled cycles, the bench %0d",
-             u_cg.enabled_cycles - start_count, enabled);
+             u_cg.u_count.count - start_count, enabled);
     if (errors != 0) $fatal(1, "%0d cycles differ from the model", errors);
     $display("%0d enabled cycles counted", enabled);
     $display("TEST PASSED");

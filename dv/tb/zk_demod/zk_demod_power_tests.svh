@@ -2,6 +2,9 @@
 
   `include "zk_demod_flops.svh"
 
+  // edges of every gated clock, counted outside the RTL
+  bind zk_cg zk_cg_count u_count (.i_clk(o_clk));
+
   localparam int POWER_HOLD_MAX = 2048;
   localparam int POWER_IDLE_CLOCKS = 20000;
   localparam int POWER_SETTLE_SYMBOLS = 4;
