@@ -3,13 +3,15 @@ BUILDS := large small
 # units linted and elaborated on their own until the top is wired
 TOPS ?= zk_demod
 FAKERAM_LIBS := $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_*.lib)
+# the clock gates instantiate the sequential library's ICG cell
+SEQ_LIB := $(firstword $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_*.lib*))
 
 VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint.vlt
 # package contents are shared, so each unit uses only part of them, and until the
 # top is wired each unit is linted alone, so the other modules count as unused
 SLANG := slang --quiet -Weverything -Werror -Wno-unused-package-parameter -Wno-unused-package-typedef -Wno-unused-package-subroutine -Wno-unused-wildcard-import -Wno-unused-def
 
-.PHONY: all lint lint-unit test test-long elab mutants formal synth clean
+.PHONY: all lint lint-unit test test-long elab power-flops mutants formal synth clean
 
 all: lint test elab
 
@@ -35,16 +37,21 @@ test-long:
 
 elab:
 	@test -n "$(FAKERAM_LIBS)" || { echo "elab: no ASAP7 fakeram Liberty files under FLOW_HOME"; exit 1; }
+	@test -n "$(SEQ_LIB)" || { echo "elab: no ASAP7 sequential Liberty file under FLOW_HOME"; exit 1; }
 	@mkdir -p build/elab
 	@set -e; for b in $(BUILDS); do for t in $(TOPS); do \
 	  echo "elab $$b $$t"; \
 	  yosys -q -l build/elab/$$b-$$t.log -p " \
-	    $(foreach l,$(FAKERAM_LIBS),read_liberty -lib $(l);) \
+	    $(foreach l,$(SEQ_LIB) $(FAKERAM_LIBS),read_liberty -lib $(l);) \
 	    read_slang -D SYNTHESIS -f rtl/zk_demod_$$b.f --top $$t; \
 	    hierarchy -top $$t; proc; flatten; opt_clean; \
 	    select -assert-none t:\$$dlatch* t:\$$adlatch* t:\$$dlatchsr* t:\$$sr; \
 	    check -assert"; \
 	done; done
+
+# the committed flop tables of the power count must match the RTL
+power-flops:
+	python3 dv/power/flops.py --check
 
 clean:
 	rm -rf build
