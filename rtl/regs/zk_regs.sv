@@ -127,6 +127,18 @@ module zk_regs
   logic                                           lock_lost;
   logic                                           frame_lock_gained;
 
+  // the APB front end, table-bus request and the registers written over APB run
+  // during a transfer, a table-bus wait and a slot-map switch only
+  logic apb_clk;
+
+  zk_idle_cg u_apb_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(1'b1),
+      .i_activity(i_apb_psel || busy_r || tbus_req_r.valid || i_slot_switch),
+      .o_clk     (apb_clk)
+  );
+
   assign address = {i_apb_paddr[APB_ADDR_W-1:2], 2'b00};
   assign setup = i_apb_psel && !busy_r;
   assign o_apb_pready = pready_r && i_rst_n;
@@ -289,7 +301,7 @@ module zk_regs
   end
 
   // apb front end
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge apb_clk) begin
     if (!i_rst_n) begin
       busy_r         <= 1'b0;
       pready_r       <= 1'b0;
@@ -335,7 +347,7 @@ module zk_regs
   assign o_apb_pslverr = pslverr_r;
 
   // table bus request, held until the owner answers
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge apb_clk) begin
     if (!i_rst_n) begin
       tbus_req_r <= '0;
     end else if (setup && decode_hit && decode_table_data && (!i_apb_pwrite || strobe_full)) begin
@@ -352,7 +364,7 @@ module zk_regs
   assign o_tbus_req = tbus_req_r;
 
   // table indices step after every data access
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge apb_clk) begin
     if (!i_rst_n) begin
       for (int table_index = 0; table_index < TABLES; table_index++) begin
         table_index_r[table_index] <= '0;
@@ -438,7 +450,7 @@ module zk_regs
     return word;
   endfunction
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge apb_clk) begin
     if (!i_rst_n) begin
       shadow_r <= '0;
       force_r  <= '0;
@@ -478,7 +490,7 @@ module zk_regs
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge apb_clk) begin
     if (!i_rst_n) begin
       tuning_r.impulse_threshold <= IMPULSE_THRESHOLD_RESET;
       tuning_r.sync_tolerance    <= SYNC_TOLERANCE_RESET;
@@ -528,7 +540,7 @@ module zk_regs
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge apb_clk) begin
     if (!i_rst_n) begin
       slot_r <= '0;
     end else if (write_to(ADDR_SLOT_BANK) || i_slot_switch) begin
