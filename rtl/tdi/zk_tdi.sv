@@ -146,18 +146,11 @@ module zk_tdi
   logic [OFFSET_W-1:0] prefix_r;
   logic [STAGES:3] use_ram_r;
 
-  // unit clock, held well past the pipeline and the output buffer
-  localparam int IDLE_HOLD = 256;
-
+  // unit clock, see the activity term below
   logic clk;
   logic activity;
 
-  assign activity = i_in_valid || in_valid_r || (stage_valid_r != '0) || config_busy
-      || o_out_valid || (|i_layer_restart) || i_tbus_req.valid || o_tbus_rsp.ack;
-
-  zk_idle_cg #(
-      .HOLD(IDLE_HOLD)
-  ) u_gate (
+  zk_idle_cg u_gate (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(dp_rst_n),
@@ -591,6 +584,13 @@ module zk_tdi
       .o_ready     (table_ready),
       .o_access    (table_access)
   );
+
+  // work in flight: a cell waiting or in the pipeline, the issue gap, a bank
+  // access, a configuration load or restart, the output buffer, the table clear
+  // after reset and table-bus requests
+  assign activity = i_in_valid || in_valid_r || (gap_r != '0) || (stage_valid_r != '0)
+      || (bank_ce_r != '0) || config_busy || (config_restart != '0) || o_out_valid
+      || (|i_layer_restart) || !table_ready || i_tbus_req.valid || o_tbus_rsp.ack;
 
   // RAM chip enables
   logic [2:0] access_step;
