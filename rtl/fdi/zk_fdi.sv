@@ -99,17 +99,15 @@ module zk_fdi
   logic [SEGMENTS-1:0] segment_bit;
   logic [CARRIER_W-1:0] last_carrier;
 
-  // unit clock, held past the readout of a half once nothing is full or queued
-  localparam int IDLE_HOLD = 256;
-
+  // unit clock, while a cell waits at the input, a half is full or read out, the
+  // output buffer holds cells or a table-bus request is served
   logic activity;
+  logic order_busy;
 
-  assign activity = i_in_valid || in_valid_r || (|full_r) || o_out_valid
+  assign activity = i_in_valid || in_valid_r || (|full_r) || order_busy || o_out_valid
       || i_tbus_req.valid || o_tbus_rsp.ack;
 
-  zk_idle_cg #(
-      .HOLD(IDLE_HOLD)
-  ) u_gate (
+  zk_idle_cg u_gate (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(dp_rst_n),
@@ -273,7 +271,8 @@ module zk_fdi
       .o_ram_addr      (ram_addr),
       .o_cell_valid    (cell_valid),
       .o_cell_source_ok(cell_source_ok),
-      .o_cell_tag      (cell_tag)
+      .o_cell_tag      (cell_tag),
+      .o_busy          (order_busy)
   );
 
   zk_fdi_table u_table (

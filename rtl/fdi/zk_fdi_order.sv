@@ -29,7 +29,8 @@ module zk_fdi_order
     output logic    [ADDR_W-1:0] o_ram_addr,
     output logic                 o_cell_valid,
     output logic                 o_cell_source_ok,
-    output zk_tag_t              o_cell_tag
+    output zk_tag_t              o_cell_tag,
+    output logic                 o_busy
 );
 
   localparam int LAST_SEGMENT = SEGMENTS - 1;
@@ -147,6 +148,7 @@ module zk_fdi_order
 
   assign pipe_busy = |valid_r[READ_STAGES-1:1];
   assign o_done = (state_r == R_FINISH) && !pipe_busy;
+  assign o_busy = (state_r != R_IDLE) || (valid_r != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_dp_rst_n) begin
