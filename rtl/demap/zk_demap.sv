@@ -89,18 +89,11 @@ module zk_demap
   logic in_take;
   logic in_done;
 
-  // unit clock, held well past the few clocks a cell takes to leave
-  localparam int IDLE_HOLD = 256;
-
+  // unit clock, see the activity term below
   logic clk;
   logic activity;
 
-  assign activity = i_cell_valid || in_valid_r || o_llr_valid || (|i_layer_restart)
-      || i_tbus_req.valid || o_tbus_rsp.ack;
-
-  zk_idle_cg #(
-      .HOLD(IDLE_HOLD)
-  ) u_gate (
+  zk_idle_cg u_gate (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(dp_rst_n),
@@ -338,6 +331,9 @@ module zk_demap
   zk_quadrant_t [DQPSK_ENTRIES-1:0] dqpsk_quadrant;
   logic soft_dqpsk;
   logic soft_qam64;
+  logic soft_busy;
+  logic line_busy;
+  logic punct_busy;
 
   zk_demap_soft u_soft (
       .i_clk          (clk),
@@ -356,7 +352,8 @@ module zk_demap
       .o_live         (soft_live),
       .o_llr          (soft_llr),
       .o_dqpsk_pending(soft_dqpsk),
-      .o_qam64_pending(soft_qam64)
+      .o_qam64_pending(soft_qam64),
+      .o_busy         (soft_busy)
   );
 
   // bit deinterleaving
@@ -389,7 +386,8 @@ module zk_demap
       .o_rate        (punct_rate),
       .o_count       (punct_count),
       .o_live        (punct_live),
-      .o_bits        (punct_bits)
+      .o_bits        (punct_bits),
+      .o_busy        (line_busy)
   );
 
   // depuncturing and output buffer
@@ -409,8 +407,15 @@ module zk_demap
       .o_llr_valid(o_llr_valid),
       .i_llr_ready(i_llr_ready),
       .o_llr_data (o_llr_data),
-      .o_llr_tag  (o_llr_tag)
+      .o_llr_tag  (o_llr_tag),
+      .o_busy     (punct_busy)
   );
+
+  // work in flight: a cell at the input, in stage 1 or the previous-symbol read,
+  // in the soft pipeline, the line or the serializer, steps in the output buffer,
+  // restarts and table-bus requests
+  assign activity = i_cell_valid || in_valid_r || s1_valid_r || hold_r || soft_busy || line_busy
+      || punct_busy || o_llr_valid || (|i_layer_restart) || i_tbus_req.valid || o_tbus_rsp.ack;
 
   // tables: a write waits for the start decision of the input cell, and while the table is
   // not in use also for cells that still read it, so a write in use is refused at once

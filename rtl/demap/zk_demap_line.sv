@@ -29,7 +29,8 @@ module zk_demap_line
     output zk_rate_e                     o_rate,
     output logic     [  CELL_BITS_W-1:0] o_count,
     output logic                         o_live,
-    output zk_llr_t  [CELL_BITS_MAX-1:0] o_bits
+    output zk_llr_t  [CELL_BITS_MAX-1:0] o_bits,
+    output logic                         o_busy
 );
 
   localparam int BRANCH_W = $clog2(CELL_BITS_MAX);
@@ -128,6 +129,7 @@ module zk_demap_line
   assign o_load = finishing && i_free && credit_ok;
 
   assign o_ready = !busy_r || o_load;
+  assign o_busy  = busy_r;
   assign take = i_valid && o_ready;
 
   always_ff @(posedge i_clk) begin

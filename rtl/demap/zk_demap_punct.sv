@@ -22,7 +22,8 @@ module zk_demap_punct
     output logic         o_llr_valid,
     input  logic         i_llr_ready,
     output zk_llr_pair_t o_llr_data,
-    output zk_btag_t     o_llr_tag
+    output zk_btag_t     o_llr_tag,
+    output logic         o_busy
 );
 
   // serializer
@@ -198,6 +199,7 @@ module zk_demap_punct
   end
 
   assign o_count = count_r;
+  assign o_busy = active;
   assign o_llr_valid = i_rst_n && (count_r != '0);
   assign o_llr_data = buf_data_r[rd_ptr_r];
   assign o_llr_tag = buf_tag_r[rd_ptr_r];

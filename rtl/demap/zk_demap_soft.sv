@@ -22,7 +22,8 @@ module zk_demap_soft
     output zk_llr_t        [CELL_BITS_MAX-1:0] o_llr,
 
     output logic o_dqpsk_pending,
-    output logic o_qam64_pending
+    output logic o_qam64_pending,
+    output logic o_busy
 );
 
   // stages: products, z, diagonals, maxima and qam terms, deltas, odd-code factor, weights
@@ -383,6 +384,8 @@ module zk_demap_soft
       end
     end
   end
+
+  assign o_busy = (valid_r != '0);
 
 `ifndef SYNTHESIS
   a_out_stable :
