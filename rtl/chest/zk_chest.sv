@@ -65,18 +65,16 @@ module zk_chest
   logic dp_rst_n;
   assign dp_rst_n = i_rst_n && i_dp_rst_n;
 
-  // unit clock, held well past the equalizer pipeline once the unit is not busy
-  localparam int IDLE_HOLD = 256;
-
+  // unit clock, while a carrier or a profile sample arrives, a token is in the
+  // step pipeline or the equalizer, the MER pipeline runs or an output is offered
   logic clk;
   logic activity;
+  logic mer_busy;
 
-  assign activity = i_fd_valid || o_busy || o_cell_valid || o_job_valid
+  assign activity = i_fd_valid || o_busy || mer_busy || o_cell_valid || o_job_valid
       || i_prof_valid || o_path_valid;
 
-  zk_idle_cg #(
-      .HOLD(IDLE_HOLD)
-  ) u_gate (
+  zk_idle_cg u_gate (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(dp_rst_n),
@@ -532,7 +530,8 @@ module zk_chest
       .i_cell_q    (eq_cell.q),
       .i_modulation(eq_meta.modulation),
       .i_layer     (eq_meta.tag.layer),
-      .o_mer       (o_mer)
+      .o_mer       (o_mer),
+      .o_busy      (mer_busy)
   );
 
   // delay profile and path selection

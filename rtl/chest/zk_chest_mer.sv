@@ -14,7 +14,8 @@ module zk_chest_mer
     input zk_mod_e                     i_modulation,
     input logic        [          1:0] i_layer,
 
-    output logic [15:0] o_mer[LAYERS_MAX]
+    output logic [15:0] o_mer[LAYERS_MAX],
+    output logic        o_busy
 );
 
   localparam int ERR_W = 15;
@@ -245,6 +246,9 @@ module zk_chest_mer
   end
 
   assign o_mer = mer_r;
+
+  assign o_busy = err_valid_r || square_valid_r || sq_valid_r || done_valid_r || log_valid_r
+      || mant_valid_r || lg_valid_r || diff_valid_r || db_valid_r;
 
 `ifndef SYNTHESIS
   a_layer_in_build :
