@@ -84,6 +84,9 @@ module zk_sync
   logic farrow_clk;
   logic corr_clk;
   logic track_clk;
+  logic cordic_clk;
+  logic loops_clk;
+  logic window_clk;
   logic nco_busy;
   logic farrow_busy;
   logic corr_active;
@@ -92,11 +95,6 @@ module zk_sync
   logic cordic_busy;
   logic loops_busy;
   logic window_busy;
-  logic track_activity;
-
-  assign track_activity = window_valid_r || corr_valid || corr_busy || impulse_busy || search_busy
-      || cordic_busy || angle_valid || loops_busy || window_busy || i_offset_valid || i_cfo_valid
-      || i_sfo_valid || i_path_valid;
 
   zk_idle_cg u_nco_gate (
       .i_clk     (i_clk),
@@ -122,12 +120,39 @@ module zk_sync
       .o_clk     (corr_clk)
   );
 
+  // the impulse check and the search sample the correlator's threshold terms in
+  // its busy slots, so they run through them
   zk_idle_cg u_track_gate (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(rst_n),
-      .i_activity(track_activity),
+      .i_activity(corr_valid || corr_busy || impulse_busy || search_busy),
       .o_clk     (track_clk)
+  );
+
+  zk_idle_cg u_cordic_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(rst_n),
+      .i_activity(accept || cordic_busy || angle_valid),
+      .o_clk     (cordic_clk)
+  );
+
+  zk_idle_cg u_loops_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(rst_n),
+      .i_activity(angle_valid || lost || loops_busy || i_offset_valid || i_cfo_valid
+          || i_sfo_valid),
+      .o_clk     (loops_clk)
+  );
+
+  zk_idle_cg u_window_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(rst_n),
+      .i_activity(position_valid || window_valid_r || window_busy || lost || i_path_valid),
+      .o_clk     (window_clk)
   );
 
   assign bb_sample.i = i_bb_i;
@@ -236,7 +261,7 @@ module zk_sync
   );
 
   zk_sync_cordic u_cordic (
-      .i_clk   (track_clk),
+      .i_clk   (cordic_clk),
       .i_rst_n (rst_n),
       .i_start (accept),
       .i_vector(peak_sum),
@@ -246,7 +271,7 @@ module zk_sync
   );
 
   zk_sync_loops u_loops (
-      .i_clk         (track_clk),
+      .i_clk         (loops_clk),
       .i_rst_n       (rst_n),
       .i_clear       (lost),
       .i_lock        (lock),
@@ -265,7 +290,7 @@ module zk_sync
   );
 
   // line up with the impulse flag
-  always_ff @(posedge track_clk) begin
+  always_ff @(posedge window_clk) begin
     if (!rst_n) begin
       window_valid_r <= 1'b0;
     end else begin
@@ -273,14 +298,14 @@ module zk_sync
     end
   end
 
-  always_ff @(posedge track_clk) begin
+  always_ff @(posedge window_clk) begin
     if (position_valid) begin
       window_position_r <= position;
     end
   end
 
   zk_sync_window u_window (
-      .i_clk       (track_clk),
+      .i_clk       (window_clk),
       .i_rst_n     (rst_n),
       .i_lock      (lock),
       .i_n_log2    (n_log2),

@@ -94,6 +94,84 @@ module zk_sync_corr
   logic [SUM_W-1:0] abs_re_r;
   logic [SUM_W-1:0] abs_im_r;
 
+  // step registers, each clocked only in its own step of the slot
+  logic fifo_clk;
+  logic pop_clk;
+  logic delay_step_clk;
+  logic multiply_clk;
+  logic product_clk;
+  logic sum_clk;
+  logic abs_clk;
+  logic mag_clk;
+  logic [7:0] step_enable;
+
+  assign step_enable = {
+    busy_r && step_r == STEP_MAG,
+    busy_r && step_r == STEP_ABS,
+    !i_rst_n || (busy_r && (step_r == STEP_PROD_WR || step_r == STEP_SUBTRACT)),
+    busy_r && step_r == STEP_PRODUCT,
+    busy_r && step_r == STEP_MULTIPLY,
+    busy_r && step_r == STEP_DELAY_WR,
+    pop,
+    i_valid
+  };
+
+  zk_cg u_fifo_cg (
+      .i_clk        (i_clk),
+      .i_enable     (step_enable[0]),
+      .i_test_enable(1'b0),
+      .o_clk        (fifo_clk)
+  );
+
+  zk_cg u_pop_cg (
+      .i_clk        (i_clk),
+      .i_enable     (step_enable[1]),
+      .i_test_enable(1'b0),
+      .o_clk        (pop_clk)
+  );
+
+  zk_cg u_delay_step_cg (
+      .i_clk        (i_clk),
+      .i_enable     (step_enable[2]),
+      .i_test_enable(1'b0),
+      .o_clk        (delay_step_clk)
+  );
+
+  zk_cg u_multiply_cg (
+      .i_clk        (i_clk),
+      .i_enable     (step_enable[3]),
+      .i_test_enable(1'b0),
+      .o_clk        (multiply_clk)
+  );
+
+  zk_cg u_product_cg (
+      .i_clk        (i_clk),
+      .i_enable     (step_enable[4]),
+      .i_test_enable(1'b0),
+      .o_clk        (product_clk)
+  );
+
+  zk_cg u_sum_cg (
+      .i_clk        (i_clk),
+      .i_enable     (step_enable[5]),
+      .i_test_enable(1'b0),
+      .o_clk        (sum_clk)
+  );
+
+  zk_cg u_abs_cg (
+      .i_clk        (i_clk),
+      .i_enable     (step_enable[6]),
+      .i_test_enable(1'b0),
+      .o_clk        (abs_clk)
+  );
+
+  zk_cg u_mag_cg (
+      .i_clk        (i_clk),
+      .i_enable     (step_enable[7]),
+      .i_test_enable(1'b0),
+      .o_clk        (mag_clk)
+  );
+
   // quantize to 8 bits
   function automatic logic signed [Q_W-1:0] quantize(input logic signed [SAMPLE_W-1:0] value);
     logic signed [SAMPLE_W:0] rounded;
@@ -122,7 +200,7 @@ module zk_sync_corr
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge fifo_clk) begin
     if (i_valid) begin
       fifo_r[fifo_wr_r] <= i_sample;
     end
@@ -148,7 +226,7 @@ module zk_sync_corr
 
   assign q_i = quantize(fifo_r[fifo_rd_r].i);
   assign q_q = quantize(fifo_r[fifo_rd_r].q);
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge pop_clk) begin
     if (pop) begin
       sample_r <= fifo_r[fifo_rd_r];
       q_i_r    <= q_i;
@@ -214,7 +292,7 @@ module zk_sync_corr
       .i_sleep(1'b0)
   );
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge delay_step_clk) begin
     if (busy_r && step_r == STEP_DELAY_WR) begin
       e_i_r <= $signed(delay_rdata[DELAY_W-1-:Q_W]);
       e_q_r <= $signed(delay_rdata[Q_W-1:0]);
@@ -222,7 +300,7 @@ module zk_sync_corr
   end
 
   // conjugate product and power
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge multiply_clk) begin
     if (busy_r && step_r == STEP_MULTIPLY) begin
       mul_ii_r <= q_i_r * e_i_r;
       mul_qq_r <= q_q_r * e_q_r;
@@ -236,7 +314,7 @@ module zk_sync_corr
   assign prod_re = (PROD_W + 1)'(mul_ii_r) + (PROD_W + 1)'(mul_qq_r);
   assign prod_im = (PROD_W + 1)'(mul_qi_r) - (PROD_W + 1)'(mul_iq_r);
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge product_clk) begin
     if (busy_r && step_r == STEP_PRODUCT) begin
       p_re_r <= (prod_re > PROD_MAX) ? PROD_W'(PROD_MAX) :
           (prod_re < PROD_MIN) ? PROD_W'(PROD_MIN) : PROD_W'(prod_re);
@@ -276,7 +354,7 @@ module zk_sync_corr
   );
 
   // moving sum over G products
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge sum_clk) begin
     if (!i_rst_n) begin
       sum_r <= '0;
     end else if (busy_r && step_r == STEP_PROD_WR) begin
@@ -298,14 +376,14 @@ module zk_sync_corr
   end
 
   // magnitude estimate
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge abs_clk) begin
     if (busy_r && step_r == STEP_ABS) begin
       abs_re_r <= $unsigned(sum_r.re[SUM_W-1] ? -sum_r.re : sum_r.re);
       abs_im_r <= $unsigned(sum_r.im[SUM_W-1] ? -sum_r.im : sum_r.im);
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge mag_clk) begin
     if (busy_r && step_r == STEP_MAG) begin
       o_mag <= (abs_re_r > abs_im_r) ? abs_re_r + (abs_im_r >> 1) : abs_im_r + (abs_re_r >> 1);
       o_sum <= sum_r;

@@ -131,7 +131,25 @@ module zk_sync_farrow
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  // the coefficients and the Horner pipeline are clocked only when they load
+  logic coef_clk;
+  logic pipe_clk;
+
+  zk_cg u_coef_cg (
+      .i_clk        (i_clk),
+      .i_enable     (state_r == FARROW_COEF),
+      .i_test_enable(1'b0),
+      .o_clk        (coef_clk)
+  );
+
+  zk_cg u_pipe_cg (
+      .i_clk        (i_clk),
+      .i_enable     (emit || (valid_r[STAGES-3:0] != '0)),
+      .i_test_enable(1'b0),
+      .o_clk        (pipe_clk)
+  );
+
+  always_ff @(posedge coef_clk) begin
     if (state_r == FARROW_COEF) begin
       coef_i_r <= coef_i;
       coef_q_r <= coef_q;
@@ -147,7 +165,7 @@ module zk_sync_farrow
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge pipe_clk) begin
     if (emit) begin
       mu_r[0]    <= time_r[31-:MU_W];
       acc_i_r[0] <= MUL_W'(coef_i_r.d3) * MUL_W'($signed({1'b0, time_r[31-:MU_W]}));
