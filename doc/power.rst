@@ -1,16 +1,15 @@
 Power
 =====
 
-Every datapath unit runs on its own gated clock. The gate of a unit is opened
-by the unit's activity (input and output valids, its busy state, layer
-restarts and table-bus requests) and stays open for a fixed number of clocks
-after the last activity, so that work already inside the unit drains before
-its flops stop. A unit with no work therefore clocks none of its flops. Inside
-the units, small RAMs built from flops are clocked only on a write or a read,
-and the GI search of zk_sync is clocked only while it searches. The RAM
-macros behind ``zk_spram`` are not flops. Their accesses follow the chip
-enables, and zk_tdi puts its banks to sleep when they hold no active carrier
-(see the zk_tdi chapter).
+The flops of the datapath run on gated clocks. Each gate serves one group of
+registers (a unit, a stage of a unit, a layer's ring or a small array) and is
+open in a clock when the group has work in flight in that clock: an input
+valid, a busy state, a pipeline valid, a pending output or a table-bus request
+of the group. A group with no work clocks none of its flops, so a unit that
+receives nothing and holds nothing stops completely. The RAM macros behind
+``zk_spram`` are not flops. Their accesses follow the chip enables, and zk_tdi
+puts its banks to sleep when they hold no active carrier (see the zk_tdi
+chapter). The GI search group of zk_sync is clocked only while it searches.
 
 Clock gates
 -----------
@@ -18,99 +17,120 @@ Clock gates
 ``zk_cg`` is the clock-gate wrapper. Its enable is latched while the clock is
 low and ANDed with the clock, and the test enable is tied low. In synthesis it
 is the ASAP7 integrated clock gate ``ICGx1_ASAP7_75t_R``. In simulation it is
-the same latch and AND, and it counts the rising edges of its gated clock in
-``enabled_cycles`` (64 bits, not reset, so it is read as a difference). The
-bench ``dv/tb/zk_cg`` drives a register on ``i_clk`` into one on the gated
+the same latch and AND. The benches that count flop-cycles bind
+``dv/power/zk_cg_count.sv`` into every ``zk_cg``, which counts the rising
+edges of the gated clock. The bench ``dv/tb/zk_cg`` drives a register on ``i_clk`` into one on the gated
 clock and back, with the enable changed at both edges and glitched in the
 high phase, and compares both against a model that samples the enable at the
-clock edge. It passes under Verilator 5.052, so a gated clock is scheduled
-without a race. The bench covers one level of gating. The array gates sit
-under the unit gates and so are two levels deep, which only the unit benches
-and the zk_demod tests exercise.
+clock edge. The array gates of ``zk_spram`` and the step gates of the zk_sync
+correlator and Farrow sit under other gates and so are two levels deep,
+which only the unit benches and the zk_demod tests exercise.
 
-``zk_idle_cg`` is the unit gate. It holds a counter that is loaded with
-``HOLD`` on activity and counts down, and it enables its ``zk_cg`` while
-``i_rst_n`` is low, on activity, on an edge of the datapath reset and while
-the counter is not zero. The edge of the datapath reset wakes the unit so
-that its synchronous resets take effect, and a unit held in DP_RESET stops
-``HOLD`` clocks later.
+``zk_idle_cg`` is the group gate. It enables its ``zk_cg`` while ``i_rst_n``
+is low, in every clock with ``i_activity`` set, and in the first clock after
+each edge of the group's datapath reset, so that the synchronous resets take
+effect and a group held in reset then stops. ``HOLD`` (default 0) keeps the
+gate open that many clocks after the last activity, for groups whose activity
+term does not yet cover every register.
 
 ======================  ====  ======================================================
 port                    dir   meaning
 ======================  ====  ======================================================
 ``i_clk``               in    clock
 ``i_rst_n``             in    reset of everything, synchronous, active low
-``i_dp_rst_n``          in    datapath reset of the unit, edges wake the unit
-``i_activity``          in    the unit has work this clock
-``o_clk``               out   gated clock of the unit
+``i_dp_rst_n``          in    datapath reset of the group, an edge opens the gate
+``i_activity``          in    the group has work in this clock
+``o_clk``               out   gated clock of the group
 ======================  ====  ======================================================
 
-The unit gate is built from what a unit top level already shows, rather than
-from an exact idle term for every register group inside the unit. That keeps
-the change to each unit to a few lines at its top level, at the cost of the
-hold after the last activity, which is discussed below.
+Small arrays (4,096 bits or less) are flops, and ``zk_spram`` clocks the array
+only on a write and the read data register only on a read.
 
-Gates and their enables
------------------------
+Gates and their activity
+------------------------
 
-``HOLD`` is set per unit well above the longest time the unit can work
-without any activity on its ports or busy signals. Flop counts are those of
-the large build.
+Flop counts are those of the large build (``make power-flops``). Where a term
+names a busy output of a submodule, that output is the OR of the submodule's
+state and pipeline valids and is given in the submodule's source.
 
-=====================  ======  =====  =========================================================
-gate                   flops   HOLD   activity
-=====================  ======  =====  =========================================================
-zk_sync                2,942   256    an input sample outside reset, an integer offset, CFO, SFO
-                                      or path report
-zk_sync search group   48      64     a sample while unlocked, the block that loses GI lock
-zk_fft                 2,064   256    an input sample, a job sample, busy, an output valid, the
-                                      overrun flag, an edge of ``i_enable``
-zk_pilot               7,696   512    an input carrier, busy, a phase other than idle, a held
-                                      first carrier, any output valid or report, an edge of
-                                      ``i_frame_valid``, a frame load or force, a table request
-zk_tmcc                1,657   512    a TMCC or AC item, a commit, a parsed symbol, a frame
-                                      boundary, a table request
-zk_chest               10,276  256    an input carrier, busy, a cell, job or path output, a
-                                      profile sample
-zk_fdi                 1,657   256    an input cell, the input register, a full half, an output
-                                      cell, a table request
-zk_tdi                 1,968   256    an input cell, the input register, a pipeline stage, a
-                                      configuration load, an output cell, a layer restart, a
-                                      table request
-zk_demap               1,660   256    an input cell, the input register, an output step, a layer
-                                      restart, a table request
-zk_vit                 1,737   2,048  an input step, busy, a traceback, an output byte, a layer
-                                      restart
-zk_rs                  3,043   1,024  an input byte, an output byte, a layer restart, a table
-                                      request
-zk_ts                  3,399   256    a packet byte, a recovered sample, a frame start, an
-                                      output byte, a table request
-``zk_spram`` arrays    15,713  none   a write (array) or a read (read data register)
-=====================  ======  =====  =========================================================
+==========================  ======  =====  ==============================================================
+gate                        flops   HOLD   activity
+==========================  ======  =====  ==============================================================
+zk_sync NCO                 305     0      an input sample outside reset, the lookup and multiply steps
+zk_sync Farrow              167     0      a mixed sample, the state machine, the Horner valids, a slip
+                                           pulse
+zk_sync Farrow coefficients 120     0      the coefficient state
+zk_sync Farrow pipeline     688     0      a sample entering or moving in the Horner pipeline
+zk_sync correlator          44      0      a resampled sample, a restart, the input FIFO, the 12 slot
+                                           steps, the output valid
+zk_sync correlator steps    510     0      per register group, its own slot step (eight gates: FIFO
+                                           write, pop, delay read, multiply, product, sum, magnitude,
+                                           result)
+zk_sync track               558     0      a correlator output or busy slot, the impulse check, the
+                                           search pipeline and pulses, stale geometry
+zk_sync search group        48      0      a block end while searching, the block that loses the lock,
+                                           stale geometry or hypothesis
+zk_sync CORDIC              82      0      an accepted lock, the iterations, the result valid
+zk_sync loops               204     0      a CORDIC angle, a lock loss, the update and apply flags, an
+                                           offset, CFO or SFO report
+zk_sync window              164     0      a sample position, the window pipeline, a lock loss, a path
+                                           report
+zk_fft collect              99      0      an input sample, the buffer write, a window closed by the
+                                           enable
+zk_fft engine               1,143   0      a start, the engine's passes
+zk_fft symbol readout       299     0      a start, the readout
+zk_fft job readout          299     0      a start, the readout
+zk_fft control              218     0      a full collect buffer, an overrun, an engine start or done, a
+                                           job allocation, load or start, a readout done
+zk_pilot                    7,696   512    an input carrier, busy, a phase other than idle, a held first
+                                           carrier, any output valid or report, an edge of
+                                           ``i_frame_valid``, a frame load or force, a table request
+zk_tmcc                     1,667   512    a TMCC or AC item, a commit, a parsed symbol, a frame
+                                           boundary, a table request
+zk_chest                    10,346  0      an input carrier, the step and equalizer tokens, the output
+                                           FIFO, the profile, the MER pipeline, a cell, job or path output
+zk_fdi                      1,661   0      an input cell, the input register, a full half, the readout,
+                                           an output cell, a table request
+zk_tdi                      1,969   0      an input cell, the input register, the issue gap, the
+                                           pipeline, a bank access, a configuration load or restart, an
+                                           output cell, a layer restart, the table clear, a table request
+zk_demap                    1,852   0      an input cell, the input register, stage 1, the
+                                           previous-symbol read, the soft pipeline, the line, the
+                                           serializer, an output step, a layer restart, a table request
+zk_vit                      1,542   0      an input step, a restart, a launch, the decode, the
+                                           traceback, the output buffer
+zk_vit ring, per layer      65      0      a write, read, launch, consume or restart of the layer
+zk_rs                       3,043   1,024  an input byte, an output byte, a layer restart, a table
+                                           request
+zk_ts timer                 94      0      a recovered sample, a frame start, a slot taken
+zk_ts queue                 3,099   1      a packet start, a word to write, a read, a purge, a pending
+                                           base, a packet kept through a datapath reset
+zk_ts control               206     0      an input byte, a word to write, a drop, the sender, the slot
+                                           map, a table request, a frame due
+zk_regs APB group           419     0      ``i_apb_psel``, a transfer in progress, a table-bus request,
+                                           a slot-map switch
+zk_regs counters            384     0      an event or a clear
+zk_regs TMCC capture        207     0      a TMCC frame, a release or clear, the capture flag
+zk_regs AC capture          332     0      an AC item, a release or clear, the capture flag
+``zk_spram`` arrays         15,713  0      a write (array) or a read (read data register)
+==========================  ======  =====  ==============================================================
 
-Every unit gate also opens while ``i_rst_n`` is low and for ``HOLD`` clocks
-after each edge of its datapath reset. The arrays are the flop RAMs of 4,096
-bits or less: the three layer rings of the zk_rs packet buffer (2,992 flops
-each), the three zk_demap line buffers (1,440 each), the zk_vit output
-buffer (2,048) and the zk_tmcc code table (320). They sit inside the gated
-units, so their gates only act while the unit clock runs.
+The zk_ts queue holds one clock because a datapath reset rewrites its lists
+around the packet still being sent, and that packet can be released in the
+clock before. The holds of zk_pilot, zk_tmcc and zk_rs are margins, not
+pipeline depths. Their activity terms are the signals that each unit's top
+level shows and are not shown to cover every internal state (for zk_rs the
+Berlekamp-Massey, Chien and Forney steps and the packet buffer).
 
-The holds are margins, not pipeline depths. The activity terms are the
-signals that each unit top level can see: port valids, the busy outputs the
-units already had, and a few of their own registers. They are not shown to
-cover every internal state that can change with none of them active (for
-example the drain of dropped bytes from the zk_vit output buffer after a
-restart, or the BM, Chien and Forney steps inside zk_rs). For zk_rs the hold
-is four times the longest packet latency of the zk_rs chapter (271 clocks),
-and for zk_vit twice the 1,090-clock traceback, which is also an activity
-term. The other holds were set without such a bound. Every unit bench of
-both builds passes with the gates in place, except zk_tdi and zk_fdi, which
-have no small-build bench, and zk_regs, which has no gate.
+Per-layer registers of zk_demap (the serializer phase and the front state),
+zk_vit (other than the rings) and zk_rs (the deinterleaver lock and pointer
+state) sit inside their unit gate, so they are clocked whenever the unit
+works on any layer. The layer arrays (zk_demap lines, zk_rs packet rings and
+zk_vit rings) are clocked only by their own layer.
 
-Register groups that are not listed run on ``i_clk`` and count as enabled on
-every clock: the register block (zk_regs), the layer restart and pruning
-control, the hold counters and reset-edge flops of the gates, and the edge
-detectors of the level inputs of zk_pilot and zk_fft.
+The interrupt, lock-edge and DP_RESET registers of zk_regs, the reset-edge
+and hold flops of the gates and the top-level control run on ``i_clk`` and
+count as enabled on every clock.
 
 Flop count
 ----------
@@ -126,17 +146,16 @@ an error, so the count takes in every flop of the design. Constant tables are
 logic, and the RAM macros are not counted.
 
 The script writes ``dv/power/large/zk_demod_flops.svh`` and
-``dv/power/small/zk_demod_flops.svh``. These generated files hold the flops
-on ``i_clk`` and, for every ``zk_cg``, its hierarchical path and flop count.
-``python3 dv/power/flops.py --check`` compares the committed files with the
-RTL and fails on any difference, so a change of the RTL that moves flops
-needs the tables written again.
+``dv/power/small/zk_demod_flops.svh``, which hold the flops on ``i_clk`` and,
+for every ``zk_cg``, its hierarchical path and flop count.
+``make power-flops`` compares the committed files with the RTL and fails on
+any difference.
 
 =========  ======  ============  =====
 build      flops   on ``i_clk``  gates
 =========  ======  ============  =====
-large      55,373  1,513         28
-small      39,698  956           20
+large      55,710  241           57
+small      40,031  221           47
 =========  ======  ============  =====
 
 Measurement
@@ -155,10 +174,10 @@ the FFT output is pruned. The time deinterleaver of both cases is off
 (I = 0), so the zk_tdi accesses are counted on copies of the two cases with
 I = 4 on every layer, over 16 symbols from the symbol after the first frame
 boundary. The delay lines are read and written from their first symbol on,
-so the access rate is already steady there, although the lines take up to
-380 symbols to fill. The targets are 35 % of the flop-cycles and 10 % of the
-zk_tdi accesses of full decoding. ``power_partial_qpsk12`` is the same test
-with 13-segment QPSK 1/2 as full decoding.
+so the access rate is already steady there. The targets are 35 % of the
+flop-cycles and 10 % of the zk_tdi accesses of full decoding.
+``power_partial_qpsk12`` is the same test with 13-segment QPSK 1/2 as full
+decoding.
 
 The same test checks the idle states. After ``i_rst_n`` with
 ``CTRL.DP_RESET`` set, under DP_RESET with the input stopped and after
@@ -168,27 +187,27 @@ edge in 20,000 clocks, counted from 2,148 clocks after the state is entered.
 Results
 -------
 
-Neither test has produced the ratio yet. ``power_partial`` stops in its full
-decoding phase because no packet leaves zk_rs in 13-segment 64QAM 7/8 (the
-zk_demod test ``main_64qam78`` fails the same way on this tree, also with
-every gate held open). ``power_partial_qpsk12`` measured full decoding and
-then stopped in the partial-reception phase on the zk_chest assertion
-``a_job_length``. The figures it reached are these (``make test``,
-``zk_demod:power_partial_qpsk12``):
+The figures below come from ``make test BENCH=zk_demod:power_partial_qpsk12``,
+run on a copy of this tree with the pending zk_chest and zk_demap fixes
+applied. Neither ratio has been measured yet. The partial-reception phase
+stops at clock 12,999,813, when pruning starts after the locks, on the
+zk_chest assertion ``a_job_length``, or with those fixes on
+``a_first_near_reference`` in ``zk_chest_span``. ``power_partial`` stops in its full phase, because no packet
+leaves zk_rs in 13-segment 64QAM 7/8 (``main_64qam78`` fails the same way,
+also without the clock gates of this chapter).
 
-===============================================  ===================
-measurement                                      value
-===============================================  ===================
-idle after ``i_rst_n`` with DP_RESET set          no gate enabled
-full decoding, QPSK 1/2, flop-cycles per symbol  914,525,359
-full decoding, QPSK 1/2, zk_tdi accesses         1,248 per symbol
-===============================================  ===================
+=====================================================  =====================
+measurement                                            value
+=====================================================  =====================
+idle after ``i_rst_n`` with DP_RESET set               no gate enabled
+full decoding, QPSK 1/2, flop-cycles per symbol         251,303,900
+same, unit gates held 256 to 2,048 clocks               914,525,359
+full decoding, QPSK 1/2, zk_tdi accesses per symbol     1,248
+=====================================================  =====================
 
-In that window zk_sync, zk_fft and zk_ts were enabled on every clock, and
-with the 1,513 flops on ``i_clk`` they make 9,918 of the 12,404 flops
-enabled on an average clock. Their gates never close while samples arrive,
-because the holds (256 clocks) are longer than the sample spacing. The same
-share is spent in partial reception, so the 35 % target cannot be met until
-these three units are enabled only for the clocks that a sample takes and
-zk_regs is gated too. The chest, pilot, fdi, tdi, demap, vit and rs gates
-were enabled 2 % to 22 % of the clocks in full QPSK decoding.
+In that window an average clock enables 3,409 flops. The largest shares are
+zk_chest (10,346 flops, enabled 11.1 % of clocks), zk_pilot (7,696, 4.8 %),
+the zk_fft engine (1,143, 23.8 %), zk_vit (1,542, 17.6 %), the zk_sync track
+group (558, 34.4 %) and the Farrow pipeline (688, 21.9 %). The sample-rate
+groups run only for the clocks a sample takes: the NCO 7 of 32, the
+correlator control 13 of 32, each correlator step and the zk_ts timer 1 of 32.
