@@ -20,7 +20,9 @@ import gen_hier  # noqa: E402
 # 380 symbols to fill, so they are counted on copies of the two cases with
 # I = 4 from the frame boundary on, without waiting for decoded packets.
 TESTS = {
-    "power_partial": [("full", "mode1_64qam78_awgn", 180, 80, None),
+    # 64QAM 7/8 delivers no data before multiplex frame 1 (the first frame
+    # after the start is lost, zk_rs:first_frame_erased), about symbol 427
+    "power_partial": [("full", "mode1_64qam78_awgn", 180, 290, None),
                       ("partial", "mode1_three_layers_partial_qpsk", 180, 220, None),
                       ("full_ti", "mode1_64qam78_awgn", 180, 48, 1),
                       ("partial_ti", "mode1_three_layers_partial_qpsk", 180, 48, 1)],
