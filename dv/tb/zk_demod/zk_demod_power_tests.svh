@@ -93,6 +93,7 @@
     sink.ready_percent = 100;
 
     reset_block(10);
+    scoreboard_restart();
     repeat (3) @(negedge clk);
     fd = $fopen({folder, "/tables.apb"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/tables.apb", folder);
