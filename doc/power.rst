@@ -189,12 +189,9 @@ Results
 
 The figures below come from ``make test BENCH=zk_demod:power_partial_qpsk12``,
 run on a copy of this tree with the pending zk_chest and zk_demap fixes
-applied. Neither ratio has been measured yet. The partial-reception phase
-stops at clock 12,999,813, when pruning starts after the locks, on the
-zk_chest assertion ``a_job_length``, or with those fixes on
-``a_first_near_reference`` in ``zk_chest_span``. ``power_partial`` stops in its full phase, because no packet
-leaves zk_rs in 13-segment 64QAM 7/8 (``main_64qam78`` fails the same way,
-also without the clock gates of this chapter).
+applied, because the partial-reception phase otherwise stops on the zk_chest
+assertion ``a_job_length`` at clock 12,999,813, when pruning starts after the
+locks. Neither ratio has been measured yet.
 
 =====================================================  =====================
 measurement                                            value
