@@ -187,24 +187,25 @@ edge in 20,000 clocks, counted from 2,148 clocks after the state is entered.
 Results
 -------
 
-The figures below come from ``make test BENCH=zk_demod:power_partial_qpsk12``,
-run on a copy of this tree with the pending zk_chest and zk_demap fixes
-applied, because the partial-reception phase otherwise stops on the zk_chest
-assertion ``a_job_length`` at clock 12,999,813, when pruning starts after the
-locks. Neither ratio has been measured yet.
+The figures below come from ``make test BENCH=zk_demod:power_partial`` and
+``make test BENCH=zk_demod:power_partial_qpsk12``, run on a copy of this tree
+with the pending zk_chest and zk_demap fixes applied, because the
+partial-reception phase otherwise stops on the zk_chest assertion
+``a_job_length`` at clock 12,999,813, when pruning starts after the locks.
 
 =====================================================  =====================
 measurement                                            value
 =====================================================  =====================
 idle after ``i_rst_n`` with DP_RESET set               no gate enabled
+full decoding, 64QAM 7/8, flop-cycles per symbol       524,607,007
 full decoding, QPSK 1/2, flop-cycles per symbol         251,303,900
 same, unit gates held 256 to 2,048 clocks               914,525,359
-full decoding, QPSK 1/2, zk_tdi accesses per symbol     1,248
+full decoding, I = 0, zk_tdi accesses per symbol        1,248
 =====================================================  =====================
 
-In that window an average clock enables 3,409 flops. The largest shares are
-zk_chest (10,346 flops, enabled 11.1 % of clocks), zk_pilot (7,696, 4.8 %),
-the zk_fft engine (1,143, 23.8 %), zk_vit (1,542, 17.6 %), the zk_sync track
-group (558, 34.4 %) and the Farrow pipeline (688, 21.9 %). The sample-rate
+In 64QAM 7/8 decoding an average clock enables 7,115 flops. The largest
+shares are zk_chest (10,346 flops, enabled 11.1 % of clocks), zk_pilot
+(7,696, 4.8 %), zk_vit (1,542, 83.1 %), zk_tdi (1,969, 46.7 %), zk_fdi (1,661,
+48.5 %), zk_demap (1,861, 46.8 %) and zk_rs (3,043, 12.7 %). The sample-rate
 groups run only for the clocks a sample takes: the NCO 7 of 32, the
 correlator control 13 of 32, each correlator step and the zk_ts timer 1 of 32.
