@@ -14,22 +14,20 @@ import gen_hier  # noqa: E402
 
 # folder, case, first symbol, symbols, interleaving code of every layer (None
 # keeps the case's). The locks take about 17 symbols, so decoding starts at
-# the frame boundary of symbol 204, and the partial-reception layer of 16
-# bytes a symbol fills the zk_rs byte deinterleaver about 140 symbols after
-# that. zk_tdi accesses need time interleaving, whose delay lines take up to
+# the frame boundary of symbol 204. zk_rs delivers no data of the first
+# multiplex frame after the start, so packets of both cases leave from frame 1
+# on, about symbol 410. zk_tdi accesses need time interleaving, whose delay lines take up to
 # 380 symbols to fill, so they are counted on copies of the two cases with
 # I = 4 from the frame boundary on, without waiting for decoded packets.
 TESTS = {
-    # 64QAM 7/8 delivers no data before multiplex frame 1 (the first frame
-    # after the start is lost, zk_rs:first_frame_erased), about symbol 427
     "power_partial": [("full", "mode1_64qam78_awgn", 180, 290, None),
-                      ("partial", "mode1_three_layers_partial_qpsk", 180, 220, None),
+                      ("partial", "mode1_three_layers_partial_qpsk", 180, 290, None),
                       ("full_ti", "mode1_64qam78_awgn", 180, 48, 1),
                       ("partial_ti", "mode1_three_layers_partial_qpsk", 180, 48, 1)],
     # the same against 13-segment QPSK 1/2 full decoding, whose first packets
     # leave zk_rs about symbol 235
     "power_partial_qpsk12": [("full", "mode1_qpsk12_awgn", 180, 90, None),
-                             ("partial", "mode1_three_layers_partial_qpsk", 180, 220, None),
+                             ("partial", "mode1_three_layers_partial_qpsk", 180, 290, None),
                              ("full_ti", "mode1_64qam78_awgn", 180, 48, 1),
                              ("partial_ti", "mode1_three_layers_partial_qpsk", 180, 48, 1)],
 }
