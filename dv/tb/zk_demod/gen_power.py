@@ -15,10 +15,11 @@ import gen_hier  # noqa: E402
 # folder, case, first symbol, symbols, interleaving code of every layer (None
 # keeps the case's). The locks take about 17 symbols, so decoding starts at
 # the frame boundary of symbol 204. zk_rs delivers no data of the first
-# multiplex frame after the start, so packets of both cases leave from frame 1
-# on, about symbol 410. zk_tdi accesses need time interleaving, whose delay lines take up to
-# 380 symbols to fill, so they are counted on copies of the two cases with
-# I = 4 from the frame boundary on, without waiting for decoded packets.
+# multiplex frame after the start, so packets of the 64QAM and the partial
+# case leave from frame 1 on, about symbol 410. zk_tdi accesses need time
+# interleaving, whose delay lines take up to 380 symbols to fill, so they are
+# counted on copies of the two cases with I = 4 from the frame boundary on,
+# without waiting for decoded packets.
 TESTS = {
     "power_partial": [("full", "mode1_64qam78_awgn", 180, 290, None),
                       ("partial", "mode1_three_layers_partial_qpsk", 180, 290, None),
