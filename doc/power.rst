@@ -187,25 +187,39 @@ edge in 20,000 clocks, counted from 2,148 clocks after the state is entered.
 Results
 -------
 
-The figures below come from ``make test BENCH=zk_demod:power_partial`` and
-``make test BENCH=zk_demod:power_partial_qpsk12``, run on a copy of this tree
-with the pending zk_chest and zk_demap fixes applied, because the
-partial-reception phase otherwise stops on the zk_chest assertion
-``a_job_length`` at clock 12,999,813, when pruning starts after the locks.
+The figures below come from ``make test BENCH=zk_demod:power_partial_qpsk12``
+(every row but the 64QAM one) and from the full-decoding phase of
+``make test BENCH=zk_demod:power_partial`` (the 64QAM row), both run on a
+copy of this tree with the pending zk_chest and zk_demap fixes applied,
+because the partial-reception phase otherwise stops on the zk_chest assertion
+``a_job_length`` when pruning starts after the locks. ``power_partial`` has
+not yet run to its end, so its own ratio check has not run. The 64QAM ratio
+below is formed from the two runs' figures.
 
-=====================================================  =====================
-measurement                                            value
-=====================================================  =====================
-idle after ``i_rst_n`` with DP_RESET set               no gate enabled
-full decoding, 64QAM 7/8, flop-cycles per symbol       524,607,007
-full decoding, QPSK 1/2, flop-cycles per symbol         251,303,900
-same, unit gates held 256 to 2,048 clocks               914,525,359
-full decoding, I = 0, zk_tdi accesses per symbol        1,248
-=====================================================  =====================
+=======================================================  =============
+measurement                                              value
+=======================================================  =============
+idle after ``i_rst_n`` with DP_RESET set                 no gate enabled
+idle under DP_RESET, input stopped                       no gate enabled
+idle after DP_RESET, input stopped                       no gate enabled
+full decoding, 64QAM 7/8, flop-cycles per symbol         524,607,007
+full decoding, QPSK 1/2, flop-cycles per symbol          251,303,900
+partial reception, flop-cycles per symbol                92,067,421
+partial over 64QAM 7/8 full decoding (target 35 %)       17.5 %
+partial over QPSK 1/2 full decoding                      36.6 %
+zk_tdi accesses per symbol, I = 4, 64QAM full decoding   6,188
+zk_tdi accesses per symbol, I = 4, partial reception     476
+zk_tdi accesses, partial over full (target 10 %)         7.7 %
+=======================================================  =============
 
-In 64QAM 7/8 decoding an average clock enables 7,115 flops. The largest
-shares are zk_chest (10,346 flops, enabled 11.1 % of clocks), zk_pilot
-(7,696, 4.8 %), zk_vit (1,542, 83.1 %), zk_tdi (1,969, 46.7 %), zk_fdi (1,661,
-48.5 %), zk_demap (1,861, 46.8 %) and zk_rs (3,043, 12.7 %). The sample-rate
-groups run only for the clocks a sample takes: the NCO 7 of 32, the
-correlator control 13 of 32, each correlator step and the zk_ts timer 1 of 32.
+``power_partial_qpsk12`` fails its own 35 % check (36.6 %), because 13-segment
+QPSK 1/2 enables less than half the flop-cycles of 64QAM 7/8. In partial
+reception an average clock enables 1,249 flops. The sample-rate groups run
+only for the clocks a sample takes (the NCO 7 of 32 clocks, the correlator
+control 13 of 32, each correlator step and the zk_ts timer 1 of 32), and the
+largest shares there are the zk_sync track group (558 flops, 34.4 % of
+clocks), the Farrow pipeline (688, 21.9 %), the zk_fft engine (1,143, 14.1 %),
+zk_pilot (7,696, 1.4 %) and zk_chest (10,346, 1.1 %). In 64QAM 7/8 decoding
+an average clock enables 7,115 flops, most of them in zk_chest (11.1 % of
+clocks), zk_vit (83.1 %), zk_tdi (46.7 %), zk_fdi (48.5 %), zk_demap (46.8 %)
+and zk_rs (12.7 %).
