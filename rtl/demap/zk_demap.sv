@@ -96,11 +96,23 @@ module zk_demap
   logic in_take;
   logic in_done;
 
+  // unit clock, see the activity term below
+  logic clk;
+  logic activity;
+
+  zk_idle_cg u_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(dp_rst_n),
+      .i_activity(activity),
+      .o_clk     (clk)
+  );
+
   // ready comes from flops only, so the input takes at most a cell every other clock
   assign in_take = dp_rst_n && !in_valid_r;
   assign o_cell_ready = in_take;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       in_valid_r <= 1'b0;
     end else if (in_take || in_done) begin
@@ -108,7 +120,7 @@ module zk_demap
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (in_take && i_cell_valid) begin
       in_data_r    <= i_cell_data;
       in_tag_r     <= i_cell_tag;
@@ -122,7 +134,7 @@ module zk_demap
   end
 
   // a restart drops every accepted cell of the layer
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (in_take && i_cell_valid) begin
       in_live_r <= !restart_of(i_cell_tag.layer, i_layer_restart);
     end else if (in_valid_r && restart_of(in_tag_r.layer, i_layer_restart)) begin
@@ -234,7 +246,7 @@ module zk_demap
   assign in_done = in_valid_r && (!keep || !s1_valid_r || s1_move);
 
   for (genvar layer = 0; layer < DEMAP_LAYERS; layer++) begin : g_front
-    always_ff @(posedge i_clk) begin
+    always_ff @(posedge clk) begin
       if (!dp_rst_n) begin
         front_r[layer] <= FRONT_IDLE;
       end else if (i_layer_restart[layer]) begin
@@ -247,7 +259,7 @@ module zk_demap
     assign o_running[layer] = front_r[layer].running;
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       s1_valid_r <= 1'b0;
     end else if ((in_done && keep) || s1_move) begin
@@ -255,14 +267,14 @@ module zk_demap
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (in_done && keep) begin
       s1_item_r <= item;
       s1_cell_r <= in_data_r;
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (in_done && keep) begin
       s1_live_r <= !restart_of(in_tag_r.layer, i_layer_restart);
     end else if (s1_valid_r && restart_of(s1_item_r.tag.layer, i_layer_restart)) begin
@@ -278,7 +290,7 @@ module zk_demap
 
   assign prev_read = in_done && is_dqpsk && in_live_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       hold_r <= 1'b0;
     end else if (prev_read || hold_r) begin
@@ -286,13 +298,13 @@ module zk_demap
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (prev_read) begin
       prev_addr_r <= position;
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (hold_r) begin
       s1_prev_r <= prev_rdata;
     end
@@ -310,7 +322,7 @@ module zk_demap
       .DEPTH(PREV_DEPTH),
       .WIDTH($bits(zk_cell_t))
   ) u_prev (
-      .i_clk  (i_clk),
+      .i_clk  (clk),
       .i_ce   (dp_rst_n && (prev_read || hold_r)),
       .i_we   (hold_r),
       .i_addr (hold_r ? prev_addr_r : position),
@@ -328,9 +340,12 @@ module zk_demap
   zk_quadrant_t [DQPSK_ENTRIES-1:0] dqpsk_quadrant;
   logic soft_dqpsk;
   logic soft_qam64;
+  logic soft_busy;
+  logic line_busy;
+  logic punct_busy;
 
   zk_demap_soft u_soft (
-      .i_clk          (i_clk),
+      .i_clk          (clk),
       .i_rst_n        (dp_rst_n),
       .i_valid        (s1_valid_r && !hold_r),
       .o_ready        (soft_ready),
@@ -346,7 +361,8 @@ module zk_demap
       .o_live         (soft_live),
       .o_llr          (soft_llr),
       .o_dqpsk_pending(soft_dqpsk),
-      .o_qam64_pending(soft_qam64)
+      .o_qam64_pending(soft_qam64),
+      .o_busy         (soft_busy)
   );
 
   // bit deinterleaving
@@ -362,7 +378,7 @@ module zk_demap
   zk_llr_t [CELL_BITS_MAX-1:0] punct_bits;
 
   zk_demap_line u_line (
-      .i_clk         (i_clk),
+      .i_clk         (clk),
       .i_rst_n       (dp_rst_n),
       .i_valid       (soft_valid),
       .o_ready       (line_ready),
@@ -379,12 +395,13 @@ module zk_demap
       .o_rate        (punct_rate),
       .o_count       (punct_count),
       .o_live        (punct_live),
-      .o_bits        (punct_bits)
+      .o_bits        (punct_bits),
+      .o_busy        (line_busy)
   );
 
   // depuncturing and output buffer
   zk_demap_punct u_punct (
-      .i_clk      (i_clk),
+      .i_clk      (clk),
       .i_rst_n    (dp_rst_n),
       .i_load     (punct_load),
       .i_tag      (punct_tag),
@@ -399,8 +416,15 @@ module zk_demap
       .o_llr_valid(o_llr_valid),
       .i_llr_ready(i_llr_ready),
       .o_llr_data (o_llr_data),
-      .o_llr_tag  (o_llr_tag)
+      .o_llr_tag  (o_llr_tag),
+      .o_busy     (punct_busy)
   );
+
+  // work in flight: a cell at the input, in stage 1 or the previous-symbol read,
+  // in the soft pipeline, the line or the serializer, steps in the output buffer,
+  // restarts and table-bus requests
+  assign activity = i_cell_valid || in_valid_r || s1_valid_r || hold_r || soft_busy || line_busy
+      || punct_busy || o_llr_valid || (|i_layer_restart) || i_tbus_req.valid || o_tbus_rsp.ack;
 
   // tables: a write waits for the start decision of the input cell, and while the table is
   // not in use also for cells that still read it, so a write in use is refused at once
@@ -428,7 +452,7 @@ module zk_demap
       (!dqpsk_in_use && (soft_dqpsk || (s1_valid_r && s1_item_r.modulation == MOD_DQPSK)));
 
   zk_demap_table u_table (
-      .i_clk           (i_clk),
+      .i_clk           (clk),
       .i_rst_n         (i_rst_n),
       .i_tbus_req      (i_tbus_req),
       .o_tbus_rsp      (o_tbus_rsp),

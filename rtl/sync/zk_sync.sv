@@ -78,28 +78,106 @@ module zk_sync
 
   // the whole unit is datapath
   assign rst_n = i_rst_n && i_dp_rst_n;
+
+  // clock groups along the sample path, each running while it holds a sample
+  logic nco_clk;
+  logic farrow_clk;
+  logic corr_clk;
+  logic track_clk;
+  logic cordic_clk;
+  logic loops_clk;
+  logic window_clk;
+  logic nco_busy;
+  logic farrow_busy;
+  logic corr_active;
+  logic impulse_busy;
+  logic search_busy;
+  logic cordic_busy;
+  logic loops_busy;
+  logic window_busy;
+
+  zk_idle_cg u_nco_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(rst_n),
+      .i_activity((rst_n && i_bb_valid) || nco_busy),
+      .o_clk     (nco_clk)
+  );
+
+  zk_idle_cg u_farrow_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(rst_n),
+      .i_activity(mixed_valid || farrow_busy),
+      .o_clk     (farrow_clk)
+  );
+
+  zk_idle_cg u_corr_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(rst_n),
+      .i_activity(resampled_valid || restart || corr_active),
+      .o_clk     (corr_clk)
+  );
+
+  // the impulse check and the search sample the correlator's threshold terms in
+  // its busy slots, so they run through them
+  zk_idle_cg u_track_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(rst_n),
+      .i_activity(corr_valid || corr_busy || impulse_busy || search_busy),
+      .o_clk     (track_clk)
+  );
+
+  zk_idle_cg u_cordic_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(rst_n),
+      .i_activity(accept || cordic_busy || angle_valid),
+      .o_clk     (cordic_clk)
+  );
+
+  zk_idle_cg u_loops_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(rst_n),
+      .i_activity(angle_valid || lost || loops_busy || i_offset_valid || i_cfo_valid
+          || i_sfo_valid),
+      .o_clk     (loops_clk)
+  );
+
+  zk_idle_cg u_window_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(rst_n),
+      .i_activity(position_valid || window_valid_r || window_busy || lost || i_path_valid),
+      .o_clk     (window_clk)
+  );
+
   assign bb_sample.i = i_bb_i;
   assign bb_sample.q = i_bb_q;
 
   zk_sync_nco u_nco (
-      .i_clk   (i_clk),
+      .i_clk   (nco_clk),
       .i_rst_n (rst_n),
       .i_valid (i_bb_valid),
       .i_sample(bb_sample),
       .i_freq  (freq),
       .o_valid (mixed_valid),
-      .o_sample(mixed)
+      .o_sample(mixed),
+      .o_busy  (nco_busy)
   );
 
   // the ratio word travels with its input sample
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge nco_clk) begin
     if (i_bb_valid) begin
       sample_ratio_r <= ratio;
     end
   end
 
   zk_sync_farrow u_farrow (
-      .i_clk   (i_clk),
+      .i_clk   (farrow_clk),
       .i_rst_n (rst_n),
       .i_valid (mixed_valid),
       .i_sample(mixed),
@@ -107,10 +185,11 @@ module zk_sync
       .o_valid (resampled_valid),
       .o_sample(resampled),
       .o_insert(o_slip_insert),
-      .o_skip  (o_slip_skip)
+      .o_skip  (o_slip_skip),
+      .o_busy  (farrow_busy)
   );
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge corr_clk) begin
     if (!rst_n) begin
       strobe_r <= 1'b0;
     end else begin
@@ -119,7 +198,7 @@ module zk_sync
   end
 
   zk_sync_corr u_corr (
-      .i_clk    (i_clk),
+      .i_clk    (corr_clk),
       .i_rst_n  (rst_n),
       .i_valid  (resampled_valid),
       .i_sample (resampled),
@@ -133,22 +212,24 @@ module zk_sync
       .o_power  (corr_power),
       .o_full   (corr_full),
       .o_counted(corr_counted),
-      .o_busy   (corr_busy)
+      .o_busy   (corr_busy),
+      .o_active (corr_active)
   );
 
   zk_sync_impulse u_impulse (
-      .i_clk      (i_clk),
+      .i_clk      (track_clk),
       .i_rst_n    (rst_n),
       .i_valid    (corr_valid),
       .i_power    (corr_power),
       .i_busy     (corr_busy),
       .i_threshold(i_impulse_threshold),
       .o_average  (average),
-      .o_flag     (impulse)
+      .o_flag     (impulse),
+      .o_busy     (impulse_busy)
   );
 
   zk_sync_search u_search (
-      .i_clk          (i_clk),
+      .i_clk          (track_clk),
       .i_rst_n        (rst_n),
       .i_valid        (corr_valid),
       .i_mag          (corr_mag),
@@ -175,20 +256,22 @@ module zk_sync
       .o_period       (period),
       .o_timing       (timing),
       .o_sample_valid (position_valid),
-      .o_position     (position)
+      .o_position     (position),
+      .o_busy         (search_busy)
   );
 
   zk_sync_cordic u_cordic (
-      .i_clk   (i_clk),
+      .i_clk   (cordic_clk),
       .i_rst_n (rst_n),
       .i_start (accept),
       .i_vector(peak_sum),
       .o_done  (angle_valid),
-      .o_angle (angle)
+      .o_angle (angle),
+      .o_busy  (cordic_busy)
   );
 
   zk_sync_loops u_loops (
-      .i_clk         (i_clk),
+      .i_clk         (loops_clk),
       .i_rst_n       (rst_n),
       .i_clear       (lost),
       .i_lock        (lock),
@@ -202,11 +285,12 @@ module zk_sync
       .i_sfo_valid   (i_sfo_valid),
       .i_sfo         (i_sfo),
       .o_freq        (freq),
-      .o_ratio       (ratio)
+      .o_ratio       (ratio),
+      .o_busy        (loops_busy)
   );
 
   // line up with the impulse flag
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge window_clk) begin
     if (!rst_n) begin
       window_valid_r <= 1'b0;
     end else begin
@@ -214,14 +298,14 @@ module zk_sync
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge window_clk) begin
     if (position_valid) begin
       window_position_r <= position;
     end
   end
 
   zk_sync_window u_window (
-      .i_clk       (i_clk),
+      .i_clk       (window_clk),
       .i_rst_n     (rst_n),
       .i_lock      (lock),
       .i_n_log2    (n_log2),
@@ -238,7 +322,8 @@ module zk_sync
       .i_last_path (i_last_path),
       .o_td_valid  (td_valid),
       .o_td_data   (o_td_data),
-      .o_td_tag    (o_td_tag)
+      .o_td_tag    (o_td_tag),
+      .o_busy      (window_busy)
   );
 
   // nothing is presented from the first cycle of a reset

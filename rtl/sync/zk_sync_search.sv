@@ -30,7 +30,8 @@ module zk_sync_search
     output logic         [PERIOD_W-1:0] o_period,
     output logic         [PERIOD_W-1:0] o_timing,
     output logic                        o_sample_valid,
-    output logic         [PERIOD_W-1:0] o_position
+    output logic         [PERIOD_W-1:0] o_position,
+    output logic                        o_busy
 );
 
   localparam int HYPOTHESES = 12;
@@ -140,8 +141,72 @@ module zk_sync_search
     end
   end
 
+  // search group, clocked on the blocks of a search, on the block that loses the
+  // lock and while the geometry or the waiting hypothesis is behind, so only the
+  // tracking correlator and its block check run once locked
+  logic search_clk;
+  logic lose;
+  logic [3:0] hyp_n_log2;
+  logic [3:0] hyp_g_log2;
+  logic stale;
+
+  assign lose = (state_r == SEARCH_LOCKED) && end_b_r && !good_b_r
+      && (fail_r + FAIL_W'(1'b1) >= fail_limit);
+
+  // the geometry registers follow hyp_r one clock later
+  assign hyp_n_log2 = 4'(unsigned'(FFT_LOG2_MIN)) + 4'(hyp_r[3:2]);
+  assign hyp_g_log2 = hyp_n_log2 - 4'd5 + 4'(hyp_r[1:0]);
+  assign stale = i_rst_n && ((o_n_log2 != hyp_n_log2) || (o_g_log2 != hyp_g_log2)
+      || (state_r == SEARCH_WAIT && hyp_r != first_hyp));
+
+  zk_idle_cg u_search_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(1'b1),
+      .i_activity(lose || (state_r == SEARCH_RUN && end_b_r) || stale),
+      .o_clk     (search_clk)
+  );
+
+  always_ff @(posedge search_clk) begin
+    if (!i_rst_n) begin
+      hyp_r          <= '0;
+      first_period_r <= 1'b1;
+      confirm_r      <= '0;
+    end else begin
+      case (state_r)
+        SEARCH_WAIT: begin
+          if (!(i_valid && i_full)) begin
+            hyp_r <= first_hyp;
+          end
+        end
+        SEARCH_RUN: begin
+          if (end_b_r) begin
+            if (!first_period_r && good_b_r) begin
+              confirm_r <= confirm_r + CONFIRM_W'(1'b1);
+            end else if (pass_b_r && first_period_r) begin
+              first_period_r <= 1'b0;
+            end else begin
+              hyp_r          <= next_hyp;
+              first_period_r <= 1'b1;
+              confirm_r      <= '0;
+            end
+          end
+        end
+        SEARCH_LOCKED: begin
+          if (lose) begin
+            hyp_r          <= first_hyp;
+            first_period_r <= 1'b1;
+            confirm_r      <= '0;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
   // hypothesis geometry
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge search_clk) begin
     logic [3:0] n_log2;
     logic [3:0] g_log2;
     n_log2 = 4'(unsigned'(FFT_LOG2_MIN)) + 4'(hyp_r[3:2]);
@@ -378,19 +443,16 @@ module zk_sync_search
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r        <= SEARCH_WAIT;
-      hyp_r          <= '0;
-      pc_r           <= '0;
-      block_r        <= '0;
-      first_period_r <= 1'b1;
-      confirm_r      <= '0;
-      fail_r         <= '0;
-      reference_r    <= '0;
-      o_restart      <= 1'b0;
-      o_accept       <= 1'b0;
-      o_lost         <= 1'b0;
-      o_lock         <= 1'b0;
-      o_timing       <= '0;
+      state_r     <= SEARCH_WAIT;
+      pc_r        <= '0;
+      block_r     <= '0;
+      fail_r      <= '0;
+      reference_r <= '0;
+      o_restart   <= 1'b0;
+      o_accept    <= 1'b0;
+      o_lost      <= 1'b0;
+      o_lock      <= 1'b0;
+      o_timing    <= '0;
     end else begin
       o_restart <= 1'b0;
       o_accept  <= 1'b0;
@@ -405,14 +467,11 @@ module zk_sync_search
         SEARCH_WAIT: begin
           if (i_valid && i_full) begin
             state_r <= SEARCH_RUN;
-          end else begin
-            hyp_r <= first_hyp;
           end
         end
         SEARCH_RUN: begin
           if (end_b_r) begin
             if (!first_period_r && good_b_r) begin
-              confirm_r   <= confirm_r + CONFIRM_W'(1'b1);
               reference_r <= pos_b_r;
               if (confirm_r == CONFIRM_W'(unsigned'(CONFIRM_PERIODS - 1))) begin
                 state_r <= SEARCH_LOCKED;
@@ -422,15 +481,11 @@ module zk_sync_search
                 o_timing <= (pos_b_r == period_r - PERIOD_W'(1'b1)) ? '0 : pos_b_r + PERIOD_W'(1'b1);
               end
             end else if (pass_b_r && first_period_r) begin
-              first_period_r <= 1'b0;
-              reference_r    <= pos_b_r;
+              reference_r <= pos_b_r;
             end else begin
-              hyp_r          <= next_hyp;
-              pc_r           <= '0;
-              block_r        <= '0;
-              first_period_r <= 1'b1;
-              confirm_r      <= '0;
-              o_restart      <= 1'b1;
+              pc_r      <= '0;
+              block_r   <= '0;
+              o_restart <= 1'b1;
             end
           end
         end
@@ -440,16 +495,13 @@ module zk_sync_search
           if (end_b_r) begin
             if (good_b_r) begin
               fail_r <= '0;
-            end else if (fail_r + FAIL_W'(1'b1) >= fail_limit) begin
-              state_r        <= SEARCH_RUN;
-              o_lock         <= 1'b0;
-              o_lost         <= 1'b1;
-              hyp_r          <= first_hyp;
-              pc_r           <= '0;
-              block_r        <= '0;
-              first_period_r <= 1'b1;
-              confirm_r      <= '0;
-              o_restart      <= 1'b1;
+            end else if (lose) begin
+              state_r   <= SEARCH_RUN;
+              o_lock    <= 1'b0;
+              o_lost    <= 1'b1;
+              pc_r      <= '0;
+              block_r   <= '0;
+              o_restart <= 1'b1;
             end else begin
               fail_r <= fail_r + FAIL_W'(1'b1);
             end
@@ -481,6 +533,9 @@ module zk_sync_search
   assign o_mode = hyp_mode(hyp_r[3:2]);
   assign o_gi = hyp_gi(hyp_r[1:0]);
   assign o_period = period_r;
+
+  assign o_busy = sum_valid_r || fetch_r || fetched_r || end_a_r || end_b_r || o_restart
+      || o_accept || o_lost || o_sample_valid || stale;
 
 `ifndef SYNTHESIS
   a_position_range :

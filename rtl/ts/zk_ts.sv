@@ -61,6 +61,14 @@ module zk_ts
   logic dp_rst_n;
   assign dp_rst_n = i_rst_n && i_dp_rst_n;
 
+  // clock groups, see the gates below
+  logic clk;
+  logic queue_clk;
+  logic timer_clk;
+  logic queue_busy;
+  logic sender_busy;
+  logic map_busy;
+
   logic pool_full;
   logic alloc;
   logic wr_done;
@@ -126,7 +134,7 @@ module zk_ts
 
   assign pend_written = wr_done;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       in_odd_r <= 1'b0;
       in_accept_r <= 1'b0;
@@ -138,13 +146,13 @@ module zk_ts
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (xfer && !in_odd_r) begin
       hold_r <= i_pkt_data;
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       pend_valid_r <= 1'b0;
       pend_layer_r <= '0;
@@ -158,14 +166,14 @@ module zk_ts
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (xfer && in_odd_r) begin
       pend_data_r <= {hold_r, i_pkt_data};
     end
   end
 
   // epoch of the newest frame-start tag, dropped packets included
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       epoch_valid_r <= 1'b0;
       epoch_r <= '0;
@@ -177,7 +185,7 @@ module zk_ts
 
   assign drop_en = first_byte || (drop_r != '0);
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       drop_r <= '0;
     end else if (drop_en) begin
@@ -205,7 +213,7 @@ module zk_ts
       .PLACES(PLACES),
       .FLAG_W(FLAG_W)
   ) u_queue (
-      .i_clk        (i_clk),
+      .i_clk        (queue_clk),
       .i_rst_n      (i_rst_n),
       .i_dp_rst_n   (i_dp_rst_n),
       .i_alloc      (alloc),
@@ -222,7 +230,8 @@ module zk_ts
       .i_purge      (purge),
       .i_rd_issue   (rd_issue),
       .o_rd_data    (rd_data),
-      .i_exempt     (exempt)
+      .i_exempt     (exempt),
+      .o_busy       (queue_busy)
   );
 
   // slot timer
@@ -233,7 +242,7 @@ module zk_ts
   logic [SLOT_W-1:0] slots_per_frame;
 
   zk_ts_timer u_timer (
-      .i_clk            (i_clk),
+      .i_clk            (timer_clk),
       .i_rst_n          (i_rst_n),
       .i_dp_rst_n       (i_dp_rst_n),
       .i_sample_strobe  (i_sample_strobe),
@@ -258,7 +267,7 @@ module zk_ts
   logic bank_in_use;
 
   zk_ts_slot_map u_slot_map (
-      .i_clk        (i_clk),
+      .i_clk        (clk),
       .i_rst_n      (i_rst_n),
       .i_tbus_req   (i_tbus_req),
       .o_tbus_rsp   (o_tbus_rsp),
@@ -267,11 +276,12 @@ module zk_ts
       .i_read       (map_read),
       .i_read_bank  (map_bank),
       .i_read_slot  (map_slot),
-      .o_layer      (map_layer)
+      .o_layer      (map_layer),
+      .o_busy       (map_busy)
   );
 
   zk_ts_sender u_sender (
-      .i_clk            (i_clk),
+      .i_clk            (clk),
       .i_rst_n          (i_rst_n),
       .i_dp_rst_n       (i_dp_rst_n),
       .i_slot_pending   (slot_pending),
@@ -307,14 +317,47 @@ module zk_ts
       .i_ts_tready      (i_ts_tready),
       .o_ts_tdata       (o_ts_tdata),
       .o_ts_tlast       (o_ts_tlast),
-      .o_ts_tuser       (o_ts_tuser)
+      .o_ts_tuser       (o_ts_tuser),
+      .o_busy           (sender_busy)
+  );
+
+  // The timer runs on recovered samples and frame starts, the queue on its list
+  // moves and reads. The queue holds one clock past its last move, because a
+  // datapath reset rewrites the lists from the place still in flight, and that
+  // place can be released in the clock before.
+  zk_idle_cg u_timer_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(dp_rst_n),
+      .i_activity(i_sample_strobe || i_frame_start || slot_take),
+      .o_clk     (timer_clk)
+  );
+
+  zk_idle_cg #(
+      .HOLD(1)
+  ) u_queue_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(dp_rst_n),
+      .i_activity(alloc || pend_valid_r || (rd_issue != '0) || (purge != '0) || queue_busy
+          || (!dp_rst_n && exempt != '0)),
+      .o_clk     (queue_clk)
+  );
+
+  zk_idle_cg u_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(dp_rst_n),
+      .i_activity(i_pkt_valid || pend_valid_r || (drop_r != '0) || sender_busy || map_busy
+          || i_tbus_req.valid || map_read || frame_due),
+      .o_clk     (clk)
   );
 
 `ifndef SYNTHESIS
   // packet framing on the input
   logic [7:0] in_count_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       in_count_r <= '0;
     end else if (xfer) begin

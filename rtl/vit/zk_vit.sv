@@ -90,6 +90,18 @@ module zk_vit
   logic [7:0] trace_byte_data;
   logic trace_commit;
 
+  // unit clock, while a block is written, launched, decoded, traced or drained
+  logic clk;
+  logic out_busy;
+
+  zk_idle_cg u_gate (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_dp_rst_n(rst_n),
+      .i_activity(i_llr_valid || (|i_restart) || o_busy || launch || !trace_idle || out_busy),
+      .o_clk     (clk)
+  );
+
   // input side
   always_comb begin
     for (int l = 0; l < VIT_LAYERS; l++) begin
@@ -131,9 +143,22 @@ module zk_vit
     end
   end
 
+  // each layer's ring runs on its own writes, reads and restarts only, so an
+  // unselected layer's ring stays stopped
   for (genvar l = 0; l < VIT_LAYERS; l++) begin : g_layer
+    logic ring_clk;
+
+    zk_idle_cg u_ring_gate (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_dp_rst_n(rst_n),
+        .i_activity(i_restart[l] || ring_write[l] || ring_consume[l] || ring_launch[l]
+            || ring_reading[l]),
+        .o_clk     (ring_clk)
+    );
+
     zk_vit_ring u_ring (
-        .i_clk              (i_clk),
+        .i_clk              (ring_clk),
         .i_rst_n            (rst_n),
         .i_restart          (i_restart[l]),
         .i_write            (ring_write[l]),
@@ -193,7 +218,7 @@ module zk_vit
   assign job_restarted = |(i_restart & job_select_r);
   assign ring_consume = (acs_done && job_keep_r) ? (job_select_r & ~i_restart) : '0;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       sched_r <= SCHED_IDLE;
     end else begin
@@ -209,7 +234,7 @@ module zk_vit
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       last_served_r <= '0;
       job_select_r  <= '0;
@@ -229,7 +254,7 @@ module zk_vit
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (launch) begin
       job_block_r <= launch_block;
     end
@@ -254,7 +279,7 @@ module zk_vit
   end
 
   zk_vit_acs u_acs (
-      .i_clk       (i_clk),
+      .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_start     (launch),
       .i_first     (launch_first),
@@ -281,7 +306,7 @@ module zk_vit
         .DEPTH(VIT_SURV_WORDS),
         .WIDTH(VIT_STATES)
     ) u_surv (
-        .i_clk  (i_clk),
+        .i_clk  (clk),
         .i_ce   (rst_n && (acs_access || trace_access)),
         .i_we   (acs_access),
         .i_addr (acs_access ? acs_surv_addr : trace_surv_addr),
@@ -309,7 +334,7 @@ module zk_vit
   end
 
   zk_vit_trace u_trace (
-      .i_clk            (i_clk),
+      .i_clk            (clk),
       .i_rst_n          (rst_n),
       .i_start          (trace_start),
       .i_start_bank     (acs_bank_r),
@@ -333,7 +358,7 @@ module zk_vit
   );
 
   zk_vit_out u_out (
-      .i_clk         (i_clk),
+      .i_clk         (clk),
       .i_rst_n       (rst_n),
       .i_restart     (i_restart),
       .o_half_free   (half_free),
@@ -347,7 +372,8 @@ module zk_vit
       .o_byte_valid  (o_byte_valid),
       .i_byte_ready  (i_byte_ready),
       .o_byte_data   (o_byte_data),
-      .o_byte_tag    (o_byte_tag)
+      .o_byte_tag    (o_byte_tag),
+      .o_busy        (out_busy)
   );
 
 `ifndef SYNTHESIS
@@ -356,7 +382,7 @@ module zk_vit
   for (genvar l = 0; l < VIT_LAYERS; l++) begin : g_wait
     logic waiting;
     assign waiting = ring_eligible[l] && !((sched_r != SCHED_IDLE) && job_select_r[l]);
-    always_ff @(posedge i_clk) begin
+    always_ff @(posedge clk) begin
       if (!rst_n || !waiting || ring_launch[l]) begin
         wait_blocks_r[l] <= '0;
       end else if (launch && wait_blocks_r[l] != 2'd3) begin

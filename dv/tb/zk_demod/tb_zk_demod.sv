@@ -1411,6 +1411,7 @@ module tb_zk_demod;
   `include "zk_demod_boundary.svh"
   `include "zk_demod_topa_tests.svh"
   `include "tb_zk_demod_partial.svh"
+  `include "zk_demod_power_tests.svh"
 
   // each test group runs from its own process, so that the simulator's C++ for
   // the test tasks is split across functions that compile in parallel
@@ -1422,7 +1423,8 @@ module tb_zk_demod;
     GROUP_TOPA,
     GROUP_PATH,
     GROUP_PARTIAL,
-    GROUP_HIER
+    GROUP_HIER,
+    GROUP_POWER
   } test_group_t;
 
   test_group_t group = GROUP_NONE;
@@ -1493,6 +1495,12 @@ module tb_zk_demod;
   end
 
   initial begin
+    wait (group == GROUP_POWER);
+    test_power();
+    group_done = 1'b1;
+  end
+
+  initial begin
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test");
     void'($value$plusargs("budget=%d", budget));
     void'($value$plusargs("spacing=%d", spacing));
@@ -1530,6 +1538,7 @@ module tb_zk_demod;
       "path_echo500", "path_handover", "path_echo813": group = GROUP_PATH;
       "small_main_mode1", "small_main_mode2", "small_main_mode3", "small_acquire_mode1":
       group = GROUP_PARTIAL;
+      "power_partial": group = GROUP_POWER;
       default:
       if (test_name.substr(0, 4) == "hier_") group = GROUP_HIER;
       else $fatal(1, "unknown test %s", test_name);

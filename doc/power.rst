@@ -1,0 +1,225 @@
+Power
+=====
+
+The flops of the datapath run on gated clocks. Each gate serves one group of
+registers (a unit, a stage of a unit, a layer's ring or a small array) and is
+open in a clock when the group has work in flight in that clock: an input
+valid, a busy state, a pipeline valid, a pending output or a table-bus request
+of the group. A group with no work clocks none of its flops, so a unit that
+receives nothing and holds nothing stops completely. The RAM macros behind
+``zk_spram`` are not flops. Their accesses follow the chip enables, and zk_tdi
+puts its banks to sleep when they hold no active carrier (see the zk_tdi
+chapter). The GI search group of zk_sync is clocked only while it searches.
+
+Clock gates
+-----------
+
+``zk_cg`` is the clock-gate wrapper. Its enable is latched while the clock is
+low and ANDed with the clock, and the test enable is tied low. In synthesis it
+is the ASAP7 integrated clock gate ``ICGx1_ASAP7_75t_R``. In simulation it is
+the same latch and AND. The benches that count flop-cycles bind
+``dv/power/zk_cg_count.sv`` into every ``zk_cg``, which counts the rising
+edges of the gated clock. The bench ``dv/tb/zk_cg`` drives a register on ``i_clk`` into one on the gated
+clock and back, with the enable changed at both edges and glitched in the
+high phase, and compares both against a model that samples the enable at the
+clock edge. The array gates of ``zk_spram`` and the step gates of the zk_sync
+correlator and Farrow sit under other gates and so are two levels deep,
+which only the unit benches and the zk_demod tests exercise.
+
+``zk_idle_cg`` is the group gate. It enables its ``zk_cg`` while ``i_rst_n``
+is low, in every clock with ``i_activity`` set, and in the first clock after
+each edge of the group's datapath reset, so that the synchronous resets take
+effect and a group held in reset then stops. ``HOLD`` (default 0) keeps the
+gate open that many clocks after the last activity, for groups whose activity
+term does not yet cover every register.
+
+======================  ====  ======================================================
+port                    dir   meaning
+======================  ====  ======================================================
+``i_clk``               in    clock
+``i_rst_n``             in    reset of everything, synchronous, active low
+``i_dp_rst_n``          in    datapath reset of the group, an edge opens the gate
+``i_activity``          in    the group has work in this clock
+``o_clk``               out   gated clock of the group
+======================  ====  ======================================================
+
+Small arrays (4,096 bits or less) are flops, and ``zk_spram`` clocks the array
+only on a write and the read data register only on a read.
+
+Gates and their activity
+------------------------
+
+Flop counts are those of the large build (``make power-flops``). Where a term
+names a busy output of a submodule, that output is the OR of the submodule's
+state and pipeline valids and is given in the submodule's source.
+
+==========================  ======  =====  ==============================================================
+gate                        flops   HOLD   activity
+==========================  ======  =====  ==============================================================
+zk_sync NCO                 305     0      an input sample outside reset, the lookup and multiply steps
+zk_sync Farrow              167     0      a mixed sample, the state machine, the Horner valids, a slip
+                                           pulse
+zk_sync Farrow coefficients 120     0      the coefficient state
+zk_sync Farrow pipeline     688     0      a sample entering or moving in the Horner pipeline
+zk_sync correlator          44      0      a resampled sample, a restart, the input FIFO, the 12 slot
+                                           steps, the output valid
+zk_sync correlator steps    510     0      per register group, its own slot step (eight gates: FIFO
+                                           write, pop, delay read, multiply, product, sum, magnitude,
+                                           result)
+zk_sync track               558     0      a correlator output or busy slot, the impulse check, the
+                                           search pipeline and pulses, stale geometry
+zk_sync search group        48      0      a block end while searching, the block that loses the lock,
+                                           stale geometry or hypothesis
+zk_sync CORDIC              82      0      an accepted lock, the iterations, the result valid
+zk_sync loops               204     0      a CORDIC angle, a lock loss, the update and apply flags, an
+                                           offset, CFO or SFO report
+zk_sync window              164     0      a sample position, the window pipeline, a lock loss, a path
+                                           report
+zk_fft collect              99      0      an input sample, the buffer write, a window closed by the
+                                           enable
+zk_fft engine               1,143   0      a start, the engine's passes
+zk_fft symbol readout       299     0      a start, the readout
+zk_fft job readout          299     0      a start, the readout
+zk_fft control              218     0      a full collect buffer, an overrun, an engine start or done, a
+                                           job allocation, load or start, a readout done
+zk_pilot                    7,696   512    an input carrier, busy, a phase other than idle, a held first
+                                           carrier, any output valid or report, an edge of
+                                           ``i_frame_valid``, a frame load or force, a table request
+zk_tmcc                     1,667   512    a TMCC or AC item, a commit, a parsed symbol, a frame
+                                           boundary, a table request
+zk_chest                    10,346  0      an input carrier, the step and equalizer tokens, the output
+                                           FIFO, the profile, the MER pipeline, a cell, job or path output
+zk_fdi                      1,661   0      an input cell, the input register, a full half, the readout,
+                                           an output cell, a table request
+zk_tdi                      1,969   0      an input cell, the input register, the issue gap, the
+                                           pipeline, a bank access, a configuration load or restart, an
+                                           output cell, a layer restart, the table clear, a table request
+zk_demap                    1,852   0      an input cell, the input register, stage 1, the
+                                           previous-symbol read, the soft pipeline, the line, the
+                                           serializer, an output step, a layer restart, a table request
+zk_vit                      1,542   0      an input step, a restart, a launch, the decode, the
+                                           traceback, the output buffer
+zk_vit ring, per layer      65      0      a write, read, launch, consume or restart of the layer
+zk_rs                       3,043   1,024  an input byte, an output byte, a layer restart, a table
+                                           request
+zk_ts timer                 94      0      a recovered sample, a frame start, a slot taken
+zk_ts queue                 3,099   1      a packet start, a word to write, a read, a purge, a pending
+                                           base, a packet kept through a datapath reset
+zk_ts control               206     0      an input byte, a word to write, a drop, the sender, the slot
+                                           map, a table request, a frame due
+zk_regs APB group           419     0      ``i_apb_psel``, a transfer in progress, a table-bus request,
+                                           a slot-map switch
+zk_regs counters            384     0      an event or a clear
+zk_regs TMCC capture        207     0      a TMCC frame, a release or clear, the capture flag
+zk_regs AC capture          332     0      an AC item, a release or clear, the capture flag
+``zk_spram`` arrays         15,713  0      a write (array) or a read (read data register)
+==========================  ======  =====  ==============================================================
+
+The zk_ts queue holds one clock because a datapath reset rewrites its lists
+around the packet still being sent, and that packet can be released in the
+clock before. The holds of zk_pilot, zk_tmcc and zk_rs are margins, not
+pipeline depths. Their activity terms are the signals that each unit's top
+level shows and are not shown to cover every internal state (for zk_rs the
+Berlekamp-Massey, Chien and Forney steps and the packet buffer).
+
+Per-layer registers of zk_demap (the serializer phase and the front state),
+zk_vit (other than the rings) and zk_rs (the deinterleaver lock and pointer
+state) sit inside their unit gate, so they are clocked whenever the unit
+works on any layer. The layer arrays (zk_demap lines, zk_rs packet rings and
+zk_vit rings) are clocked only by their own layer.
+
+The interrupt, lock-edge and DP_RESET registers of zk_regs, the reset-edge
+and hold flops of the gates and the top-level control run on ``i_clk`` and
+count as enabled on every clock.
+
+Flop count
+----------
+
+``dv/power/flops.py`` reads the RTL of a build with Yosys as ``make elab``
+does (``read_slang`` with ``SYNTHESIS`` defined), runs ``proc``, ``flatten``,
+``memory_collect`` and ``opt_clean``, and takes the width of every flip-flop
+cell and the size of every writable memory (arrays of flops, read ports
+included as flip-flops). Each is assigned to the clock net that drives it,
+which is either ``i_clk`` or the output of the ICG in one ``zk_cg``. A flop on
+any other clock, a latch or an ICG outside a ``zk_cg`` stops the script with
+an error, so the count takes in every flop of the design. Constant tables are
+logic, and the RAM macros are not counted.
+
+The script writes ``dv/power/large/zk_demod_flops.svh`` and
+``dv/power/small/zk_demod_flops.svh``, which hold the flops on ``i_clk`` and,
+for every ``zk_cg``, its hierarchical path and flop count.
+``make power-flops`` compares the committed files with the RTL and fails on
+any difference.
+
+=========  ======  ============  =====
+build      flops   on ``i_clk``  gates
+=========  ======  ============  =====
+large      55,710  241           57
+small      40,031  221           47
+=========  ======  ============  =====
+
+Measurement
+-----------
+
+The zk_demod test ``power_partial`` measures enabled flop-cycles per symbol as
+the sum over the gates of enabled clocks times flops, plus the flops on
+``i_clk`` times all clocks, and zk_tdi accesses per symbol from
+``o_access_count`` (every RAM chip enable). The flop-cycles are taken over 16
+whole symbols of steady decoding, counted from four symbols after the first
+packet leaves zk_rs, at 32 clocks per sample. Full decoding is the 13-segment
+64QAM 7/8 case at 26 dB. Partial reception is the three-layer QPSK case with
+a partial-reception segment (A QPSK 2/3 on the center segment, B and C on six
+segments each) with ``PARTIAL_RX`` set, so that only layer A is decoded and
+the FFT output is pruned. The time deinterleaver of both cases is off
+(I = 0), so the zk_tdi accesses are counted on copies of the two cases with
+I = 4 on every layer, over 16 symbols from the symbol after the first frame
+boundary. The delay lines are read and written from their first symbol on,
+so the access rate is already steady there. The targets are 35 % of the
+flop-cycles and 10 % of the zk_tdi accesses of full decoding.
+``power_partial_qpsk12`` is the same test with 13-segment QPSK 1/2 as full
+decoding.
+
+The same test checks the idle states. After ``i_rst_n`` with
+``CTRL.DP_RESET`` set, under DP_RESET with the input stopped and after
+DP_RESET is cleared with the input stopped, no ``zk_cg`` may produce a clock
+edge in 20,000 clocks, counted from 2,148 clocks after the state is entered.
+
+Results
+-------
+
+The figures below come from ``make test BENCH=zk_demod:power_partial_qpsk12``
+(every row but the 64QAM one) and from the full-decoding phase of
+``make test BENCH=zk_demod:power_partial`` (the 64QAM row), both run on a
+copy of this tree with the pending zk_chest and zk_demap fixes applied,
+because the partial-reception phase otherwise stops on the zk_chest assertion
+``a_job_length`` when pruning starts after the locks. ``power_partial`` has
+not yet run to its end, so its own ratio check has not run. The 64QAM ratio
+below is formed from the two runs' figures.
+
+=======================================================  =============
+measurement                                              value
+=======================================================  =============
+idle after ``i_rst_n`` with DP_RESET set                 no gate enabled
+idle under DP_RESET, input stopped                       no gate enabled
+idle after DP_RESET, input stopped                       no gate enabled
+full decoding, 64QAM 7/8, flop-cycles per symbol         524,607,007
+full decoding, QPSK 1/2, flop-cycles per symbol          251,303,900
+partial reception, flop-cycles per symbol                92,067,421
+partial over 64QAM 7/8 full decoding (target 35 %)       17.5 %
+partial over QPSK 1/2 full decoding                      36.6 %
+zk_tdi accesses per symbol, I = 4, 64QAM full decoding   6,188
+zk_tdi accesses per symbol, I = 4, partial reception     476
+zk_tdi accesses, partial over full (target 10 %)         7.7 %
+=======================================================  =============
+
+``power_partial_qpsk12`` fails its own 35 % check (36.6 %), because 13-segment
+QPSK 1/2 enables less than half the flop-cycles of 64QAM 7/8. In partial
+reception an average clock enables 1,249 flops. The sample-rate groups run
+only for the clocks a sample takes (the NCO 7 of 32 clocks, the correlator
+control 13 of 32, each correlator step and the zk_ts timer 1 of 32), and the
+largest shares there are the zk_sync track group (558 flops, 34.4 % of
+clocks), the Farrow pipeline (688, 21.9 %), the zk_fft engine (1,143, 14.1 %),
+zk_pilot (7,696, 1.4 %) and zk_chest (10,346, 1.1 %). In 64QAM 7/8 decoding
+an average clock enables 7,115 flops, most of them in zk_chest (11.1 % of
+clocks), zk_vit (83.1 %), zk_tdi (46.7 %), zk_fdi (48.5 %), zk_demap (46.8 %)
+and zk_rs (12.7 %).
