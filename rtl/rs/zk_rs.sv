@@ -39,7 +39,8 @@ module zk_rs
   logic activity;
   logic pkt_valid;
 
-  assign activity = i_byte_valid || pkt_valid || (|i_restart) || i_tbus_req.valid || o_tbus_rsp.ack;
+  assign activity = i_byte_valid || pkt_valid || (|i_restart) || (|i_switch) || i_tbus_req.valid
+      || o_tbus_rsp.ack;
 
   zk_idle_cg #(
       .HOLD(IDLE_HOLD)
