@@ -68,6 +68,11 @@ budget is the cycle watchdog of the bench's longest test.
        flop array, sleep and rewrite, once on the plain model and once through
        the ASAP7 macro tiling
      - 0.2 M
+   * - ``zk_cg``
+     - a register on ``i_clk`` into one on the gated clock and back, with the
+       enable changed at both edges and glitched in the high phase, against a
+       model that samples the enable at the clock edge
+     - 20,000 clocks
    * - ``zk_regs``
      - reset values, APB wait states and idle cycles, PSLVERR, byte strobes,
        W1C against events, interrupts, shadow commit, table windows through a
@@ -331,7 +336,13 @@ and compare the TS exactly afterwards. ``lock_loss`` replaces 16 symbols by
 noise, and ``GI_LOCK``, ``OFFSET_LOCK`` and ``SP_LOCK`` must fall and rise
 again. ``overrun`` overloads zk_vit until the FFT drops a symbol.
 ``throughput_64qam78`` measures the zk_vit occupancy at nominal spacing
-(DR-12). The ``path_*`` tests run path selection at the top, and the
+(DR-12). ``power_partial`` counts the enabled flop-cycles of every flop
+(through the flop tables of ``make power-flops``) and the zk_tdi accesses per
+symbol over 16 symbols of 13-segment 64QAM 7/8 decoding and of partial
+reception, checks the 35% and 10% limits, and checks that no clock gate opens
+in 20,000 clocks after ``i_rst_n``, under ``DP_RESET`` and after it with the
+input stopped. ``power_partial_qpsk12`` makes the same count against
+13-segment QPSK 1/2. The ``path_*`` tests run path selection at the top, and the
 ``boundary_*`` tests compare every unit boundary with the bit-true chain,
 with the RTL's loop words and path reports replayed.
 
@@ -588,10 +599,19 @@ built yet.
        (5:3:2) static at C/N 20 dB, within 1 dB of the floating-point
        estimator as required, but low for 64QAM on such echoes.
    * - power controls
-     - The partial-reception power target is not measured. The testbench
-       count of enabled flop-cycles and the clock gates are not built in
-       this tree, and the GI search is not gated after lock (DR-11). zk_fft
-       enables no flop group while idle.
+     - The partial-reception figures (17.5% of the flop-cycles and 7.7% of
+       the zk_tdi accesses of 13-segment 64QAM 7/8 decoding) come from the
+       full phase of ``power_partial`` and the partial phase of
+       ``power_partial_qpsk12``, run separately on the clock-gated RTL with
+       this release's zk_chest changes applied. ``power_partial`` has not run
+       to its end on one tree. ``power_partial_qpsk12`` fails its own 35%
+       check against the lighter QPSK 1/2 reference (36.6%). The zk_pilot,
+       zk_tmcc and zk_rs gates keep holds of 512, 512 and 1,024 clocks that
+       are margins, not derived from their internal states. Per-layer
+       registers of zk_demap (serializer phase, front state) and zk_rs
+       (deinterleaver lock and pointers) are clocked whenever their unit
+       works on any layer, and only the layer arrays and the zk_vit rings
+       are gated per layer.
    * - small build
      - The small-build top tests feed samples 48 clocks apart, eight times
        faster than the nominal 384, and none runs time interleaving. A set

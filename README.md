@@ -26,19 +26,20 @@ QPSK 2/3 (with a carrier offset and +20 ppm), 16QAM 3/4 and 64QAM 7/8 decode
 end to end, and the TS at `o_ts` equals the model's from packet 11 of the
 first multiplex frame after decoding starts (`zk_demod` `main_qpsk12_first`)
 and in full from the second (`main_qpsk12`, `main_qpsk23_offsets`,
-`main_16qam34`, `main_64qam78`). A +100 ppm sampling offset passes 86
-window slips without a TS error (`hier_ppm100`). Three layers of QPSK, 16QAM
-and 64QAM beside each other do not decode on this tree: the 64QAM layer of
-`hier_three_layers_mixed` delivers only errored packets (a known issue). The small build decodes its center segment in modes 1, 2
-and 3 (`zk_demod_small` `small_main_mode1` to `small_main_mode3`). Longer
-top-level runs (`make test-long`) show path selection on echoes and a
-transmitter handover, every unit boundary equal to the bit-true chain,
-acquisition with nothing forced, loss of lock and recovery, three layers in
-partial and full reception, time interleaving at I = 4 with an impulse, a
-counted-drop stall and a reset under three-layer traffic. They were run on
-the separate changes of this release rather than on the final tree
-(doc/verification.rst). The block is not complete: the power count is not
-built, several long runs fail or have not run, and doc/verification.rst
+`main_16qam34`, `main_64qam78`). Three layers of QPSK, 16QAM and 64QAM share
+the one zk_vit (`hier_three_layers_mixed`), and a +100 ppm sampling offset
+passes 86 window slips without a TS error (`hier_ppm100`). The small build
+decodes its center segment in modes 1, 2 and 3 and acquires with nothing
+forced but the receive choice (`zk_demod_small`). Longer top-level runs
+(`make test-long`) show path selection on echoes and a transmitter handover,
+every unit boundary equal to the bit-true chain in modes 1 and 2, acquisition
+with nothing forced at QPSK and DQPSK, loss of lock, a symbol overrun, three
+layers in partial and full reception, time interleaving at I = 2 and 4 with an
+impulse, a counted-drop stall, both resets under three-layer traffic, and the
+partial-reception power count. Those runs were made on the separate changes
+of this release rather than on the final tree (doc/verification.rst). The
+block is not complete: a countdown switch and a switch into partial reception
+fail at the top, several long runs have not run, and doc/verification.rst
 lists every known issue.
 
 | unit | what works today, in its own bench |
@@ -46,18 +47,19 @@ lists every known issue.
 | zk_sync | Farrow resampler, NCO, GI search for every mode and GI on the large build, leading-edge timing for long guards, CFO, +-100 ppm tracking with window slips, window placement from the first path, impulse detector |
 | zk_fft | radix-4/2 engine with block floating point for 256 to 8,192 points, butterfly pruning to the center segment, N/4 and narrow N/32 IFFT jobs, overrun, no enable while idle |
 | zk_pilot | carrier classification, pilot removal, integer offset (+-32 carriers), SP phase, CPE, CFO and SFO estimates, TMCC and AC extraction, frame numbers |
-| zk_tmcc | DBPSK combining, sync word, frame lock, parameter sets with the broadcast's partial flag and the receive choice, countdown flywheel, register commits, epochs, restart on a GI loss |
-| zk_chest | SP time interpolation, delay profile by IFFT job, path selection with the threshold register, frequency filter shifted to the surviving paths, first and last path to zk_sync, equalization with reciprocal normalization, CSI in 1.5 dB steps relative to the mean pilot power, MER |
+| zk_tmcc | DBPSK combining, sync word, frame lock, parameter sets with the broadcast's partial flag and the receive choice, countdown flywheel, register commits, epochs, planned switches kept apart from restarts, search held during a GI loss |
+| zk_chest | SP time interpolation, delay profile by IFFT job, path selection with the threshold register, frequency filter shifted to the surviving paths, first and last path to zk_sync, equalization with reciprocal normalization, CSI in 1.5 dB steps relative to the mean pilot power, one cell scale for a coherent group of mixed modulation, MER |
 | zk_fdi | layer division, inverse inter- and intra-segment interleaving |
 | zk_tdi | per-carrier delay lines in banked RAM, restarts, bank sleep |
-| zk_demap | QPSK, 16QAM and 64QAM soft demapping, DQPSK differential detection, bit deinterleaving with loaded 64QAM delays, depuncturing for all rates |
-| zk_vit | shared K=7 decoder with per-layer contexts |
-| zk_rs | sync lock, byte deinterleaving, first frame from the deinterleaver fill, energy-dispersal removal, RS(204,188) |
+| zk_demap | QPSK, 16QAM and 64QAM soft demapping (also on the scale of a mixed group), DQPSK differential detection, bit deinterleaving with loaded 64QAM delays, depuncturing for all rates |
+| zk_vit | shared K=7 decoder with per-layer contexts, a switched layer's old stream decoded to its end |
+| zk_rs | sync lock (an erased frame-start byte taken in hunt), byte deinterleaving, first frame from the deinterleaver fill, energy-dispersal removal, RS(204,188), a switched layer's last codeword delivered |
 | zk_ts | packet pool in linked lists, slot-map recombination by frame number, null insertion, stall catch-up, bank switching |
 | zk_regs | APB4 registers, interrupts, table windows, shadow commit |
 
-Not built yet: the testbench count of enabled flop-cycles for the power
-target and the GI-search gating after lock.
+The datapath runs on gated clocks, one gate for each group of registers with
+its own activity term, and the testbench counts the enabled flop-cycles of
+every flop (doc/power.rst).
 
 ## Layout
 
@@ -107,6 +109,8 @@ use compressed sample spacing.
 | BER 2x10^-4 after Viterbi, mode 1 GI 1/8 AWGN | at most 0.5 dB above the double-precision model | met: bit-true crossings 4.89, 13.91 and 21.61 dB against double precision 4.76, 13.77 and 21.44 dB for QPSK 1/2, 16QAM 3/4 and 64QAM 7/8 (0.13, 0.14 and 0.17 dB), at least 500 errors at every bracket point; at the double-precision crossing + 0.5 dB (5.2, 14.2, 21.9 dB) 8.3x10^-5, 1.09x10^-4 and 9.3x10^-5 | `make ber` (model only, hours of CPU, not in CI) |
 | DR-01 cell limit | at most 1% of LLRs changed by the +-127 limit (doc/demap.rst) | 0.06%, 0.31% and 0.03% at those three points | `make ber` |
 | Viterbi occupancy in the chain, 13 segments 64QAM 7/8 GI 1/32, nominal spacing | at most 65%, no overflow, TS equal to the model's | 58.62% over 2,676 blocks, no drop or overrun, frame 1 equal | `zk_demod` `throughput_64qam78` (`make test-long`) |
+| DR-01 in the chain | at most 1% of LLRs changed by the +-127 limit | at most 0.014% (16QAM 3/4 at 20 dB) and 0.001% (64QAM 7/8 at 26 dB), an upper bound from the top | `zk_demod` `main_16qam34`, `main_64qam78` |
+| partial-reception power, large build | at most 35% of the enabled flop-cycles and 10% of the zk_tdi accesses per symbol of 13-segment 64QAM 7/8 decoding | 17.5% (92.1 M against 524.6 M flop-cycles) and 7.7% (476 against 6,188 accesses at I = 4) | `zk_demod` `power_partial`, `power_partial_qpsk12` (`make test-long`) |
 
 Without path selection, the unshifted filter gives -0.34 dB on the 0/500
 profile and 3.59 dB on the 5:3:2 profile (`zk_chest` `fixed_11_500_static`,
@@ -123,6 +127,10 @@ and zk_demap changed after their last synthesis. Neither top was synthesized
 on this tree, and placement and routing have not been run.
 
 The BER figures were measured on the bit-true model as it was before the
-leading-edge timing was added to its zk_sync; the occupancy in the chain on
-the RTL before this release's CSI, TMCC and back-end changes. Not measured
-yet: the partial-reception power ratio.
+leading-edge timing was added to its zk_sync. The chain occupancy and the
+DR-01 bounds in the chain were measured on the RTL at the start of this
+release, before the mixed-group scale and the planned-switch changes. The
+power figures come from two runs on the clock-gated RTL with the zk_chest
+changes of this release applied, the full 64QAM phase of `power_partial` and
+the partial phase of `power_partial_qpsk12`. The test's own ratio check has not run
+to its end on one tree.
