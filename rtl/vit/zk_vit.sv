@@ -42,6 +42,7 @@ module zk_vit
   logic [VIT_LAYERS-1:0] ring_first;
   logic [VIT_LAYERS-1:0] ring_launch;
   logic [VIT_LAYERS-1:0] ring_consume;
+  logic [VIT_LAYERS-1:0] ring_handover;
   zk_vit_block_t ring_block[VIT_LAYERS];
   zk_llr_pair_t ring_data[VIT_LAYERS];
   logic accept;
@@ -153,7 +154,7 @@ module zk_vit
         .i_rst_n   (i_rst_n),
         .i_dp_rst_n(rst_n),
         .i_activity(i_restart[l] || ring_write[l] || ring_consume[l] || ring_launch[l]
-            || ring_reading[l]),
+            || ring_reading[l] || ring_handover[l]),
         .o_clk     (ring_clk)
     );
 
@@ -173,6 +174,7 @@ module zk_vit
         .i_launch           (ring_launch[l]),
         .o_launch_block     (ring_block[l]),
         .i_consume          (ring_consume[l]),
+        .o_handover         (ring_handover[l]),
         .i_read             (ring_reading[l]),
         .i_read_step        (acs_llr_step),
         .o_read_data        (ring_data[l])

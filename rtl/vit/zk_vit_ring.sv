@@ -21,6 +21,7 @@ module zk_vit_ring
     input  logic          i_launch,
     output zk_vit_block_t o_launch_block,
     input  logic          i_consume,
+    output logic          o_handover,
     input  logic          i_read,
     input  zk_vit_step_t  i_read_step,
     output zk_llr_pair_t  o_read_data
@@ -78,6 +79,7 @@ module zk_vit_ring
   // the last block of an ended stream hands the ring over to the stream after it
   assign release_steps = first_r ? FIRST_RELEASE_STEPS : RELEASE_STEPS;
   assign handover = ending_r && (ahead < BYTE_STEPS || (i_consume && ahead <= DECODED_STEPS));
+  assign o_handover = handover;
 
   assign last_byte = (ahead >= DECODED_STEPS) ? LAST_BYTE : VIT_BYTE_IDX_W'(ahead[VIT_COUNT_W-1:3] - 1'b1);
 
