@@ -402,6 +402,12 @@ not on the final merged tree. Each row names its tree.
      - pass
      - starting RTL, with the impulse-flag check. 3,744 flagged cells all at
        CSI 0, frame 1 whole with 206 data packets, banks asleep 0xC000.
+   * - ``power_partial``
+     - pass
+     - merged tree, before the zk_vit ring gate's handover term. 17.4% of the
+       flop-cycles and 7.7% of the zk_tdi accesses of 13-segment 64QAM 7/8
+       decoding, no gate enabled after ``i_rst_n``, under ``DP_RESET`` and
+       after it, 25.7 M clocks.
    * - ``hier_three_layers_mixed`` (CI)
      - pass
      - with the mixed-group scale. zk_demap and zk_vit equal to their
@@ -599,13 +605,12 @@ built yet.
        (5:3:2) static at C/N 20 dB, within 1 dB of the floating-point
        estimator as required, but low for 64QAM on such echoes.
    * - power controls
-     - The partial-reception figures (17.5% of the flop-cycles and 7.7% of
-       the zk_tdi accesses of 13-segment 64QAM 7/8 decoding) come from the
-       full phase of ``power_partial`` and the partial phase of
-       ``power_partial_qpsk12``, run separately on the clock-gated RTL with
-       this release's zk_chest changes applied. ``power_partial`` has not run
-       to its end on one tree. ``power_partial_qpsk12`` fails its own 35%
-       check against the lighter QPSK 1/2 reference (36.6%). The zk_pilot,
+     - ``power_partial`` passes on the merged tree (17.4% of the
+       flop-cycles and 7.7% of the zk_tdi accesses of 13-segment 64QAM 7/8
+       decoding), run before one change to a zk_vit ring gate's activity.
+       ``power_partial_qpsk12`` fails its own 35% check against the lighter
+       QPSK 1/2 reference (36.6%, on the clock-gated RTL before the merge).
+       The zk_pilot,
        zk_tmcc and zk_rs gates keep holds of 512, 512 and 1,024 clocks that
        are margins, not derived from their internal states. Per-layer
        registers of zk_demap (serializer phase, front state) and zk_rs

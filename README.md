@@ -110,7 +110,7 @@ use compressed sample spacing.
 | DR-01 cell limit | at most 1% of LLRs changed by the +-127 limit (doc/demap.rst) | 0.06%, 0.31% and 0.03% at those three points | `make ber` |
 | Viterbi occupancy in the chain, 13 segments 64QAM 7/8 GI 1/32, nominal spacing | at most 65%, no overflow, TS equal to the model's | 58.62% over 2,676 blocks, no drop or overrun, frame 1 equal | `zk_demod` `throughput_64qam78` (`make test-long`) |
 | DR-01 in the chain | at most 1% of LLRs changed by the +-127 limit | at most 0.014% (16QAM 3/4 at 20 dB) and 0.001% (64QAM 7/8 at 26 dB), an upper bound from the top | `zk_demod` `main_16qam34`, `main_64qam78` |
-| partial-reception power, large build | at most 35% of the enabled flop-cycles and 10% of the zk_tdi accesses per symbol of 13-segment 64QAM 7/8 decoding | 17.5% (92.1 M against 524.6 M flop-cycles) and 7.7% (476 against 6,188 accesses at I = 4) | `zk_demod` `power_partial`, `power_partial_qpsk12` (`make test-long`) |
+| partial-reception power, large build | at most 35% of the enabled flop-cycles and 10% of the zk_tdi accesses per symbol of 13-segment 64QAM 7/8 decoding | 17.4% (92.4 M against 531.3 M flop-cycles per symbol) and 7.7% (476 against 6,188 accesses at I = 4), no gate enabled in the idle states | `zk_demod` `power_partial` (`make test-long`) |
 
 Without path selection, the unshifted filter gives -0.34 dB on the 0/500
 profile and 3.59 dB on the 5:3:2 profile (`zk_chest` `fixed_11_500_static`,
@@ -130,7 +130,5 @@ The BER figures were measured on the bit-true model as it was before the
 leading-edge timing was added to its zk_sync. The chain occupancy and the
 DR-01 bounds in the chain were measured on the RTL at the start of this
 release, before the mixed-group scale and the planned-switch changes. The
-power figures come from two runs on the clock-gated RTL with the zk_chest
-changes of this release applied, the full 64QAM phase of `power_partial` and
-the partial phase of `power_partial_qpsk12`. The test's own ratio check has not run
-to its end on one tree.
+power figures were measured on the final tree before one change to a zk_vit
+ring gate's activity (the handover of an ended stream).
