@@ -207,12 +207,12 @@ which is reached from the reset alone.
 Small build
 -----------
 
-Every unit of the small build was synthesized by ``BUILD=small make synth``
-on the tree before this release's CSI, TMCC and back-end changes, so the
-zk_chest, zk_demap, zk_tmcc, zk_pilot, zk_rs and zk_vit rows predate them.
-Every unit meets 2,563 ps at WC before placement and passes the memory
-check. The top ``zk_demod`` of the small build did not finish: its mapping
-ran past the script's limit of 3,600 s on the loaded machine.
+Every unit of the small build was synthesized again by ``BUILD=small make
+synth`` on the RTL at the start of this release, before the clock gates, the
+mixed-group scale and the planned-switch flush, so the rows predate those
+changes. Every unit meets 2,563 ps at WC before placement and passes the
+memory check. The top ``zk_demod`` of the small build was not run again. Its
+last attempt ran past the script's limit of 3,600 s on the loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -223,78 +223,78 @@ ran past the script's limit of 3,600 s on the loaded machine.
      - macros
      - WC slack (ps)
      - worst path
+   * - zk_pilot
+     - 78,150
+     - 26,766
+     - 5
+     - 899
+     - ``u_in.y_r`` to ``u_in.power_re_r``
+   * - zk_chest
+     - 122,330
+     - 29,785
+     - 7
+     - 583
+     - ``i_path_threshold`` to ``u_profile.limit_high_r``
    * - zk_sync
      - 42,733
      - 12,351
      - 3
      - 450
      - ``i_gi_threshold`` to ``u_search.threshold_r``
-   * - zk_fft
-     - 22,684
-     - 12,894
-     - 3
-     - 1,092
-     - ``u_engine.u_butterfly.y_re_r`` to ``u_engine.u_butterfly.ri_r``
-   * - zk_pilot
-     - 78,406
-     - 26,808
-     - 5
-     - 838
-     - ``u_estimate.u_cordic.step_r`` to ``u_estimate.u_cordic.y_r``
-   * - zk_tmcc
-     - 11,568
-     - 2,297
-     - 2
-     - 1,190
-     - ``u_detect.s3_value_r`` to ``u_detect.s4_imag_r``
-   * - zk_chest
-     - 121,708
-     - 29,715
-     - 7
-     - 691
-     - ``i_path_threshold`` to ``u_profile.limit_high_r``
-   * - zk_fdi
-     - 7,270
-     - 11,097
-     - 3
-     - 1,449
-     - ``i_mode`` to ``half_meta_r``
-   * - zk_tdi
-     - 9,139
-     - 168,833
-     - 50
-     - 1,448
-     - ``i_mode`` to ``o_access_count``
-   * - zk_demap
-     - 19,679
-     - 5,972
-     - 1
-     - 1,184
-     - ``i_tbus_req`` to ``u_table.o_qam64_fits``
-   * - zk_vit
-     - 21,809
-     - 23,030
-     - 6
-     - 1,356
-     - ``i_restart`` to ``u_out.u_buffer.o_rdata``
    * - zk_rs
      - 36,860
      - 8,358
      - 1
      - 1,478
      - ``u_deint.in_data_r`` to ``o_byte_ready``
+   * - zk_tdi
+     - 9,136
+     - 168,833
+     - 50
+     - 1,423
+     - ``i_mode`` to ``o_access_count``
+   * - zk_vit
+     - 21,767
+     - 23,034
+     - 6
+     - 1,351
+     - ``i_restart`` to ``u_out.u_buffer.o_rdata``
+   * - zk_fft
+     - 22,684
+     - 12,894
+     - 3
+     - 1,092
+     - ``u_engine.u_butterfly.y_re_r`` to ``u_engine.u_butterfly.ri_r``
+   * - zk_tmcc
+     - 11,429
+     - 2,273
+     - 2
+     - 1,227
+     - ``u_detect.s3_value_r`` to ``u_detect.s4_real_r``
+   * - zk_demap
+     - 22,243
+     - 6,261
+     - 1
+     - 1,104
+     - ``i_tbus_req`` to ``u_table.o_qam64_layout``
+   * - zk_regs
+     - 6,423
+     - 843
+     - 0
+     - 1,415
+     - ``i_apb_psel`` to ``table_index_r``
+   * - zk_fdi
+     - 7,284
+     - 11,099
+     - 3
+     - 1,456
+     - ``i_mode`` to ``half_meta_r``
    * - zk_ts
      - 4,054
      - 7,235
      - 2
      - 1,347
      - ``i_output_delay`` to ``u_timer.backlog_r``
-   * - zk_regs
-     - 6,341
-     - 835
-     - 0
-     - 1,443
-     - ``i_apb_psel`` to ``table_index_r``
 
 Not run
 -------
