@@ -424,8 +424,10 @@ not on the final merged tree. Each row names its tree.
    * - ``hier_switch_b``, ``hier_partial_switch``
      - fail
      - see Known issues
-   * - ``acquire_dqpsk_a``, ``hier_mode3_ti``, ``hier_switch_b_erased``,
-       ``hier_switch_b_mixed``
+   * - ``acquire_dqpsk_a``
+     - fail
+     - merged tree, see Known issues
+   * - ``hier_mode3_ti``, ``hier_switch_b_erased``, ``hier_switch_b_mixed``
      - not run to completion
      - ``hier_mode3_ti`` was stopped at symbol 268 of 97 M clocks.
 
@@ -572,12 +574,17 @@ built yet.
        lock on its frame-start byte. The bit-true chain shows the same.
        ``acquire_dqpsk13`` compares multiplex frame 3 for this reason.
    * - long tests not run
-     - ``acquire_dqpsk_a`` (stimulus lengthened, not run since),
-       ``hier_mode3_ti`` (stopped at symbol 268 of 97 M clocks),
+     - ``hier_mode3_ti`` (stopped at symbol 268 of 97 M clocks),
        ``hier_switch_b_erased`` and ``hier_switch_b_mixed`` have not run to
-       completion, so a DQPSK layer beside a coherent one, time interleaving
-       in mode 3 and DR-17 are not shown at the top. No long run was made on
+       completion, so time interleaving in mode 3 and DR-17 are not shown
+       at the top. No long run was made on
        the final merged tree (see the table above).
+   * - DQPSK beside a coherent layer
+     - ``zk_demod:acquire_dqpsk_a`` (DQPSK 1/2 on the center segment, QPSK
+       2/3 on 12) fails on the merged tree. Every lock holds without cycling
+       from frame lock at symbol 425 (DR-14), and 16 data packets equal the
+       model from symbol 833, then packet 1 of the third listed frame leaves
+       in slot 97 instead of slot 1. Not diagnosed.
    * - first frame after a restart
      - A byte that zk_vit holds on its output when a layer restarts is taken
        by zk_rs as the first byte of the new stream. If that byte is 0x47
