@@ -38,9 +38,9 @@ layers in partial and full reception, time interleaving at I = 2 and 4 with an
 impulse, a counted-drop stall, both resets under three-layer traffic, and the
 partial-reception power count. Those runs were made on the separate changes
 of this release rather than on the final tree (doc/verification.rst). The
-block is not complete: a countdown switch and a switch into partial reception
-fail at the top, several long runs have not run, and doc/verification.rst
-lists every known issue.
+block is not complete: a countdown switch, a switch into partial reception and
+a DQPSK layer beside a coherent one fail at the top, several long runs have
+not run, and doc/verification.rst lists every known issue.
 
 | unit | what works today, in its own bench |
 |---|---|
