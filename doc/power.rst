@@ -187,14 +187,11 @@ edge in 20,000 clocks, counted from 2,148 clocks after the state is entered.
 Results
 -------
 
-The figures below come from ``make test BENCH=zk_demod:power_partial_qpsk12``
-(every row but the 64QAM one) and from the full-decoding phase of
-``make test BENCH=zk_demod:power_partial`` (the 64QAM row), both run on a
-copy of this tree with the pending zk_chest and zk_demap fixes applied,
-because the partial-reception phase otherwise stops on the zk_chest assertion
-``a_job_length`` when pruning starts after the locks. ``power_partial`` has
-not yet run to its end, so its own ratio check has not run. The 64QAM ratio
-below is formed from the two runs' figures.
+The 64QAM and partial-reception rows come from ``make test-long
+BENCH=zk_demod:power_partial``, run to its end on this tree before the zk_vit
+ring gates took the handover of an ended stream into their activity. The QPSK
+1/2 rows come from ``power_partial_qpsk12``, run on the clock-gated RTL before
+the mixed-group scale and the planned-switch changes were merged.
 
 =======================================================  =============
 measurement                                              value
@@ -202,10 +199,10 @@ measurement                                              value
 idle after ``i_rst_n`` with DP_RESET set                 no gate enabled
 idle under DP_RESET, input stopped                       no gate enabled
 idle after DP_RESET, input stopped                       no gate enabled
-full decoding, 64QAM 7/8, flop-cycles per symbol         524,607,007
+full decoding, 64QAM 7/8, flop-cycles per symbol         531,322,214
 full decoding, QPSK 1/2, flop-cycles per symbol          251,303,900
-partial reception, flop-cycles per symbol                92,067,421
-partial over 64QAM 7/8 full decoding (target 35 %)       17.5 %
+partial reception, flop-cycles per symbol                92,448,370
+partial over 64QAM 7/8 full decoding (target 35 %)       17.4 %
 partial over QPSK 1/2 full decoding                      36.6 %
 zk_tdi accesses per symbol, I = 4, 64QAM full decoding   6,188
 zk_tdi accesses per symbol, I = 4, partial reception     476
