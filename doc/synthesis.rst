@@ -12,7 +12,7 @@ Flow
 
 ``syn/synth.sh`` runs ``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk
 UNIT=<module> synth`` for each unit, two at a time, with every job held to
-5 GB. A unit takes 1 to 10 minutes and the top about 34 minutes on a shared
+5 GB. A unit takes 1 to 41 minutes (zk_chest) and the top about 42 minutes on a shared
 8-core machine. The one config takes the unit as ``UNIT`` and the build as ``BUILD``
 (``large`` by default), reads the file list ``rtl/zk_demod_<build>.f`` through
 ``read_slang`` with ``SYNTHESIS`` defined, and maps with ``SYNTH_ARGS =
@@ -61,8 +61,13 @@ such a net from deep logic.
 Results
 -------
 
-Large build, measured by ``make synth``. Area is the Yosys cell area including
-the macros.
+Large build, measured by ``make synth`` on this release's tree with the clock
+gates, before the zk_vit ring gates took the handover of an ended stream into
+their enable. Each unit's ``zk_cg`` instances map to ``ICGx1_ASAP7_75t_R``
+(18 in zk_sync, 6 in zk_vit). Area is the Yosys cell area including the
+macros. Every unit meets 2,563 ps at WC before placement and passes the
+memory check. The zk_demod row is older, from the tree before path selection,
+and the top was not synthesized again.
 
 .. list-table::
    :header-rows: 1
@@ -74,90 +79,91 @@ the macros.
      - WC slack (ps)
      - largest stage (ps / fanout)
      - worst path
-   * - zk_sync
-     - 42,872
-     - 22,068
-     - 5
-     - 485
-     - 69 / 3
-     - ``i_gi_threshold`` to ``u_search.threshold_r``
-   * - zk_fft
-     - 24,511
-     - 43,264
-     - 12
-     - 987
-     - 69 / 4
-     - ``u_engine.u_butterfly.y_im_r`` to ``u_engine.u_butterfly.ir_r``
-   * - zk_pilot
-     - 78,608
-     - 40,252
-     - 9
-     - 894
-     - 70 / 5
-     - ``u_in.y_r`` to ``u_in.power_im_r``
-   * - zk_tmcc
-     - 13,148
-     - 8,534
-     - 2
-     - 1,219
-     - 68 / 7
-     - ``u_detect.s3_previous_r`` to ``u_detect.s4_real_r``
    * - zk_chest
-     - 126,856
-     - 66,223
+     - 128,615
+     - 66,442
      - 15
-     - 581
-     - 64 / 1
-     - ``i_path_threshold`` to ``u_profile.limit_high_r``
-   * - zk_fdi
-     - 7,729
-     - 24,567
-     - 7
-     - 1,454
-     - 64 / 1
-     - ``i_mode`` to ``half_meta_r``
+     - 648
+     - 65 / 4
+     - ``i_path_threshold`` to ``u_profile.limit_low_r``
+   * - zk_pilot
+     - 78,731
+     - 40,260
+     - 9
+     - 809
+     - 70 / 10
+     - ``u_in.y_r`` to ``u_in.power_re_r``
+   * - zk_rs
+     - 76,848
+     - 20,594
+     - 3
+     - 1,364
+     - 64 / 5
+     - ``u_deint.in_tag_r`` to ``o_byte_ready``
+   * - zk_sync
+     - 42,839
+     - 22,074
+     - 5
+     - 476
+     - 66 / 4
+     - ``i_gi_threshold`` to ``u_search.threshold_r``
    * - zk_tdi
-     - 35,977
-     - 1,304,902
+     - 36,272
+     - 1,304,936
      - 388
      - 1,141
-     - 235 / 1
+     - 234 / 1
      - ``word_new_r`` to ``word_new_r``
-   * - zk_demap
-     - 37,177
-     - 15,120
-     - 3
-     - 1,127
-     - 77 / 1
-     - ``i_tbus_req`` to ``u_table.o_qam64_fits``
    * - zk_vit
-     - 22,976
-     - 36,642
+     - 23,366
+     - 36,773
      - 10
-     - 1,336
-     - 59 / 10
-     - ``i_restart`` to ``u_out.u_buffer.o_rdata``
-   * - zk_rs
-     - 76,777
-     - 20,524
+     - 1,197
+     - 54 / 3
+     - ``i_llr_tag`` to ``o_llr_ready``
+   * - zk_fft
+     - 24,210
+     - 43,236
+     - 12
+     - 1,010
+     - 63 / 3
+     - ``u_engine.u_twiddle.o_im`` to ``u_engine.u_butterfly.ri_r``
+   * - zk_demap
+     - 41,414
+     - 15,553
      - 3
-     - 1,331
-     - 77 / 2
-     - ``u_deint.in_tag_r`` to ``o_byte_ready``
-   * - zk_ts
-     - 32,058
-     - 37,444
-     - 10
-     - 1,162
-     - 68 / 1
-     - ``i_output_delay`` to ``u_timer.backlog_r``
+     - 1,114
+     - 72 / 9
+     - ``i_cell_tag`` to ``in_last_r``
+   * - zk_tmcc
+     - 13,282
+     - 8,558
+     - 2
+     - 1,223
+     - 73 / 4
+     - ``u_detect.s3_previous_r`` to ``u_detect.s4_real_r``
    * - zk_regs
-     - 10,043
-     - 1,326
+     - 10,121
+     - 1,340
      - 0
-     - 1,434
-     - 92 / 7
+     - 1,486
+     - 68 / 8
      - ``i_apb_psel`` to ``u_counters.o_count``
+   * - zk_fdi
+     - 7,930
+     - 24,598
+     - 7
+     - 1,427
+     - 61 / 4
+     - ``i_mode`` to ``half_meta_r``
+   * - zk_ts
+     - 31,928
+     - 37,442
+     - 10
+     - 1,053
+     - 94 / 5
+     - ``i_frame_start`` to ``u_timer.backlog_r``
+
    * - zk_demod
      - 427,288
      - 1,597,681
@@ -181,25 +187,17 @@ does not count the start flop's own stage. The small build (``BUILD=small
 make synth UNITS=zk_tdi``), also run again after the change, leaves 1,451 ps of
 slack, with ``i_mode`` to ``access_count_r`` as its worst path.
 
-The zk_demod row was measured again with ``make synth UNITS=zk_demod`` on the
-final tree, after the zk_tdi and zk_ts changes, and meets the clock at WC
-before placement. It took about 42 minutes.
+The zk_demod row comes from an earlier tree, after the zk_tdi bank
+addressing and the zk_ts linked lists but before path selection, and took
+about 42 minutes.
 
-The zk_ts row was measured with ``make synth UNITS=zk_ts`` after its packet
-pool moved to linked lists (doc/ts.rst). It passes the memory check: the
-largest writable arrays left for Yosys are the pool's links
-(``u_queue.link_r``, 2,048 bits as mapped) and packet flags
-(``u_queue.flags_r``, 1,792 bits), both built from flops below the 4,096-bit
-limit. It took about 15 minutes on the loaded machine.
-
-The zk_sync, zk_fft, zk_chest and zk_demap rows were measured again with
-``make synth UNITS=<unit>`` after path selection, window placement from the
-first path, butterfly pruning and the 16QAM, 64QAM and DQPSK demapper were
-added. zk_chest's shifted filter taps form a constant table of 86,016 bits,
-which maps to logic, so ``SYNTH_MEMORY_MAX_BITS`` was raised to 131,072 in
-``syn/config.mk``, and ``syn/summary.py`` still holds every writable memory
-to 4,096 bits. The zk_demod row is from before these changes and was not
-measured again.
+zk_ts passes the memory check because the largest writable arrays left for
+Yosys are the pool's links (``u_queue.link_r``, 2,048 bits as mapped) and
+packet flags (``u_queue.flags_r``, 1,792 bits), both built from flops below
+the 4,096-bit limit. zk_chest's shifted filter taps form a constant table of
+86,016 bits, which maps to logic, so ``SYNTH_MEMORY_MAX_BITS`` is 131,072 in
+``syn/config.mk``, and ``syn/summary.py`` still holds every writable memory to
+4,096 bits.
 
 zk_sync reports one unconstrained endpoint (``u_search.tolerance_r[1]``),
 which is reached from the reset alone.
@@ -299,9 +297,7 @@ last attempt ran past the script's limit of 3,600 s on the loaded machine.
 Not run
 -------
 
-Hold timing and the BC corner were not timed, and the small build's top was
-not synthesized to the end. zk_chest and zk_demap were changed after their
-last synthesis (CSI reference and steps, demapper weight) and were not
-synthesized again, nor was the large build's top. Floorplan,
-placement, routing and the gate-level simulation of the netlist were not run,
-and ``make pnr`` is not set up.
+Hold timing and the BC corner were not timed. Neither top was synthesized on
+this release's tree, and the small build's units were not synthesized again
+after the clock gates. Floorplan, placement, routing and the gate-level
+simulation of the netlist were not run, and ``make pnr`` is not set up.

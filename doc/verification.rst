@@ -630,9 +630,10 @@ built yet.
        without a partial-reception segment gives no configuration error on
        the small build (DR-27).
    * - synthesis of this release
-     - Every unit of both builds met 2,563 ps on the RTL at the start of this
-       release (doc/synthesis.rst). zk_chest, zk_demap, zk_vit, zk_rs,
-       zk_tmcc and the top changed after that run. Neither top was
+     - Every unit of the large build meets 2,563 ps on this release's tree
+       with the clock gates, and every unit of the small build on the RTL at
+       the start of this release (doc/synthesis.rst). The small build's units
+       were not synthesized again after the clock gates, and neither top was
        synthesized.
    * - FFT pruning
      - Pruned outputs are bit-exact with the chapter's pruning rule, not with

@@ -117,14 +117,12 @@ profile and 3.59 dB on the 5:3:2 profile (`zk_chest` `fixed_11_500_static`,
 `fixed_532_static`), which is why the filter follows the delay profile.
 
 `make synth` synthesizes each unit and the top for ASAP7 and times them at
-the slow corner before placement. Every unit met 2,563 ps when it was last
-synthesized: zk_sync, zk_fft, zk_chest (581 ps of slack), zk_demap (1,127 ps)
-and zk_ts after this release's changes, the other units before the frame
-number was added to the stream tag. zk_ts now passes the memory check
-(doc/synthesis.rst). Every unit of the small build meets 2,563 ps as well,
-synthesized before this release's CSI, TMCC and back-end changes. zk_chest
-and zk_demap changed after their last synthesis. Neither top was synthesized
-on this tree, and placement and routing have not been run.
+the slow corner before placement. Every unit of the large build meets
+2,563 ps on this release's tree with the clock gates (zk_sync has the least
+slack, 476 ps), and every unit passes the memory check. The small build's
+units meet it on the RTL at the start of this release, before the clock
+gates. Neither top was synthesized on this tree, and placement and routing
+have not been run (doc/synthesis.rst).
 
 The BER figures were measured on the bit-true model as it was before the
 leading-edge timing was added to its zk_sync. The chain occupancy and the
