@@ -433,11 +433,10 @@ not on the final merged tree. Each row names its tree.
 
 The CI tests of ``zk_demod`` and ``zk_demod_small`` take 6 to 35 M clocks
 each and run in parallel with the other benches. On the 8-core machine,
-shared with two other simulations, ``.ci/run`` took 37 minutes for lint,
-elab, 373 tests and 30 mutants, before the top bench's test groups were given
-processes of their own. In one process, every test task was inlined into one
-C++ function of about 13 MB whose compile took about 15 minutes. With a process
-per group the top bench builds in about 90 seconds at six jobs.
+``.ci/run`` took 19 minutes for lint, elab, the flop-table check, 383 tests
+and 30 mutants. Each test group of the top bench runs from its own process,
+so its test tasks compile as separate C++ functions. In one process they
+formed one function of about 13 MB whose compile took about 15 minutes.
 
 Cover points
 ------------
