@@ -73,3 +73,10 @@ synth:
 .PHONY: ber
 ber:
 	python3 dv/model/ber.py --out build/ber
+
+# BER after Viterbi of the bit-true chain with the averaged CSI reference and
+# the per-symbol one, over a flat fade and in AWGN; model only, about half an
+# hour on two cores
+.PHONY: csi-fade
+csi-fade:
+	python3 dv/model/csi_fade.py --out build/csi_fade --jobs 2

@@ -275,10 +275,8 @@ not exist yet says so, and the test is in the test plan
        cells, and faded cells keep a CSI near 14 within the time
        interleaver's span.
      - medium
-     - Not changed, because the BER figures were measured with this rule.
-       Listed in doc/verification.rst.
-     - None. A model-level BER comparison against a reference averaged over
-       32 symbols, under flat fading at 39.5 Hz, is proposed.
+     - Closed by DR-33.
+     - ``zk_chest`` ``ref_fade``
    * - DR-26 leaving partial reception
      - With A in DQPSK and B and C coherent, SP lock becomes required when
        ``PARTIAL_RX`` falls. A lock lost while pruned restarted every layer,
@@ -305,7 +303,8 @@ not exist yet says so, and the test is in the test plan
      - A CSI reference can be committed with a zero pilot sum, which gives
        CSI 15 to cells that are then near 0 themselves.
      - note
-     - Not changed.
+     - Closed by DR-33. A symbol with a zero pilot sum is left out of the
+       reference.
      - None
    * - DR-30 timing suspects
      - The zk_demap ready chain (26 to 30 levels by count), the zk_ts queue
@@ -323,3 +322,27 @@ not exist yet says so, and the test is in the test plan
      - low
      - The chapters and the waiver were corrected.
      - None
+   * - DR-33 CSI reference over fades
+     - The CSI reference was the mean pilot power of one recent clear symbol.
+       In a flat fade of 10 dB over eight symbols the output symbols whose
+       pilots were all faded kept a mean CSI of 13.2 against 13.1 before the
+       fade (the ``ref_fade`` stimulus in the bench's bit-true model), so
+       zk_tdi could not weight their cells down.
+     - medium
+     - The reference is a first-order average of the pilot level in the log
+       domain with a time constant of 32 symbols, restarted by either reset,
+       without impulse-flagged symbols and symbols whose pilot sum is 0
+       (doc/chest.rst, CSI).
+     - ``zk_chest`` ``ref_fade``, ``make csi-fade`` (doc/verification.rst)
+   * - DR-34 shifted filter tap table
+     - The 32 shifted tap sets of the frequency filter were an 86,016-bit
+       constant table that synthesized to random logic. zk_chest was the
+       largest unit (128,615 cells) and too large for layout on the
+       machines at hand.
+     - high
+     - The taps of the current shift are held in a register and formed by one
+       multiplier when the shift changes. The generator checks the
+       multiplier's rounding against the table for all 3,072 taps, and the
+       next symbol waits for its taps (doc/chest.rst, Tap register).
+     - ``zk_chest_taps`` ``all_shifts``, every ``zk_chest`` test bit-true,
+       ``make synth`` (doc/synthesis.rst)

@@ -380,7 +380,9 @@ A case in ``dv/tests/cases`` is a JSON file with ``mode``, ``gi``,
 ``first_symbol``, ``symbols``, ``seed`` and ``channel`` (``cn_db``,
 ``profile`` or ``paths`` as [power, delay] pairs, ``phases``, ``doppler_hz``,
 ``cfo_hz``, ``ppm``, ``impulse`` with ``symbol``, ``symbols`` and
-``power_db``). A ``switch`` holds ``frame`` (Fs), ``layers`` and
+``power_db``, ``fade`` with ``symbol``, ``symbols`` and ``db``, a flat gain
+applied to those symbols before the noise, whose C/N stays that of the
+unfaded signal). A ``switch`` holds ``frame`` (Fs), ``layers`` and
 ``partial`` of the new set. ``model_decodes`` true makes the case fail when
 the double-precision receiver does not decode it.
 

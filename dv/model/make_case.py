@@ -94,6 +94,12 @@ def apply_channel(case, cfg, samples, rng):
         start = (imp["symbol"] - case.get("first_symbol", 0)) * length
         x = channel.impulse_burst(x, start, imp.get("symbols", 2) * length,
                                   imp.get("power_db", 20.0), rng, power)
+    if "fade" in spec:
+        fade = spec["fade"]
+        length = P.symbol_samples(cfg.mode, cfg.gi)
+        start = (fade["symbol"] - case.get("first_symbol", 0)) * length
+        x = x.copy()
+        x[start:start + fade.get("symbols", 1) * length] *= 10.0 ** (fade["db"] / 20)
     if "cn_db" in spec:
         x, _ = channel.awgn(x, spec["cn_db"], cfg.mode, rng, power)
     return x, power, response

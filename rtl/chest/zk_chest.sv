@@ -328,33 +328,33 @@ module zk_chest
     end
   end
 
-  // pilot reference of the CSI, committed at the end of a whole symbol
+  // pilot reference of the CSI, averaged over whole symbols
   logic [PILOT_SUM_W-1:0] pilot_acc_r;
   logic [PILOT_COUNT_W-1:0] pilot_count_r;
   logic [PILOT_SUM_W-1:0] pilot_sum;
   logic [PILOT_COUNT_W-1:0] pilot_count;
   logic ref_commit;
-  logic ref_commit_r;
+  logic [2:0] ref_busy_r;
   logic [PILOT_SUM_W-1:0] ref_sum_r;
   logic [PILOT_COUNT_W-1:0] ref_count_r;
   logic signed [EXP_W-1:0] ref_exp_r;
   logic [LOG8_W-1:0] ref_log_sum_r;
   logic [LOG8_W-1:0] ref_log_count_r;
+  logic signed [CSI_BASE_W-1:0] ref_level_r;
+  logic signed [CSI_REF_W-1:0] ref_average_r;
+  logic [2:0] ref_seen_r;
+  logic signed [CSI_REF_W-1:0] ref_step;
+  logic signed [CSI_BASE_W-1:0] ref_rounded;
   logic signed [CSI_BASE_W-1:0] csi_base_r;
 
   assign pilot_sum = (step_q[2].col.first ? '0 : pilot_acc_r) +
       (step_q[2].in_pilot ? PILOT_SUM_W'(power_r) : '0);
   assign pilot_count = (step_q[2].col.first ? '0 : pilot_count_r) +
       PILOT_COUNT_W'(step_q[2].in_pilot);
+  // a zero sum would give a reference of lg(0) = 0, so such a symbol is left out
   assign ref_commit = valid_r[2] && step_q[2].has_in && step_q[2].in_last &&
-      !step_q[2].in_impulse && (pilot_count != '0);
+      !step_q[2].in_impulse && (pilot_sum != '0);
 
-  always_ff @(posedge i_clk) begin
-    if (!dp_rst_n) ref_commit_r <= 1'b0;
-    else ref_commit_r <= ref_commit;
-  end
-
-  // the reference is kept across resets, like the segment powers
   always_ff @(posedge i_clk) begin
     if (valid_r[2] && step_q[2].has_in) begin
       pilot_acc_r   <= pilot_sum;
@@ -365,17 +365,40 @@ module zk_chest
       ref_count_r <= pilot_count;
       ref_exp_r   <= step_q[2].in_exp;
     end
-    if (ref_commit_r) begin
+    if (ref_busy_r[0]) begin
       ref_log_sum_r   <= log8(32'(ref_sum_r));
       ref_log_count_r <= log8(32'(ref_count_r));
+    end
+    if (ref_busy_r[1]) begin
+      ref_level_r <= $signed(CSI_BASE_W'(ref_log_sum_r)) - $signed(CSI_BASE_W'(ref_log_count_r)) +
+          (CSI_BASE_W'(ref_exp_r) <<< 4);
+    end
+  end
+
+  // first-order average of the level, restarted by either reset: the first symbol loads it and
+  // the gain halves with each symbol down to 2^-CSI_REF_SHIFT
+  assign ref_step = ((CSI_REF_W'(ref_level_r) <<< CSI_REF_FRAC) - ref_average_r) >>> ref_seen_r;
+  assign ref_rounded = CSI_BASE_W'((ref_average_r + CSI_REF_W'(2 ** (CSI_REF_FRAC - 1))) >>>
+      CSI_REF_FRAC);
+
+  always_ff @(posedge i_clk) begin
+    if (!dp_rst_n) begin
+      ref_busy_r    <= '0;
+      ref_average_r <= '0;
+      ref_seen_r    <= '0;
+    end else begin
+      ref_busy_r <= {ref_busy_r[1:0], ref_commit};
+      if (ref_busy_r[2]) begin
+        ref_average_r <= ref_average_r + ref_step;
+        if (ref_seen_r != 3'(unsigned'(CSI_REF_SHIFT))) ref_seen_r <= ref_seen_r + 1'b1;
+      end
     end
   end
 
   // CSI base of the output symbol, formed at its first step
   always_ff @(posedge i_clk) begin
     if (valid_r[4] && step_q[4].col.first) begin
-      csi_base_r <= $signed(CSI_BASE_W'(ref_log_sum_r)) - $signed(CSI_BASE_W'(ref_log_count_r)) +
-          ((CSI_BASE_W'(ref_exp_r) - CSI_BASE_W'(step_q[4].out_exp)) <<< 4) -
+      csi_base_r <= ref_rounded - (CSI_BASE_W'(step_q[4].out_exp) <<< 4) -
           CSI_BASE_W'(CSI_BASE_OFFSET);
     end
   end
@@ -590,6 +613,10 @@ module zk_chest
   a_first_step_empty :
   assert property (@(posedge i_clk) disable iff (!dp_rst_n)
       (valid_r[4] && step_q[4].col.first) |-> !out_cell);
+  // the reference of the symbol three back settles long before the next first step
+  a_reference_settled :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n)
+      (valid_r[4] && step_q[4].col.first) |-> ref_busy_r == '0);
   a_fifo_bound :
   assert property (@(posedge i_clk) disable iff (!dp_rst_n)
       32'(fifo_count_r) <= unsigned'(FIFO_DEPTH));

@@ -36,6 +36,10 @@ package zk_chest_pkg;
   localparam int DQPSK_CSI = 12;
   localparam int PILOT_SUM_W = 30;
   localparam int PILOT_COUNT_W = 9;
+  // the CSI reference averages the pilot level over about 2^CSI_REF_SHIFT symbols
+  localparam int CSI_REF_SHIFT = 5;
+  localparam int CSI_REF_FRAC = 5;
+  localparam int CSI_REF_W = CSI_BASE_W + CSI_REF_FRAC;
   localparam int LOG8_W = LZ_W + 3;
   localparam int MER_CELLS_LOG2 = 12;
   localparam int FIFO_DEPTH = 32;

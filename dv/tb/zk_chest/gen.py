@@ -39,6 +39,8 @@ DIFF_OTHER = [0, 7, 17, 29, 38, 47, 58, 66, 79, 88, 97, 105]
 FADE_BELOW_LOG2 = 7.75
 CSI_AVERAGE = 14
 CSI_BASE_OFFSET = 4 * CSI_AVERAGE + 2 - 16
+CSI_REF_SHIFT = 5
+CSI_REF_FRAC = 5
 DQPSK_CSI = 12
 NEAR_MEAN_LOG2 = 0.5
 THRESHOLD_13DB = 3285
@@ -139,6 +141,8 @@ TESTS = {
                         reset=("dp", 9.3)),
     "small_echo": test(25, 30, 35.0, [(0, 1.0), (60, 0.7)], [("qpsk", 1), ("qpsk", 12)], None,
                        guard=63),
+    "ref_fade": test(47, 30, 30.0, [(0, 1.0), (12, 0.5)], [("qpsk", 13)], None,
+                     levels=[(0, 0.0, 0), (12, -10.0, 0), (20, 0.0, 0)]),
     "small_level": test(26, 40, 45.0, [(0, 1.0), (48, 0.5)], [("qpsk", 1), ("16qam", 12)], None, guard=63,
                         mode=3, levels=[(0, -12.0, 0), (20, 0.0, 2)]),
 }
@@ -507,16 +511,32 @@ def main():
         pilot_power[n] = int(np.sum(y_re[n, obs] ** 2 + y_im[n, obs] ** 2))
         pilot_count[n] = int(np.sum(obs))
 
-    def reference(d):
-        """Newest symbol at or before d + 2, received whole, with the impulse flag clear and a pilot."""
-        sources = [n for n in range(d + 3) if n not in cut and not impulse[n] and pilot_count[n] > 0]
-        if not sources:
-            return None, None
-        src = max(sources)
-        base = log8(int(pilot_power[src])) - log8(int(pilot_count[src])) + \
-            16 * (exps[src] - exps[d]) - CSI_BASE_OFFSET
-        mean_log2 = math.log2(4 * pilot_power[src] / pilot_count[src]) + 2 * (exps[src] - exps[d])
-        return base, mean_log2
+    def reference(d, first_symbol):
+        """CSI base of d and the exact reference in log2, averaged over the whole symbols from the
+        restart to d + 2 with the impulse flag clear and a nonzero pilot sum, and the same
+        average of the true channel power at the input level."""
+        average, seen = 0, 0
+        exact = level = 0.0
+        for n in range(first_symbol, d + 3):
+            if n in cut or impulse[n] or pilot_power[n] == 0:
+                continue
+            lg = log8(int(pilot_power[n])) - log8(int(pilot_count[n])) + 16 * int(exps[n])
+            average += ((lg << CSI_REF_FRAC) - average) >> seen
+            gain = 2.0 ** -seen
+            exact += gain * (math.log2(4 * pilot_power[n] / pilot_count[n]) + 2 * exps[n] - exact)
+            level += gain * (channel_log2[n] - level)
+            seen = min(seen + 1, CSI_REF_SHIFT)
+        base = ((average + (1 << (CSI_REF_FRAC - 1))) >> CSI_REF_FRAC) - 16 * exps[d] - \
+            CSI_BASE_OFFSET
+        return base, exact - 2 * exps[d], level
+
+    # log2 of the mean true channel power of each symbol's coherent data carriers at its input level
+    channel_log2 = np.zeros(nsym)
+    for n in range(nsym):
+        sel = in_range[n] & coherent_car & (kinds[n] == KIND_DATA)
+        if np.any(sel):
+            channel_log2[n] = math.log2(float(np.mean(np.abs(h[n, sel]) ** 2))) + \
+                gain_db[n] / (10 * math.log10(2))
 
     def seg_power(n, seg):
         sel = in_range[n] & (segment == seg) & (kinds[n] == KIND_DATA)
@@ -566,12 +586,11 @@ def main():
                     q_float = job["q_float"]
             unit = 4 / 3 * BETA * 10.0 ** (gain_db[d] / 20) * 2.0 ** -exps[d] / 16
             if valid:
-                base, ref_log2 = reference(d)
-            # cells near the mean true channel power, on symbols whose pilots all have d's level
+                base, ref_log2, ref_level = reference(d, first_symbol)
+            # cells near the true channel power that the reference averages, on symbols whose
+            # pilots all have d's level
             window = range(max(d - 4, 0), d + LAG_SYMBOLS + 1)
-            steady = all(gain_db[n] == gain_db[d] for n in window)
-            sel = in_range[d] & coherent_car & (kinds[d] == KIND_DATA)
-            mean_h = float(np.mean(np.abs(h[d, sel]) ** 2)) if np.any(sel) else 0.0
+            steady = valid and all(gain_db[n] == gain_db[d] for n in window)
             rank = {}
             first = True
             # whole segments of the part of d that d + 3 covers, only segment 0 when either is pruned
@@ -600,7 +619,8 @@ def main():
                     fades += est_fade
                     wide += int(int(h_re[c]) ** 2 + int(h_im[c]) ** 2 >= 1 << 25)
                     near = int(steady and not impulse[d] and
-                               abs(math.log2(max(abs(h[d, c]) ** 2, 1e-30) / mean_h)) < NEAR_MEAN_LOG2)
+                               abs(math.log2(max(abs(h[d, c]) ** 2, 1e-30)) +
+                                   gain_db[d] / (10 * math.log10(2)) - ref_level) < NEAR_MEAN_LOG2)
                 elif valid:
                     # a reset keeps the sums, so every symbol received whole counts
                     src = max(n for n in range(d + 3) if n not in cut and not impulse[n])

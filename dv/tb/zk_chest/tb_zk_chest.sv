@@ -537,6 +537,14 @@ module tb_zk_chest;
   int csi_cells;
   longint near_csi_sum;
   int near_cells;
+  int clear_last;
+  int fade_first;
+  int fade_last;
+  int fade_csi_drop;
+  longint faded_csi_sum;
+  int faded_cells;
+  longint clear_csi_sum;
+  int clear_cells;
   always_ff @(posedge clk) begin
     if (!bench_rst_n) begin
       out_pos <= 0;
@@ -552,6 +560,10 @@ module tb_zk_chest;
       csi_cells <= 0;
       near_csi_sum <= 0;
       near_cells <= 0;
+      faded_csi_sum <= 0;
+      faded_cells <= 0;
+      clear_csi_sum <= 0;
+      clear_cells <= 0;
     end else if (in_reset) begin
       if (!reset_done && out_pos < count_before) cells_before_reset <= out_pos;
       out_pos <= count_before;
@@ -598,6 +610,14 @@ module tb_zk_chest;
         if (exp_near[out_pos] != 0) begin
           near_csi_sum <= near_csi_sum + longint'(cell_data.csi);
           near_cells <= near_cells + 1;
+        end
+        // symbols inside a flat fade, and clear ones whose pilots all precede it
+        if (exp_symbol[out_pos] >= fade_first && exp_symbol[out_pos] <= fade_last) begin
+          faded_csi_sum <= faded_csi_sum + longint'(cell_data.csi);
+          faded_cells <= faded_cells + 1;
+        end else if (exp_symbol[out_pos] <= clear_last) begin
+          clear_csi_sum <= clear_csi_sum + longint'(cell_data.csi);
+          clear_cells <= clear_cells + 1;
         end
       end
 
@@ -646,6 +666,10 @@ module tb_zk_chest;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 400000;
     if (!$value$plusargs("min_est_fades=%d", min_est_fades)) min_est_fades = 0;
     if (!$value$plusargs("min_wide=%d", min_wide)) min_wide = 0;
+    if (!$value$plusargs("clear_last=%d", clear_last)) clear_last = -1;
+    if (!$value$plusargs("fade_first=%d", fade_first)) fade_first = -1;
+    if (!$value$plusargs("fade_last=%d", fade_last)) fade_last = -1;
+    if (!$value$plusargs("fade_csi_drop=%d", fade_csi_drop)) fade_csi_drop = 0;
     mode_scramble = $test$plusargs("mode_scramble");
     csi_scale = !$test$plusargs("no_csi_scale");
     sdr_target = $test$plusargs("sdr_target");
@@ -708,6 +732,21 @@ module tb_zk_chest;
           $fatal(1, "mean CSI %0.2f near the mean channel power, %0d wanted", mean_near,
                  CSI_AVERAGE);
         end
+      end
+    end
+    if (fade_first >= 0) begin
+      automatic real mean_clear;
+      automatic real mean_faded;
+      if (faded_cells == 0 || clear_cells == 0) begin
+        $fatal(1, "flat fade: %0d faded and %0d clear cells", faded_cells, clear_cells);
+      end
+      mean_clear = real'(clear_csi_sum) / real'(clear_cells);
+      mean_faded = real'(faded_csi_sum) / real'(faded_cells);
+      $display("flat fade: mean CSI %0.2f on %0d clear cells, %0.2f on %0d faded cells", mean_clear,
+               clear_cells, mean_faded, faded_cells);
+      if (mean_clear - mean_faded < real'(fade_csi_drop)) begin
+        $fatal(1, "faded cells only %0.2f CSI below clear ones, %0d wanted",
+               mean_clear - mean_faded, fade_csi_drop);
       end
     end
     if (wide_cells > 0) $display("cells with |H|^2 of 2^25 or more: %0d", wide_cells);

@@ -36,6 +36,10 @@ CSI_AVERAGE = 14
 # 4 CSI_AVERAGE + 2 for rounding, less 16 for the pilot's data-RAM scale (y = P / 2)
 CSI_BASE_OFFSET = 4 * CSI_AVERAGE + 2 - 16
 DQPSK_CSI = 12
+# the reference follows the pilot level over about 2^CSI_REF_SHIFT symbols
+CSI_REF_SHIFT = 5
+CSI_REF_FRAC = 5
+START_REFERENCE = (0, 0)
 MER_CELLS = 4096
 MER_DB_STEP = 771
 PATH_THRESHOLD_RESET = 3285
@@ -55,10 +59,19 @@ def log8(value):
     return 8 * n + shift(value, 3 - n) - 8
 
 
+def update_reference(reference, power, count, exp):
+    """Pilot reference (average level in 1/32 of lg, symbols averaged up to CSI_REF_SHIFT) after
+    a symbol with pilot power sum power > 0 over count pilots."""
+    average, seen = reference
+    level = log8(power) - log8(count) + 16 * exp
+    average += ((level << CSI_REF_FRAC) - average) >> seen
+    return average, min(seen + 1, CSI_REF_SHIFT)
+
+
 def csi_base(reference, exp):
-    """CSI base of a data symbol of exponent exp from a pilot reference (power, count, exponent)."""
-    power, count, ref_exp = reference
-    return log8(power) - log8(count) + 16 * (ref_exp - exp) - CSI_BASE_OFFSET
+    """CSI base of a data symbol of exponent exp from a pilot reference."""
+    average, _ = reference
+    return ((average + (1 << (CSI_REF_FRAC - 1))) >> CSI_REF_FRAC) - 16 * exp - CSI_BASE_OFFSET
 
 
 def sat(value, width):
@@ -282,9 +295,10 @@ class Chest:
 
         # pilot reference of the CSI: power of the pilot observations in the data-RAM scale
         pilot_power = sum(sym.y[3 * j][0] ** 2 + sym.y[3 * j][1] ** 2 for j in sym.pilot)
-        previous = self.held[-1].reference if self.held else None
-        fresh = not sym.impulse and sym.pilot
-        sym.reference = (pilot_power, len(sym.pilot), sym.exp) if fresh else previous
+        previous = self.held[-1].reference if self.held else START_REFERENCE
+        fresh = not sym.impulse and pilot_power > 0
+        sym.reference = update_reference(previous, pilot_power, len(sym.pilot), sym.exp) \
+            if fresh else previous
 
         self.held.append(sym)
         self.arrived += 1
