@@ -34,9 +34,11 @@ FADE_SYMBOLS = 8
 FADE_DB = -10.0
 # the fade's cells leave the deinterleaver up to 95 I + 28 = 408 symbols after they arrive,
 # and errors are counted in spans of 50 symbols' bits to show where they fall
+# the GI correlation fails through the fade, and with the reset hysteresis of 4 zk_sync drops
+# its lock there, so the fade case holds the lock through 15 failures
 CASES = {
-    "fade": dict(interleave=1, symbols=1060),
-    "awgn": dict(interleave=0, symbols=ber.BITTRUE_SYMBOLS),
+    "fade": dict(interleave=1, symbols=1060, lock_hysteresis=15),
+    "awgn": dict(interleave=0, symbols=ber.BITTRUE_SYMBOLS, lock_hysteresis=4),
 }
 
 
@@ -61,7 +63,7 @@ def run_one(kind, rule, cn_db, seed):
     per_symbol = int(cfg.cells_per_symbol(0) * cfg.layers[0].bits()
                      * P.RATE_FRACTION[cfg.layers[0].rate])
     with tempfile.TemporaryDirectory() as folder:
-        result = chain.run(spec, folder)
+        result = chain.run(spec, folder, lock_hysteresis=CASES[kind]["lock_hysteresis"])
     data, _, defined = result["decoded"][0]
     decoded = np.unpackbits(np.asarray(data, np.uint8))
     known = np.nonzero(np.repeat(np.asarray(defined, bool), 8))[0]
@@ -95,11 +97,13 @@ def main():
 
     work = [(kind, rule, args.cn, seed) for kind in args.cases for seed in args.seeds
             for rule in RULES]
+    results = []
     with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(run_one, *zip(*work)))
-    with open(out / "runs.jsonl", "a") as f:
-        for r in results:
-            f.write(json.dumps(r) + "\n")
+        futures = [pool.submit(run_one, *item) for item in work]
+        for done in concurrent.futures.as_completed(futures):
+            results.append(done.result())
+            with open(out / "runs.jsonl", "a") as f:
+                f.write(json.dumps(results[-1]) + "\n")
 
     lines = [f"C/N {args.cn} dB, seeds {args.seeds}, flat fade of {-FADE_DB:g} dB on symbols "
              f"{FADE_SYMBOL} to {FADE_SYMBOL + FADE_SYMBOLS - 1} in the fade case"]
