@@ -333,7 +333,7 @@ not exist yet says so, and the test is in the test plan
        domain with a time constant of 32 symbols, restarted by either reset,
        without impulse-flagged symbols and symbols whose pilot sum is 0
        (doc/chest.rst, CSI).
-     - ``zk_chest`` ``ref_fade``, ``make csi-fade`` (doc/verification.rst)
+     - ``zk_chest`` ``ref_fade``, ``make csi-fade`` (doc/chest.rst, CSI)
    * - DR-34 shifted filter tap table
      - The 32 shifted tap sets of the frequency filter were an 86,016-bit
        constant table that synthesized to random logic. zk_chest was the
