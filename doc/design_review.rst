@@ -335,14 +335,15 @@ not exist yet says so, and the test is in the test plan
        (doc/chest.rst, CSI).
      - ``zk_chest`` ``ref_fade``, ``make csi-fade`` (doc/chest.rst, CSI)
    * - DR-34 shifted filter tap table
-     - The 32 shifted tap sets of the frequency filter were an 86,016-bit
-       constant table that synthesized to random logic. zk_chest was the
-       largest unit (128,615 cells) and too large for layout on the
-       machines at hand.
+     - The 32 shifted tap sets of the frequency filter are an 86,016-bit
+       constant table, which was read as the reason zk_chest is the largest
+       unit (128,615 cells) and too large for layout on the machines at hand.
      - high
-     - The taps of the current shift are held in a register and formed by one
-       multiplier when the shift changes. The generator checks the
-       multiplier's rounding against the table for all 3,072 taps, and the
-       next symbol waits for its taps (doc/chest.rst, Tap register).
-     - ``zk_chest_taps`` ``all_shifts``, every ``zk_chest`` test bit-true,
-       ``make synth`` (doc/synthesis.rst)
+     - None. A tap register of 12 rows by 8 taps filled by one pipelined
+       multiplier was built and matched the table for all 3,072 taps, but the
+       unit grew to 133,968 cells (``make synth UNITS=zk_chest``), because the
+       table maps to about 2,100 cells and the unit's size lies in the filter
+       and equalizer arithmetic (about 10,800 full adders and 26,600 XOR
+       cells). The table was kept. zk_chest stays too large for layout here
+       (doc/synthesis.rst).
+     - ``make synth`` (doc/synthesis.rst)
