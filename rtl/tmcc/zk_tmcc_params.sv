@@ -551,6 +551,80 @@ module zk_tmcc_params
   assert property (@(posedge i_clk) disable iff (!rst_n) $countones(
       switch_now
   ) <= 1 && !(take_countdown && take_commit));
+
+  // the units see the set in use, and it changes whole with the epoch
+  zk_param_set_t view;
+  zk_param_set_t shown;
+  zk_param_set_t other;
+  zk_switch_src_e shown_source;
+  zk_switch_src_e other_source;
+  logic due_r;
+
+  always_comb begin
+    shown = published_r[epoch_r[0]];
+    other = published_r[~epoch_r[0]];
+    shown_source = source_r[epoch_r[0]];
+    other_source = source_r[~epoch_r[0]];
+    view = shown;
+    view.partial_rx = 1'b0;
+  end
+
+  // a trusted flywheel at 0 arms the switch, also when the frame's countdown field is erased
+  always_ff @(posedge i_clk) begin
+    if (!rst_n || !i_frame_tracked) begin
+      due_r <= 1'b0;
+    end else if (decide_r) begin
+      due_r <= trusted_r && (prediction == '0) &&
+          (i_erased.countdown || !disagree_r || countdown == '0);
+    end else if (i_boundary) begin
+      due_r <= 1'b0;
+    end
+  end
+
+  a_view_in_use :
+  assert property (@(posedge i_clk) disable iff (!rst_n) view == in_use_r);
+  a_sets_with_epoch :
+  assert property (@(posedge i_clk) disable iff (!rst_n) !switch_now |=> ($stable(
+      epoch_r
+  ) && $stable(
+      shown
+  ) && $stable(
+      other
+  ) && $stable(
+      source_r
+  ) && $stable(
+      in_use_r
+  )));
+  a_old_set_kept :
+  assert property (@(posedge i_clk) disable iff (!rst_n) switch_now |=> (epoch_r == $past(
+      epoch_r
+  ) + 1'b1 && other == $past(
+      shown
+  ) && other_source == $past(
+      shown_source
+  )));
+  a_switch_at_boundary :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      switch_now |-> (i_boundary || (commit_pending_r && !i_frame_valid)));
+  a_tmcc_switch_at_boundary :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      (switch_now && switch_source == SWITCH_COUNTDOWN) |-> i_boundary);
+  a_countdown_at_wrap :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      take_countdown |-> (i_boundary && prediction_r == '0));
+  a_countdown_brings_next :
+  assert property (@(posedge i_clk) disable iff (!rst_n) take_countdown |=> (in_use_r == $past(
+      next_r
+  ) && prediction_r == COUNT_IDLE));
+  a_wrap :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      (i_boundary && !decide_r && prediction_r == '0) |=> (prediction_r == COUNT_IDLE));
+  a_armed_switch :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      (due_r && i_boundary && next_known_r && !forced_r) |-> take_countdown);
+  a_commit_waits :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      (take_countdown && commit_pending_r) |=> commit_pending_r);
 `endif
 
 endmodule
