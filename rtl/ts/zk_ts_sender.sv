@@ -513,6 +513,51 @@ module zk_ts_sender
   assert property (@(posedge i_clk) disable iff (!dp_rst_n) (purge != '0) |-> head_earlier);
   a_one_read_per_clock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rd_issue));
+
+  // every packet goes out whole with one tuser, a layer's packet as the words of one head
+  // packet of that layer, and every purged head is counted late
+  logic [BYTE_W-1:0] out_count_r;
+  logic [2:0] out_user_r;
+  logic [WORDS_W-1:0] words_read_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_count_r <= '0;
+    end else if (o_ts_tvalid && i_ts_tready) begin
+      out_count_r <= o_ts_tlast ? '0 : out_count_r + 1'b1;
+      if (out_count_r == '0) out_user_r <= o_ts_tuser;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start_send) begin
+      words_read_r <= '0;
+    end else if (read_issue) begin
+      words_read_r <= words_read_r + 1'b1;
+    end
+  end
+
+  a_packet_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ts_tvalid |-> (o_ts_tlast == (out_count_r == LAST_BYTE)));
+  a_packet_user :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_ts_tvalid && out_count_r != '0) |-> (o_ts_tuser == out_user_r));
+  a_packet_words :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (out_load && last_byte && !send_null_r) |-> (words_read_r == WORDS_W'(unsigned'(PACKET_WORDS))));
+  a_read_own_layer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_rd_issue != '0) |-> (o_rd_issue == layer_mask(
+      send_layer_r
+  )));
+  a_send_head :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n)
+      (start_send && !start_null) |-> (head_current && !head_early));
+  a_late_counted :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n) (purge != '0) |=> (o_late == $past(
+      purge_all
+  )));
 `endif
 
 endmodule

@@ -1,0 +1,24 @@
+[tasks]
+prove
+sanity
+
+[options]
+prove: mode prove
+prove: depth 4
+sanity: mode bmc
+sanity: depth 20
+sanity: expect fail
+
+[engines]
+smtbmc yices
+
+[script]
+prove: read_slang -D SYNTHESIS -D FORMAL zk_build_formal_pkg.sv zk_pkg.sv zk_ts_sender.sv ts_sender_harness.sv --top ts_sender_harness
+sanity: read_slang -D SYNTHESIS -D FORMAL -D TS_FORMAL_SANITY zk_build_formal_pkg.sv zk_pkg.sv zk_ts_sender.sv ts_sender_harness.sv --top ts_sender_harness
+prep -top ts_sender_harness
+
+[files]
+../common/zk_build_formal_pkg.sv
+../../rtl/pkg/zk_pkg.sv
+../../rtl/ts/zk_ts_sender.sv
+ts_sender_harness.sv
