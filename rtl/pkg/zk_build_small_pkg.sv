@@ -9,6 +9,11 @@ package zk_build_pkg;
   localparam int TDI_BANKS = 2;
   localparam int TDI_BANK_CELLS = 65536;
   localparam int VIT_BUTTERFLIES = 1;
+  // viterbi blocks, shortened only by formal builds
+  localparam int VIT_WARMUP_STEPS = 64;
+  localparam int VIT_DECODED_STEPS = 1024;
+  localparam int VIT_TAIL_STEPS = 64;
+  localparam int VIT_RING_STEPS = 4096;
   localparam int TS_QUEUE_PACKETS = 16;
   localparam int SLOT_SAMPLES = 51;
 

@@ -52,7 +52,7 @@ module zk_vit_out
   logic out_taken;
   logic pending_dropped;
   logic [7:0] ram_rdata;
-  logic [7:0] ram_addr;
+  logic [VIT_BYTE_IDX_W:0] ram_addr;
   // the survivor address of the last step is traceback's only
   /* verilator lint_off UNUSEDSIGNAL */
   zk_vit_block_t drain_block;

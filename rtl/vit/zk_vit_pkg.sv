@@ -16,20 +16,20 @@ package zk_vit_pkg;
   localparam logic [6:0] VIT_G2 = 7'o133;
 
   // block structure
-  localparam int VIT_WARMUP_STEPS = 64;
-  localparam int VIT_DECODED_STEPS = 1024;
-  localparam int VIT_TAIL_STEPS = 64;
+  localparam int VIT_WARMUP_STEPS = zk_build_pkg::VIT_WARMUP_STEPS;
+  localparam int VIT_DECODED_STEPS = zk_build_pkg::VIT_DECODED_STEPS;
+  localparam int VIT_TAIL_STEPS = zk_build_pkg::VIT_TAIL_STEPS;
   localparam int VIT_BLOCK_STEPS = VIT_WARMUP_STEPS + VIT_DECODED_STEPS + VIT_TAIL_STEPS;
   localparam int VIT_SURV_WORDS = VIT_DECODED_STEPS + VIT_TAIL_STEPS;
-  localparam int VIT_STEP_W = 11;
-  localparam int VIT_SURV_ADDR_W = 11;
+  localparam int VIT_STEP_W = $clog2(VIT_BLOCK_STEPS);
+  localparam int VIT_SURV_ADDR_W = $clog2(VIT_SURV_WORDS);
   localparam int VIT_BLOCK_BYTES = VIT_DECODED_STEPS / 8;
-  localparam int VIT_BYTE_IDX_W = 7;
+  localparam int VIT_BYTE_IDX_W = $clog2(VIT_BLOCK_BYTES);
 
   // per-layer ring
-  localparam int VIT_RING_STEPS = 4096;
-  localparam int VIT_RING_ADDR_W = 12;
-  localparam int VIT_COUNT_W = 13;
+  localparam int VIT_RING_STEPS = zk_build_pkg::VIT_RING_STEPS;
+  localparam int VIT_RING_ADDR_W = $clog2(VIT_RING_STEPS);
+  localparam int VIT_COUNT_W = VIT_RING_ADDR_W + 1;
 
   typedef logic [VIT_STATE_W-1:0] zk_vit_state_t;
   typedef logic [VIT_METRIC_W-1:0] zk_vit_metric_t;
