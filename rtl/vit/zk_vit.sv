@@ -414,6 +414,64 @@ module zk_vit
   assert property (@(posedge i_clk) disable iff (!rst_n) launch |-> acs_idle);
   a_one_job_layer :
   assert property (@(posedge i_clk) disable iff (!rst_n) $onehot0(job_select_r));
+
+  // layer contexts: the job that runs a block reads its layer's ring, and its traceback reads
+  // only the survivor words the same job wrote
+  logic [3:0] jobs_r;
+  logic [3:0] job_number_r;
+  logic [3:0] best_job_r;
+  logic [3:0] trace_job_r;
+  logic [3:0] surv_job_r[2][VIT_SURV_WORDS];
+  logic [2:0] generation_r[VIT_LAYERS];
+  logic [2:0] job_generation_r;
+  logic [2:0] trace_generation_r;
+  logic [VIT_LAYER_IDX_W-1:0] trace_index;
+
+  logic [VIT_LAYERS-1:0] job_mask;
+
+  assign trace_index = VIT_LAYER_IDX_W'(trace_block_r.layer);
+
+  always_comb begin
+    for (int l = 0; l < VIT_LAYERS; l++) job_mask[l] = (job_block_r.layer == zk_layer_e'(l));
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      jobs_r <= '0;
+      for (int l = 0; l < VIT_LAYERS; l++) generation_r[l] <= '0;
+    end else begin
+      for (int l = 0; l < VIT_LAYERS; l++) begin
+        if (i_restart[l]) generation_r[l] <= generation_r[l] + 1'b1;
+      end
+      if (launch) begin
+        jobs_r <= jobs_r + 1'b1;
+        job_number_r <= jobs_r;
+        job_generation_r <= generation_r[pick_index];
+      end
+      if (acs_done) best_job_r <= job_number_r;
+      if (trace_start) begin
+        trace_job_r <= job_number_r;
+        trace_generation_r <= job_generation_r;
+      end
+      if (acs_surv_write) surv_job_r[acs_bank_r][acs_surv_addr] <= job_number_r;
+    end
+  end
+
+  a_llr_own_layer :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      acs_llr_read |-> (job_select_r == job_mask));
+  a_best_own_job :
+  assert property (@(posedge i_clk) disable iff (!rst_n) trace_start |-> (best_job_r == job_number_r));
+  a_trace_own_layer :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      !trace_idle |-> (trace_layer == trace_block_r.layer));
+  a_surv_own_job :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      trace_surv_read |-> (surv_job_r[trace_surv_bank][trace_surv_addr] == trace_job_r));
+  a_commit_same_stream :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      trace_commit |-> (trace_generation_r == generation_r[trace_index]
+      && !i_restart[trace_index]));
 `endif
 
 endmodule

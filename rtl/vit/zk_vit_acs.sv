@@ -275,6 +275,24 @@ module zk_vit_acs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_pending_r |-> !step_end);
   a_scan_after_last_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == ACS_SCAN) |-> !acs_valid_r);
+
+  // path metrics are read only after the running block wrote them
+  logic [1:0] metric_fresh_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (state_r == ACS_IDLE && i_start)) begin
+      metric_fresh_r <= '0;
+    end else if (acs_valid_r) begin
+      metric_fresh_r[acs_bank_r] <= 1'b1;
+    end
+  end
+
+  a_metric_own_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == ACS_RUN && !first_step_r) |-> metric_fresh_r[read_bank_r]);
+  a_scan_own_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == ACS_SCAN) |-> metric_fresh_r[final_bank_r]);
 `endif
 
 endmodule

@@ -226,6 +226,26 @@ module zk_vit_out
       i_byte_write |-> (half_state_r[fill_half_r] == HALF_FILLING));
   a_pending_lands_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r |-> !out_valid_r);
+  // every buffered byte leaves with the layer of the traceback that wrote it
+  zk_layer_e byte_layer_r[2*VIT_BLOCK_BYTES];
+  zk_layer_e pending_layer_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_byte_write) byte_layer_r[ram_addr] <= fill_layer_r;
+    if (drain_read) pending_layer_r <= byte_layer_r[ram_addr];
+  end
+
+  a_commit_layer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_commit |-> (i_commit_block.layer == fill_layer_r));
+  a_drain_layer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drain_read |-> (byte_layer_r[ram_addr] == drain_tag.layer));
+  a_out_layer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (pending_r && !pending_dropped) |=> (o_byte_tag.layer == $past(
+      pending_layer_r
+  )));
   a_out_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_byte_valid && !i_byte_ready) |=> (o_byte_valid && $stable(
