@@ -222,6 +222,25 @@ module vit_harness
     end
   end
 
+  // where the acs engine stands against the watched word
+  localparam logic [VIT_SURV_ADDR_W-1:0] LAST_ADDR = VIT_SURV_ADDR_W'(VIT_SURV_WORDS - 1);
+  localparam logic [VIT_STEP_W-1:0] WARMUP = VIT_STEP_W'(VIT_WARMUP_STEPS);
+  logic acs_running;
+  logic acs_past;
+  logic [VIT_STEP_W-1:0] watch_step;
+  logic surv_pending;
+  logic surv_written;
+
+  assign acs_running = (u_dut.u_acs.state_r == 3'd3);
+  assign acs_past = (u_dut.u_acs.state_r >= 3'd4) && (u_dut.u_acs.state_r <= 3'd6);
+  assign watch_step = WARMUP + VIT_STEP_W'(watch_surv_r);
+  assign surv_pending = (u_dut.u_acs.acs_valid_r && u_dut.u_acs.acs_last_r &&
+      u_dut.u_acs.acs_step_r == watch_step) ||
+      (u_dut.u_acs.surv_write_r && u_dut.u_acs.surv_addr_r == watch_surv_r);
+  assign surv_written = !surv_pending && watch_surv_r <= LAST_ADDR &&
+      ((acs_running && watch_step < u_dut.u_acs.step_r) ||
+       (acs_past && watch_step <= u_dut.u_acs.last_step_r));
+
   // output buffer: the watched byte, the job that wrote it and the job of each half's block
   logic byte_write;
   logic byte_drain;
@@ -252,6 +271,23 @@ module vit_harness
         buffer_gen_r   <= trace_gen_r;
       end
       if (u_dut.trace_commit) half_job_r[u_dut.u_out.fill_half_r] <= trace_job_r;
+    end
+  end
+
+  // generation of the block in each half
+  logic [GEN_W-1:0] half_gen_r[2];
+  logic drain_half;
+  logic [1:0] drain_layer;
+
+  assign drain_half  = u_dut.u_out.drain_half_r;
+  assign drain_layer = u_dut.u_out.half_block_r[drain_half].layer;
+
+  always_ff @(posedge i_clk) begin
+    if (!unit_rst_n) begin
+      half_gen_r[0] <= '0;
+      half_gen_r[1] <= '0;
+    end else if (u_dut.trace_commit) begin
+      half_gen_r[u_dut.u_out.fill_half_r] <= trace_gen_r;
     end
   end
 
@@ -296,18 +332,103 @@ module vit_harness
 
   always_ff @(posedge i_clk) begin
     if (unit_rst_n) begin
-`ifdef VIT_FORMAL_SANITY
+`ifdef VIT_FORMAL_REACH
+      // a byte must reach the buffer's drain with the rings cut, so this build must fail
+      assert (!u_dut.u_out.drain_read);
+`elsif VIT_FORMAL_TIGHT
+      // two other layers' blocks must be able to go first, so this build must fail
+      assert (wait_blocks_r <= 2'd1);
+`elsif VIT_FORMAL_SANITY
       // the acs must read a watched layer's llrs within the depth, so this build must fail
       assert (!(u_dut.acs_llr_read && job_layer_r == watch_layer_r));
 `elsif VIT_FORMAL_WAIT
       assert (wait_blocks_r <= 2'd2);
+
+      // after one other block the pointer has left the watched layer, after two it sits just
+      // before it
+      assert (u_dut.last_served_r != 2'd3);
+      if (wait_blocks_r != '0) assert (u_dut.last_served_r != watch_layer_r);
+      if (wait_blocks_r == 2'd2) begin
+        assert (watch_layer_r == ((u_dut.last_served_r == 2'd2) ? 2'd0 : u_dut.last_served_r + 1'b1));
+      end
 `elsif VIT_FORMAL_OWNERS
       // a survivor word is read only by the traceback of the job that wrote it
       if (surv_read) assert (surv_valid_r[u_dut.trace_surv_bank]);
       if (surv_read) assert (surv_job_r[u_dut.trace_surv_bank] == trace_job_r);
 
-      // nothing of a stream ended by a restart reaches the output
-      if (byte_drain) assert (buffer_gen_r == gen_r[buffer_layer_r] && !i_restart[buffer_layer_r]);
+      // the acs engine runs exactly while the scheduler holds a job, whose bank has the watched
+      // word from its step on, and traceback reads the other bank, written by its own job
+      assert ((u_dut.sched_r == 2'd1) == (u_dut.u_acs.state_r != 3'd0));
+      if (u_dut.sched_r != 2'd0) assert (u_dut.job_block_r.last_addr <= LAST_ADDR);
+      if (u_dut.sched_r == 2'd1) begin
+        assert (u_dut.u_acs.last_step_r == WARMUP + u_dut.job_block_r.last_addr);
+        if (acs_running) assert (u_dut.u_acs.step_r <= u_dut.u_acs.last_step_r);
+        if (u_dut.u_acs.acs_valid_r && u_dut.u_acs.acs_last_r) begin
+          assert (u_dut.u_acs.acs_step_r + 1'b1 == u_dut.u_acs.step_r || !acs_running);
+        end
+        if (surv_written)
+          assert (surv_valid_r[u_dut.acs_bank_r] && surv_job_r[u_dut.acs_bank_r] == job_r);
+      end
+      if (u_dut.sched_r == 2'd2 && watch_surv_r <= u_dut.job_block_r.last_addr) begin
+        assert (surv_valid_r[u_dut.acs_bank_r] && surv_job_r[u_dut.acs_bank_r] == job_r);
+      end
+      if (!u_dut.trace_idle) begin
+        assert (u_dut.u_trace.bank_r != u_dut.acs_bank_r);
+        assert (u_dut.u_trace.last_addr_r <= LAST_ADDR);
+        if (watch_surv_r <= u_dut.u_trace.last_addr_r) begin
+          assert (surv_valid_r[u_dut.u_trace.bank_r] && surv_job_r[u_dut.u_trace.bank_r] == trace_job_r);
+        end
+      end
+      if (u_dut.u_trace.reading_r) begin
+        assert (!u_dut.trace_idle && u_dut.u_trace.read_addr_r <= u_dut.u_trace.last_addr_r);
+        if (u_dut.u_trace.land_r) begin
+          assert (u_dut.u_trace.land_addr_r == u_dut.u_trace.read_addr_r + 1'b1);
+        end
+        if (u_dut.u_trace.word_valid_r) begin
+          assert (u_dut.u_trace.word_addr_r == u_dut.u_trace.read_addr_r + 2'd2);
+        end
+      end
+      if (u_dut.u_trace.land_r || u_dut.u_trace.word_valid_r) begin
+        assert (u_dut.u_trace.state_r == 2'd2);
+      end
+      if (u_dut.u_trace.land_r && u_dut.u_trace.word_valid_r) begin
+        assert (u_dut.u_trace.word_addr_r == u_dut.u_trace.land_addr_r + 1'b1);
+      end
+
+      // nothing of a stream ended by a restart leaves the buffer; the layers task shows that
+      // every byte drained was written by its half's job
+      if (u_dut.u_out.drain_read) begin
+        assert (half_gen_r[drain_half] == gen_r[drain_layer] && !i_restart[drain_layer]);
+      end
+
+      // jobs, traceback and halves keep the generation they started with until a restart
+      // drops them
+      assert (u_dut.last_served_r != 2'd3);
+      if (u_dut.sched_r != 2'd0) begin
+        assert (job_layer_r != 2'd3 && u_dut.job_select_r == 3'(1 << job_layer_r));
+        assert (u_dut.job_block_r.layer == zk_layer_e'(job_layer_r));
+        if (u_dut.job_keep_r) assert (job_gen_r == gen_r[job_layer_r]);
+      end
+      if (u_dut.sched_r == 2'd2) assert (u_dut.job_keep_r);
+      if (!u_dut.trace_idle) begin
+        assert (trace_layer_r != 2'd3 && trace_gen_r == gen_r[trace_layer_r]);
+        assert (u_dut.trace_layer == zk_layer_e'(trace_layer_r));
+        assert (u_dut.trace_block_r.layer == zk_layer_e'(trace_layer_r));
+      end
+      if (u_dut.u_trace.state_r == 2'd2) begin
+        assert (u_dut.u_out.half_state_r[u_dut.u_out.fill_half_r] == 2'd1);
+      end
+      for (int h = 0; h < 2; h++) begin
+        if (u_dut.u_out.half_state_r[h] == 2'd2) begin
+          assert (u_dut.u_out.half_block_r[h].layer != LAYER_NULL);
+          assert (half_gen_r[h] == gen_r[u_dut.u_out.half_block_r[h].layer]);
+        end
+        if (u_dut.u_out.half_state_r[h] == 2'd1) begin
+          assert (u_dut.u_trace.state_r == 2'd2 && u_dut.u_out.fill_half_r == h[0]);
+          assert (u_dut.u_out.fill_layer_r == zk_layer_e'(trace_layer_r));
+        end
+        assert (u_dut.u_out.half_state_r[h] != 2'd3);
+      end
 `else
       // a launched block ends inside the survivor bank
       if (launch) assert (u_dut.launch_block.last_addr <= VIT_SURV_ADDR_W'(VIT_SURV_WORDS - 1));
