@@ -457,3 +457,55 @@ gaps, or the layout of mixed and unknown segments (every item has one code).
 Note that an erased countdown field is stored as 0000, so in the
 ``last_frame_erased`` test the erased 0000 frame would also arm a flywheel
 that required a confirmation.
+
+Formal proof
+~~~~~~~~~~~~
+
+``formal/tmcc/tmcc_switch.sby`` proves the switching rules on
+``zk_tmcc_params`` (``make formal``, or ``sby -f tmcc_switch.sby`` in that
+folder). Every input is free: frame validity and tracking, the parse and
+boundary pulses, the frame bits and field erasures, the committed force set
+and ``i_commit``, the table bus and ``i_dp_rst_n``. The one assumption is the
+spacing that zk_tmcc_frame guarantees: a parse is not started while one runs,
+and no boundary falls inside a parse, since indices 121 and 203 are 82 symbols
+apart. In every cycle after reset the harness asserts that:
+
+- the published set of the newest epoch, with ``partial_rx`` cleared, equals
+  ``o_info.current``;
+- the epoch moves by at most one, and the published sets, the sources and the
+  set in use change only in a cycle in which it moves;
+- at a switch, the set and source of the old epoch stay as they were for the
+  units still on it;
+- the epoch moves only after a frame boundary, or after a pending commit while
+  ``i_frame_valid`` is low, and an epoch with source countdown only after a
+  boundary;
+- the countdown switch is made only at a boundary where the countdown reads 0,
+  it brings in the confirmed next set, and the countdown reads 15 after it;
+  every boundary at countdown 0 leaves 15;
+- when a frame's decision found the flywheel trusted with a prediction of 0,
+  and the frame's countdown field was erased, read 0 or was the first
+  disagreement, the next boundary makes the countdown switch whenever a next
+  set is confirmed and the parameters are not forced, also with a commit
+  pending (DR-17);
+- a commit pending at the countdown switch is still pending after it.
+
+The harness reads the flywheel state (``trusted_r``, ``disagree_r``,
+``prediction``), ``decide_r``, ``commit_pending_r``, ``next_known_r``,
+``forced_r`` and ``take_countdown`` of the unit by hierarchical reference.
+The same properties stand as concurrent assertions at the end of
+``zk_tmcc_params`` (``a_view_in_use`` to ``a_commit_waits``), which the
+``zk_tmcc`` bench runs.
+
+=========  ========  ===================  ==================================================
+task       expected  engine               result
+=========  ========  ===================  ==================================================
+prove      pass      abc pdr, unbounded   pass, 8 s of process time
+reach      fail      abc pdr              fails at step 227, a countdown switch at the wrap
+                                          of a frame whose countdown field was erased, with
+                                          a commit pending
+=========  ========  ===================  ==================================================
+
+The ``reach`` task shows that the DR-17 case with a pending commit is reachable
+under the assumption, so the ``prove`` task does not pass vacuously. Its abc
+trace is not replayed, because ``yosys-witness`` stops on the harness's
+witness map.

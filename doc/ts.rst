@@ -446,3 +446,36 @@ reach a full pool and a released place taken again. The proof does not cover
 the sender's slot rules or the input's drop decision, which the bench covers.
 With the linked lists of the pool, the ``lists`` task took 12 minutes and the
 ``words`` task 24 minutes of process time on a shared machine.
+
+The proof ``formal/ts/ts_sender.sby`` covers zk_ts_sender with three layers.
+The slot timer, the slot map, the bank state and the sink's ready are free.
+Each layer's queue is modelled as zk_ts_queue presents it and ``ts_queue.sby``
+proves it: whole packets in order, free head flags held until the head leaves
+at its last word read or at a purge, and free arrivals. Every word read
+carries its layer, its packet's number and its index in the packet. The
+harness counts, per layer, the packets accounted for, either sent (first byte
+taken) or counted by an ``o_late`` pulse.
+
+==========  ==================================================================  =======================
+task        property                                                            depth
+==========  ==================================================================  =======================
+``prove``   every packet on ``o_ts`` has 188 bytes, ``tlast`` on the last and   unbounded (k-induction,
+            one ``tuser``; a layer's packet carries exactly the words 0 to 93   smtbmc with yices,
+            of one head packet of that layer, and that packet is the layer's    depth 4)
+            next one after those sent or counted by ``o_late``; a purge only
+            hits a present head
+``sanity``  as ``prove``, each layer's packets expected one ahead               fails at step 11
+==========  ==================================================================  =======================
+
+So no packet of a layer is sent twice, reordered, mixed with another or lost,
+except a purged one, which is counted. The k-induction states the sender's
+byte, word and read-buffer relations as further assertions, which are proved
+with it. ``i_dp_rst_n`` stays high, so a packet kept on the port across a
+datapath reset is not covered. Together with the ``lists`` task of
+``ts_queue.sby`` this shows the order from the pool to ``o_ts``. The input
+side (byte pairing and the counted overflow drop on ``o_drop``) has no proof,
+and the end-to-end property of the whole unit rests on the two proofs and the
+bench. The framing and accounting rules also stand as concurrent assertions at
+the end of ``zk_ts_sender`` (``a_packet_length`` to ``a_late_counted``), which
+the ``zk_ts`` bench runs. The packet numbers exist only in the harness, so in
+simulation the order of the packets is the bench's own comparison.

@@ -318,3 +318,68 @@ nothing in the zk_vit files for either build, and ``make elab`` passes for
 both. The same testbench built with the small build package passed the
 single-layer cases (three rates at high C/N, a restart and the bit-exact
 comparison) when run by hand.
+
+Formal proofs
+~~~~~~~~~~~~~
+
+``formal/vit/vit.sby`` (``make formal``, or ``sby -f vit.sby <task>`` in that
+folder) proves the separation of the layers on a short build of zk_vit. The
+block sizes and the ring length come from the build package
+(``VIT_WARMUP_STEPS``, ``VIT_DECODED_STEPS``, ``VIT_TAIL_STEPS`` and
+``VIT_RING_STEPS``). Both product builds use the values of this chapter, and
+the formal build package ``formal/common/zk_build_formal_pkg.sv`` shortens them
+to a warm-up of 8, 16 decoded steps, a tail of 8 and a ring of 64 steps, with
+three layers and 4 butterflies. The clock gates are left open in every proof
+(``formal/common/zk_cg_open.sv``), so gating is checked in simulation only.
+
+The harness drives every input freely: steps of any layer with free data,
+frame starts and ``valid``, held until accepted, ``i_restart``, ``i_switch``,
+``i_byte_ready`` and ``i_dp_rst_n``. It assumes only what the sources
+guarantee, that is no step for layer 3 and no switch pulse while the layer
+still has a switch armed or an ended stream in its ring. The LLR data are
+abstracted: instead of following the values, the harness numbers every block
+launched into the ACS engine (the job) and records its layer and the layer's
+restart count. A free watched survivor address and a free watched output
+buffer byte carry the number of the job that wrote them.
+
+==========  ==================================================================  =======================
+task        property                                                            depth
+==========  ==================================================================  =======================
+``layers``  every LLR pair read by the ACS engine comes from the ring of the    unbounded (abc pdr)
+            job's layer; path metrics are read only after the running job
+            wrote them; traceback starts from its job's best state and runs
+            with its job's layer; a buffered byte is drained only after it
+            was written, by the job whose block its half holds, with that
+            job's layer in the tag, and leaves ``o_byte_tag`` with it; a
+            launched block ends inside the survivor bank
+``owners``  a survivor word is read only by the traceback of the job that       unbounded (k-induction,
+            wrote it; no half is drained whose block comes from a stream        smtbmc with yices,
+            ended by a restart of its layer since its launch, nor in the        depth 4)
+            cycle of such a restart
+``wait``    a layer with a complete block sees at most two blocks of other      unbounded (k-induction,
+            layers launched before its own (the counter of                      depth 4)
+            ``a_wait_bound``)
+``reach``   as ``owners``, a drained byte asserted never to occur               fails at step 86
+``tight``   as ``owners``, at most one other block asserted                     fails at step 81
+``sanity``  as ``layers``, no LLR read of the watched layer asserted            fails at step 14
+==========  ==================================================================  =======================
+
+The ``owners``, ``reach`` and ``tight`` tasks cut the rings' block-side
+outputs (complete block, first block, full, hand-over and the launch
+descriptor) to free values, which covers any arrival of steps, restarts and
+switches. They assume that a launched block ends inside the survivor bank,
+which the ``layers`` task proves of the real rings. The k-induction tasks
+state the scheduler, ACS, traceback and buffer relations they need as
+further assertions, which are proved with them. Together the ``layers`` and
+``owners`` tasks show that a byte leaves with the layer of the job that read
+its LLRs, and that a layer's path metrics, survivor half and traceback state
+are used only by that layer's own jobs, across restarts and planned switches.
+The ``reach``, ``tight`` and ``sanity`` tasks must fail, which shows that the
+checked events stay reachable under the assumptions and that the wait bound of
+two blocks is reached.
+
+The same properties stand as concurrent assertions at the end of
+``zk_vit`` (``a_llr_own_layer`` to ``a_commit_same_stream``, with the job
+numbers kept in simulation only), ``zk_vit_acs`` (``a_metric_own_block``,
+``a_scan_own_block``) and ``zk_vit_out`` (``a_commit_layer`` to
+``a_out_layer``), and the benches run them.
