@@ -59,11 +59,13 @@ clean:
 mutants:
 	python3 dv/mutants/run.py
 
+# every proof runs, and any failed, undecided or broken task fails the target at the end
 formal:
-	@set -e; for f in formal/*/*.sby; do \
+	@status=0; for f in formal/*/*.sby; do \
 	  echo "formal $$f"; \
-	  (cd $$(dirname $$f) && sby -f --prefix $(CURDIR)/build/formal/$$(basename $$f .sby) $$(basename $$f)); \
-	done
+	  (cd $$(dirname $$f) && sby -f --prefix $(CURDIR)/build/formal/$$(basename $$f .sby) $$(basename $$f)) \
+	    || { echo "formal $$f failed"; status=1; }; \
+	done; exit $$status
 
 synth:
 	syn/synth.sh $(UNITS)
