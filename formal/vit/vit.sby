@@ -12,6 +12,8 @@ owners: mode prove
 owners: depth 4
 wait: mode prove
 wait: depth 4
+# the traces of abc cannot be mapped back to the design (yosys-witness stops), so the tasks
+# that must fail do not replay them
 reach: mode bmc
 reach: depth 120
 reach: expect fail
