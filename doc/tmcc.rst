@@ -499,11 +499,12 @@ The same properties stand as concurrent assertions at the end of
 =========  ========  ===================  ==================================================
 task       expected  engine               result
 =========  ========  ===================  ==================================================
-prove      pass      abc pdr, unbounded   pass, 14 s of process time
+prove      pass      abc pdr, unbounded   pass, 18 s of process time (``make formal``)
 reach      fail      abc pdr              fails, a countdown switch at the wrap of a frame
                                           whose countdown field was erased, with a commit
-                                          pending, found at step 143 and at step 227 in two
-                                          runs (abc pdr does not look for the shortest trace)
+                                          pending, found at step 143 in ``make formal`` and
+                                          at step 227 in an earlier run (abc pdr does not look
+                                          for the shortest trace)
 =========  ========  ===================  ==================================================
 
 The ``reach`` task shows that the DR-17 case with a pending commit is reachable

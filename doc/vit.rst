@@ -376,7 +376,8 @@ its LLRs, and that a layer's path metrics, survivor half and traceback state
 are used only by that layer's own jobs, across restarts and planned switches.
 The ``reach``, ``tight`` and ``sanity`` tasks must fail, which shows that the
 checked events stay reachable under the assumptions and that the wait bound of
-two blocks is reached.
+two blocks is reached. In ``make formal`` the ``layers``, ``owners`` and
+``wait`` tasks took 50 s, 9 s and 6 s of process time.
 
 The same properties stand as concurrent assertions at the end of
 ``zk_vit`` (``a_llr_own_layer`` to ``a_commit_same_stream``, with the job
