@@ -63,9 +63,10 @@ Sync lock
 Each layer has its own lock state, which moves between three states on the
 bytes of that layer only.
 
-* Hunt. A byte equal to 0x47, or a byte whose tag has ``frame_start``, is
-  taken as a sync byte (position 0) and the layer goes to verify. Every other
-  byte is discarded.
+* Hunt. A byte equal to 0x47 is taken as a sync byte (position 0) and the
+  layer goes to verify. A byte whose tag has ``frame_start`` is taken as a
+  sync byte whatever its value, and the layer goes to held at once. Every
+  other byte is discarded.
 * Verify. Every 204th byte after the first sync byte is a sync position. A
   byte at a sync position must equal 0x47 exactly. The third sync byte in a
   row that matches (counting the first) moves the layer to held. A byte that
@@ -80,10 +81,15 @@ it counts only bytes of the same layer. Positions are kept in verify and held.
 
 A multiplex frame holds a whole number of packets, and zk_vit starts a stream
 only on a frame start (doc/demap.rst), so its ``frame_start`` byte always
-falls on a sync position of the stream. Its value need not be 0x47: at the
-start of a 16QAM or 64QAM stream the bit-deinterleaver fill of zk_demap
-erases the first steps, and the byte decoded from them is usually wrong. The
-lock is still confirmed by two exact sync bytes in verify.
+falls on a sync position of the stream. Its value need not be 0x47. At the
+start of a stream the bit-deinterleaver fill of zk_demap, and at DQPSK its
+first symbol, are erasures, and the byte decoded from them is usually wrong.
+The next sync bytes can be wrong as well. After acquisition the symbols
+before the first frame carry no parameter set, so zk_chest keeps no pilots
+from them (doc/chest.rst) and equalizes the first symbols of the frame from
+incomplete estimates. A layer of many segments decodes its first codewords
+from those symbols. The tag therefore places the lock without verify, and a
+wrong placement is left through the held rule.
 
 Byte deinterleaver
 ------------------
@@ -319,6 +325,7 @@ test                      case
 ``first_frame``           the lock begins on a frame-start byte, packets 11 onwards of
                           the first frame delivered
 ``first_frame_erased``    the same with the frame-start byte received as 0x00
+``first_frame_syncs``     the same with the next two sync bytes also received as 0x00
 ``restart``               restart of one layer in mid-traffic
 ``switch``                a stream of one layer ended by a switch at a frame end, the
                           pulse 500 bytes ahead, its last codeword delivered, then a new

@@ -146,7 +146,11 @@ module zk_rs_deint
     miss_nxt = miss_r[layer];
     unique case (lock_now)
       LOCK_HUNT: begin
-        if (candidate) begin
+        // the next sync bytes of a start can be damaged too, so a frame-start byte is held at once
+        if (candidate && frame_tag) begin
+          lock_nxt = LOCK_HELD;
+          miss_nxt = '0;
+        end else if (candidate) begin
           lock_nxt = LOCK_VERIFY;
           good_nxt = GOOD_W'(unsigned'(1));
         end

@@ -40,6 +40,10 @@ TESTS = {
     "first_frame": dict(layers=2, packets=80, first_frame=True),
     # the same with the frame-start byte garbled, as after a 64QAM bit-interleave fill
     "first_frame_erased": dict(layers=2, packets=80, first_frame=True, erased=True),
+    # the frame-start byte and the next two sync bytes garbled, as after a start on channel
+    # estimates that are not yet complete
+    "first_frame_syncs": dict(layers=2, packets=80, first_frame=True, erased=True,
+                              erased_syncs=3),
     # layer 0 switches: its stream ends at a frame end, the switch pulse comes 500 bytes before,
     # and a new stream starts on a frame-start byte received as 0x00
     "switch": dict(layers=2, packets=80, switch=True),
@@ -162,7 +166,7 @@ class Layer:
             if opts.get("sync_noise") and n > 30 and (n % 7 == 3 or 50 <= n <= 54):
                 # one bit off in a sync byte while locked, five times in a row once
                 rx[0] ^= 1 << rng.randrange(8)
-            if opts.get("erased") and n == 0:
+            if opts.get("erased") and n < opts.get("erased_syncs", 1):
                 rx[0] = 0x00
             if opts.get("lock_loss") and index == 0 and (45 <= n <= 48 or 75 <= n <= 77):
                 # four bad sync bytes in a row lose the lock, three do not
@@ -240,7 +244,10 @@ class Receiver:
         at_sync = candidate or (lock != "hunt" and self.pos == 0)
         nxt = lock
         if lock == "hunt":
-            if candidate:
+            if candidate and frame_start:
+                nxt = "held"
+                self.miss = 0
+            elif candidate:
                 nxt = "verify"
                 self.good = 1
         elif lock == "verify":
