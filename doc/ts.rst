@@ -104,7 +104,7 @@ can start no earlier than the clock after that.
 
 The pool is first come, first served, with no share reserved for any layer.
 In steady operation the pool holds about the sum of R x L over the layers
-(see Pacing and stalls), at most 45 places at the worst configuration, so
+(see Pacing and stalls), at most 123 places at the worst configuration, so
 places are left over. A layer cannot be starved while the output runs,
 because the sender drains every layer at its own slot rate whatever the
 others hold. The pool only fills during a sink stall longer than it absorbs,
@@ -243,25 +243,27 @@ the layer's own decoding latency.
      - 11.8 ms
    * - A 1 segment QPSK 1/2 and B 12 segments 64QAM 7/8
      - 226 and 14,260
-     - 12 sym
-     - 0.06 and 44.5 pkt
-     - 10.1 ms
+     - 33 sym
+     - 0.27 and 122.3 pkt
+     - 4.7 ms
    * - one layer, 1 segment 64QAM 7/8, small build
      - 1,188
      - 3 sym
      - 0.9 pkt
      - 11.8 ms
 
-The second row is the worst configuration. The slowest layer A (about 11
-mode-1 symbols of Viterbi block fill for one QPSK 1/2 segment) forces a delay
-of 12 symbols, which the fast layer B spends in the pool. The pool of 192
-places absorbs 10.1 ms there, against the 2 ms required, and 11.8 ms at the
-highest TS rate (first row). The figures come from the formula above with a
+The second row is the worst configuration. The first packet of a frame of
+the slowest layer A is whole one packet of decoded bits after the frame start
+(17 mode-1 symbols for one QPSK or DQPSK 1/2 segment) and leaves zk_vit one
+Viterbi block fill later (about 11 symbols). With four symbols for zk_rs and
+scheduling this forces a delay of 33 symbols, which the fast layer B spends
+in the pool. The pool of 192 places absorbs 4.7 ms there, against the 2 ms
+required, and 11.8 ms at the highest TS rate (first row). The figures come from the formula above with a
 slot rate of 19,919 per second. The ``zk_ts`` bench of ``make test`` checks a
 2 ms stall at both configurations with no loss, B holding more than 128
 places while A streams (``pool_shared``), and the drop rule once the pool is
 full (``pool_full`` and ``stall_long``). Each test prints the most places
-each layer held. In ``stall_2ms_mixed`` B holds at most 74, more than a
+each layer held. In ``stall_2ms_mixed`` B holds at most 152, more than a
 private 64-packet queue could, and in ``pool_shared`` at most 163.
 
 Bank switching
@@ -376,7 +378,8 @@ three_layers         A 1 segment QPSK 1/2, B 7 segments 16QAM 3/4, C 5 segments
                      64QAM 7/8, sink ready half the time
 errors_flagged       30% uncorrectable packets, ``tuser[2]`` on each
 stall_2ms            40-slot stall at the highest TS rate, no loss
-stall_2ms_mixed      40-slot stall at the worst configuration, no loss
+stall_2ms_mixed      40-slot stall at the worst configuration (33-symbol delay),
+                     no loss
 stall_long           330-slot stall at the highest TS rate, which fills the
                      pool, whole packets dropped and counted, every packet
                      accounted for, exact output from the next frame

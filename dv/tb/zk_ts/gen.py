@@ -36,7 +36,7 @@ TESTS = {
     # 40 slots is 2 ms at the nominal slot rate
     "stall_2ms": dict(layers={0: (13 * 63, None)}, delay=2, frames=3, tready=90,
                       stalls=[(1, 500, 40)]),
-    "stall_2ms_mixed": dict(layers={0: (12, 1), 1: (12 * 63, None)}, delay=12, frames=3,
+    "stall_2ms_mixed": dict(layers={0: (12, 1), 1: (12 * 63, None)}, delay=33, frames=3,
                             tready=90, stalls=[(1, 500, 40)]),
     # past the 236 slots that fill the pool at the highest TS rate
     "stall_long": dict(layers={0: (13 * 63, None)}, delay=2, frames=4, tready=90,
