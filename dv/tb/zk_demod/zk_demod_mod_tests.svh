@@ -122,13 +122,15 @@
 
   task automatic acquire_up();
     logic [31:0] status;
-    int refused, limit;
+    int refused, limit, delay;
+    delay = 16;
+    void'($value$plusargs("ts_delay=%d", delay));
     reset_block(10);
     repeat (3) @(negedge clk);
     load_tables(refused);
     apb.write_ok(ADDR_FORCE_CTRL, 32'h0);
-    apb.write_ok(ADDR_TS_START_DELAY, 32'd16);
-    ts_delay_set = 16;
+    apb.write_ok(ADDR_TS_START_DELAY, 32'(delay));
+    ts_delay_set = delay;
     apb.write_ok(ADDR_CTRL, 32'h2);
     player.start(spacing);
     $display("released with nothing forced at symbol %0d", symbol_now());
