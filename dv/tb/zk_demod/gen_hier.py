@@ -22,6 +22,10 @@ from zkmodel import params, transmitter  # noqa: E402
 #   partial_from     PARTIAL_RX is committed in OFDM frame partial_from, which
 #                    carries multiplex frame partial_from - 1, so B and C are
 #                    free in that multiplex frame and nulls from the next on
+#   partial_until    the run starts in partial reception and PARTIAL_RX is
+#                    cleared in OFDM frame partial_until, so B and C are nulls
+#                    up to multiplex frame partial_until - 1, restart with the
+#                    next and deliver it from their packet 11 (doc/rs.rst)
 TESTS = {
     "hier_three_layers": dict(case="mode1_three_layers_partial_qpsk", first=180, symbols=470,
                               from_frame=1, frames=1),
@@ -41,6 +45,8 @@ TESTS = {
                                 from_frame=3, frames=4, packets=3 * 1056 + 300),
     "hier_partial_switch": dict(case="mode1_three_layers_partial_qpsk", first=180, symbols=680,
                                 from_frame=1, frames=2, partial_from=2),
+    "hier_partial_leave": dict(case="mode1_three_layers_partial_qpsk", first=180, symbols=680,
+                               from_frame=1, frames=2, partial_until=2),
     "hier_mode2_ti": dict(case="mode2_three_layers_ti", first=186, symbols=650,
                           from_frame=1, frames=1, packets=400),
     "hier_mode3_ti": dict(case="mode3_three_layers_ti", first=190, symbols=640,
@@ -170,13 +176,22 @@ def generate(test, out, helpers):
     # care per packet: 0 free, 1 compared, 2 a null of the slot map (tuser 3)
     care = []
     partial_from = spec.get("partial_from")
+    partial_until = spec.get("partial_until")
     for position, f in enumerate(listed):
         free = summary["unchecked_layers"].get(str(f), [])
+        sent = [0, 0, 0]
         for k in range(slots):
             user = int(rows[(position * slots + k) * 188].split()[1], 16)
             care.append(0 if user in free else 1)
             if partial_from is not None and user in (1, 2) and f >= partial_from - 1:
                 care[-1] = 2 if f >= partial_from else 0
+            if partial_until is not None and user in (1, 2):
+                if f < partial_until:
+                    care[-1] = 2
+                elif f == partial_until and sent[user] < 11:
+                    care[-1] = 0
+            if user < 3:
+                sent[user] += 1
 
     # the frames before the first whole one, with every packet free: zk_rs
     # delivers the frame before it from its deinterleaver fill on, and a layer
@@ -198,17 +213,24 @@ def generate(test, out, helpers):
     # the first data packet of the first frame taken must be the output's
     # first or come after it
     must_from = listed.index(taken[0]) * slots
-    while not care[must_from] or int(ts[must_from * 188].split()[1], 16) == 3:
+    while care[must_from] != 1 or int(ts[must_from * 188].split()[1], 16) == 3:
         must_from += 1
 
     words = layer_words(case["layers"])
     new_words = layer_words(switch["layers"]) if switch else words
-    # the OFDM frame that opens with the switch
-    switch_frame = switch["frame"] if switch else spec.get("partial_from", -2) + 1
+    # the OFDM frame that opens with the switch, and for a change of receive
+    # choice the expected packet at which the slot grid steps, slot 0 of the
+    # multiplex frame that frame carries
+    choice_frame = spec.get("partial_from", spec.get("partial_until"))
+    if switch:
+        switch_frame = switch["frame"]
+    else:
+        switch_frame = choice_frame + 1 if choice_frame is not None else -1
+    step_at = listed.index(choice_frame) * slots if choice_frame is not None else -1
     limit = listed.index(taken[0]) * slots + spec.get("packets", len(taken) * slots)
     assert limit <= len(care)
     settings = [int(case.get("partial", False)), *words, *new_words, switch_frame, must_from,
-                limit, bank_sleep(case, tdi_factors), output_delay(case)]
+                limit, bank_sleep(case, tdi_factors), output_delay(case), step_at]
     (out / "hier.txt").write_text(" ".join(str(v) for v in settings) + "\n")
 
     meta = json.loads((out / "samples.txt.json").read_text())
@@ -219,4 +241,4 @@ def generate(test, out, helpers):
     print(f"{test}: {spec['case']}, symbols {spec['first']} to {spec['first'] + spec['symbols']}, "
           f"{meta['samples']} samples, expected frames {frames}, frames {taken} compared "
           f"({limit - must_from} packets from {must_from}), layer words "
-          f"{' '.join(f'{w:04x}' for w in words)}, bank sleep {settings[-2]:04x}, output delay {settings[-1]}")
+          f"{' '.join(f'{w:04x}' for w in words)}, bank sleep {settings[-3]:04x}, output delay {settings[-2]}")

@@ -172,6 +172,82 @@ module tb_zk_demod;
     $display("%0d clocks per sample from symbol %0d", clocks_per_sample, symbol_now());
   endtask
 
+  // A change of receive choice changes zk_fft's clocks per symbol, so the
+  // grid steps once at slot 0 of a frame, earlier into partial reception
+  // (direction -1) and later out of it (doc/ts.rst). The step is measured in
+  // clocks between two slot-0 packets, because the input-sample count of
+  // each is floored.
+  localparam int PRUNE_STEP_CLOCKS[3] = '{3609, 5505, 16545};
+  localparam int PACING_SLACK = 4;
+
+  bit     pacing_watch = 1'b0;
+  int     pacing_step_direction = 0;
+  int     pacing_step_bound = 0;
+  int     pacing_steps = 0;
+  int     pacing_step_out = -1;
+  int     pacing_step_due_out = -1;
+  int     pacing_step_samples = 0;
+  int     pacing_last_out = -1;
+  longint pacing_last_offset = 0;
+  longint pacing_last_cycle = 0;
+
+  task automatic expect_pacing_step(input int direction);
+    pacing_step_direction = direction;
+    pacing_step_bound = (PRUNE_STEP_CLOCKS[case_mode-1] + spacing - 1) / spacing + 1;
+    $display("slot grid step %s by at most %0d samples expected from symbol %0d",
+             direction < 0 ? "earlier" : "later", pacing_step_bound, symbol_now());
+  endtask
+
+  task automatic pacing_step_check(input longint first_cycle);
+    longint offset, drift, step_clocks;
+    int step;
+    string wrong;
+    offset = sample_at(first_cycle) - out_first_sample - longint'(out_index) * SLOT_SAMPLES;
+    if (pacing_last_out < 0) begin
+      pacing_last_out = out_index;
+      pacing_last_offset = offset;
+      pacing_last_cycle = first_cycle;
+      return;
+    end
+    drift = PACING_SLACK +
+        longint'(out_index - pacing_last_out) * SLOT_SAMPLES * pacing_ppm / 1000000;
+    if (offset - pacing_last_offset <= drift && pacing_last_offset - offset <= drift) begin
+      if (out_index % slots == 0) begin
+        pacing_last_out = out_index;
+        pacing_last_offset = offset;
+        pacing_last_cycle = first_cycle;
+      end
+      return;
+    end
+    if (out_index % slots != 0)
+      $fatal(1, "scoreboard: packet %0d (slot %0d) left %0d samples off the grid of packet %0d",
+             out_index, out_index % slots, offset - pacing_last_offset, pacing_last_out);
+    step_clocks = first_cycle - pacing_last_cycle -
+        longint'(out_index - pacing_last_out) * SLOT_SAMPLES * spacing;
+    step = int'((step_clocks + (step_clocks < 0 ? -spacing : spacing) / 2) / spacing);
+    $display("scoreboard: slot grid step of %0d clocks (%0d samples) at packet %0d, symbol %0d",
+             step_clocks, step, out_index, symbol_now());
+    if (pacing_steps != 0)
+      $fatal(1, "scoreboard: second step of the slot grid at packet %0d, the first at packet %0d",
+             out_index, pacing_step_out);
+    wrong = "";
+    if (pacing_step_direction == 0) wrong = ", with no change of receive choice";
+    else if ((step < 0) != (pacing_step_direction < 0))
+      wrong = ", against the direction of the change";
+    if (step > pacing_step_bound || -step > pacing_step_bound)
+      wrong = {wrong, $sformatf(", beyond the bound of %0d", pacing_step_bound)};
+    if (pacing_step_due_out >= 0 && out_index != pacing_step_due_out)
+      wrong = {wrong, $sformatf(", due at packet %0d", pacing_step_due_out)};
+    if (wrong != "")
+      $fatal(1, "scoreboard: slot grid stepped %0d samples at packet %0d%s", step, out_index, wrong);
+    pacing_steps++;
+    pacing_step_out = out_index;
+    pacing_step_samples = step;
+    out_first_sample += offset - pacing_last_offset;
+    pacing_last_out = out_index;
+    pacing_last_cycle = first_cycle;
+  endtask
+
   function automatic string header(input expected_t p);
     return $sformatf("%02h %02h %02h %02h tuser %0d", p.data[0], p.data[1], p.data[2], p.data[3],
                      p.user);
@@ -338,6 +414,7 @@ module tb_zk_demod;
             p.user
         );
     end
+    if (pacing_watch && !pacing_anchor_due) pacing_step_check(p.first_cycle);
     if (pacing_anchor_due) begin
       if (out_index % slots == 0) begin
         out_first_sample = sample_at(p.first_cycle) - longint'(out_index) * SLOT_SAMPLES;

@@ -8,6 +8,7 @@
   int          hier_limit;
   logic [15:0] hier_sleep;
   int          hier_delay;
+  int          hier_step_at;
 
   // expected TS: every packet from the first expected frame on, and whether
   // it is compared (0 for a layer refilling after a switch, 2 for a slot that
@@ -18,6 +19,7 @@
   bit          hier_done = 1'b0;
   int          hier_next = -1;
   int          hier_aligned_at = -1;
+  int          hier_out_offset = 0;
   int          hier_free = 0;
   int          hier_nulled = 0;
   int          hier_skipped = 0;
@@ -29,6 +31,18 @@
     if (dut.sync_slip_insert) hier_slips_insert++;
     if (dut.sync_slip_skip) hier_slips_skip++;
   end
+
+  // clocks from a window start to the frame-start carrier leaving zk_pilot,
+  // printed for the grid step of a change of receive choice
+  longint      hier_window_cycle = -1;
+  always @(posedge clk)
+    if (pacing_watch && rst_n && dut.dp_rst_n) begin
+      if (dut.td_valid && dut.td_tag.symbol_start) hier_window_cycle = cycle;
+      if (dut.pilot_valid && dut.pilot_ready && dut.pilot_tag.frame_start &&
+          dut.pilot_tag.symbol_start)
+        $display("frame-start carrier out of zk_pilot %0d clocks after the latest window start, symbol %0d, pruning %b",
+                 cycle - hier_window_cycle, symbol_now(), dut.prune);
+    end
 
   // cells of impulse symbols out of zk_chest
   int          hier_impulse_symbol = -1;
@@ -75,10 +89,10 @@
     logic [31:0] words[7];
     fd = $fopen("hier.txt", "r");
     if (fd == 0) $fatal(1, "cannot open hier.txt");
-    n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d", words[0], words[1], words[2], words[3],
-                words[4], words[5], words[6], hier_switch_frame, hier_must_from, hier_limit,
-                hier_sleep, hier_delay);
-    if (n != 12) $fatal(1, "hier.txt: %0d fields", n);
+    n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d", words[0], words[1], words[2],
+                words[3], words[4], words[5], words[6], hier_switch_frame, hier_must_from,
+                hier_limit, hier_sleep, hier_delay, hier_step_at);
+    if (n != 13) $fatal(1, "hier.txt: %0d fields", n);
     $fclose(fd);
     hier_partial = words[0][0];
     for (int l = 0; l < 3; l++) begin
@@ -116,6 +130,8 @@
                  hier_must_from);
         hier_next = k + 1;
         hier_aligned_at = k;
+        hier_out_offset = out_index - k;
+        if (hier_step_at >= 0) pacing_step_due_out = hier_step_at + hier_out_offset;
         $display("scoreboard: output packet %0d is expected packet %0d (cycle %0d)", out_index, k,
                  cycle);
       end
@@ -271,12 +287,39 @@
 
   // firmware
 
+  // the model's slot map, with nulls in the slots of B and C for partial
+  // reception
+  task automatic hier_load_map(input int bank, input bit a_only);
+    apb.write_ok(WINDOW_SLOT_MAP, 32'(8192 * bank));
+    foreach (slot_map[k])
+      apb.write_ok(WINDOW_SLOT_MAP + 16'h4, (a_only && (slot_map[k] == 1 || slot_map[k] == 2)) ?
+                   32'd3 : 32'(slot_map[k]));
+  endtask
+
+  // the one step of the slot grid at a change of receive choice, at slot 0 of
+  // the first multiplex frame of the new choice; without it the run goes on
+  // to the next frame, so that a late step is reported where it falls
+  task automatic hier_step_done();
+    while (pacing_steps == 0 && out_index <= pacing_step_due_out + slots &&
+           symbol_now() < first_symbol + sample_count / symbol_samples - 1)
+      repeat (20000) @(negedge clk);
+    if (pacing_steps != 1)
+      $fatal(1, "scoreboard: %0d steps of the slot grid, one expected at expected packet %0d",
+             pacing_steps, hier_step_at);
+    if (pacing_step_out - hier_out_offset != hier_step_at)
+      $fatal(1, "scoreboard: slot grid stepped at expected packet %0d, not at %0d",
+             pacing_step_out - hier_out_offset, hier_step_at);
+    $display("slot grid stepped once, %0d samples at expected packet %0d, bound %0d",
+             pacing_step_samples, hier_step_at, pacing_step_bound);
+  endtask
+
   task automatic hier_release(input bit forced);
     int refused;
     reset_block(10);
     repeat (3) @(negedge clk);
     load_tables(refused);
     for (int l = 0; l < 3; l++) apb.write_ok(ADDR_FORCE_LAYER_A + 16'(4 * l), hier_words[l]);
+    if (partial_rx) hier_load_map(0, 1'b1);
     apb.write_ok(ADDR_TS_START_DELAY, 32'(hier_delay));
     ts_delay_set = hier_delay;
     apb.write_ok(ADDR_IRQ_ENABLE, 32'hFFF);
@@ -535,13 +578,11 @@
     bit committed, switched, banked;
     slot_check = 1'b0;
     sink.ready_percent = 80;
+    pacing_watch = 1'b1;
     hier_release(1'b1);
     wait_locks(40);
     commit_frame(1'b1);
-    apb.write_ok(WINDOW_SLOT_MAP, 32'd8192);
-    foreach (slot_map[k])
-      apb.write_ok(WINDOW_SLOT_MAP + 16'h4, (slot_map[k] == 1 || slot_map[k] == 2) ? 32'd3 :
-                   32'(slot_map[k]));
+    hier_load_map(1, 1'b1);
     apb.write_ok(ADDR_SLOT_BANK, 32'h300);
     apb.expect_read(ADDR_SLOT_BANK, 32'h300);
     $display("bank 1 loaded with nulls for B and C, ready for a commit");
@@ -564,6 +605,7 @@
         prior_epoch = int'(data[15:12]);
         partial_rx = 1'b1;
         commit_frame(1'b1);
+        expect_pacing_step(-1);
         committed = 1'b1;
       end else if (committed && !switched) begin
         if (irq_status[IRQ_CFG_SLOT_BANK]) $fatal(1, "CFG_SLOT_BANK before the switch");
@@ -606,6 +648,93 @@
     hier_layer_summary();
     $display("zk_rs packets after the switch: %0d of B, %0d of C", rs_packets[1] - b_packets,
              rs_packets[2] - c_packets);
+    hier_step_done();
+  endtask
+
+  // partial to full reception while A decodes: the run starts with bank 0
+  // giving nulls for B and C, PARTIAL_RX is cleared in the frame before
+  // hier_switch_frame, and bank 1 holds the whole map for that commit
+  task automatic test_hier_partial_leave();
+    logic [31:0] status, irq_status, data;
+    int prior_epoch, b_packets, c_packets;
+    bit committed, switched, banked;
+    slot_check = 1'b0;
+    sink.ready_percent = 80;
+    partial_rx = 1'b1;
+    pacing_watch = 1'b1;
+    hier_release(1'b1);
+    wait_locks(40);
+    commit_frame(1'b1);
+    hier_load_map(1, 1'b0);
+    apb.write_ok(ADDR_SLOT_BANK, 32'h300);
+    apb.expect_read(ADDR_SLOT_BANK, 32'h300);
+    $display("bank 0 with nulls for B and C in use, bank 1 loaded whole, ready for a commit");
+    committed = 1'b0;
+    switched = 1'b0;
+    banked = 1'b0;
+    prior_epoch = -1;
+    b_packets = 0;
+    c_packets = 0;
+    while (!hier_done) begin
+      repeat (20000) @(negedge clk);
+      poll_status(status);
+      hier_irq(irq_status);
+      if (!committed && symbol_now() / FRAME_SYMBOLS == hier_switch_frame - 1 &&
+          symbol_now() % FRAME_SYMBOLS >= 100) begin
+        if (rs_packets[1] != 0 || rs_packets[2] != 0)
+          $fatal(1, "B and C decoding in partial reception (%0d and %0d packets)", rs_packets[1],
+                 rs_packets[2]);
+        if (!dut.prune) $fatal(1, "no pruning in partial reception at symbol %0d", symbol_now());
+        apb.read_ok(ADDR_TMCC_INFO, data);
+        prior_epoch = int'(data[15:12]);
+        partial_rx = 1'b0;
+        commit_frame(1'b1);
+        expect_pacing_step(1);
+        committed = 1'b1;
+      end else if (committed && !switched) begin
+        if (irq_status[IRQ_CFG_SLOT_BANK]) $fatal(1, "CFG_SLOT_BANK before the switch");
+        if (irq_status[IRQ_PARAM_SWITCH]) begin
+          hier_expect_boundary("PARAM_SWITCH out of partial reception");
+          if (symbol_now() / FRAME_SYMBOLS != hier_switch_frame &&
+              symbol_now() + 2 < hier_switch_frame * FRAME_SYMBOLS)
+            $fatal(1, "PARAM_SWITCH at symbol %0d, the switch is at frame %0d", symbol_now(),
+                   hier_switch_frame);
+          apb.read_ok(ADDR_TMCC_INFO, data);
+          if (int'(data[15:12]) != (prior_epoch + 1) % 16 || !data[5])
+            $fatal(1, "TMCC_INFO 0x%04h after the switch, epoch %0d before it", data, prior_epoch);
+          switched = 1'b1;
+          b_packets = rs_packets[1];
+          c_packets = rs_packets[2];
+          $display("PARAM_SWITCH out of partial reception at symbol %0d", symbol_now());
+        end else if (symbol_now() > hier_switch_frame * FRAME_SYMBOLS + 3) begin
+          $fatal(1, "no PARAM_SWITCH by symbol %0d", symbol_now());
+        end
+      end else if (switched && !banked) begin
+        if (irq_status[IRQ_CFG_SLOT_BANK]) $fatal(1, "CFG_SLOT_BANK at the commit switch");
+        if (irq_status[IRQ_SLOT_SWITCH]) begin
+          apb.expect_read(ADDR_SLOT_BANK, 32'h001, 32'h111);
+          banked = 1'b1;
+          $display("SLOT_SWITCH at symbol %0d, bank 1 active", symbol_now());
+        end
+      end
+      if (switched && symbol_now() > hier_switch_frame * FRAME_SYMBOLS + 8 && dut.prune)
+        $fatal(1, "pruning on in full reception at symbol %0d", symbol_now());
+      if (symbol_now() >= first_symbol + sample_count / symbol_samples - 1) begin
+        chain_summary("at the last symbol of the run");
+        hier_layer_summary();
+        $fatal(1, "the expected packets did not come out (next %0d of %0d)", hier_next,
+               hier_limit);
+      end
+    end
+    if (!banked) $fatal(1, "no SLOT_SWITCH before the last compared packet");
+    if (hier_nulled == 0) $fatal(1, "no slot of B or C compared as a null");
+    chain_summary("expected packets out");
+    hier_layer_summary();
+    $display("zk_rs packets after the switch: %0d of B, %0d of C", rs_packets[1] - b_packets,
+             rs_packets[2] - c_packets);
+    if (rs_packets[1] == b_packets || rs_packets[2] == c_packets)
+      $fatal(1, "B or C delivered nothing after the switch");
+    hier_step_done();
   endtask
 
   task automatic test_hier();
@@ -618,6 +747,7 @@
       "hier_acquire": test_hier_acquire();
       "hier_switch_b", "hier_switch_b_erased", "hier_switch_b_mixed": test_hier_switch();
       "hier_partial_switch": test_hier_partial_switch();
+      "hier_partial_leave": test_hier_partial_leave();
       // +100 ppm: one slip every 10,000 samples
       "hier_ppm100": test_hier_forced(10000);
       default: test_hier_forced(0);
