@@ -1009,7 +1009,17 @@ raises ``CFG_SLOT_BANK``, and the slots of B and C give late nulls.
 
 Out of partial reception, B and C are restarted at the switch and start
 decoding from symbol 0 of the new frame. Their first packets leave after the
-refill of zk_rs, as at the start of decoding. Layer A streams on.
+refill of zk_rs, as at the start of decoding, so each delivers the multiplex
+frame carried by that frame from its packet 11 (doc/rs.rst). Layer A streams
+on. Firmware loads the inactive bank with the whole map and marks it ready for
+the commit, as above.
+
+The TS keeps the multiplex rate across a change of receive choice in either
+direction, but its slot grid steps once, at the first output frame of the
+new epoch. It steps earlier into partial reception and later out of it,
+because zk_fft spends fewer clocks on a pruned symbol, and the step is
+bounded as given in doc/ts.rst (Change of receive choice). No packet is lost,
+repeated or reordered by the step.
 
 Slot-map banks
 --------------

@@ -264,6 +264,58 @@ full (``pool_full`` and ``stall_long``). Each test prints the most places
 each layer held. In ``stall_2ms_mixed`` B holds at most 74, more than a
 private 64-packet queue could, and in ``pool_shared`` at most 163.
 
+Change of receive choice
+------------------------
+
+The frame-start carrier leaves zk_pilot after zk_fft has transformed and read
+out the frame's first symbol. While the receive choice stays, this latency is
+fixed in clocks, and the slot grid keeps a fixed distance from the received
+samples. A pruned symbol takes zk_fft fewer clocks than a whole one
+(doc/fft.rst), so a change of ``PARTIAL_RX`` that takes effect
+(doc/interface.rst, Partial reception) moves the received frame start, and
+the slot grid steps once. zk_ts does not pad its latency to hide the step.
+
+Into partial reception the grid steps earlier, and out of it later. zk_fft
+takes the choice from symbol 0 of the frame that opens the new epoch, so the
+step falls at slot 0 of the first output frame of the new epoch, the frame
+that also takes the new slot-map bank. From that slot on every slot falls due
+the same number of samples earlier or later than on the old grid, and no
+slot before it moves. The sender still takes the slots in order, so the step
+loses, repeats or reorders no packet. A step earlier by more than one slot
+(``SLOT_SAMPLES``) makes the slots of the old frame still to come fall due at
+once, as under `Slot timer`_.
+
+With T clocks between input samples, the step is at most
+
+.. code-block:: text
+
+    B = ceil(D / T) + 1  samples
+
+where D is the difference of zk_fft's clocks for a whole and a pruned symbol
+at the top's prune margin of 32 carriers. D is the reads saved by the pruned
+passes plus the carriers not read out (K against S + 64), both from
+doc/fft.rst (Pruning), and equals the difference of the busy clocks measured
+there. The added sample is the strobe on which each received frame start is
+taken.
+
+====  ==========  ==============  ==============
+mode  D (clocks)  B at T = 48     B at T = 24
+====  ==========  ==============  ==============
+1     3,609       77              152
+2     5,505       116             231
+3     16,545      346             691
+====  ==========  ==============  ==============
+
+Samples here are strobes of ``i_sample_strobe``, which differ from the input
+samples only by the sampling offset. The small build prunes every symbol, so
+its grid never steps. Pruning lifted below lock (doc/acquisition.rst) moves
+the grid in the same way, but the loss of lock restarts every layer.
+
+The top-level tests ``hier_partial_switch`` and ``hier_partial_leave`` check
+at T = 24 that the grid steps exactly once, at slot 0 of the first output
+frame of the new epoch, in the direction above and by at most B, and that
+every packet of layer A equals the model's across the step.
+
 Bank switching
 --------------
 
