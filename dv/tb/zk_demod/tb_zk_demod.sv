@@ -192,10 +192,12 @@ module tb_zk_demod;
   longint pacing_last_cycle = 0;
 
   task automatic expect_pacing_step(input int direction);
+    string way;
+    way = direction < 0 ? "earlier" : "later";
     pacing_step_direction = direction;
     pacing_step_bound = (PRUNE_STEP_CLOCKS[case_mode-1] + spacing - 1) / spacing + 1;
-    $display("slot grid step %s by at most %0d samples expected from symbol %0d",
-             direction < 0 ? "earlier" : "later", pacing_step_bound, symbol_now());
+    $display("slot grid step %s by at most %0d samples expected from symbol %0d", way,
+             pacing_step_bound, symbol_now());
   endtask
 
   task automatic pacing_step_check(input longint first_cycle);

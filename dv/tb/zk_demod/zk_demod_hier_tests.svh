@@ -23,6 +23,10 @@
   int          hier_free = 0;
   int          hier_nulled = 0;
   int          hier_skipped = 0;
+  // packets of B and C that differ, listed and failed at the end, so that
+  // the slot grid of a later frame is still checked
+  bit          hier_defer_bc = 1'b0;
+  int          hier_wrong_bc = 0;
 
   // window slips of zk_sync
   int          hier_slips_insert = 0;
@@ -147,8 +151,10 @@
         hier_nulled++;
       end else if (hier_care[hier_next] != 0 || (!got.user[2] && got.user[1:0] != 2'd3)) begin
         if (!same(got, hier_expected[hier_next])) begin
-          report_mismatch(hier_next, got, hier_expected[hier_next]);
-          $fatal(1, "scoreboard: TS differs from the model at expected packet %0d", hier_next);
+          if (hier_wrong_bc < 4) report_mismatch(hier_next, got, hier_expected[hier_next]);
+          if (!hier_defer_bc || hier_expected[hier_next].user[1:0] == 2'd0)
+            $fatal(1, "scoreboard: TS differs from the model at expected packet %0d", hier_next);
+          hier_wrong_bc++;
         end
       end else begin
         if (got.user[1:0] != 2'd3 && got.user[1:0] != hier_expected[hier_next].user[1:0])
@@ -662,6 +668,7 @@
     sink.ready_percent = 80;
     partial_rx = 1'b1;
     pacing_watch = 1'b1;
+    hier_defer_bc = 1'b1;
     hier_release(1'b1);
     wait_locks(40);
     commit_frame(1'b1);
@@ -732,9 +739,13 @@
     hier_layer_summary();
     $display("zk_rs packets after the switch: %0d of B, %0d of C", rs_packets[1] - b_packets,
              rs_packets[2] - c_packets);
+    if (hier_wrong_bc != 0)
+      $display("scoreboard: %0d compared packets of B and C differ from the model", hier_wrong_bc);
+    hier_step_done();
+    if (hier_wrong_bc != 0)
+      $fatal(1, "scoreboard: %0d compared packets of B and C differ from the model", hier_wrong_bc);
     if (rs_packets[1] == b_packets || rs_packets[2] == c_packets)
       $fatal(1, "B or C delivered nothing after the switch");
-    hier_step_done();
   endtask
 
   task automatic test_hier();
