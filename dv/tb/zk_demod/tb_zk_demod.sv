@@ -175,8 +175,8 @@ module tb_zk_demod;
   // A change of receive choice changes zk_fft's clocks per symbol, so the
   // grid steps once at slot 0 of a frame, earlier into partial reception
   // (direction -1) and later out of it (doc/ts.rst). The step is measured in
-  // clocks between two slot-0 packets, because the input-sample count of
-  // each is floored.
+  // clocks from the packet before, one slot earlier, so that the drift of the
+  // recovered samples over a frame stays out of it.
   localparam int PRUNE_STEP_CLOCKS[3] = '{3609, 5505, 16545};
   localparam int PACING_SLACK = 4;
 
@@ -214,11 +214,9 @@ module tb_zk_demod;
     drift = PACING_SLACK +
         longint'(out_index - pacing_last_out) * SLOT_SAMPLES * pacing_ppm / 1000000;
     if (offset - pacing_last_offset <= drift && pacing_last_offset - offset <= drift) begin
-      if (out_index % slots == 0) begin
-        pacing_last_out = out_index;
-        pacing_last_offset = offset;
-        pacing_last_cycle = first_cycle;
-      end
+      pacing_last_out = out_index;
+      pacing_last_offset = offset;
+      pacing_last_cycle = first_cycle;
       return;
     end
     if (out_index % slots != 0)

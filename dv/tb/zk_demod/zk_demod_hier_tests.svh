@@ -44,8 +44,9 @@
       if (dut.td_valid && dut.td_tag.symbol_start) hier_window_cycle = cycle;
       if (dut.pilot_valid && dut.pilot_ready && dut.pilot_tag.frame_start &&
           dut.pilot_tag.symbol_start)
-        $display("frame-start carrier out of zk_pilot %0d clocks after the latest window start, symbol %0d, pruning %b",
-                 cycle - hier_window_cycle, symbol_now(), dut.prune);
+        $display("frame-start carrier out of zk_pilot %0d clocks after the latest window start, symbol %0d, pruning %b, window slips %0d inserted and %0d skipped",
+                 cycle - hier_window_cycle, symbol_now(), dut.prune, hier_slips_insert,
+                 hier_slips_skip);
     end
 
   // cells of impulse symbols out of zk_chest
