@@ -285,8 +285,14 @@ not exist yet says so, and the test is in the test plan
        A included.
      - medium
      - An SP lock that becomes required while low no longer counts as a lock
-       loss (doc/acquisition.rst).
-     - None at the top. No test leaves partial reception.
+       loss (doc/acquisition.rst). Leaving partial reception is specified in
+       doc/interface.rst: B and C restart with the switch and deliver the
+       frame the new choice opens from their packet 11, and firmware gives
+       them the whole slot map in the bank marked for the commit.
+     - ``zk_demod`` ``hier_partial_leave`` (``tests_long``) leaves partial
+       reception with a QPSK center segment, so SP lock is required on both
+       sides of the switch. It fails (doc/verification.rst, Known issues).
+       The DQPSK center segment of this finding is not run at the top.
    * - DR-27 small build without a partial segment
      - A small-build receiver of a broadcast with no partial-reception
        segment decodes erasures in layer A and reports no configuration
@@ -323,3 +329,22 @@ not exist yet says so, and the test is in the test plan
      - low
      - The chapters and the waiver were corrected.
      - None
+   * - DR-37 pacing across a switch of receive choice
+     - zk_ts starts each output frame from the frame-start carrier leaving
+       zk_pilot, and a pruned symbol takes zk_fft 3,609 fewer clocks in mode
+       1. In ``hier_partial_switch`` every packet equalled the model across
+       the switch into partial reception, but the slot grid moved 161
+       samples earlier at 24 clocks per sample, and the top bench read the
+       move as a pacing fault. The specification did not say what the TS
+       does at such a switch.
+     - low
+     - A constant rate with one bounded step per change of ``PARTIAL_RX`` is
+       specified, and zk_ts's latency is not padded: the grid steps once, at
+       slot 0 of the first output frame of the new epoch, earlier into
+       partial reception and later out of it, by at most ceil(D / T) + 1
+       samples, with D the zk_fft clocks that pruning saves in the mode
+       (doc/ts.rst, Change of receive choice, and doc/interface.rst).
+     - ``zk_demod`` ``hier_partial_switch`` and ``hier_partial_leave``
+       (``tests_long``) check exactly one step, its frame, direction and
+       bound, and that no packet is lost or repeated. Both fail
+       (doc/verification.rst, Known issues).
