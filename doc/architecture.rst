@@ -55,7 +55,9 @@ Streams
 
 Units pass data on valid/ready streams. A transfer happens in a cycle where
 both valid and ready are high. Valid never depends on ready in the same cycle,
-and once valid is asserted, valid, data and tag hold until the transfer. Ports
+and once valid is asserted, valid, data and tag hold until the transfer. The
+one exception is a byte that zk_vit presents to zk_rs, which a restart of its
+layer withdraws (doc/vit.rst). Ports
 are named ``o_<stream>_valid``, ``i_<stream>_ready``, ``o_<stream>_data`` and
 ``o_<stream>_tag`` on the sending side, and the mirror names on the receiving
 side. The input has no backpressure, so the time-domain stream from zk_sync to

@@ -219,8 +219,9 @@ Restart and resets
 ------------------
 
 ``i_restart`` is taken one clock after it is seen. From then on the layer is
-in hunt and is not running, and a byte of the layer still waiting in the input
-register is handled as the first byte of a new stream. The layer's codeword in
+in hunt and is not running. A byte of the layer still waiting in the input
+register then was sent before the restart and is dropped, including one
+accepted in the clock of the pulse. The layer's codeword in
 progress is discarded and its places in the packet ring are freed. A codeword
 whose last byte had already left the input register is decoded and delivered.
 Other layers are not affected. A layer that returns to hunt through the lock
@@ -320,6 +321,8 @@ test                      case
                           the first frame delivered
 ``first_frame_erased``    the same with the frame-start byte received as 0x00
 ``restart``               restart of one layer in mid-traffic
+``restart_held``          a restart 40 bytes before a frame start, with a 0x47 of the old
+                          stream accepted in the clock of the pulse, the frame delivered
 ``switch``                a stream of one layer ended by a switch at a frame end, the
                           pulse 500 bytes ahead, its last codeword delivered, then a new
                           stream from a 0x00 frame-start byte, packets 11 onwards

@@ -208,8 +208,11 @@ Such a step was issued before the restart, and taken as step 0 it would move
 every later byte of the layer by one bit. A block of the layer that is in the
 ACS engine runs to its end and is then dropped, a traceback of the layer is
 abandoned, and bytes of the layer that wait in the output buffer are
-discarded. A byte already presented on ``o_byte_data`` stays there until it is
-accepted, as every stream requires. Other layers are not affected.
+discarded. A byte of the layer already presented on ``o_byte_data`` is
+withdrawn as well, which is the one exception to the stream rules. zk_rs would
+otherwise take it as the first byte of the new stream, and a 0x47 there starts
+a lock off the packet grid that misses the next frame start. Other layers are
+not affected.
 
 Parameter switch
 ----------------
@@ -298,6 +301,8 @@ test                   checks
 ``restart``,           a restart after a layer's output drained and one in mid-traffic,
 ``restart_stalled``    the second also with decoded blocks of the layer still buffered
 ``restart_held``       the same, each mid-traffic restart meeting a held step of its layer
+``restart_sync``       the same, each mid-traffic restart meeting a presented 0x47 of its
+                       layer, which must not leave
 ``switch``             per layer, a stream ended by a switch sent 300 steps before its
                        end and decoded to its last byte (one ending 503 steps into a
                        block, one ending 5 steps past a block whose tail is cut to 5),

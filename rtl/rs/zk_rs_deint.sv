@@ -53,6 +53,7 @@ module zk_rs_deint
   branch_ptrs_t                    ptr_r              [       LAYERS];
 
   logic         [      LAYERS-1:0] restart_r;
+  logic         [      LAYERS-1:0] flush_r;
   logic         [      LAYERS-1:0] switch_armed_r;
   logic                            switch_hit;
   logic         [      LAYERS-1:0] switch_restart;
@@ -312,7 +313,7 @@ module zk_rs_deint
   assign issue = in_valid_r && layer_ok && enters && !a_valid_r && !restart_r[layer] && admit &&
       !switch_hit;
   assign consume = in_valid_r && !switch_hit &&
-      (!layer_ok || (!restart_r[layer] && !enters) || issue);
+      (!layer_ok || flush_r[layer] || (!restart_r[layer] && !enters) || issue);
   assign o_byte_ready = !in_valid_r || consume;
   assign accept = i_byte_valid && o_byte_ready;
 
@@ -436,12 +437,17 @@ module zk_rs_deint
     end
   end
 
+  // A byte of the layer still in the input register when a restart is applied was sent
+  // before it, so it is dropped. Taken as the first byte of the new stream, a 0x47 there
+  // would start a lock off the packet grid. The frame-start byte of a switch is kept.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       restart_r <= '0;
+      flush_r <= '0;
       for (int stage = 0; stage < ABANDON_DELAY; stage++) abandon_pipe_r[stage] <= '0;
     end else if ((|i_restart) || switch_hit || restart_pending) begin
       restart_r <= i_restart | switch_restart;
+      flush_r <= i_restart;
       abandon_pipe_r[0] <= restart_r;
       for (int stage = 1; stage < ABANDON_DELAY; stage++) begin
         abandon_pipe_r[stage] <= abandon_pipe_r[stage-1];
@@ -486,9 +492,18 @@ module zk_rs_deint
   assign o_byte  = b_byte_r;
 
 `ifndef SYNTHESIS
+  // zk_vit withdraws a byte of a layer that restarts
+  logic offered_restart;
+  always_comb begin
+    offered_restart = 1'b0;
+    for (int l = 0; l < LAYERS; l++) begin
+      if (i_restart[l] && int'(i_byte_tag.layer) == l) offered_restart = 1'b1;
+    end
+  end
+
   a_in_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_byte_valid && !o_byte_ready |=> i_byte_valid && $stable(
+      i_byte_valid && !o_byte_ready && !offered_restart |=> i_byte_valid && $stable(
       i_byte_data
   ) && $stable(
       i_byte_tag

@@ -51,6 +51,7 @@ module zk_vit_out
   logic drain_read;
   logic out_taken;
   logic pending_dropped;
+  logic out_dropped;
   logic [7:0] ram_rdata;
   logic [7:0] ram_addr;
   // the survivor address of the last step is traceback's only
@@ -181,6 +182,10 @@ module zk_vit_out
 
   // one read in flight, then the output register
   assign pending_dropped = layer_restarted(pending_tag_r.layer, i_restart);
+
+  // A restart withdraws the presented byte of its layer. zk_rs would take it as the first
+  // byte of the new stream, and a 0x47 there starts a lock off the packet grid.
+  assign out_dropped = out_valid_r && layer_restarted(out_tag_r.layer, i_restart);
   assign out_taken = out_valid_r && i_byte_ready;
 
   always_ff @(posedge i_clk) begin
@@ -200,7 +205,7 @@ module zk_vit_out
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
-    end else if (pending_r || out_taken) begin
+    end else if (pending_r || out_taken || out_dropped) begin
       out_valid_r <= pending_r && !pending_dropped;
     end
   end
@@ -228,7 +233,7 @@ module zk_vit_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r |-> !out_valid_r);
   a_out_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_byte_valid && !i_byte_ready) |=> (o_byte_valid && $stable(
+      (o_byte_valid && !i_byte_ready && !out_dropped) |=> (o_byte_valid && $stable(
       o_byte_data
   ) && $stable(
       o_byte_tag

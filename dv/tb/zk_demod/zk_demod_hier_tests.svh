@@ -165,7 +165,6 @@
   int         vit_steps         [3];
   longint     vit_complete      [3] [$];
   int         vit_bytes         [3];
-  bit         vit_leftover      [3];
   int         vit_run_layer = -1;
   vit_block_t vit_served        [$];
   int         vit_blocks = 0;
@@ -181,7 +180,6 @@
         vit_steps[l] = 0;
         vit_complete[l] = {};
         vit_bytes[l] = 0;
-        vit_leftover[l] = 1'b0;
       end
       vit_run_layer = -1;
     end else if (vit_watch) begin
@@ -190,7 +188,6 @@
           vit_steps[l] = 0;
           vit_complete[l] = {};
           vit_bytes[l] = 0;
-          vit_leftover[l] = dut.byte_valid && !dut.byte_ready && int'(dut.byte_tag.layer) == l;
           if (vit_run_layer == l) vit_run_layer = -1;
         end
       end
@@ -208,7 +205,9 @@
         end
       end
 
-      if (dut.byte_valid && dut.byte_ready) vit_byte(int'(dut.byte_tag.layer));
+      // a byte taken in its layer's restart cycle is the old stream's, and zk_rs drops it
+      if (dut.byte_valid && dut.byte_ready && !dut.layer_restart[dut.byte_tag.layer])
+        vit_byte(int'(dut.byte_tag.layer));
 
       if (dut.pkt_valid && dut.pkt_ready && dut.pkt_tag.packet_end && dut.pkt_tag.layer != 2'd3)
       begin
@@ -230,10 +229,6 @@
   task automatic vit_byte(input int l);
     vit_block_t block;
     int after, between;
-    if (vit_leftover[l]) begin
-      vit_leftover[l] = 1'b0;
-      return;
-    end
     if (vit_run_layer >= 0 && vit_run_layer != l)
       $fatal(1, "zk_vit: byte of layer %0d inside a block of layer %0d at cycle %0d", l,
              vit_run_layer, cycle);

@@ -35,6 +35,8 @@ TESTS = {
     "lock": dict(layers=2, packets=70, sync_noise=True),
     "lock_loss": dict(layers=2, packets=120, lock_loss=True),
     "restart": dict(layers=3, packets=90, restart=True),
+    # the restart meets a 0x47 of the old stream taken into the input register in its cycle
+    "restart_held": dict(layers=3, packets=90, restart=True, held=True),
     "fill": dict(layers=2, packets=80, fill_edge=True),
     # decoding starts on a frame boundary: packets 11 onwards of the first frame leave
     "first_frame": dict(layers=2, packets=80, first_frame=True),
@@ -361,13 +363,23 @@ def attempt(name, opts, rng):
         switch_at = len(old.channel) - 500
         following = Layer(rng, 0, dict(opts, first_frame=True, erased=True))
     segments = [[]]
-    # T quiesce expected_err value, Q expected_value, R layer, D datapath reset, X reset,
+    # T quiesce expected_err value, Q expected_value, R layer, H layer (restart with a held
+    # 0x47), D datapath reset, X reset,
     # B data layer frame_start epoch frame
     lines = ["T 0 0 %x" % SEED, "Q %x" % SEED]
     cursor = [0] * len(layers)
     total = sum(len(layer.channel) for layer in layers)
     sent = 0
     restart_at = {rng.randrange(len(layers)): total // 2} if opts.get("restart") else {}
+    held_at = None
+    if opts.get("held"):
+        # 40 bytes before a frame start, which a lock begun on the held byte would miss
+        target = next(iter(restart_at))
+        channel = layers[target].channel
+        starts = [k for k, entry in enumerate(channel) if entry[1] and k >= len(channel) // 2]
+        assert starts, "no frame start after the middle of the stream"
+        held_at = (target, starts[0] - 40)
+        restart_at = {}
     dp_reset_at = total // 2 if opts.get("dp_reset") else None
     table_at = {total // 3, (2 * total) // 3} if opts.get("table") else set()
     clean = opts.get("clean")
@@ -385,6 +397,10 @@ def attempt(name, opts, rng):
                     lines.append(f"R {target}")
                     receivers[target].reset()
                     del restart_at[target]
+            if held_at == (index, cursor[index]):
+                lines.append(f"H {index}")
+                receivers[index].reset()
+                held_at = None
             if dp_reset_at is not None and sent == dp_reset_at:
                 if opts.get("full_reset"):
                     # the seed is lost with the reset and loaded again

@@ -79,6 +79,7 @@ module tb_zk_rs;
   int seen_uncorrectable[LAYERS];
   int seen_corrected[LAYERS];
   bit has_dp_reset;
+  int held_restarts;
   bit no_gap;
   longint last_progress;
 
@@ -273,6 +274,23 @@ module tb_zk_rs;
         restart[layer] = 1'b1;
         @(negedge clk);
         restart = '0;
+      end else if (kind == "H") begin
+        int layer;
+        // a sync byte of the old stream, accepted in the restart's own cycle
+        void'($sscanf(line, "H %d", layer));
+        quiesce();
+        byte_valid = 1'b1;
+        byte_data = 8'h47;
+        byte_tag = '0;
+        byte_tag.layer = zk_layer_e'(layer);
+        byte_tag.valid = 1'b1;
+        restart[layer] = 1'b1;
+        @(posedge clk);
+        if (!byte_ready) $fatal(1, "held byte not accepted in the restart's cycle");
+        @(negedge clk);
+        byte_valid = 1'b0;
+        restart = '0;
+        held_restarts++;
       end else if (kind == "W") begin
         int layer;
         // in-band: no wait for the output, bytes of the old stream follow the pulse
@@ -460,6 +478,7 @@ module tb_zk_rs;
                seen_uncorrectable[layer]);
     end
     $display("%0d packets checked", received_packets);
+    if (held_restarts > 0) $display("%0d restarts with a sync byte taken in their cycle", held_restarts);
     $display("%0d clocks with a codeword waiting for its layer's result register", result_wait);
     if (junk_pct > 0 && junk_bytes < 100) begin
       $fatal(1, "only %0d discarded bytes were offered", junk_bytes);

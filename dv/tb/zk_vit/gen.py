@@ -151,9 +151,14 @@ class Layer:
     """One segment of one layer's stream, from a restart to the next."""
 
     def __init__(self, layer, rate, steps, sigma, scale, erase_prob, rng, frames=(), epoch=0,
-                 ties=False):
+                 ties=False, sync_bytes=False):
         self.layer = layer
         self.bits = rng.integers(0, 2, steps)
+        if sync_bytes:
+            # about half the bytes are 0x47, so a restart soon finds one presented
+            for k in range(steps // 8):
+                if rng.random() < 0.5:
+                    self.bits[8 * k:8 * k + 8] = [0, 1, 0, 0, 0, 1, 1, 1]
         self.llr = channel(encode(self.bits), rate, sigma, scale, erase_prob, rng)
         if ties:
             self.llr = tie_tails(self.llr)
@@ -244,6 +249,8 @@ TESTS = {
                             erase=0.0, restart=True, restart_wait=15000, **HIGH),
     "restart_held": dict(layers=[("2/3", 4 * 1024 + 500, []), ("5/6", 5 * 1024 + 64, [700])],
                          erase=0.0, restart=True, restart_wait=15000, **HIGH),
+    "restart_sync": dict(layers=[("2/3", 4 * 1024 + 500, []), ("5/6", 5 * 1024 + 64, [700])],
+                         erase=0.0, restart=True, restart_wait=15000, sync_bytes=True, **HIGH),
     "occupancy": dict(layers=[("7/8", 14 * 1024 + 64, [])], erase=0.0, sequential=True, **HIGH),
     "bitexact_model": dict(layers=[("7/8", 5 * 1024 + 500, [1200]), ("2/3", 4 * 1024 + 64, [3000]),
                                    ("1/2", 3 * 1024 + 900, [])],
@@ -342,7 +349,8 @@ def main():
         elif spec.get("restart"):
             # a quiet restart after the first segment, one in mid-traffic after the second
             second = Layer(layer, rate, 2 * 1024 + 64 + 333, spec["sigma"], spec["scale"],
-                           spec["erase"], rng, [50], epoch)
+                           spec["erase"], rng, [50], epoch,
+                           sync_bytes=spec.get("sync_bytes", False))
             third = Layer(layer, rate, steps, spec["sigma"], spec["scale"], spec["erase"], rng,
                           frames, epoch)
             segments = [segments[0], second, third]

@@ -99,8 +99,6 @@ module tb_zk_vit;
   // scoreboard
   int read_index[VIT_LAYERS];
   int segment_now[VIT_LAYERS];
-  bit grace[VIT_LAYERS];
-  int grace_index[VIT_LAYERS];
   int switches_due[VIT_LAYERS];
   int switches_done;
   int bytes_checked;
@@ -117,23 +115,18 @@ module tb_zk_vit;
     layer = int'(byte_tag.layer);
     if (layer >= VIT_LAYERS) $fatal(1, "output byte of layer %0d", layer);
     if (!byte_tag.valid) $fatal(1, "output byte with valid low in its tag");
-    if (grace[layer]) begin
-      index = grace_index[layer];
-      grace[layer] = 1'b0;
-    end else begin
-      if (segment_done(layer)) begin
-        $fatal(1, "layer %0d: unexpected byte %02h after %0d bytes", layer, byte_data,
-               read_index[layer]);
-      end
-      index = read_index[layer];
-      read_index[layer]++;
-      // a stream ended by a switch is followed by the next one with no gap
-      if (segment_done(layer) && switches_due[layer] > 0 && read_index[layer] < exp_count[layer])
-      begin
-        switches_due[layer]--;
-        switches_done++;
-        segment_now[layer]++;
-      end
+    if (segment_done(layer)) begin
+      $fatal(1, "layer %0d: unexpected byte %02h after %0d bytes", layer, byte_data,
+             read_index[layer]);
+    end
+    index = read_index[layer];
+    read_index[layer]++;
+    // a stream ended by a switch is followed by the next one with no gap
+    if (segment_done(layer) && switches_due[layer] > 0 && read_index[layer] < exp_count[layer])
+    begin
+      switches_due[layer]--;
+      switches_done++;
+      segment_now[layer]++;
     end
     if (int'(byte_data) != exp_value[layer][index] || int'(byte_tag.frame_start) !=
         exp_frame[layer][index] || int'(byte_tag.epoch) != exp_epoch[layer][index]) begin
@@ -148,21 +141,15 @@ module tb_zk_vit;
 
   task automatic apply_restart(int layer);
     int next;
-    // a byte already presented and held leaves after the restart
-    grace[layer] = byte_valid && !byte_ready && (int'(byte_tag.layer) == layer) && !in_reset;
-    if (grace[layer]) begin
-      if (segment_done(layer))
-        $fatal(1, "layer %0d: held byte %02h not expected", layer, byte_data);
-      grace_index[layer] = read_index[layer];
-    end
+    // a byte of the layer presented and not taken is withdrawn with the rest
+    if (byte_valid && !byte_ready && int'(byte_tag.layer) == layer) held_bytes++;
     // a stream ended by a switch must have left whole before a later restart
     if (switches_due[layer] != 0) begin
       $fatal(1, "layer %0d: restart before the stream ended by a switch had left", layer);
     end
     next = read_index[layer];
     while (next < exp_count[layer] && exp_segment[layer][next] <= segment_now[layer]) next++;
-    $display("restart layer %0d: %0d of its bytes dropped", layer,
-             next - read_index[layer] - int'(grace[layer]));
+    $display("restart layer %0d: %0d of its bytes dropped", layer, next - read_index[layer]);
     read_index[layer] = next;
     segment_now[layer]++;
   endtask
@@ -203,6 +190,9 @@ module tb_zk_vit;
   bit expect_full;
   bit restart_held;
   int held_restarts;
+  bit restart_sync;
+  int sync_restarts;
+  int held_bytes;
   int full_cycles;
   int stall_cycles;
 
@@ -227,6 +217,9 @@ module tb_zk_vit;
     bit junk_skip;
     int junk_layer;
     int junk_wait;
+    bit sync_hit;
+    bit sync_skip;
+    int sync_wait;
 
     if (!$value$plusargs("in_prob=%d", in_prob)) in_prob = 100;
     if (!$value$plusargs("out_prob=%d", out_prob)) out_prob = 100;
@@ -237,6 +230,12 @@ module tb_zk_vit;
     expect_full = $test$plusargs("expect_full");
     restart_held = $test$plusargs("restart_held");
     held_restarts = 0;
+    restart_sync = $test$plusargs("restart_sync");
+    sync_restarts = 0;
+    held_bytes = 0;
+    sync_hit = 1'b0;
+    sync_skip = 1'b0;
+    sync_wait = 0;
     junk_step = 1'b0;
     junk_restarted = 1'b0;
     junk_skip = 1'b0;
@@ -247,7 +246,6 @@ module tb_zk_vit;
     foreach (read_index[l]) begin
       read_index[l]   = 0;
       segment_now[l]  = 0;
-      grace[l]        = 1'b0;
       switches_due[l] = 0;
     end
     bytes_checked = 0;
@@ -348,6 +346,17 @@ module tb_zk_vit;
         end
         restart_due = (command == CMD_RESTART_NOW && !word[15] && restart_wait == 0)
             || (command == CMD_RESTART_QUIET && segment_done(layer));
+        sync_hit = 1'b0;
+        if (restart_due && restart_sync && command == CMD_RESTART_NOW && !sync_skip) begin
+          // the restart waits for a 0x47 of its layer presented on the output, and meets it held
+          if (byte_valid && int'(byte_tag.layer) == layer && byte_data == 8'h47) begin
+            sync_hit = 1'b1;
+          end else if (segment_done(layer) || ++sync_wait > 200000) begin
+            sync_skip = 1'b1;
+          end else begin
+            restart_due = 1'b0;
+          end
+        end
         step_due = (command == CMD_STEP) && (rate_num == 0 || tokens > 0) &&
             ($urandom_range(99) < in_prob);
         if (restart_due && restart_held && command == CMD_RESTART_NOW && !junk_skip) begin
@@ -371,6 +380,8 @@ module tb_zk_vit;
           restart[layer] = 1'b1;
           restart_wait   = -1;
           junk_skip      = 1'b0;
+          sync_skip      = 1'b0;
+          sync_wait      = 0;
           index++;
         end else if (step_due) begin
           llr_valid = 1'b1;
@@ -384,6 +395,10 @@ module tb_zk_vit;
         end
       end
       byte_ready = $urandom_range(99) < out_prob;
+      if (sync_hit) begin
+        byte_ready = 1'b0;
+        sync_restarts++;
+      end
 
       #1;
       in_fire  = llr_valid && llr_ready;
@@ -412,7 +427,7 @@ module tb_zk_vit;
         bit all_read;
         all_read = 1'b1;
         for (int l = 0; l < VIT_LAYERS; l++) begin
-          if (read_index[l] < exp_count[l] || grace[l]) all_read = 1'b0;
+          if (read_index[l] < exp_count[l]) all_read = 1'b0;
         end
         if (all_read) done_cycle = cycle;
       end
@@ -437,6 +452,11 @@ module tb_zk_vit;
       $display("%0d restarts met a held step of their layer", held_restarts);
       if (held_restarts == 0) $fatal(1, "no restart met a held step");
     end
+    if (restart_sync) begin
+      $display("%0d restarts met a presented 0x47 of their layer", sync_restarts);
+      if (sync_restarts == 0) $fatal(1, "no restart met a presented 0x47");
+    end
+    $display("%0d presented bytes withdrawn by a restart", held_bytes);
     if (occupancy_max != 0) report_occupancy();
     $display("TEST PASSED");
     $finish;

@@ -284,9 +284,9 @@ def check_output(expected, observed):
     """Check an observed byte stream against VitModel.result().
 
     observed is a list of (byte, ByteTag) in output order, and each restart of
-    a layer is marked in it by a ("restart", layer) item placed at the pulse,
-    but after the byte of that layer already presented then, if any, because
-    that byte still leaves. A context ended by a restart may deliver any
+    a layer is marked in it by a ("restart", layer) item placed at the pulse.
+    A byte of that layer presented then is withdrawn and is not in the
+    stream. A context ended by a restart may deliver any
     prefix of its bytes, one ended by a switch delivers all of them with no
     marker, and the last context must deliver exactly its complete blocks. Layers may only change at a block boundary of the layer
     being left. Returns a list of error strings, empty when the stream is
