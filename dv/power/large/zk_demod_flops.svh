@@ -44,7 +44,7 @@ function automatic void power_gate_counts(output longint cycles[POWER_GATES],
   cycles[18] = dut.u_regs.u_tmcc_capture_gate.u_cg.u_count.count;
   flops[18] = 207;  // u_regs.u_tmcc_capture_gate.u_cg
   cycles[19] = dut.u_rs.u_gate.u_cg.u_count.count;
-  flops[19] = 3046;  // u_rs.u_gate.u_cg
+  flops[19] = 3049;  // u_rs.u_gate.u_cg
   cycles[20] = dut.u_rs.u_pktbuf.g_layer[0].u_ring.g_array.u_read_cg.u_count.count;
   flops[20] = 8;  // u_rs.u_pktbuf.g_layer[0].u_ring.g_array.u_read_cg
   cycles[21] = dut.u_rs.u_pktbuf.g_layer[0].u_ring.g_array.u_write_cg.u_count.count;

@@ -36,7 +36,7 @@ function automatic void power_gate_counts(output longint cycles[POWER_GATES],
   cycles[14] = dut.u_regs.u_tmcc_capture_gate.u_cg.u_count.count;
   flops[14] = 207;  // u_regs.u_tmcc_capture_gate.u_cg
   cycles[15] = dut.u_rs.u_gate.u_cg.u_count.count;
-  flops[15] = 1809;  // u_rs.u_gate.u_cg
+  flops[15] = 1810;  // u_rs.u_gate.u_cg
   cycles[16] = dut.u_rs.u_pktbuf.g_layer[0].u_ring.g_array.u_read_cg.u_count.count;
   flops[16] = 8;  // u_rs.u_pktbuf.g_layer[0].u_ring.g_array.u_read_cg
   cycles[17] = dut.u_rs.u_pktbuf.g_layer[0].u_ring.g_array.u_write_cg.u_count.count;
