@@ -323,3 +323,22 @@ not exist yet says so, and the test is in the test plan
      - low
      - The chapters and the waiver were corrected.
      - None
+   * - DR-32 stale byte at a restart
+     - A byte of the old stream that zk_vit held on its output at a layer
+       restart was taken by zk_rs as the first byte of the new stream. When it
+       was 0x47 (about one restart in 256) the lock began off the packet grid
+       and the layer's first frame was lost.
+     - medium
+     - A restart withdraws the byte zk_vit presents for the layer, and zk_rs
+       drops a byte of the layer still in its input register when the restart
+       is applied (doc/vit.rst, doc/rs.rst).
+     - ``zk_vit`` ``restart_sync`` and ``zk_rs`` ``restart_held``, both failing
+       on the RTL before the fix.
+   * - DR-35 clock-gate test mode
+     - The test enable of every ``zk_cg`` was tied low, so a scan-inserted
+       netlist could not clock the gated flops.
+     - medium
+     - The top-level input ``i_test_mode`` drives the test enable of every
+       gate (doc/interface.rst).
+     - ``zk_cg`` ``test_enable``, and ``zk_demod`` ``main_qpsk12_test_mode``,
+       which counts every gate open on every clock and compares frame 1 whole.

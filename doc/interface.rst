@@ -28,6 +28,13 @@ Top-level ports
      - in
      - 1
      - synchronous reset, active low
+   * - ``i_test_mode``
+     - in
+     - 1
+     - test mode for scan: opens every clock gate. It must be held low in
+       operation. Functional outputs are the same while it is high, because
+       every gated register still has its own enable, but the gated flops are
+       clocked on every cycle.
    * - ``i_bb_valid``
      - in
      - 1

@@ -15,7 +15,9 @@ Clock gates
 -----------
 
 ``zk_cg`` is the clock-gate wrapper. Its enable is latched while the clock is
-low and ANDed with the clock, and the test enable is tied low. In synthesis it
+low and ANDed with the clock. The test enable of every ``zk_cg`` is the
+top-level ``i_test_mode``, which opens every gate for scan test and is held low
+in operation. In synthesis it
 is the ASAP7 integrated clock gate ``ICGx1_ASAP7_75t_R``. In simulation it is
 the same latch and AND. The benches that count flop-cycles bind
 ``dv/power/zk_cg_count.sv`` into every ``zk_cg``, which counts the rising
@@ -39,6 +41,7 @@ port                    dir   meaning
 ``i_clk``               in    clock
 ``i_rst_n``             in    reset of everything, synchronous, active low
 ``i_dp_rst_n``          in    datapath reset of the group, an edge opens the gate
+``i_test_mode``         in    opens the gate on every clock (scan test)
 ``i_activity``          in    the group has work in this clock
 ``o_clk``               out   gated clock of the group
 ======================  ====  ======================================================
@@ -179,7 +182,8 @@ flop-cycles and 10 % of the zk_tdi accesses of full decoding.
 ``power_partial_qpsk12`` is the same test with 13-segment QPSK 1/2 as full
 decoding.
 
-The same test checks the idle states. After ``i_rst_n`` with
+The count is taken on the gated clocks, so it needs ``i_test_mode`` low, and
+the test stops if it is set. The same test checks the idle states. After ``i_rst_n`` with
 ``CTRL.DP_RESET`` set, under DP_RESET with the input stopped and after
 DP_RESET is cleared with the input stopped, no ``zk_cg`` may produce a clock
 edge in 20,000 clocks, counted from 2,148 clocks after the state is entered.

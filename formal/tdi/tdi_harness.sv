@@ -59,6 +59,7 @@ module tdi_harness
       .i_clk          (i_clk),
       .i_rst_n        (rst_n),
       .i_dp_rst_n     (rst_n),
+      .i_test_mode    (1'b0),
       .i_in_valid     (in_valid_r),
       .o_in_ready     (in_ready),
       .i_in_data      (in_data_r),

@@ -212,6 +212,7 @@ module ts_queue_harness (
       .i_clk        (i_clk),
       .i_rst_n      (rst_n),
       .i_dp_rst_n   (dp_rst_n),
+      .i_test_mode  (1'b0),
       .i_alloc      (alloc),
       .i_alloc_layer({1'b0, i_packet_layer}),
       .i_alloc_flags(alloc_seq_r[i_packet_layer][1:0]),

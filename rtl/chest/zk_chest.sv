@@ -13,6 +13,7 @@ module zk_chest
     input logic i_clk,
     input logic i_rst_n,
     input logic i_dp_rst_n,
+    input logic i_test_mode,
 
     input zk_mode_e      i_mode,
     input zk_gi_e        i_gi,
@@ -78,6 +79,7 @@ module zk_chest
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(dp_rst_n),
+      .i_test_mode(i_test_mode),
       .i_activity(activity),
       .o_clk     (clk)
   );
@@ -150,6 +152,7 @@ module zk_chest
         .WIDTH(WORD_W)
     ) u_data (
         .i_clk  (clk),
+        .i_test_mode(i_test_mode),
         .i_ce   (data_we[bank] || data_re[bank]),
         .i_we   (data_we[bank]),
         .i_addr (data_we[bank] ? data_waddr : data_raddr),
@@ -201,6 +204,7 @@ module zk_chest
   ) u_column (
       .i_clk      (clk),
       .i_rst_n    (dp_rst_n),
+      .i_test_mode(i_test_mode),
       .i_col_we   (col_we),
       .i_col_re   (col_re),
       .i_col_addr (col_addr),
@@ -555,6 +559,7 @@ module zk_chest
   ) u_profile (
       .i_clk           (clk),
       .i_rst_n         (dp_rst_n),
+      .i_test_mode     (i_test_mode),
       .i_mode_shift    (capture_mode_shift),
       .i_gi            (i_gi),
       .i_threshold     (i_path_threshold),

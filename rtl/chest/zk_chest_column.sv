@@ -10,6 +10,7 @@ module zk_chest_column
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_test_mode,
 
     input logic [       1:0] i_col_we,
     input logic              i_col_re,
@@ -37,6 +38,7 @@ module zk_chest_column
         .WIDTH(2 * P_W)
     ) u_column (
         .i_clk  (i_clk),
+        .i_test_mode(i_test_mode),
         .i_ce   (i_col_we[bank] || i_col_re),
         .i_we   (i_col_we[bank]),
         .i_addr (i_col_addr),

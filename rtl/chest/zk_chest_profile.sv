@@ -10,6 +10,7 @@ module zk_chest_profile
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_test_mode,
 
     input logic   [ 1:0] i_mode_shift,
     input zk_gi_e        i_gi,
@@ -112,6 +113,7 @@ module zk_chest_profile
       .WIDTH(2 * FD_W)
   ) u_profile (
       .i_clk  (i_clk),
+      .i_test_mode(i_test_mode),
       .i_ce   (ram_ce),
       .i_we   (ram_we),
       .i_addr (ram_addr),

@@ -4,6 +4,7 @@ module zk_idle_cg #(
     input  logic i_clk,
     input  logic i_rst_n,
     input  logic i_dp_rst_n,
+    input  logic i_test_mode,
     input  logic i_activity,
     output logic o_clk
 );
@@ -48,7 +49,7 @@ module zk_idle_cg #(
   zk_cg u_cg (
       .i_clk        (i_clk),
       .i_enable     (!i_rst_n || enable),
-      .i_test_enable(1'b0),
+      .i_test_enable(i_test_mode),
       .o_clk        (o_clk)
   );
 

@@ -4,6 +4,7 @@ module zk_spram #(
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
+    input  logic              i_test_mode,
     input  logic              i_ce,
     input  logic              i_we,
     input  logic [ADDR_W-1:0] i_addr,
@@ -37,14 +38,14 @@ module zk_spram #(
     zk_cg u_write_cg (
         .i_clk        (i_clk),
         .i_enable     (access && i_we),
-        .i_test_enable(1'b0),
+        .i_test_enable(i_test_mode),
         .o_clk        (write_clk)
     );
 
     zk_cg u_read_cg (
         .i_clk        (i_clk),
         .i_enable     (access && !i_we),
-        .i_test_enable(1'b0),
+        .i_test_enable(i_test_mode),
         .o_clk        (read_clk)
     );
 

@@ -5,6 +5,7 @@ module zk_demap
     input logic i_clk,
     input logic i_rst_n,
     input logic i_dp_rst_n,
+    input logic i_test_mode,
 
     // cells from zk_tdi
     input  logic     i_cell_valid,
@@ -104,6 +105,7 @@ module zk_demap
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(dp_rst_n),
+      .i_test_mode(i_test_mode),
       .i_activity(activity),
       .o_clk     (clk)
   );
@@ -323,6 +325,7 @@ module zk_demap
       .WIDTH($bits(zk_cell_t))
   ) u_prev (
       .i_clk  (clk),
+      .i_test_mode(i_test_mode),
       .i_ce   (dp_rst_n && (prev_read || hold_r)),
       .i_we   (hold_r),
       .i_addr (hold_r ? prev_addr_r : position),
@@ -380,6 +383,7 @@ module zk_demap
   zk_demap_line u_line (
       .i_clk         (clk),
       .i_rst_n       (dp_rst_n),
+      .i_test_mode   (i_test_mode),
       .i_valid       (soft_valid),
       .o_ready       (line_ready),
       .i_item        (soft_item),

@@ -4,6 +4,7 @@ module zk_demap_line
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_test_mode,
 
     // cells with their soft bits
     input  logic                               i_valid,
@@ -208,6 +209,7 @@ module zk_demap_line
         .WIDTH(LLR_W)
     ) u_line (
         .i_clk  (i_clk),
+        .i_test_mode(i_test_mode),
         .i_ce   (access),
         .i_we   (write_phase_r),
         .i_addr (addresses_r[branch]),

@@ -9,6 +9,7 @@ module zk_fdi
     input logic i_clk,
     input logic i_rst_n,
     input logic i_dp_rst_n,
+    input logic i_test_mode,
 
     // cells from zk_chest
     input  logic     i_in_valid,
@@ -111,6 +112,7 @@ module zk_fdi
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(dp_rst_n),
+      .i_test_mode(i_test_mode),
       .i_activity(activity),
       .o_clk     (clk)
   );
@@ -278,6 +280,7 @@ module zk_fdi
   zk_fdi_table u_table (
       .i_clk        (clk),
       .i_rst_n      (i_rst_n),
+      .i_test_mode  (i_test_mode),
       .i_tbus_req   (i_tbus_req),
       .o_tbus_rsp   (o_tbus_rsp),
       .i_dp_read    (table_read),
@@ -301,6 +304,7 @@ module zk_fdi
         .WIDTH($bits(zk_cell_t))
     ) u_ram (
         .i_clk  (clk),
+        .i_test_mode(i_test_mode),
         .i_ce   (half_write || half_read),
         .i_we   (half_write),
         .i_addr (half_write ? ADDR_W'(in_tag_r.carrier) : ram_addr),

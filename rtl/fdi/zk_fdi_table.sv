@@ -4,6 +4,7 @@ module zk_fdi_table
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_test_mode,
 
     // table bus
     input  zk_tbus_req_t i_tbus_req,
@@ -83,6 +84,7 @@ module zk_fdi_table
       .WIDTH(POS_W)
   ) u_ram (
       .i_clk  (i_clk),
+      .i_test_mode(i_test_mode),
       .i_ce   (i_dp_read || bus_access),
       .i_we   (bus_access && i_tbus_req.write),
       .i_addr (ram_addr),

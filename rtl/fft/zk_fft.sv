@@ -6,6 +6,7 @@ module zk_fft
     input  logic                           i_clk,
     input  logic                           i_rst_n,
     input  logic                           i_dp_rst_n,
+    input  logic                           i_test_mode,
     input  logic                           i_enable,
     input  zk_mode_e                       i_mode,
     input  logic                           i_prune,
@@ -521,6 +522,7 @@ module zk_fft
         .WIDTH($bits(zk_fft_word_t))
     ) u_buffer (
         .i_clk  (i_clk),
+        .i_test_mode(i_test_mode),
         .i_ce   (ram_ce[index]),
         .i_we   (ram_we[index]),
         .i_addr (ram_addr[index]),
@@ -548,6 +550,7 @@ module zk_fft
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(rst_n),
+      .i_test_mode(i_test_mode),
       .i_activity(i_td_valid || collect_busy),
       .o_clk     (collect_clk)
   );
@@ -556,6 +559,7 @@ module zk_fft
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(rst_n),
+      .i_test_mode(i_test_mode),
       .i_activity(engine_start || engine_busy),
       .o_clk     (engine_clk)
   );
@@ -564,6 +568,7 @@ module zk_fft
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(rst_n),
+      .i_test_mode(i_test_mode),
       .i_activity(symbol_out_start || symbol_out_busy),
       .o_clk     (symbol_out_clk)
   );
@@ -572,6 +577,7 @@ module zk_fft
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(rst_n),
+      .i_test_mode(i_test_mode),
       .i_activity(job_out_start || job_out_busy),
       .o_clk     (job_out_clk)
   );
@@ -580,6 +586,7 @@ module zk_fft
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(rst_n),
+      .i_test_mode(i_test_mode),
       .i_activity(collect_complete || overrun_r || symbol_start || job_alloc || job_take
           || job_wr_en_r || job_run_start || engine_done || symbol_out_done || job_out_done),
       .o_clk     (control_clk)

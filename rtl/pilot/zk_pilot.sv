@@ -6,6 +6,7 @@ module zk_pilot
     input  logic                 i_clk,
     input  logic                 i_rst_n,
     input  logic                 i_dp_rst_n,
+    input  logic                 i_test_mode,
     input  logic                 i_gi_lock,
     input  zk_mode_e             i_mode,
     input  zk_param_set_t        i_param_sets  [2],
@@ -219,6 +220,7 @@ module zk_pilot
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(rst_n),
+      .i_test_mode(i_test_mode),
       .i_activity(activity),
       .o_clk     (clk)
   );
@@ -432,6 +434,7 @@ module zk_pilot
       .i_clk     (clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(i_dp_rst_n),
+      .i_test_mode(i_test_mode),
       .i_pos_rd  (pos_rd),
       .i_pos_addr(pos_rd_addr),
       .i_ref_rd  (ref_rd),
@@ -501,6 +504,7 @@ module zk_pilot
   zk_pilot_bank u_bank (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
+      .i_test_mode (i_test_mode),
       .i_bank      (bank_r),
       .i_prev_ok   (usable_r),
       .i_in_we     (in_bank_we),

@@ -4,6 +4,7 @@ module zk_pilot_bank
 (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
+    input  logic                       i_test_mode,
     input  logic                       i_bank,
     input  logic                       i_prev_ok,
     input  logic                       i_in_we,
@@ -28,6 +29,7 @@ module zk_pilot_bank
         .WIDTH($bits(zk_cplx_t))
     ) u_bank (
         .i_clk  (i_clk),
+        .i_test_mode(i_test_mode),
         .i_ce   (ce),
         .i_we   (own_symbol && i_in_we),
         .i_addr (i_out_rd ? i_out_addr : i_in_addr),

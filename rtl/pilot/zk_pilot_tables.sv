@@ -5,6 +5,7 @@ module zk_pilot_tables
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     input  logic                          i_dp_rst_n,
+    input  logic                          i_test_mode,
     input  logic                          i_pos_rd,
     input  logic         [POS_ADDR_W-1:0] i_pos_addr,
     input  logic                          i_ref_rd,
@@ -118,6 +119,7 @@ module zk_pilot_tables
       .WIDTH(32)
   ) u_pos_coh (
       .i_clk  (i_clk),
+      .i_test_mode(i_test_mode),
       .i_ce   (pos_ce && !pos_dif_we),
       .i_we   (pos_coh_we),
       .i_addr (ram_pos_addr),
@@ -131,6 +133,7 @@ module zk_pilot_tables
       .WIDTH(32)
   ) u_pos_dif (
       .i_clk  (i_clk),
+      .i_test_mode(i_test_mode),
       .i_ce   (pos_ce && !pos_coh_we),
       .i_we   (pos_dif_we),
       .i_addr (ram_pos_addr),
@@ -144,6 +147,7 @@ module zk_pilot_tables
       .WIDTH(32)
   ) u_ref (
       .i_clk  (i_clk),
+      .i_test_mode(i_test_mode),
       .i_ce   (ref_ce),
       .i_we   (ref_we),
       .i_addr (ref_addr),

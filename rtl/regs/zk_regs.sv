@@ -5,6 +5,7 @@ module zk_regs
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_test_mode,
 
     // apb4 completer
     input  logic                  i_apb_psel,
@@ -135,6 +136,7 @@ module zk_regs
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(1'b1),
+      .i_test_mode(i_test_mode),
       .i_activity(i_apb_psel || busy_r || tbus_req_r.valid || i_slot_switch),
       .o_clk     (apb_clk)
   );
@@ -640,6 +642,7 @@ module zk_regs
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(1'b1),
+      .i_test_mode(i_test_mode),
       .i_activity((count_increment != '0) || (count_clear != '0)),
       .o_clk     (counters_clk)
   );
@@ -648,6 +651,7 @@ module zk_regs
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(1'b1),
+      .i_test_mode(i_test_mode),
       .i_activity(i_tmcc_frame_valid || tmcc_release || tmcc_clear_missed || tmcc_captured),
       .o_clk     (tmcc_capture_clk)
   );
@@ -656,6 +660,7 @@ module zk_regs
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(1'b1),
+      .i_test_mode(i_test_mode),
       .i_activity(i_ac_valid || ac_release || ac_clear_missed || ac_captured),
       .o_clk     (ac_capture_clk)
   );

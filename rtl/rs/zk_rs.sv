@@ -8,6 +8,7 @@ module zk_rs
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  logic                      i_dp_rst_n,
+    input  logic                      i_test_mode,
     // bytes from zk_vit
     input  logic                      i_byte_valid,
     output logic                      o_byte_ready,
@@ -48,6 +49,7 @@ module zk_rs
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(dp_rst_n),
+      .i_test_mode(i_test_mode),
       .i_activity(activity),
       .o_clk     (clk)
   );
@@ -94,6 +96,7 @@ module zk_rs
   ) u_deint (
       .i_clk       (clk),
       .i_rst_n     (dp_rst_n),
+      .i_test_mode (i_test_mode),
       .i_byte_valid(i_byte_valid && i_dp_rst_n),
       .o_byte_ready(byte_ready),
       .i_byte_data (i_byte_data),
@@ -191,6 +194,7 @@ module zk_rs
   ) u_pktbuf (
       .i_clk                (clk),
       .i_rst_n              (dp_rst_n),
+      .i_test_mode          (i_test_mode),
       .i_valid              (clear_valid),
       .i_layer              (clear_byte.layer[LAYER_W-1:0]),
       .i_store              (clear_byte.store),

@@ -7,6 +7,7 @@ module zk_rs_deint
 ) (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
+    input  logic                  i_test_mode,
     // byte stream from zk_vit
     input  logic                  i_byte_valid,
     output logic                  o_byte_ready,
@@ -414,6 +415,7 @@ module zk_rs_deint
         .WIDTH(8)
     ) u_delay_ram (
         .i_clk  (i_clk),
+        .i_test_mode(i_test_mode),
         .i_ce   (ram_ce),
         .i_we   (ram_write),
         .i_addr (ram_write ? a_addr_r : issue_addr),

@@ -7,6 +7,7 @@ module zk_rs_pktbuf
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
+    input  logic                      i_test_mode,
     // descrambled bytes
     input  logic                      i_valid,
     input  logic        [LAYER_W-1:0] i_layer,
@@ -259,6 +260,7 @@ module zk_rs_pktbuf
         .WIDTH(8)
     ) u_ring (
         .i_clk  (i_clk),
+        .i_test_mode(i_test_mode),
         .i_ce   ((write_hit || read_hit) && i_rst_n),
         .i_we   (write_hit),
         .i_addr (write_hit ? write_ptr_r[layer_index] : read_ptr_r[layer_index]),

@@ -6,6 +6,7 @@ module zk_sync
     input  logic                       i_clk,
     input  logic                       i_rst_n,
     input  logic                       i_dp_rst_n,
+    input  logic                       i_test_mode,
     input  logic                       i_bb_valid,
     input  logic signed [SAMPLE_W-1:0] i_bb_i,
     input  logic signed [SAMPLE_W-1:0] i_bb_q,
@@ -100,6 +101,7 @@ module zk_sync
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(rst_n),
+      .i_test_mode(i_test_mode),
       .i_activity((rst_n && i_bb_valid) || nco_busy),
       .o_clk     (nco_clk)
   );
@@ -108,6 +110,7 @@ module zk_sync
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(rst_n),
+      .i_test_mode(i_test_mode),
       .i_activity(mixed_valid || farrow_busy),
       .o_clk     (farrow_clk)
   );
@@ -116,6 +119,7 @@ module zk_sync
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(rst_n),
+      .i_test_mode(i_test_mode),
       .i_activity(resampled_valid || restart || corr_active),
       .o_clk     (corr_clk)
   );
@@ -126,6 +130,7 @@ module zk_sync
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(rst_n),
+      .i_test_mode(i_test_mode),
       .i_activity(corr_valid || corr_busy || impulse_busy || search_busy),
       .o_clk     (track_clk)
   );
@@ -134,6 +139,7 @@ module zk_sync
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(rst_n),
+      .i_test_mode(i_test_mode),
       .i_activity(accept || cordic_busy || angle_valid),
       .o_clk     (cordic_clk)
   );
@@ -142,6 +148,7 @@ module zk_sync
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(rst_n),
+      .i_test_mode(i_test_mode),
       .i_activity(angle_valid || lost || loops_busy || i_offset_valid || i_cfo_valid
           || i_sfo_valid),
       .o_clk     (loops_clk)
@@ -151,6 +158,7 @@ module zk_sync
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(rst_n),
+      .i_test_mode(i_test_mode),
       .i_activity(position_valid || window_valid_r || window_busy || lost || i_path_valid),
       .o_clk     (window_clk)
   );
@@ -179,6 +187,7 @@ module zk_sync
   zk_sync_farrow u_farrow (
       .i_clk   (farrow_clk),
       .i_rst_n (rst_n),
+      .i_test_mode(i_test_mode),
       .i_valid (mixed_valid),
       .i_sample(mixed),
       .i_ratio (sample_ratio_r),
@@ -200,6 +209,7 @@ module zk_sync
   zk_sync_corr u_corr (
       .i_clk    (corr_clk),
       .i_rst_n  (rst_n),
+      .i_test_mode(i_test_mode),
       .i_valid  (resampled_valid),
       .i_sample (resampled),
       .i_n_log2 (n_log2),
@@ -231,6 +241,7 @@ module zk_sync
   zk_sync_search u_search (
       .i_clk          (track_clk),
       .i_rst_n        (rst_n),
+      .i_test_mode    (i_test_mode),
       .i_valid        (corr_valid),
       .i_mag          (corr_mag),
       .i_sum          (corr_sum),

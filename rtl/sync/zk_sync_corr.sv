@@ -5,6 +5,7 @@ module zk_sync_corr
 (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
+    input  logic                       i_test_mode,
     input  logic                       i_valid,
     input  zk_sample_t                 i_sample,
     input  logic         [        3:0] i_n_log2,
@@ -119,56 +120,56 @@ module zk_sync_corr
   zk_cg u_fifo_cg (
       .i_clk        (i_clk),
       .i_enable     (step_enable[0]),
-      .i_test_enable(1'b0),
+      .i_test_enable(i_test_mode),
       .o_clk        (fifo_clk)
   );
 
   zk_cg u_pop_cg (
       .i_clk        (i_clk),
       .i_enable     (step_enable[1]),
-      .i_test_enable(1'b0),
+      .i_test_enable(i_test_mode),
       .o_clk        (pop_clk)
   );
 
   zk_cg u_delay_step_cg (
       .i_clk        (i_clk),
       .i_enable     (step_enable[2]),
-      .i_test_enable(1'b0),
+      .i_test_enable(i_test_mode),
       .o_clk        (delay_step_clk)
   );
 
   zk_cg u_multiply_cg (
       .i_clk        (i_clk),
       .i_enable     (step_enable[3]),
-      .i_test_enable(1'b0),
+      .i_test_enable(i_test_mode),
       .o_clk        (multiply_clk)
   );
 
   zk_cg u_product_cg (
       .i_clk        (i_clk),
       .i_enable     (step_enable[4]),
-      .i_test_enable(1'b0),
+      .i_test_enable(i_test_mode),
       .o_clk        (product_clk)
   );
 
   zk_cg u_sum_cg (
       .i_clk        (i_clk),
       .i_enable     (step_enable[5]),
-      .i_test_enable(1'b0),
+      .i_test_enable(i_test_mode),
       .o_clk        (sum_clk)
   );
 
   zk_cg u_abs_cg (
       .i_clk        (i_clk),
       .i_enable     (step_enable[6]),
-      .i_test_enable(1'b0),
+      .i_test_enable(i_test_mode),
       .o_clk        (abs_clk)
   );
 
   zk_cg u_mag_cg (
       .i_clk        (i_clk),
       .i_enable     (step_enable[7]),
-      .i_test_enable(1'b0),
+      .i_test_enable(i_test_mode),
       .o_clk        (mag_clk)
   );
 
@@ -284,6 +285,7 @@ module zk_sync_corr
       .WIDTH(DELAY_W)
   ) u_delay (
       .i_clk  (i_clk),
+      .i_test_mode(i_test_mode),
       .i_ce   (delay_ce),
       .i_we   (delay_we),
       .i_addr (delay_addr),
@@ -345,6 +347,7 @@ module zk_sync_corr
       .WIDTH(PRODUCT_RAM_W)
   ) u_product (
       .i_clk  (i_clk),
+      .i_test_mode(i_test_mode),
       .i_ce   (prod_ce),
       .i_we   (prod_we),
       .i_addr (prod_addr),

@@ -4,6 +4,7 @@ module zk_sync_farrow
 (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
+    input  logic                      i_test_mode,
     input  logic                      i_valid,
     input  zk_sample_t                i_sample,
     input  logic signed [RATIO_W-1:0] i_ratio,
@@ -138,14 +139,14 @@ module zk_sync_farrow
   zk_cg u_coef_cg (
       .i_clk        (i_clk),
       .i_enable     (state_r == FARROW_COEF),
-      .i_test_enable(1'b0),
+      .i_test_enable(i_test_mode),
       .o_clk        (coef_clk)
   );
 
   zk_cg u_pipe_cg (
       .i_clk        (i_clk),
       .i_enable     (emit || (valid_r[STAGES-3:0] != '0)),
-      .i_test_enable(1'b0),
+      .i_test_enable(i_test_mode),
       .o_clk        (pipe_clk)
   );
 

@@ -5,6 +5,7 @@ module zk_sync_search
 (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
+    input  logic                        i_test_mode,
     input  logic                        i_valid,
     input  logic         [   SUM_W-1:0] i_mag,
     input  zk_sync_sum_t                i_sum,
@@ -163,6 +164,7 @@ module zk_sync_search
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(1'b1),
+      .i_test_mode(i_test_mode),
       .i_activity(lose || (state_r == SEARCH_RUN && end_b_r) || stale),
       .o_clk     (search_clk)
   );
@@ -292,6 +294,7 @@ module zk_sync_search
         .WIDTH(AVERAGE_W)
     ) u_average (
         .i_clk  (i_clk),
+        .i_test_mode(i_test_mode),
         .i_ce   (ram_ce),
         .i_we   (ram_we),
         .i_addr (ram_addr),

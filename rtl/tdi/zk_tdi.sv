@@ -15,6 +15,7 @@ module zk_tdi
     input logic i_clk,
     input logic i_rst_n,
     input logic i_dp_rst_n,
+    input logic i_test_mode,
 
     // cells from zk_fdi
     input  logic     i_in_valid,
@@ -154,6 +155,7 @@ module zk_tdi
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(dp_rst_n),
+      .i_test_mode(i_test_mode),
       .i_activity(activity),
       .o_clk     (clk)
   );
@@ -442,6 +444,7 @@ module zk_tdi
       .WIDTH(POINTER_W)
   ) u_pointer_ram (
       .i_clk  (clk),
+      .i_test_mode(i_test_mode),
       .i_ce   (pointer_read || pointer_write),
       .i_we   (pointer_write),
       .i_addr (pointer_write ? carrier_r[5][POINTER_ADDR_W-1:0] : carrier_r[2][POINTER_ADDR_W-1:0]),
@@ -498,6 +501,7 @@ module zk_tdi
         .WIDTH(WORD_W)
     ) u_cells (
         .i_clk  (clk),
+        .i_test_mode(i_test_mode),
         .i_ce   (bank_ce[bank]),
         .i_we   (bank_we_r[bank]),
         .i_addr (bank_word_r[bank]),
@@ -571,6 +575,7 @@ module zk_tdi
   ) u_table (
       .i_clk       (clk),
       .i_rst_n     (i_rst_n),
+      .i_test_mode (i_test_mode),
       .i_tbus_req  (i_tbus_req),
       .o_tbus_rsp  (o_tbus_rsp),
       .i_dp_read   (issue),

@@ -11,6 +11,7 @@ module zk_tdi_table
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_test_mode,
 
     // table bus
     input  zk_tbus_req_t i_tbus_req,
@@ -186,6 +187,7 @@ module zk_tdi_table
       .WIDTH(FACTOR_W)
   ) u_ram (
       .i_clk  (i_clk),
+      .i_test_mode(i_test_mode),
       .i_ce   (ram_ce),
       .i_we   (ram_we),
       .i_addr (ram_addr),

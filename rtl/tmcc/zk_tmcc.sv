@@ -8,6 +8,7 @@ module zk_tmcc
     input  logic                           i_clk,
     input  logic                           i_rst_n,
     input  logic                           i_dp_rst_n,
+    input  logic                           i_test_mode,
     input  logic                           i_gi_lock,
     input  logic                           i_tm_valid,
     output logic                           o_tm_ready,
@@ -64,6 +65,7 @@ module zk_tmcc
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(i_dp_rst_n),
+      .i_test_mode(i_test_mode),
       .i_activity(activity),
       .o_clk     (clk)
   );
@@ -72,6 +74,7 @@ module zk_tmcc
       .i_clk         (clk),
       .i_rst_n       (i_rst_n),
       .i_dp_rst_n    (i_dp_rst_n),
+      .i_test_mode   (i_test_mode),
       .i_tm_valid    (i_tm_valid),
       .o_tm_ready    (o_tm_ready),
       .i_tm_item     (i_tm_item),
@@ -114,6 +117,7 @@ module zk_tmcc
       .i_clk           (clk),
       .i_rst_n         (i_rst_n),
       .i_dp_rst_n      (i_dp_rst_n),
+      .i_test_mode     (i_test_mode),
       .i_frame_valid   (frame_valid),
       .i_frame_tracked (frame_tracked),
       .i_parse         (parse),

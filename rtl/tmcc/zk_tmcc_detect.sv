@@ -8,6 +8,7 @@ module zk_tmcc_detect
     input  logic                             i_clk,
     input  logic                             i_rst_n,
     input  logic                             i_dp_rst_n,
+    input  logic                             i_test_mode,
     input  logic                             i_tm_valid,
     output logic                             o_tm_ready,
     // segment is not needed for detection
@@ -167,6 +168,7 @@ module zk_tmcc_detect
       .WIDTH(WORD_W)
   ) u_previous (
       .i_clk  (i_clk),
+      .i_test_mode(i_test_mode),
       .i_ce   (ram_ce),
       .i_we   (ram_we),
       .i_addr (ram_addr),

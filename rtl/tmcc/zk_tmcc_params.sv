@@ -7,6 +7,7 @@ module zk_tmcc_params
     input  logic                             i_clk,
     input  logic                             i_rst_n,
     input  logic                             i_dp_rst_n,
+    input  logic                             i_test_mode,
     input  logic                             i_frame_valid,
     input  logic                             i_frame_tracked,
     input  logic                             i_parse,
@@ -132,6 +133,7 @@ module zk_tmcc_params
       .WIDTH(CODE_ENTRY_W)
   ) u_codes (
       .i_clk  (i_clk),
+      .i_test_mode(i_test_mode),
       .i_ce   (ram_ce),
       .i_we   (ram_we),
       .i_addr (ram_addr),

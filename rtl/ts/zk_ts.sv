@@ -10,6 +10,7 @@ module zk_ts
     input logic i_clk,
     input logic i_rst_n,
     input logic i_dp_rst_n,
+    input logic i_test_mode,
 
     // packets from zk_rs
     input  logic              i_pkt_valid,
@@ -216,6 +217,7 @@ module zk_ts
       .i_clk        (queue_clk),
       .i_rst_n      (i_rst_n),
       .i_dp_rst_n   (i_dp_rst_n),
+      .i_test_mode  (i_test_mode),
       .i_alloc      (alloc),
       .i_alloc_layer(i_pkt_tag.layer),
       .i_alloc_flags(alloc_flags),
@@ -269,6 +271,7 @@ module zk_ts
   zk_ts_slot_map u_slot_map (
       .i_clk        (clk),
       .i_rst_n      (i_rst_n),
+      .i_test_mode  (i_test_mode),
       .i_tbus_req   (i_tbus_req),
       .o_tbus_rsp   (o_tbus_rsp),
       .i_running    (running),
@@ -329,6 +332,7 @@ module zk_ts
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(dp_rst_n),
+      .i_test_mode(i_test_mode),
       .i_activity(i_sample_strobe || i_frame_start || slot_take),
       .o_clk     (timer_clk)
   );
@@ -339,6 +343,7 @@ module zk_ts
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(dp_rst_n),
+      .i_test_mode(i_test_mode),
       .i_activity(alloc || pend_valid_r || (rd_issue != '0) || (purge != '0) || queue_busy
           || (!dp_rst_n && exempt != '0)),
       .o_clk     (queue_clk)
@@ -348,6 +353,7 @@ module zk_ts
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(dp_rst_n),
+      .i_test_mode(i_test_mode),
       .i_activity(i_pkt_valid || pend_valid_r || (drop_r != '0) || sender_busy || map_busy
           || i_tbus_req.valid || map_read || frame_due),
       .o_clk     (clk)

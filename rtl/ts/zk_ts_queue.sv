@@ -13,6 +13,7 @@ module zk_ts_queue #(
     input logic i_clk,
     input logic i_rst_n,
     input logic i_dp_rst_n,
+    input logic i_test_mode,
 
     // place taken at a packet's first byte
     input  logic              i_alloc,
@@ -340,6 +341,7 @@ module zk_ts_queue #(
       .WIDTH(WORD_W)
   ) u_ram (
       .i_clk  (i_clk),
+      .i_test_mode(i_test_mode),
       .i_ce   ((rd_any || wr_do) && i_rst_n),
       .i_we   (wr_do),
       .i_addr (rd_any ? rd_addr : wr_addr),

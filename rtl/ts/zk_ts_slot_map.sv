@@ -11,6 +11,7 @@ module zk_ts_slot_map
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_test_mode,
 
     input  zk_tbus_req_t i_tbus_req,
     output zk_tbus_rsp_t o_tbus_rsp,
@@ -194,6 +195,7 @@ module zk_ts_slot_map
       .WIDTH(WORD_W)
   ) u_ram (
       .i_clk  (i_clk),
+      .i_test_mode(i_test_mode),
       .i_ce   (ram_ce),
       .i_we   (ram_we),
       .i_addr (ram_addr),

@@ -5,6 +5,7 @@ module zk_vit
     input logic i_clk,
     input logic i_rst_n,
     input logic i_dp_rst_n,
+    input logic i_test_mode,
 
     input  logic         i_llr_valid,
     output logic         o_llr_ready,
@@ -99,6 +100,7 @@ module zk_vit
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(rst_n),
+      .i_test_mode(i_test_mode),
       .i_activity(i_llr_valid || (|i_restart) || o_busy || launch || !trace_idle || out_busy),
       .o_clk     (clk)
   );
@@ -153,6 +155,7 @@ module zk_vit
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n),
         .i_dp_rst_n(rst_n),
+        .i_test_mode(i_test_mode),
         .i_activity(i_restart[l] || ring_write[l] || ring_consume[l] || ring_launch[l]
             || ring_reading[l] || ring_handover[l]),
         .o_clk     (ring_clk)
@@ -161,6 +164,7 @@ module zk_vit
     zk_vit_ring u_ring (
         .i_clk              (ring_clk),
         .i_rst_n            (rst_n),
+        .i_test_mode        (i_test_mode),
         .i_restart          (i_restart[l]),
         .i_write            (ring_write[l]),
         .i_end              (ring_end[l]),
@@ -309,6 +313,7 @@ module zk_vit
         .WIDTH(VIT_STATES)
     ) u_surv (
         .i_clk  (clk),
+        .i_test_mode(i_test_mode),
         .i_ce   (rst_n && (acs_access || trace_access)),
         .i_we   (acs_access),
         .i_addr (acs_access ? acs_surv_addr : trace_surv_addr),
@@ -362,6 +367,7 @@ module zk_vit
   zk_vit_out u_out (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
+      .i_test_mode   (i_test_mode),
       .i_restart     (i_restart),
       .o_half_free   (half_free),
       .i_claim       (trace_claim),

@@ -4,6 +4,7 @@ module zk_vit_out
 (
     input logic                  i_clk,
     input logic                  i_rst_n,
+    input logic                  i_test_mode,
     input logic [VIT_LAYERS-1:0] i_restart,
 
     // filling by traceback
@@ -172,6 +173,7 @@ module zk_vit_out
       .WIDTH(8)
   ) u_buffer (
       .i_clk  (i_clk),
+      .i_test_mode(i_test_mode),
       .i_ce   (i_rst_n && (i_byte_write || drain_read)),
       .i_we   (i_byte_write),
       .i_addr (ram_addr),

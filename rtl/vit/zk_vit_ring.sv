@@ -4,6 +4,7 @@ module zk_vit_ring
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_test_mode,
     input logic i_restart,
 
     // input side, a write with i_end starts a new stream after an ended one
@@ -194,6 +195,7 @@ module zk_vit_ring
       .WIDTH($bits(zk_llr_pair_t))
   ) u_ring (
       .i_clk  (i_clk),
+      .i_test_mode(i_test_mode),
       .i_ce   (i_rst_n && (i_write || i_read)),
       .i_we   (i_write),
       .i_addr (ram_addr),

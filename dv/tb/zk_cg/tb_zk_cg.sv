@@ -6,6 +6,7 @@ module tb_zk_cg;
   always #1 clk = ~clk;
 
   logic       enable;
+  logic       test_enable;
   logic       gated_clk;
   logic [7:0] source_r;
   logic [7:0] gated_r;
@@ -14,7 +15,7 @@ module tb_zk_cg;
   zk_cg u_cg (
       .i_clk        (clk),
       .i_enable     (enable),
-      .i_test_enable(1'b0),
+      .i_test_enable(test_enable),
       .o_clk        (gated_clk)
   );
 
@@ -28,7 +29,7 @@ module tb_zk_cg;
   logic [7:0] model_return_r;
 
   always_ff @(posedge clk) begin
-    if (enable) model_gated_r <= source_r;
+    if (enable || test_enable) model_gated_r <= source_r;
     model_return_r <= model_gated_r;
   end
 
@@ -45,12 +46,18 @@ module tb_zk_cg;
     end
   end
 
-  always @(posedge clk) if (enable) enabled++;
+  longint cycles = 0;
+
+  always @(posedge clk) begin
+    cycles++;
+    if (enable || test_enable) enabled++;
+  end
 
   bind zk_cg zk_cg_count u_count (.i_clk(o_clk));
 
   initial begin
     enable   = 1'b1;
+    test_enable = $test$plusargs("test_enable");
     source_r = '0;
     gated_r  = '0;
     return_r = '0;
@@ -59,6 +66,7 @@ module tb_zk_cg;
     repeat (2) @(negedge clk);
     start_count = u_cg.u_count.count;
     enabled = 0;
+    cycles = 0;
 
     // enable changed at both edges and with glitches inside the high phase
     for (int k = 0; k < 20000; k++) begin
@@ -78,6 +86,9 @@ module tb_zk_cg;
       $fatal(1, "zk_cg counted %0d enabled cycles, the bench %0d",
              u_cg.u_count.count - start_count, enabled);
     if (errors != 0) $fatal(1, "%0d cycles differ from the model", errors);
+    if (test_enable && u_cg.u_count.count - start_count != 64'(cycles))
+      $fatal(1, "test enable high: %0d gated edges in %0d cycles", u_cg.u_count.count - start_count,
+             cycles);
     $display("%0d enabled cycles counted", enabled);
     $display("TEST PASSED");
     $finish;

@@ -49,6 +49,7 @@ module tb_zk_chest;
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_dp_rst_n      (dp_rst_n),
+      .i_test_mode     (1'b0),
       .i_mode          (dut_mode),
       .i_gi            (gi),
       .i_param_sets    (param_sets),

@@ -39,6 +39,7 @@ module tb_zk_demap;
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_dp_rst_n     (dp_rst_n),
+      .i_test_mode    (1'b0),
       .i_cell_valid   (cell_valid),
       .o_cell_ready   (cell_ready),
       .i_cell_data    (cell_data),

@@ -30,6 +30,10 @@ module tb_zk_demod;
   logic [2:0] ts_tuser;
   logic       irq;
 
+  // +test_mode opens every clock gate for the whole run
+  logic       test_mode;
+  initial test_mode = $test$plusargs("test_mode");
+
   zk_apb_if apb (
       .clk  (clk),
       .rst_n(rst_n)
@@ -38,6 +42,7 @@ module tb_zk_demod;
   zk_demod dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
+      .i_test_mode  (test_mode),
       .i_bb_valid   (bb_valid),
       .i_bb_i       (bb_i),
       .i_bb_q       (bb_q),
@@ -1543,8 +1548,13 @@ module tb_zk_demod;
       if (test_name.substr(0, 4) == "hier_") group = GROUP_HIER;
       else $fatal(1, "unknown test %s", test_name);
     endcase
+    if (test_mode) begin
+      @(negedge clk);
+      power_mark();
+    end
     wait (group_done);
     mod_checks();
+    if (test_mode) power_test_mode_check();
 
     repeat (10) @(negedge clk);
     while (sink.done.size() != 0) @(negedge clk);

@@ -69,6 +69,26 @@
              POWER_IDLE_CLOCKS, POWER_FLOPS_UNGATED);
   endtask
 
+  // with i_test_mode high every gate passes every clock
+  task automatic power_test_mode_check();
+    longint now[POWER_GATES];
+    longint flops[POWER_GATES];
+    longint clocks;
+    int closed;
+    power_gate_counts(now, flops);
+    clocks = cycle - power_mark_clock;
+    closed = 0;
+    for (int g = 0; g < POWER_GATES; g++) begin
+      if (now[g] - power_mark_cycles[g] != clocks) begin
+        $display("test mode: %s passed %0d of %0d clocks", power_gate_name(g),
+                 now[g] - power_mark_cycles[g], clocks);
+        closed++;
+      end
+    end
+    if (closed != 0) $fatal(1, "test mode: %0d clock gates not open on every clock", closed);
+    $display("test mode: all %0d clock gates open on each of %0d clocks", POWER_GATES, clocks);
+  endtask
+
   // one case from its folder: forced mode, GI, parameters and frame timing
   task automatic power_bring_up(input string folder);
     int fd, n, first, partial, delay, lines;
@@ -175,6 +195,7 @@
     real full_flops, full_tdi, partial_flops, partial_tdi;
     real flop_ratio, tdi_ratio;
     if (SMALL_BUILD) $fatal(1, "the power target is set on the large build");
+    if (test_mode) $fatal(1, "the power count needs i_test_mode low");
 
     // idle states: after i_rst_n with DP_RESET set, and under and after DP_RESET with
     // the input stopped

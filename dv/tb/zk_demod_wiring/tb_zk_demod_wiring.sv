@@ -57,6 +57,7 @@ module tb_zk_demod_wiring;
   zk_demod dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
+      .i_test_mode  (1'b0),
       .i_bb_valid   (bb_valid),
       .i_bb_i       (bb_i),
       .i_bb_q       (bb_q),

@@ -30,6 +30,7 @@ module tb_zk_fdi_env
       .i_clk       (i_clk),
       .i_rst_n     (rst_n),
       .i_dp_rst_n  (dp_rst_n),
+      .i_test_mode (1'b0),
       .i_in_valid  (in_valid),
       .o_in_ready  (in_ready),
       .i_in_data   (in_data),

@@ -57,6 +57,7 @@ module tb_zk_fft;
       .i_clk         (clk),
       .i_rst_n       (rst_n),
       .i_dp_rst_n    (dp_rst_n),
+      .i_test_mode   (1'b0),
       .i_enable      (enable),
       .i_mode        (mode),
       .i_prune       (prune_cfg),

@@ -54,6 +54,7 @@ module tb_zk_pilot;
       .i_clk         (clk),
       .i_rst_n       (rst_n),
       .i_dp_rst_n    (dp_rst_n),
+      .i_test_mode   (1'b0),
       .i_gi_lock     (gi_lock),
       .i_mode        (zk_mode_e'(mode_code)),
       .i_param_sets  (param_sets),

@@ -85,6 +85,7 @@ module tb_zk_regs;
   zk_regs u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
+      .i_test_mode       (1'b0),
       .i_apb_psel        (psel),
       .i_apb_penable     (penable),
       .i_apb_pwrite      (pwrite),

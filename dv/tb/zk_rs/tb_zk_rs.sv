@@ -31,6 +31,7 @@ module tb_zk_rs;
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_dp_rst_n     (dp_rst_n),
+      .i_test_mode    (1'b0),
       .i_byte_valid   (byte_valid),
       .o_byte_ready   (byte_ready),
       .i_byte_data    (byte_data),

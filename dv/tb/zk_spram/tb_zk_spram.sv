@@ -12,7 +12,7 @@ module tb_zk_spram;
   logic [$clog2(D)-1:0] NAME``_addr; \
   logic [W-1:0] NAME``_wdata, NAME``_rdata; \
   zk_spram #(.DEPTH(D), .WIDTH(W)) u_``NAME ( \
-    .i_clk(clk), .i_ce(NAME``_ce), .i_we(NAME``_we), .i_addr(NAME``_addr), \
+    .i_clk(clk), .i_test_mode(1'b0), .i_ce(NAME``_ce), .i_we(NAME``_we), .i_addr(NAME``_addr), \
     .i_wdata(NAME``_wdata), .o_rdata(NAME``_rdata), .i_sleep(NAME``_sleep));
 
   `ZK_SPRAM_CHECKER(deep, 5000, 20)

@@ -51,6 +51,7 @@ module tb_zk_sync;
       .i_clk              (clk),
       .i_rst_n            (rst_n),
       .i_dp_rst_n         (dp_rst_n),
+      .i_test_mode        (1'b0),
       .i_bb_valid         (bb_valid),
       .i_bb_i             (bb_i),
       .i_bb_q             (bb_q),

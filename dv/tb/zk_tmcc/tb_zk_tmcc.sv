@@ -48,6 +48,7 @@ module tb_zk_tmcc;
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_dp_rst_n        (dp_rst_n),
+      .i_test_mode       (1'b0),
       .i_gi_lock         (gi_lock),
       .i_tm_valid        (tm_valid),
       .o_tm_ready        (tm_ready),

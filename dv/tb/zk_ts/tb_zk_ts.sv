@@ -43,6 +43,7 @@ module tb_zk_ts;
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_dp_rst_n      (dp_rst_n),
+      .i_test_mode     (1'b0),
       .i_pkt_valid     (pkt_valid),
       .o_pkt_ready     (pkt_ready),
       .i_pkt_data      (pkt_data),

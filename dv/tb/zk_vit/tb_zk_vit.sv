@@ -36,6 +36,7 @@ module tb_zk_vit;
       .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_dp_rst_n  (dp_rst_n),
+      .i_test_mode (1'b0),
       .i_llr_valid (llr_valid),
       .o_llr_ready (llr_ready),
       .i_llr_data  (llr_data),
