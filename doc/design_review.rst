@@ -342,3 +342,16 @@ not exist yet says so, and the test is in the test plan
        gate (doc/interface.rst).
      - ``zk_cg`` ``test_enable``, and ``zk_demod`` ``main_qpsk12_test_mode``,
        which counts every gate open on every clock and compares frame 1 whole.
+   * - DR-36 gate hold margins
+     - zk_pilot, zk_tmcc and zk_rs kept their gates open 512 to 1,024 clocks
+       after the last activity as a margin, and per-layer registers of
+       zk_demap and zk_rs were clocked whenever their unit worked on any
+       layer. A GI lock lost after zk_pilot or zk_tmcc had been idle for
+       longer than the margin took effect only at their next activity (found
+       by reading the RTL, not by a test).
+     - medium
+     - Each margin is replaced by the unit's own pending work, the GI lock
+       and frame tracking count until applied, and the zk_demap front state
+       and zk_rs deinterleaver state have a gate per layer (doc/power.rst).
+     - The unit benches of zk_pilot, zk_tmcc, zk_rs and zk_demap, ``make
+       power-flops`` and ``zk_demod`` ``power_partial``.

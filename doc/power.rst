@@ -32,8 +32,8 @@ which only the unit benches and the zk_demod tests exercise.
 is low, in every clock with ``i_activity`` set, and in the first clock after
 each edge of the group's datapath reset, so that the synchronous resets take
 effect and a group held in reset then stops. ``HOLD`` (default 0) keeps the
-gate open that many clocks after the last activity, for groups whose activity
-term does not yet cover every register.
+gate open that many clocks after the last activity. Only the zk_ts queue uses
+it.
 
 ======================  ====  ======================================================
 port                    dir   meaning
@@ -85,11 +85,15 @@ zk_fft symbol readout       299     0      a start, the readout
 zk_fft job readout          299     0      a start, the readout
 zk_fft control              218     0      a full collect buffer, an overrun, an engine start or done, a
                                            job allocation, load or start, a readout done
-zk_pilot                    7,696   512    an input carrier, busy, a phase other than idle, a held first
-                                           carrier, any output valid or report, an edge of
-                                           ``i_frame_valid``, a frame load or force, a table request
-zk_tmcc                     1,667   512    a TMCC or AC item, a commit, a parsed symbol, a frame
-                                           boundary, a table request
+zk_pilot                    7,696   0      an input carrier, busy, a phase other than idle, a held first
+                                           carrier, the input and output pipelines, any output valid or
+                                           report, an edge of ``i_frame_valid`` or ``i_gi_lock``, a frame
+                                           load or force, a table request
+zk_tmcc                     1,672   0      a TMCC or AC item, a commit, the input pacing, the detection
+                                           and frame pipelines, the frame pulses, a search due to a lost
+                                           GI lock, the parsing, a switch and its events, a commit waiting
+                                           without frame timing, readings due to be cleared, a table
+                                           request
 zk_chest                    10,346  0      an input carrier, the step and equalizer tokens, the output
                                            FIFO, the profile, the MER pipeline, a cell, job or path output
 zk_fdi                      1,661   0      an input cell, the input register, a full half, the readout,
@@ -97,14 +101,21 @@ zk_fdi                      1,661   0      an input cell, the input register, a 
 zk_tdi                      1,969   0      an input cell, the input register, the issue gap, the
                                            pipeline, a bank access, a configuration load or restart, an
                                            output cell, a layer restart, the table clear, a table request
-zk_demap                    1,852   0      an input cell, the input register, stage 1, the
+zk_demap                    1,720   0      an input cell, the input register, stage 1, the
                                            previous-symbol read, the soft pipeline, the line, the
                                            serializer, an output step, a layer restart, a table request
+zk_demap front, per layer   47      0      a cell of the layer in the input register, a restart of the
+                                           layer
 zk_vit                      1,542   0      an input step, a restart, a launch, the decode, the
                                            traceback, the output buffer
 zk_vit ring, per layer      65      0      a write, read, launch, consume or restart of the layer
-zk_rs                       3,043   1,024  an input byte, an output byte, a layer restart, a table
-                                           request
+zk_rs                       2,674   0      an input byte, the deinterleaver registers and a restart in
+                                           progress, the descrambler output, a finished syndrome, the
+                                           Berlekamp-Massey step, a packet sent, ready or waiting for its
+                                           verdict, the read pipeline and output FIFO, a decoder event, a
+                                           switch, a table request
+zk_rs deinterleaver, per    126     0      a byte of the layer in the input register, a restart of the
+layer                                      layer
 zk_ts timer                 94      0      a recovered sample, a frame start, a slot taken
 zk_ts queue                 3,099   1      a packet start, a word to write, a read, a purge, a pending
                                            base, a packet kept through a datapath reset
@@ -120,16 +131,18 @@ zk_regs AC capture          332     0      an AC item, a release or clear, the c
 
 The zk_ts queue holds one clock because a datapath reset rewrites its lists
 around the packet still being sent, and that packet can be released in the
-clock before. The holds of zk_pilot, zk_tmcc and zk_rs are margins, not
-pipeline depths. Their activity terms are the signals that each unit's top
-level shows and are not shown to cover every internal state (for zk_rs the
-Berlekamp-Massey, Chien and Forney steps and the packet buffer).
+clock before. Every other gate follows its unit's pending work. A level that
+a unit follows without other work (the GI lock in zk_pilot and zk_tmcc,
+frame tracking in zk_tmcc) counts as activity until the clock that applies
+it has passed.
 
-Per-layer registers of zk_demap (the serializer phase and the front state),
-zk_vit (other than the rings) and zk_rs (the deinterleaver lock and pointer
-state) sit inside their unit gate, so they are clocked whenever the unit
-works on any layer. The layer arrays (zk_demap lines, zk_rs packet rings and
-zk_vit rings) are clocked only by their own layer.
+The front state of zk_demap and the lock, frame and pointer state of the
+zk_rs deinterleaver have a gate per layer. The zk_rs layer gates sit under
+the unit gate. The zk_demap serializer phase and held bit (7 flops per layer) and the
+per-layer registers of zk_vit other than the rings stay in their unit gate,
+so they are clocked whenever the unit works on any layer. The layer arrays
+(zk_demap lines, zk_rs packet rings and zk_vit rings) are clocked only by
+their own layer.
 
 The interrupt, lock-edge and DP_RESET registers of zk_regs, the reset-edge
 and hold flops of the gates and the top-level control run on ``i_clk`` and
@@ -157,8 +170,8 @@ any difference.
 =========  ======  ============  =====
 build      flops   on ``i_clk``  gates
 =========  ======  ============  =====
-large      55,710  241           57
-small      40,031  221           47
+large      55,888  217           63
+small      40,147  193           49
 =========  ======  ============  =====
 
 Measurement

@@ -247,17 +247,31 @@ module zk_demap
   assign s1_move = s1_valid_r && !hold_r && soft_ready;
   assign in_done = in_valid_r && (!keep || !s1_valid_r || s1_move);
 
+  // each layer's front state runs only on a cell or restart of its own
   for (genvar layer = 0; layer < DEMAP_LAYERS; layer++) begin : g_front
-    always_ff @(posedge clk) begin
+    logic front_clk;
+    zk_demap_front_t layer_front_r;
+
+    zk_idle_cg u_front_gate (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_dp_rst_n (dp_rst_n),
+        .i_test_mode(i_test_mode),
+        .i_activity (i_layer_restart[layer] || (in_valid_r && layer_ok && int'(layer_index) == layer)),
+        .o_clk      (front_clk)
+    );
+
+    always_ff @(posedge front_clk) begin
       if (!dp_rst_n) begin
-        front_r[layer] <= FRONT_IDLE;
+        layer_front_r <= FRONT_IDLE;
       end else if (i_layer_restart[layer]) begin
-        front_r[layer].running <= 1'b0;
+        layer_front_r.running <= 1'b0;
       end else if (in_done && layer_ok && int'(layer_index) == layer && action != ACT_DROP) begin
-        front_r[layer] <= front_nxt;
+        layer_front_r <= front_nxt;
       end
     end
 
+    assign front_r[layer] = layer_front_r;
     assign o_running[layer] = front_r[layer].running;
   end
 

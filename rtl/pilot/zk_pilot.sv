@@ -193,30 +193,29 @@ module zk_pilot
   logic [1:0] out_code_coh;
   logic [1:0] out_code_dif;
 
-  // unit clock, held past the last phase of a symbol; frame timing is a level,
-  // so its edges count as activity
-  localparam int IDLE_HOLD = 512;
-
+  // Unit clock. Frame timing and the GI lock are levels that the decisions and the
+  // history follow, so their edges count as activity.
   logic clk;
   logic activity;
   logic frame_valid_r;
+  logic gi_lock_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       frame_valid_r <= 1'b0;
+      gi_lock_r <= 1'b0;
     end else begin
       frame_valid_r <= i_frame_valid;
+      gi_lock_r <= i_gi_lock;
     end
   end
 
-  assign activity = i_fd_valid || o_busy || (state_r != P_IDLE) || pend_valid_r
-      || o_fd_valid || o_tm_valid || o_offset_valid || o_cfo_valid || o_sfo_valid
-      || (i_frame_valid != frame_valid_r) || i_frame_load || i_frame_force || i_tbus_req.valid
-      || o_tbus_rsp.ack;
+  assign activity = i_fd_valid || o_busy || (state_r != P_IDLE) || pend_valid_r || in_busy
+      || !out_idle || o_fd_valid || o_tm_valid || o_offset_valid || o_cfo_valid || o_sfo_valid
+      || (i_frame_valid != frame_valid_r) || (i_gi_lock != gi_lock_r) || i_frame_load
+      || i_frame_force || i_tbus_req.valid || o_tbus_rsp.ack;
 
-  zk_idle_cg #(
-      .HOLD(IDLE_HOLD)
-  ) u_gate (
+  zk_idle_cg u_gate (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(rst_n),

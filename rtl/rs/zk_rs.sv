@@ -33,19 +33,15 @@ module zk_rs
   logic dp_rst_n;
   assign dp_rst_n = i_rst_n && i_dp_rst_n;
 
-  // unit clock, held four times the longest packet latency past the last activity
-  localparam int IDLE_HOLD = 1024;
-
+  // unit clock, while a byte, codeword or packet is in flight
   logic clk;
   logic activity;
   logic pkt_valid;
+  logic deint_busy;
+  logic bm_busy;
+  logic pktbuf_busy;
 
-  assign activity = i_byte_valid || pkt_valid || (|i_restart) || (|i_switch) || i_tbus_req.valid
-      || o_tbus_rsp.ack;
-
-  zk_idle_cg #(
-      .HOLD(IDLE_HOLD)
-  ) u_gate (
+  zk_idle_cg u_gate (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(dp_rst_n),
@@ -91,6 +87,10 @@ module zk_rs
   logic forney_step;
   gf_t forney_error;
 
+  assign activity = i_byte_valid || pkt_valid || (|i_restart) || (|i_switch) || i_tbus_req.valid
+      || o_tbus_rsp.ack || deint_busy || clear_valid || (slot_busy != '0) || bm_busy
+      || pktbuf_busy || (o_corrected != '0) || (o_uncorrectable != '0);
+
   zk_rs_deint #(
       .LAYERS(LAYERS)
   ) u_deint (
@@ -110,7 +110,8 @@ module zk_rs
       .o_byte      (deint_byte),
       .o_abandon   (abandon),
       .o_active    (active),
-      .o_locked    (o_locked)
+      .o_locked    (o_locked),
+      .o_busy      (deint_busy)
   );
 
   assign o_byte_ready = byte_ready && dp_rst_n;
@@ -160,7 +161,8 @@ module zk_rs
       .o_omega    (bm_omega),
       .o_fits     (bm_fits),
       .o_errors   (bm_errors),
-      .o_meta     (bm_meta)
+      .o_meta     (bm_meta),
+      .o_busy     (bm_busy)
   );
 
   zk_rs_chien #(
@@ -220,7 +222,8 @@ module zk_rs
       .o_pkt_valid          (pkt_valid),
       .i_pkt_ready          (i_pkt_ready && dp_rst_n),
       .o_pkt_data           (o_pkt_data),
-      .o_pkt_tag            (o_pkt_tag)
+      .o_pkt_tag            (o_pkt_tag),
+      .o_busy               (pktbuf_busy)
   );
 
   assign o_pkt_valid = pkt_valid && dp_rst_n;

@@ -19,7 +19,8 @@ module zk_rs_bm
     output evaluator_t               o_omega,
     output logic                     o_fits,
     output logic       [        3:0] o_errors,
-    output cw_meta_t                 o_meta
+    output cw_meta_t                 o_meta,
+    output logic                     o_busy
 );
 
   localparam int CELLS = 3 * RS_T + 1;
@@ -154,6 +155,7 @@ module zk_rs_bm
 
   // lambda sits in cells t..2t and omega in cells 0..t-1, the locator length is (2t - k) / 2
   assign o_valid = finish;
+  assign o_busy  = busy_r;
   assign o_layer = layer_r;
   assign o_meta  = meta_r;
   always_comb begin

@@ -25,7 +25,8 @@ module zk_rs_deint
     // restart reaching the end of the byte pipeline
     output logic     [LAYERS-1:0] o_abandon,
     output logic     [LAYERS-1:0] o_active,
-    output logic     [LAYERS-1:0] o_locked
+    output logic     [LAYERS-1:0] o_locked,
+    output logic                  o_busy
 );
 
   localparam int MISS_W = $clog2(LOCK_OUT + 1);
@@ -337,63 +338,107 @@ module zk_rs_deint
   for (genvar layer_index = 0; layer_index < LAYERS; layer_index++) begin : g_layer
     logic step;
     logic restart;
+    logic layer_clk;
+    lock_state_e layer_lock_r;
+    logic [POS_W-1:0] layer_pos_r;
+    logic [BRANCH_W-1:0] layer_branch_r;
+    logic [GOOD_W-1:0] layer_good_r;
+    logic [MISS_W-1:0] layer_miss_r;
+    logic [FILL_W-1:0] layer_fill_r;
+    zk_epoch_t layer_epoch_r;
+    zk_frame_t layer_frame_r;
+    logic layer_running_r;
+    logic layer_noted_r;
+    zk_skip_t layer_index_r;
+    logic layer_cw_run_r;
+    logic layer_cw_advance_r;
+    logic layer_cw_seed_r;
+    logic layer_cw_frame_first_r;
+    branch_ptrs_t layer_ptr_r;
     assign step = consume && layer_ok && !restart_r[layer_index] && (layer == LAYER_W'(unsigned'(layer_index)));
     assign restart = restart_r[layer_index];
 
-    always_ff @(posedge i_clk) begin
+    // each layer's lock, frame and pointer state runs only on a byte or restart of its own
+    zk_idle_cg u_layer_gate (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_dp_rst_n (i_rst_n),
+        .i_test_mode(i_test_mode),
+        .i_activity (restart || (in_valid_r && layer_ok && (layer == LAYER_W'(unsigned'(layer_index))))),
+        .o_clk      (layer_clk)
+    );
+
+    always_ff @(posedge layer_clk) begin
       if (!i_rst_n) begin
-        lock_r[layer_index]           <= LOCK_HUNT;
-        pos_r[layer_index]            <= '0;
-        branch_r[layer_index]         <= '0;
-        good_r[layer_index]           <= '0;
-        miss_r[layer_index]           <= '0;
-        fill_r[layer_index]           <= '0;
-        epoch_r[layer_index]          <= '0;
-        frame_r[layer_index]          <= '0;
-        running_r[layer_index]        <= 1'b0;
-        noted_r[layer_index]          <= 1'b0;
-        index_r[layer_index]          <= '0;
-        cw_run_r[layer_index]         <= 1'b0;
-        cw_advance_r[layer_index]     <= 1'b0;
-        cw_seed_r[layer_index]        <= 1'b0;
-        cw_frame_first_r[layer_index] <= 1'b0;
+        layer_lock_r           <= LOCK_HUNT;
+        layer_pos_r            <= '0;
+        layer_branch_r         <= '0;
+        layer_good_r           <= '0;
+        layer_miss_r           <= '0;
+        layer_fill_r           <= '0;
+        layer_epoch_r          <= '0;
+        layer_frame_r          <= '0;
+        layer_running_r        <= 1'b0;
+        layer_noted_r          <= 1'b0;
+        layer_index_r          <= '0;
+        layer_cw_run_r         <= 1'b0;
+        layer_cw_advance_r     <= 1'b0;
+        layer_cw_seed_r        <= 1'b0;
+        layer_cw_frame_first_r <= 1'b0;
       end else if (restart) begin
-        lock_r[layer_index]           <= LOCK_HUNT;
-        running_r[layer_index]        <= 1'b0;
-        noted_r[layer_index]          <= 1'b0;
-        cw_run_r[layer_index]         <= 1'b0;
-        cw_advance_r[layer_index]     <= 1'b0;
-        cw_seed_r[layer_index]        <= 1'b0;
-        cw_frame_first_r[layer_index] <= 1'b0;
+        layer_lock_r           <= LOCK_HUNT;
+        layer_running_r        <= 1'b0;
+        layer_noted_r          <= 1'b0;
+        layer_cw_run_r         <= 1'b0;
+        layer_cw_advance_r     <= 1'b0;
+        layer_cw_seed_r        <= 1'b0;
+        layer_cw_frame_first_r <= 1'b0;
       end else if (step) begin
-        lock_r[layer_index]           <= lock_nxt;
-        good_r[layer_index]           <= good_nxt;
-        miss_r[layer_index]           <= miss_nxt;
-        fill_r[layer_index]           <= fill_nxt;
-        epoch_r[layer_index]          <= epoch_nxt;
-        frame_r[layer_index]          <= frame_nxt;
-        running_r[layer_index]        <= running_nxt;
-        noted_r[layer_index]          <= noted_nxt;
-        index_r[layer_index]          <= index_nxt;
-        cw_run_r[layer_index]         <= cw_run_nxt;
-        cw_advance_r[layer_index]     <= cw_advance_nxt;
-        cw_seed_r[layer_index]        <= cw_seed_nxt;
-        cw_frame_first_r[layer_index] <= cw_frame_first_nxt;
+        layer_lock_r           <= lock_nxt;
+        layer_good_r           <= good_nxt;
+        layer_miss_r           <= miss_nxt;
+        layer_fill_r           <= fill_nxt;
+        layer_epoch_r          <= epoch_nxt;
+        layer_frame_r          <= frame_nxt;
+        layer_running_r        <= running_nxt;
+        layer_noted_r          <= noted_nxt;
+        layer_index_r          <= index_nxt;
+        layer_cw_run_r         <= cw_run_nxt;
+        layer_cw_advance_r     <= cw_advance_nxt;
+        layer_cw_seed_r        <= cw_seed_nxt;
+        layer_cw_frame_first_r <= cw_frame_first_nxt;
         if (enters) begin
-          pos_r[layer_index]    <= pos_nxt;
-          branch_r[layer_index] <= branch_nxt;
+          layer_pos_r    <= pos_nxt;
+          layer_branch_r <= branch_nxt;
         end
       end
     end
 
+    assign lock_r[layer_index] = layer_lock_r;
+    assign pos_r[layer_index] = layer_pos_r;
+    assign branch_r[layer_index] = layer_branch_r;
+    assign good_r[layer_index] = layer_good_r;
+    assign miss_r[layer_index] = layer_miss_r;
+    assign fill_r[layer_index] = layer_fill_r;
+    assign epoch_r[layer_index] = layer_epoch_r;
+    assign frame_r[layer_index] = layer_frame_r;
+    assign running_r[layer_index] = layer_running_r;
+    assign noted_r[layer_index] = layer_noted_r;
+    assign index_r[layer_index] = layer_index_r;
+    assign cw_run_r[layer_index] = layer_cw_run_r;
+    assign cw_advance_r[layer_index] = layer_cw_advance_r;
+    assign cw_seed_r[layer_index] = layer_cw_seed_r;
+    assign cw_frame_first_r[layer_index] = layer_cw_frame_first_r;
+    assign ptr_r[layer_index] = layer_ptr_r;
+
     // branch pointers
     for (genvar branch = 0; branch < BRANCHES - 1; branch++) begin : g_branch
-      always_ff @(posedge i_clk) begin
+      always_ff @(posedge layer_clk) begin
         if (!i_rst_n) begin
-          ptr_r[layer_index][branch] <= '0;
+          layer_ptr_r[branch] <= '0;
         end else if (issue && (layer == LAYER_W'(unsigned'(layer_index))) && !bypass &&
                      (branch_now == BRANCH_W'(unsigned'(branch)))) begin
-          ptr_r[layer_index][branch] <= (ptr_now == DEINT_PTR_W'(branch_length(branch) - 1)) ? '0 :
+          layer_ptr_r[branch] <= (ptr_now == DEINT_PTR_W'(branch_length(branch) - 1)) ? '0 :
               ptr_now + DEINT_PTR_W'(unsigned'(1));
         end
       end
@@ -492,6 +537,7 @@ module zk_rs_deint
 
   assign o_valid = b_valid_r;
   assign o_byte  = b_byte_r;
+  assign o_busy  = in_valid_r || a_valid_r || b_valid_r || restart_pending;
 
 `ifndef SYNTHESIS
   // zk_vit withdraws a byte of a layer that restarts

@@ -37,7 +37,9 @@ module zk_rs_pktbuf
     output logic                      o_pkt_valid,
     input  logic                      i_pkt_ready,
     output logic        [        7:0] o_pkt_data,
-    output zk_pkt_tag_t               o_pkt_tag
+    output zk_pkt_tag_t               o_pkt_tag,
+    // a packet being sent or waiting, or a codeword waiting for its verdict
+    output logic                      o_busy
 );
 
   localparam int FIFO_DEPTH = 8;
@@ -346,6 +348,9 @@ module zk_rs_pktbuf
   assign o_pkt_valid = fifo_count_r != '0;
   assign o_pkt_data  = fifo_r[fifo_head_r].data;
   assign o_pkt_tag   = fifo_r[fifo_head_r].tag;
+
+  assign o_busy = active_r || (ready_r != '0) || (pending_r != '0) || (slot_valid_r != '0)
+      || (fifo_count_r != '0);
 
 `ifndef SYNTHESIS
   a_fifo_bound :

@@ -50,18 +50,17 @@ module zk_tmcc
   logic            boundary;
   zk_tmcc_erased_t erased;
 
-  // unit clock, held past the parsing of a symbol's bits and a commit
-  localparam int IDLE_HOLD = 512;
-
+  // unit clock
   logic clk;
   logic activity;
+  logic detect_busy;
+  logic frame_busy;
+  logic params_busy;
 
-  assign activity = i_tm_valid || i_commit || symbol_valid || parse
-      || boundary || i_tbus_req.valid || o_tbus_rsp.ack;
+  assign activity = i_tm_valid || i_commit || detect_busy || frame_busy || params_busy
+      || i_tbus_req.valid || o_tbus_rsp.ack;
 
-  zk_idle_cg #(
-      .HOLD(IDLE_HOLD)
-  ) u_gate (
+  zk_idle_cg u_gate (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(i_dp_rst_n),
@@ -83,7 +82,8 @@ module zk_tmcc
       .o_ac_valid    (o_ac_valid),
       .o_ac_symbol   (o_ac_symbol),
       .o_ac_count    (o_ac_count),
-      .o_ac_bits     (o_ac_bits)
+      .o_ac_bits     (o_ac_bits),
+      .o_busy        (detect_busy)
   );
 
   zk_tmcc_frame u_frame (
@@ -108,7 +108,8 @@ module zk_tmcc
       .o_boundary      (boundary),
       .o_bits          (o_tmcc_frame),
       .o_erased        (erased),
-      .o_raw_valid     (o_tmcc_frame_valid)
+      .o_raw_valid     (o_tmcc_frame_valid),
+      .o_busy          (frame_busy)
   );
 
   assign o_frame_valid = frame_valid;
@@ -136,7 +137,8 @@ module zk_tmcc
       .o_cfg_tmcc_code (o_cfg_tmcc_code),
       .o_info          (o_info),
       .i_tbus_req      (i_tbus_req),
-      .o_tbus_rsp      (o_tbus_rsp)
+      .o_tbus_rsp      (o_tbus_rsp),
+      .o_busy          (params_busy)
   );
 
 `ifndef SYNTHESIS

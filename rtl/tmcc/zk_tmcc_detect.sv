@@ -20,7 +20,8 @@ module zk_tmcc_detect
     output logic                             o_ac_valid,
     output zk_symbol_t                       o_ac_symbol,
     output logic            [AC_COUNT_W-1:0] o_ac_count,
-    output logic            [   AC_BITS-1:0] o_ac_bits
+    output logic            [   AC_BITS-1:0] o_ac_bits,
+    output logic                             o_busy
 );
 
   localparam int POSITION_W = ITEM_ADDR_W + 1;
@@ -371,6 +372,10 @@ module zk_tmcc_detect
   assign o_ac_valid = ac_valid_r;
   assign o_ac_symbol = ac_symbol_r;
   assign o_ac_count = ac_total_r;
+
+  // ready is low in reset, which is no work
+  assign o_busy = rst_n && ((hold_r != '0) || !ready_r || s1_valid_r || s2_valid_r || s3_valid_r
+      || s4_valid_r || s5_valid_r || symbol_valid_r || ac_valid_r);
 
 `ifndef SYNTHESIS
   // stage 1 and stage 2 never both use the RAM

@@ -28,7 +28,8 @@ module zk_tmcc_frame
     output logic                            o_boundary,
     output logic            [TMCC_BITS-1:0] o_bits,
     output zk_tmcc_erased_t                 o_erased,
-    output logic                            o_raw_valid
+    output logic                            o_raw_valid,
+    output logic                            o_busy
 );
 
   localparam zk_symbol_t INDEX_SYNC = zk_symbol_t'(SYNC_INDEX);
@@ -356,6 +357,10 @@ module zk_tmcc_frame
   assign o_parse = parse_r;
   assign o_boundary = boundary_r;
   assign o_raw_valid = raw_r;
+
+  // a lost GI lock resets the search with no symbol coming, so it counts as work
+  assign o_busy = a_valid_r || b_valid_r || d_valid_r || load_r || force_r || parse_r
+      || boundary_r || raw_r || (!i_gi_lock && !forced_r && (state_r != SEARCH || failures_r != '0));
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!rst_n) index_r <= INDEX_LAST || forced_r);

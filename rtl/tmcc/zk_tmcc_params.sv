@@ -29,7 +29,8 @@ module zk_tmcc_params
     output logic                             o_cfg_tmcc_code,
     output zk_tmcc_info_t                    o_info,
     input  zk_tbus_req_t                     i_tbus_req,
-    output zk_tbus_rsp_t                     o_tbus_rsp
+    output zk_tbus_rsp_t                     o_tbus_rsp,
+    output logic                             o_busy
 );
 
   localparam logic [4:0] STEP_LAST = 5'(PARSE_STEPS - 1);
@@ -544,6 +545,23 @@ module zk_tmcc_params
     o_info.alarm = alarm_r;
     o_info.system = system_r;
   end
+
+  // The readings return to their reset values in the first clock without frame tracking.
+  // The flag marks that clock as taken, so the unit gate can close while tracking stays off.
+  logic untracked_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      untracked_r <= 1'b1;
+    end else begin
+      untracked_r <= !i_frame_tracked;
+    end
+  end
+
+  assign o_busy = parse_busy_r || data_valid_r || build_r || decide_r || switched_r
+      || switch_event_r || mismatch_event_r || code_event_r || (restart_r != '0)
+      || (layer_switch_r != '0) || (commit_pending_r && !i_frame_valid)
+      || (!i_frame_tracked && !untracked_r);
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!rst_n) switched_r |=> !switched_r);
