@@ -36,7 +36,7 @@ TESTS = {
     "dp_reset_ts_stall_decoded": ("mode1_qpsk12_awgn", 180, 460),
     "main_qpsk12_first": ("mode1_qpsk12_awgn", 180, 250),
     "main_qpsk12": ("mode1_qpsk12_awgn", 180, 460),
-    "main_qpsk12_test_mode": ("mode1_qpsk12_awgn", 180, 460),
+    "main_qpsk12_first_test_mode": ("mode1_qpsk12_awgn", 180, 250),
     "main_qpsk23_offsets": ("mode1_qpsk23_offsets", 180, 460),
     "small_apb_regs": None,
     "small_rst_traffic": ("mode1_qpsk12_awgn", 180, 110),
@@ -44,7 +44,7 @@ TESTS = {
 }
 
 # the multiplex frame that a chain test compares, 1 unless listed
-CHECK_FRAME = {"main_qpsk12_first": 0}
+CHECK_FRAME = {"main_qpsk12_first": 0, "main_qpsk12_first_test_mode": 0}
 
 import gen_topa  # noqa: E402
 
