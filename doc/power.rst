@@ -205,10 +205,10 @@ Results
 -------
 
 The 64QAM and partial-reception rows come from ``make test-long
-BENCH=zk_demod:power_partial``, run to its end on this tree before the zk_vit
-ring gates took the handover of an ended stream into their activity. The QPSK
-1/2 rows come from ``power_partial_qpsk12``, run on the clock-gated RTL before
-the mixed-group scale and the planned-switch changes were merged.
+BENCH=zk_demod:power_partial``, run to its end (25,684,377 clocks) on the RTL
+with the pending-work gates of DR-36. The QPSK 1/2 rows come from
+``power_partial_qpsk12``, run on the clock-gated RTL before the mixed-group
+scale, the planned-switch changes and DR-36, and have not been measured again.
 
 =======================================================  =============
 measurement                                              value
@@ -216,10 +216,10 @@ measurement                                              value
 idle after ``i_rst_n`` with DP_RESET set                 no gate enabled
 idle under DP_RESET, input stopped                       no gate enabled
 idle after DP_RESET, input stopped                       no gate enabled
-full decoding, 64QAM 7/8, flop-cycles per symbol         531,322,214
+full decoding, 64QAM 7/8, flop-cycles per symbol         498,284,068
 full decoding, QPSK 1/2, flop-cycles per symbol          251,303,900
-partial reception, flop-cycles per symbol                92,448,370
-partial over 64QAM 7/8 full decoding (target 35 %)       17.4 %
+partial reception, flop-cycles per symbol                85,001,828
+partial over 64QAM 7/8 full decoding (target 35 %)       17.1 %
 partial over QPSK 1/2 full decoding                      36.6 %
 zk_tdi accesses per symbol, I = 4, 64QAM full decoding   6,188
 zk_tdi accesses per symbol, I = 4, partial reception     476
@@ -228,12 +228,12 @@ zk_tdi accesses, partial over full (target 10 %)         7.7 %
 
 ``power_partial_qpsk12`` fails its own 35 % check (36.6 %), because 13-segment
 QPSK 1/2 enables less than half the flop-cycles of 64QAM 7/8. In partial
-reception an average clock enables 1,249 flops. The sample-rate groups run
+reception an average clock enables 1,153 flops. The sample-rate groups run
 only for the clocks a sample takes (the NCO 7 of 32 clocks, the correlator
 control 13 of 32, each correlator step and the zk_ts timer 1 of 32), and the
 largest shares there are the zk_sync track group (558 flops, 34.4 % of
 clocks), the Farrow pipeline (688, 21.9 %), the zk_fft engine (1,143, 14.1 %),
-zk_pilot (7,696, 1.4 %) and zk_chest (10,346, 1.1 %). In 64QAM 7/8 decoding
-an average clock enables 7,115 flops, most of them in zk_chest (11.1 % of
-clocks), zk_vit (83.1 %), zk_tdi (46.7 %), zk_fdi (48.5 %), zk_demap (46.8 %)
-and zk_rs (12.7 %).
+zk_chest (10,346, 1.1 %) and zk_pilot (7,696, 0.7 %). In 64QAM 7/8 decoding
+an average clock enables 6,758 flops, most of them in zk_chest (11.1 % of
+clocks), zk_vit (83.1 %), zk_tdi (46.1 %), zk_fdi (47.9 %) and zk_demap
+(48.0 %). zk_pilot and zk_rs are enabled in 4.1 % and 3.8 % of clocks.
