@@ -333,7 +333,10 @@ not exist yet says so, and the test is in the test plan
        drops a byte of the layer still in its input register when the restart
        is applied (doc/vit.rst, doc/rs.rst).
      - ``zk_vit`` ``restart_sync`` and ``zk_rs`` ``restart_held``, both failing
-       on the RTL before the fix.
+       on the RTL before the fix. At the top, ``lock_loss`` restarts every
+       layer and compares the TS exactly afterwards, from the first packet
+       decoded, so it would not notice a lost first frame. It was not run on
+       this change.
    * - DR-35 clock-gate test mode
      - The test enable of every ``zk_cg`` was tied low, so a scan-inserted
        netlist could not clock the gated flops.
