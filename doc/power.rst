@@ -207,8 +207,8 @@ Results
 The 64QAM and partial-reception rows come from ``make test-long
 BENCH=zk_demod:power_partial``, run to its end (25,684,377 clocks) on the RTL
 with the pending-work gates of DR-36. The QPSK 1/2 rows come from
-``power_partial_qpsk12``, run on the clock-gated RTL before the mixed-group
-scale, the planned-switch changes and DR-36, and have not been measured again.
+``power_partial_qpsk12`` on the same RTL, which stopped at its own check after
+53,285,662 clocks.
 
 =======================================================  =============
 measurement                                              value
@@ -217,16 +217,16 @@ idle after ``i_rst_n`` with DP_RESET set                 no gate enabled
 idle under DP_RESET, input stopped                       no gate enabled
 idle after DP_RESET, input stopped                       no gate enabled
 full decoding, 64QAM 7/8, flop-cycles per symbol         498,284,068
-full decoding, QPSK 1/2, flop-cycles per symbol          251,303,900
+full decoding, QPSK 1/2, flop-cycles per symbol          239,672,545
 partial reception, flop-cycles per symbol                85,001,828
 partial over 64QAM 7/8 full decoding (target 35 %)       17.1 %
-partial over QPSK 1/2 full decoding                      36.6 %
+partial over QPSK 1/2 full decoding                      35.5 %
 zk_tdi accesses per symbol, I = 4, 64QAM full decoding   6,188
 zk_tdi accesses per symbol, I = 4, partial reception     476
 zk_tdi accesses, partial over full (target 10 %)         7.7 %
 =======================================================  =============
 
-``power_partial_qpsk12`` fails its own 35 % check (36.6 %), because 13-segment
+``power_partial_qpsk12`` fails its own 35 % check (35.5 %), because 13-segment
 QPSK 1/2 enables less than half the flop-cycles of 64QAM 7/8. In partial
 reception an average clock enables 1,153 flops. The sample-rate groups run
 only for the clocks a sample takes (the NCO 7 of 32 clocks, the correlator
