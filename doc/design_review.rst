@@ -328,6 +328,20 @@ not exist yet says so, and the test is in the test plan
      - low
      - The chapters and the waiver were corrected.
      - None
+   * - DR-32 stale byte at a restart
+     - A byte of the old stream that zk_vit held on its output at a layer
+       restart was taken by zk_rs as the first byte of the new stream. When it
+       was 0x47 (about one restart in 256) the lock began off the packet grid
+       and the layer's first frame was lost.
+     - medium
+     - A restart withdraws the byte zk_vit presents for the layer, and zk_rs
+       drops a byte of the layer still in its input register when the restart
+       is applied (doc/vit.rst, doc/rs.rst).
+     - ``zk_vit`` ``restart_sync`` and ``zk_rs`` ``restart_held``, both failing
+       on the RTL before the fix. At the top, ``lock_loss`` restarts every
+       layer and compares the TS exactly afterwards, from the first packet
+       decoded, so it would not notice a lost first frame. It was not run on
+       this change.
    * - DR-33 CSI reference over fades
      - The CSI reference was the mean pilot power of one recent clear symbol.
        In a flat fade of 10 dB over eight symbols the output symbols whose
@@ -353,6 +367,28 @@ not exist yet says so, and the test is in the test plan
        cells). The table was kept. zk_chest stays too large for layout here
        (doc/synthesis.rst).
      - ``make synth`` (doc/synthesis.rst)
+   * - DR-35 clock-gate test mode
+     - The test enable of every ``zk_cg`` was tied low, so a scan-inserted
+       netlist could not clock the gated flops.
+     - medium
+     - The top-level input ``i_test_mode`` drives the test enable of every
+       gate (doc/interface.rst).
+     - ``zk_cg`` ``test_enable``, and ``zk_demod``
+       ``main_qpsk12_first_test_mode``, which counts every gate open on every
+       clock and compares the same 151 packets as ``main_qpsk12_first``.
+   * - DR-36 gate hold margins
+     - zk_pilot, zk_tmcc and zk_rs kept their gates open 512 to 1,024 clocks
+       after the last activity as a margin, and per-layer registers of
+       zk_demap and zk_rs were clocked whenever their unit worked on any
+       layer. A GI lock lost after zk_pilot or zk_tmcc had been idle for
+       longer than the margin took effect only at their next activity (found
+       by reading the RTL, not by a test).
+     - medium
+     - Each margin is replaced by the unit's own pending work, the GI lock
+       and frame tracking count until applied, and the zk_demap front state
+       and zk_rs deinterleaver state have a gate per layer (doc/power.rst).
+     - The unit benches of zk_pilot, zk_tmcc, zk_rs and zk_demap, ``make
+       power-flops`` and ``zk_demod`` ``power_partial``.
    * - DR-37 pacing across a switch of receive choice
      - zk_ts starts each output frame from the frame-start carrier leaving
        zk_pilot, and a pruned symbol takes zk_fft 3,609 fewer clocks in mode

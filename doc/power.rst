@@ -15,7 +15,9 @@ Clock gates
 -----------
 
 ``zk_cg`` is the clock-gate wrapper. Its enable is latched while the clock is
-low and ANDed with the clock, and the test enable is tied low. In synthesis it
+low and ANDed with the clock. The test enable of every ``zk_cg`` is the
+top-level ``i_test_mode``, which opens every gate for scan test and is held low
+in operation. In synthesis it
 is the ASAP7 integrated clock gate ``ICGx1_ASAP7_75t_R``. In simulation it is
 the same latch and AND. The benches that count flop-cycles bind
 ``dv/power/zk_cg_count.sv`` into every ``zk_cg``, which counts the rising
@@ -30,8 +32,8 @@ which only the unit benches and the zk_demod tests exercise.
 is low, in every clock with ``i_activity`` set, and in the first clock after
 each edge of the group's datapath reset, so that the synchronous resets take
 effect and a group held in reset then stops. ``HOLD`` (default 0) keeps the
-gate open that many clocks after the last activity, for groups whose activity
-term does not yet cover every register.
+gate open that many clocks after the last activity. Only the zk_ts queue uses
+it.
 
 ======================  ====  ======================================================
 port                    dir   meaning
@@ -39,6 +41,7 @@ port                    dir   meaning
 ``i_clk``               in    clock
 ``i_rst_n``             in    reset of everything, synchronous, active low
 ``i_dp_rst_n``          in    datapath reset of the group, an edge opens the gate
+``i_test_mode``         in    opens the gate on every clock (scan test)
 ``i_activity``          in    the group has work in this clock
 ``o_clk``               out   gated clock of the group
 ======================  ====  ======================================================
@@ -82,11 +85,15 @@ zk_fft symbol readout       299     0      a start, the readout
 zk_fft job readout          299     0      a start, the readout
 zk_fft control              218     0      a full collect buffer, an overrun, an engine start or done, a
                                            job allocation, load or start, a readout done
-zk_pilot                    7,696   512    an input carrier, busy, a phase other than idle, a held first
-                                           carrier, any output valid or report, an edge of
-                                           ``i_frame_valid``, a frame load or force, a table request
-zk_tmcc                     1,667   512    a TMCC or AC item, a commit, a parsed symbol, a frame
-                                           boundary, a table request
+zk_pilot                    7,696   0      an input carrier, busy, a phase other than idle, a held first
+                                           carrier, the input and output pipelines, any output valid or
+                                           report, an edge of ``i_frame_valid`` or ``i_gi_lock``, a frame
+                                           load or force, a table request
+zk_tmcc                     1,672   0      a TMCC or AC item, a commit, the input pacing, the detection
+                                           and frame pipelines, the frame pulses, a search due to a lost
+                                           GI lock, the parsing, a switch and its events, a commit waiting
+                                           without frame timing, readings due to be cleared, a table
+                                           request
 zk_chest                    10,346  0      an input carrier, the step and equalizer tokens, the output
                                            FIFO, the profile, the MER pipeline, a cell, job or path output
 zk_fdi                      1,661   0      an input cell, the input register, a full half, the readout,
@@ -94,14 +101,21 @@ zk_fdi                      1,661   0      an input cell, the input register, a 
 zk_tdi                      1,969   0      an input cell, the input register, the issue gap, the
                                            pipeline, a bank access, a configuration load or restart, an
                                            output cell, a layer restart, the table clear, a table request
-zk_demap                    1,852   0      an input cell, the input register, stage 1, the
+zk_demap                    1,720   0      an input cell, the input register, stage 1, the
                                            previous-symbol read, the soft pipeline, the line, the
                                            serializer, an output step, a layer restart, a table request
+zk_demap front, per layer   47      0      a cell of the layer in the input register, a restart of the
+                                           layer
 zk_vit                      1,542   0      an input step, a restart, a launch, the decode, the
                                            traceback, the output buffer
 zk_vit ring, per layer      65      0      a write, read, launch, consume or restart of the layer
-zk_rs                       3,043   1,024  an input byte, an output byte, a layer restart, a table
-                                           request
+zk_rs                       2,674   0      an input byte, the deinterleaver registers and a restart in
+                                           progress, the descrambler output, a finished syndrome, the
+                                           Berlekamp-Massey step, a packet sent, ready or waiting for its
+                                           verdict, the read pipeline and output FIFO, a decoder event, a
+                                           switch, a table request
+zk_rs deinterleaver, per    126     0      a byte of the layer in the input register, a restart of the
+layer                                      layer
 zk_ts timer                 94      0      a recovered sample, a frame start, a slot taken
 zk_ts queue                 3,099   1      a packet start, a word to write, a read, a purge, a pending
                                            base, a packet kept through a datapath reset
@@ -117,16 +131,18 @@ zk_regs AC capture          332     0      an AC item, a release or clear, the c
 
 The zk_ts queue holds one clock because a datapath reset rewrites its lists
 around the packet still being sent, and that packet can be released in the
-clock before. The holds of zk_pilot, zk_tmcc and zk_rs are margins, not
-pipeline depths. Their activity terms are the signals that each unit's top
-level shows and are not shown to cover every internal state (for zk_rs the
-Berlekamp-Massey, Chien and Forney steps and the packet buffer).
+clock before. Every other gate follows its unit's pending work. A level that
+a unit follows without other work (the GI lock in zk_pilot and zk_tmcc,
+frame tracking in zk_tmcc) counts as activity until the clock that applies
+it has passed.
 
-Per-layer registers of zk_demap (the serializer phase and the front state),
-zk_vit (other than the rings) and zk_rs (the deinterleaver lock and pointer
-state) sit inside their unit gate, so they are clocked whenever the unit
-works on any layer. The layer arrays (zk_demap lines, zk_rs packet rings and
-zk_vit rings) are clocked only by their own layer.
+The front state of zk_demap and the lock, frame and pointer state of the
+zk_rs deinterleaver have a gate per layer. The zk_rs layer gates sit under
+the unit gate. The zk_demap serializer phase and held bit (7 flops per layer) and the
+per-layer registers of zk_vit other than the rings stay in their unit gate,
+so they are clocked whenever the unit works on any layer. The layer arrays
+(zk_demap lines, zk_rs packet rings and zk_vit rings) are clocked only by
+their own layer.
 
 The interrupt, lock-edge and DP_RESET registers of zk_regs, the reset-edge
 and hold flops of the gates and the top-level control run on ``i_clk`` and
@@ -154,8 +170,8 @@ any difference.
 =========  ======  ============  =====
 build      flops   on ``i_clk``  gates
 =========  ======  ============  =====
-large      55,710  241           57
-small      40,031  221           47
+large      55,888  217           63
+small      40,147  193           49
 =========  ======  ============  =====
 
 Measurement
@@ -179,7 +195,8 @@ flop-cycles and 10 % of the zk_tdi accesses of full decoding.
 ``power_partial_qpsk12`` is the same test with 13-segment QPSK 1/2 as full
 decoding.
 
-The same test checks the idle states. After ``i_rst_n`` with
+The count is taken on the gated clocks, so it needs ``i_test_mode`` low, and
+the test stops if it is set. The same test checks the idle states. After ``i_rst_n`` with
 ``CTRL.DP_RESET`` set, under DP_RESET with the input stopped and after
 DP_RESET is cleared with the input stopped, no ``zk_cg`` may produce a clock
 edge in 20,000 clocks, counted from 2,148 clocks after the state is entered.
@@ -188,10 +205,10 @@ Results
 -------
 
 The 64QAM and partial-reception rows come from ``make test-long
-BENCH=zk_demod:power_partial``, run to its end on this tree before the zk_vit
-ring gates took the handover of an ended stream into their activity. The QPSK
-1/2 rows come from ``power_partial_qpsk12``, run on the clock-gated RTL before
-the mixed-group scale and the planned-switch changes were merged.
+BENCH=zk_demod:power_partial``, run to its end (25,684,377 clocks) on the RTL
+with the pending-work gates of DR-36. The QPSK 1/2 rows come from
+``power_partial_qpsk12`` on the same RTL, which stopped at its own check after
+53,285,662 clocks.
 
 =======================================================  =============
 measurement                                              value
@@ -199,24 +216,24 @@ measurement                                              value
 idle after ``i_rst_n`` with DP_RESET set                 no gate enabled
 idle under DP_RESET, input stopped                       no gate enabled
 idle after DP_RESET, input stopped                       no gate enabled
-full decoding, 64QAM 7/8, flop-cycles per symbol         531,322,214
-full decoding, QPSK 1/2, flop-cycles per symbol          251,303,900
-partial reception, flop-cycles per symbol                92,448,370
-partial over 64QAM 7/8 full decoding (target 35 %)       17.4 %
-partial over QPSK 1/2 full decoding                      36.6 %
+full decoding, 64QAM 7/8, flop-cycles per symbol         498,284,068
+full decoding, QPSK 1/2, flop-cycles per symbol          239,672,545
+partial reception, flop-cycles per symbol                85,001,828
+partial over 64QAM 7/8 full decoding (target 35 %)       17.1 %
+partial over QPSK 1/2 full decoding                      35.5 %
 zk_tdi accesses per symbol, I = 4, 64QAM full decoding   6,188
 zk_tdi accesses per symbol, I = 4, partial reception     476
 zk_tdi accesses, partial over full (target 10 %)         7.7 %
 =======================================================  =============
 
-``power_partial_qpsk12`` fails its own 35 % check (36.6 %), because 13-segment
+``power_partial_qpsk12`` fails its own 35 % check (35.5 %), because 13-segment
 QPSK 1/2 enables less than half the flop-cycles of 64QAM 7/8. In partial
-reception an average clock enables 1,249 flops. The sample-rate groups run
+reception an average clock enables 1,153 flops. The sample-rate groups run
 only for the clocks a sample takes (the NCO 7 of 32 clocks, the correlator
 control 13 of 32, each correlator step and the zk_ts timer 1 of 32), and the
 largest shares there are the zk_sync track group (558 flops, 34.4 % of
 clocks), the Farrow pipeline (688, 21.9 %), the zk_fft engine (1,143, 14.1 %),
-zk_pilot (7,696, 1.4 %) and zk_chest (10,346, 1.1 %). In 64QAM 7/8 decoding
-an average clock enables 7,115 flops, most of them in zk_chest (11.1 % of
-clocks), zk_vit (83.1 %), zk_tdi (46.7 %), zk_fdi (48.5 %), zk_demap (46.8 %)
-and zk_rs (12.7 %).
+zk_chest (10,346, 1.1 %) and zk_pilot (7,696, 0.7 %). In 64QAM 7/8 decoding
+an average clock enables 6,758 flops, most of them in zk_chest (11.1 % of
+clocks), zk_vit (83.1 %), zk_tdi (46.1 %), zk_fdi (47.9 %) and zk_demap
+(48.0 %). zk_pilot and zk_rs are enabled in 4.1 % and 3.8 % of clocks.

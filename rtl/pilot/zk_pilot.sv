@@ -6,6 +6,7 @@ module zk_pilot
     input  logic                 i_clk,
     input  logic                 i_rst_n,
     input  logic                 i_dp_rst_n,
+    input  logic                 i_test_mode,
     input  logic                 i_gi_lock,
     input  zk_mode_e             i_mode,
     input  zk_param_set_t        i_param_sets  [2],
@@ -192,33 +193,33 @@ module zk_pilot
   logic [1:0] out_code_coh;
   logic [1:0] out_code_dif;
 
-  // unit clock, held past the last phase of a symbol; frame timing is a level,
-  // so its edges count as activity
-  localparam int IDLE_HOLD = 512;
-
+  // Unit clock. Frame timing and the GI lock are levels that the decisions and the
+  // history follow, so their edges count as activity.
   logic clk;
   logic activity;
   logic frame_valid_r;
+  logic gi_lock_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       frame_valid_r <= 1'b0;
+      gi_lock_r <= 1'b0;
     end else begin
       frame_valid_r <= i_frame_valid;
+      gi_lock_r <= i_gi_lock;
     end
   end
 
-  assign activity = i_fd_valid || o_busy || (state_r != P_IDLE) || pend_valid_r
-      || o_fd_valid || o_tm_valid || o_offset_valid || o_cfo_valid || o_sfo_valid
-      || (i_frame_valid != frame_valid_r) || i_frame_load || i_frame_force || i_tbus_req.valid
-      || o_tbus_rsp.ack;
+  assign activity = i_fd_valid || o_busy || (state_r != P_IDLE) || pend_valid_r || in_busy
+      || !out_idle || o_fd_valid || o_tm_valid || o_offset_valid || o_cfo_valid || o_sfo_valid
+      || (i_frame_valid != frame_valid_r) || (i_gi_lock != gi_lock_r) || i_frame_load
+      || i_frame_force || i_tbus_req.valid || o_tbus_rsp.ack;
 
-  zk_idle_cg #(
-      .HOLD(IDLE_HOLD)
-  ) u_gate (
+  zk_idle_cg u_gate (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(rst_n),
+      .i_test_mode(i_test_mode),
       .i_activity(activity),
       .o_clk     (clk)
   );
@@ -432,6 +433,7 @@ module zk_pilot
       .i_clk     (clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(i_dp_rst_n),
+      .i_test_mode(i_test_mode),
       .i_pos_rd  (pos_rd),
       .i_pos_addr(pos_rd_addr),
       .i_ref_rd  (ref_rd),
@@ -501,6 +503,7 @@ module zk_pilot
   zk_pilot_bank u_bank (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
+      .i_test_mode (i_test_mode),
       .i_bank      (bank_r),
       .i_prev_ok   (usable_r),
       .i_in_we     (in_bank_we),

@@ -7,6 +7,7 @@ module zk_rs_pktbuf
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
+    input  logic                      i_test_mode,
     // descrambled bytes
     input  logic                      i_valid,
     input  logic        [LAYER_W-1:0] i_layer,
@@ -36,7 +37,9 @@ module zk_rs_pktbuf
     output logic                      o_pkt_valid,
     input  logic                      i_pkt_ready,
     output logic        [        7:0] o_pkt_data,
-    output zk_pkt_tag_t               o_pkt_tag
+    output zk_pkt_tag_t               o_pkt_tag,
+    // a packet being sent or waiting, or a codeword waiting for its verdict
+    output logic                      o_busy
 );
 
   localparam int FIFO_DEPTH = 8;
@@ -259,6 +262,7 @@ module zk_rs_pktbuf
         .WIDTH(8)
     ) u_ring (
         .i_clk  (i_clk),
+        .i_test_mode(i_test_mode),
         .i_ce   ((write_hit || read_hit) && i_rst_n),
         .i_we   (write_hit),
         .i_addr (write_hit ? write_ptr_r[layer_index] : read_ptr_r[layer_index]),
@@ -344,6 +348,9 @@ module zk_rs_pktbuf
   assign o_pkt_valid = fifo_count_r != '0;
   assign o_pkt_data  = fifo_r[fifo_head_r].data;
   assign o_pkt_tag   = fifo_r[fifo_head_r].tag;
+
+  assign o_busy = active_r || (ready_r != '0) || (pending_r != '0) || (slot_valid_r != '0)
+      || (fifo_count_r != '0);
 
 `ifndef SYNTHESIS
   a_fifo_bound :

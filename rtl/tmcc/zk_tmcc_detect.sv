@@ -8,6 +8,7 @@ module zk_tmcc_detect
     input  logic                             i_clk,
     input  logic                             i_rst_n,
     input  logic                             i_dp_rst_n,
+    input  logic                             i_test_mode,
     input  logic                             i_tm_valid,
     output logic                             o_tm_ready,
     // segment is not needed for detection
@@ -19,7 +20,8 @@ module zk_tmcc_detect
     output logic                             o_ac_valid,
     output zk_symbol_t                       o_ac_symbol,
     output logic            [AC_COUNT_W-1:0] o_ac_count,
-    output logic            [   AC_BITS-1:0] o_ac_bits
+    output logic            [   AC_BITS-1:0] o_ac_bits,
+    output logic                             o_busy
 );
 
   localparam int POSITION_W = ITEM_ADDR_W + 1;
@@ -167,6 +169,7 @@ module zk_tmcc_detect
       .WIDTH(WORD_W)
   ) u_previous (
       .i_clk  (i_clk),
+      .i_test_mode(i_test_mode),
       .i_ce   (ram_ce),
       .i_we   (ram_we),
       .i_addr (ram_addr),
@@ -369,6 +372,10 @@ module zk_tmcc_detect
   assign o_ac_valid = ac_valid_r;
   assign o_ac_symbol = ac_symbol_r;
   assign o_ac_count = ac_total_r;
+
+  // ready is low in reset, which is no work
+  assign o_busy = rst_n && ((hold_r != '0) || !ready_r || s1_valid_r || s2_valid_r || s3_valid_r
+      || s4_valid_r || s5_valid_r || symbol_valid_r || ac_valid_r);
 
 `ifndef SYNTHESIS
   // stage 1 and stage 2 never both use the RAM
