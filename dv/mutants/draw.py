@@ -6,6 +6,7 @@ run.py, never to the product.
 """
 
 import argparse
+from collections import Counter
 import csv
 import hashlib
 import pathlib
@@ -46,11 +47,27 @@ SKIP = re.compile(
     r"logic\b|typedef\b|genvar\b|end\b|begin\b|else\s*begin\s*$|default\b|assign\s+\w+\s*=\s*'0;)")
 
 
-def candidates(unit_dir):
+def line_ranges(scopes):
+    """FILE or FILE:FIRST-LAST items as {file: [(first, last)]}."""
+    ranges = {}
+    for scope in scopes:
+        name, _, span = scope.partition(":")
+        first, _, last = span.partition("-")
+        ranges.setdefault(name, []).append((int(first or 1), int(last or 1 << 30)))
+    return ranges
+
+
+def candidates(unit_dir, scopes=None):
     rows = []
+    ranges = line_ranges(scopes or [])
     for path in sorted((ROOT / unit_dir).glob("*.sv")):
+        name = path.relative_to(ROOT).as_posix()
+        if ranges and name not in ranges:
+            continue
         in_assert = False
-        for number, text in enumerate(path.read_text().splitlines(), start=1):
+        texts = path.read_text().splitlines()
+        counts = Counter(text.split("//")[0].strip() for text in texts)
+        for number, text in enumerate(texts, start=1):
             if "ifndef SYNTHESIS" in text:
                 in_assert = True
             if in_assert:
@@ -61,7 +78,13 @@ def candidates(unit_dir):
                 continue
             if re.search(r"\b(assert|assume|cover|property)\b", text):
                 continue
+            if ranges and not any(first <= number <= last for first, last in ranges[name]):
+                continue
             code = text.split("//")[0]
+            # line numbers move as the RTL changes, so a scoped draw takes only
+            # lines that run.py can find again by their text
+            if ranges and counts[code.strip()] > 1:
+                continue
             if not any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
                 continue
             rows.append((path.relative_to(ROOT).as_posix(), number, code))
@@ -92,17 +115,21 @@ def main():
     parser.add_argument("test", help="bench:test that the rows are run against")
     parser.add_argument("--refill", action="store_true",
                         help="add rows for a unit whose rows left the table because their lines are gone")
+    parser.add_argument("--more", action="store_true",
+                        help="a later draw over logic added since the unit's first draw")
+    parser.add_argument("--lines", nargs="+", metavar="FILE[:FIRST-LAST]",
+                        help="draw only from these files or line ranges of the unit")
     args = parser.parse_args()
 
     rows = list(csv.DictReader(TABLE.open(), delimiter="\t")) if TABLE.exists() else []
     seed = args.unit
     if any(row["unit"] == args.unit for row in rows):
-        if not args.refill:
+        if not (args.refill or args.more):
             raise SystemExit(f"{args.unit} already has rows: later draws only add rows")
         seed = f"{args.unit}/{len(rows)}"
 
     used = {(row["file"], row["old"]) for row in rows}
-    lines = [line for line in candidates(args.unit_dir) if (line[0], line[2].strip()) not in used]
+    lines = [line for line in candidates(args.unit_dir, args.lines) if (line[0], line[2].strip()) not in used]
     order = shuffled(lines, seed)
     control = [line for line in order if CONTROL.search(line[2])]
     data = [line for line in order if not CONTROL.search(line[2])]
