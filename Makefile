@@ -11,7 +11,7 @@ VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint.vlt
 # top is wired each unit is linted alone, so the other modules count as unused
 SLANG := slang --quiet -Weverything -Werror -Wno-unused-package-parameter -Wno-unused-package-typedef -Wno-unused-package-subroutine -Wno-unused-wildcard-import -Wno-unused-def
 
-.PHONY: all lint lint-unit test test-long elab power-flops mutants formal synth clean
+.PHONY: all lint lint-unit test test-long test-xinit coverage elab power-flops mutants formal synth clean
 
 all: lint test elab
 
@@ -34,6 +34,20 @@ test:
 test-long:
 	@mkdir -p build
 	python3 dv/run_tests.py --long --timeout 7200 $(BENCH) | tee build/test-long-summary.txt; exit $${PIPESTATUS[0]}
+
+# the CI top tests again from two other seeds of the random initial state
+XINIT_SEEDS ?= 1001 2002
+test-xinit:
+	@mkdir -p build
+	python3 dv/run_tests.py $(addprefix --reset-seed ,$(XINIT_SEEDS)) --timeout 7200 $(if $(JOBS),--jobs $(JOBS)) \
+	  zk_demod zk_demod_small | tee build/test-xinit-summary.txt; exit $${PIPESTATUS[0]}
+
+# line, branch and cover-point coverage over the CI tests of every bench
+coverage:
+	@mkdir -p build/cov
+	python3 dv/run_tests.py --coverage --timeout 7200 $(if $(JOBS),--jobs $(JOBS)) $(BENCH) \
+	  | tee build/cov/test-summary.txt; tests=$${PIPESTATUS[0]}; \
+	  python3 dv/coverage.py build/cov; report=$$?; exit $$((tests || report))
 
 elab:
 	@test -n "$(FAKERAM_LIBS)" || { echo "elab: no ASAP7 fakeram Liberty files under FLOW_HOME"; exit 1; }

@@ -12,6 +12,7 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 BENCHES = ROOT / "dv" / "tb"
 BUILD = ROOT / "build"
+COVERAGE = False
 KNOWN = ROOT / "dv" / "known_issues.txt"
 
 VERILATOR_FLAGS = [
@@ -21,6 +22,7 @@ VERILATOR_FLAGS = [
     "-O2", "--output-split", "20000",
     "-CFLAGS", "-O1",
 ]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 
 def read_tests(bench, long=False):
@@ -83,8 +85,10 @@ def build(bench, jobs=2):
     return rc == 0, log
 
 
-def run_one(bench, name, seed, plusargs, timeout):
+def run_one(bench, name, seed, plusargs, timeout, reset_seed=None):
     work = BUILD / bench / name
+    if reset_seed is not None:
+        work = work / f"reset{reset_seed}"
     work.mkdir(parents=True, exist_ok=True)
     log = work / "sim.log"
     gen = BENCHES / bench / "gen.py"
@@ -97,8 +101,12 @@ def run_one(bench, name, seed, plusargs, timeout):
             if rc != 0:
                 fh.write(f"\ngenerator exited {rc}\n")
                 return False, log, time.time() - start
-        cmd = [str(BUILD / bench / f"sim_{bench}"), f"+verilator+seed+{seed}",
+        # the reset seed changes only the random initial state, never the stimulus
+        cmd = [str(BUILD / bench / f"sim_{bench}"),
+               f"+verilator+seed+{seed if reset_seed is None else reset_seed}",
                "+verilator+rand+reset+2", f"+seed={seed}", *plusargs]
+        if COVERAGE:
+            cmd.append(f"+verilator+coverage+file+{work / 'coverage.dat'}")
         try:
             rc = subprocess.run(cmd, cwd=work, stdout=fh, stderr=subprocess.STDOUT,
                                 timeout=timeout).returncode
@@ -136,12 +144,23 @@ def main():
     parser.add_argument("--timeout", type=int, default=1500)
     parser.add_argument("--long", action="store_true",
                         help="also run each bench's tests_long lines")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build under build/cov with line and user coverage, one coverage.dat per test")
+    parser.add_argument("--reset-seed", type=int, action="append", metavar="N",
+                        help="run each test with this seed of the random initial state, stimulus "
+                             "unchanged; may be given more than once")
     args = parser.parse_args()
+    global BUILD, COVERAGE
+    if args.coverage:
+        BUILD = ROOT / "build" / "cov"
+        COVERAGE = True
+        VERILATOR_FLAGS.extend(COVERAGE_FLAGS)
+    reset_seeds = args.reset_seed or [None]
 
     benches = sorted(p.name for p in BENCHES.iterdir() if (p / "tests").exists())
     model_scripts = sorted(MODEL_TESTS.glob("test_*.py")) if MODEL_TESTS.exists() else []
     wanted = {}
-    run_model = not args.select
+    run_model = not args.select and not args.coverage
     for item in args.select or benches:
         bench, _, test = item.partition(":")
         if bench == "model":
@@ -174,20 +193,25 @@ def main():
             selected = [t for t in read_tests(bench, args.long or bool(only))
                         if not only or t[0] in only]
             for name, seed, plusargs in sorted(selected, key=lambda t: -budget(t[2])):
-                full = f"{bench}:{name}"
-                if not ok:
-                    results[full] = (False, log, 0.0)
-                    continue
-                jobs.append((full, pool.submit(run_one, bench, name, seed, plusargs, args.timeout)))
+                for reset_seed in reset_seeds:
+                    full = f"{bench}:{name}"
+                    if reset_seed is not None:
+                        full += f"@reset{reset_seed}"
+                    if not ok:
+                        results[full] = (False, log, 0.0)
+                        continue
+                    jobs.append((full, pool.submit(run_one, bench, name, seed, plusargs,
+                                                   args.timeout, reset_seed)))
         for full, future in jobs:
             results[full] = future.result()
 
     passed = failed = 0
     for full in sorted(results):
         ok, log, seconds = results[full]
-        if full in known:
+        test = full.split("@")[0]
+        if test in known:
             state = "known issue, passes now" if ok else "known issue, fails"
-            print(f"{state:26s} {full}  ({known[full]})")
+            print(f"{state:26s} {full}  ({known[test]})")
             continue
         print(f"{'PASS' if ok else 'FAIL':26s} {full}  {seconds:6.1f} s  {log.relative_to(ROOT)}")
         passed += ok

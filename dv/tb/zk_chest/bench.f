@@ -12,4 +12,5 @@ rtl/chest/zk_chest_span.sv
 rtl/chest/zk_chest_profile.sv
 rtl/chest/zk_chest_column.sv
 rtl/chest/zk_chest.sv
+dv/tb/common/zk_reset_cover.sv
 dv/tb/zk_chest/tb_zk_chest.sv

@@ -411,4 +411,29 @@ module tb_zk_demap;
     $finish;
   end
 
+  // cover points
+  covergroup cg_demap_rate_erased with function sample (zk_rate_e rate, logic erased);
+    rate_in: coverpoint rate {bins value[] = {RATE_1_2, RATE_2_3, RATE_3_4, RATE_5_6, RATE_7_8};}
+    erased_in: coverpoint erased {bins erased = {1'b1};}
+    rate_erased: cross rate_in, erased_in;
+  endgroup
+
+  cg_demap_rate_erased rate_erased_cover = new;
+
+  // an erasure is a cell with CSI 0
+  always @(posedge clk) begin
+    if (rst_n && dp_rst_n && cell_valid && cell_ready && cell_tag.valid &&
+        int'(cell_tag.layer) < LAYERS_MAX) begin
+      rate_erased_cover.sample(param_sets[cell_tag.epoch[0]].layer[int'(cell_tag.layer)].rate,
+                               cell_data.csi == '0);
+    end
+  end
+
+  zk_reset_cover u_reset_cover (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_dp_rst_n(dp_rst_n),
+      .i_traffic (cell_valid)
+  );
+
 endmodule

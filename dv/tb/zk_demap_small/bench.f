@@ -9,4 +9,5 @@ rtl/demap/zk_demap_line.sv
 rtl/demap/zk_demap_punct.sv
 rtl/demap/zk_demap_table.sv
 rtl/demap/zk_demap.sv
+dv/tb/common/zk_reset_cover.sv
 dv/tb/zk_demap/tb_zk_demap.sv

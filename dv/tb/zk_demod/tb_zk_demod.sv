@@ -1560,4 +1560,15 @@ module tb_zk_demod;
     $finish;
   end
 
+  // cover points, with the DP reset that i_rst_n itself gives left out
+  logic dp_rst_source_n;
+  assign dp_rst_source_n = dut.dp_rst_n || !rst_n;
+
+  zk_reset_cover u_reset_cover (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_dp_rst_n(dp_rst_source_n),
+      .i_traffic (bb_valid || apb.psel)
+  );
+
 endmodule

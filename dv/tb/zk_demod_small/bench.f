@@ -3,6 +3,7 @@
 +incdir+dv/tb/zk_demod
 +incdir+dv/power/small
 dv/power/zk_cg_count.sv
+dv/tb/common/zk_reset_cover.sv
 dv/tb/zk_demod/zk_demod_tb_pkg.sv
 dv/tb/zk_demod/zk_apb_if.sv
 dv/tb/zk_demod/zk_bb_player.sv

@@ -8,5 +8,6 @@ rtl/fdi/zk_fdi_layout.sv
 rtl/fdi/zk_fdi_table.sv
 rtl/fdi/zk_fdi_order.sv
 rtl/fdi/zk_fdi.sv
+dv/tb/common/zk_reset_cover.sv
 dv/tb/zk_fdi/tb_zk_fdi_env.sv
 dv/tb/zk_fdi/tb_zk_fdi.sv

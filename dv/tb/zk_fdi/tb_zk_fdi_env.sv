@@ -579,4 +579,12 @@ module tb_zk_fdi_env
     if (i_selected) $fatal(1, "%s: watchdog after %0d cycles", NAME, watchdog_cycles);
   end
 
+  // cover points
+  zk_reset_cover u_reset_cover (
+      .i_clk     (i_clk),
+      .i_rst_n   (rst_n),
+      .i_dp_rst_n(dp_rst_n),
+      .i_traffic (in_valid)
+  );
+
 endmodule

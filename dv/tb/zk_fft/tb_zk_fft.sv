@@ -773,4 +773,12 @@ module tb_zk_fft;
            symbols_expected, jobs_done);
   end
 
+  // cover points
+  zk_reset_cover u_reset_cover (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_dp_rst_n(dp_rst_n),
+      .i_traffic (td_valid)
+  );
+
 endmodule

@@ -12,4 +12,5 @@ rtl/fft/zk_fft_engine.sv
 rtl/fft/zk_fft_collect.sv
 rtl/fft/zk_fft_readout.sv
 rtl/fft/zk_fft.sv
+dv/tb/common/zk_reset_cover.sv
 dv/tb/zk_fft/tb_zk_fft.sv

@@ -19,4 +19,5 @@ rtl/pilot/zk_pilot_kind.sv
 rtl/pilot/zk_pilot_bank.sv
 rtl/pilot/zk_pilot_decide.sv
 rtl/pilot/zk_pilot_estimate.sv
+dv/tb/common/zk_reset_cover.sv
 dv/tb/zk_pilot/tb_zk_pilot.sv

@@ -6,4 +6,5 @@ rtl/common/zk_idle_cg.sv
 rtl/regs/zk_regs_counters.sv
 rtl/regs/zk_regs_capture.sv
 rtl/regs/zk_regs.sv
+dv/tb/common/zk_reset_cover.sv
 dv/tb/zk_regs/tb_zk_regs.sv

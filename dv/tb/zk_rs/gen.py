@@ -329,8 +329,9 @@ class Receiver:
             out[1] |= 0x80
         elif bytes(out) != bytes(self.layer.codewords[n][:K]):
             self.layer.miscorrected += 1
+        symbols = sum(a != b for a, b in zip(self.layer.received[n], self.layer.scrambled[n]))
         self.expected.append((self.layer.index, int(frame_first), number, skip, epoch, int(error),
-                              int(corrected), bytes(out), n))
+                              int(corrected), bytes(out), n, symbols))
 
 
 def build(name, seed):
@@ -464,10 +465,10 @@ def main():
     errors = 0
     for number, seg in enumerate(segments):
         expected.append(f"S {number} {len(seg)}")
-        for layer, frame_first, number, skip, epoch, error, corrected, data, _ in seg:
+        for layer, frame_first, number, skip, epoch, error, corrected, data, _, symbols in seg:
             errors += error
-            expected.append("P %d %d %d %d %x %d %d %s" % (layer, frame_first, number, skip, epoch,
-                                                           error, corrected, data.hex()))
+            expected.append("P %d %d %d %d %x %d %d %d %s" % (layer, frame_first, number, skip, epoch,
+                                                              error, corrected, symbols, data.hex()))
     (out / "expected.txt").write_text("\n".join(expected) + "\n")
     packets = sum(len(seg) for seg in segments)
     print(f"{name}: {len(lines)} input lines, {packets} packets ({errors} uncorrectable) "

@@ -58,6 +58,7 @@ module tb_zk_rs;
     int epoch;
     bit error;
     bit corrected;
+    int symbols;
     logic [7:0] data[PACKET_BYTES];
   } packet_t;
 
@@ -121,12 +122,12 @@ module tb_zk_rs;
         segment_count++;
       end else if (kind == "P") begin
         packet_t packet;
-        int layer, frame_first, frame, skip, epoch, error, fixed;
+        int layer, frame_first, frame, skip, epoch, error, fixed, symbols;
         string hex;
         if ($sscanf(
-                line, "P %d %d %d %d %h %d %d %s", layer, frame_first, frame, skip, epoch, error, fixed,
-                hex
-            ) != 8)
+                line, "P %d %d %d %d %h %d %d %d %s", layer, frame_first, frame, skip, epoch, error, fixed,
+                symbols, hex
+            ) != 9)
           $fatal(1, "cannot parse expected line: %s", line);
         if (hex.len() != 2 * PACKET_BYTES) $fatal(1, "bad packet length in: %s", line);
         packet.segment = segment_count - 1;
@@ -137,6 +138,7 @@ module tb_zk_rs;
         packet.epoch = epoch;
         packet.error = error[0];
         packet.corrected = fixed[0];
+        packet.symbols = symbols;
         for (int index = 0; index < PACKET_BYTES; index++) begin
           packet.data[index] = 8'(hex_value(hex.substr(2 * index, 2 * index + 1)));
         end
@@ -495,5 +497,25 @@ module tb_zk_rs;
       $fatal(1, "watchdog: no packet for %0d cycles, %0d received, %0d expected still", STALL_LIMIT,
              received_packets, expected.size());
   end
+
+  // cover points
+  covergroup cg_rs_errors with function sample (int symbols);
+    errors: coverpoint symbols {bins value[] = {[0 : 8]}; bins nine_or_more = {[9 : $]};}
+  endgroup
+
+  cg_rs_errors errors_cover = new;
+
+  always @(posedge clk) begin
+    if (rst_n && dp_rst_n && pkt_valid && pkt_ready && pkt_tag.packet_end) begin
+      errors_cover.sample(current.symbols);
+    end
+  end
+
+  zk_reset_cover u_reset_cover (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_dp_rst_n(dp_rst_n),
+      .i_traffic (byte_valid)
+  );
 
 endmodule

@@ -12,4 +12,5 @@ rtl/rs/zk_rs_chien.sv
 rtl/rs/zk_rs_forney.sv
 rtl/rs/zk_rs_pktbuf.sv
 rtl/rs/zk_rs.sv
+dv/tb/common/zk_reset_cover.sv
 dv/tb/zk_rs/tb_zk_rs.sv

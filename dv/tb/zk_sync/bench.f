@@ -16,4 +16,5 @@ rtl/sync/zk_sync_cordic.sv
 rtl/sync/zk_sync_loops.sv
 rtl/sync/zk_sync_window.sv
 rtl/sync/zk_sync.sv
+dv/tb/common/zk_reset_cover.sv
 dv/tb/zk_sync/tb_zk_sync.sv

@@ -692,4 +692,24 @@ module tb_zk_sync;
     $display("burst flagged on window %0d", hit);
   endtask
 
+  // cover points
+  covergroup cg_mode_gi;
+    mode_at_lock: coverpoint mode {bins value[] = {MODE_1, MODE_2, MODE_3};}
+    gi_at_lock: coverpoint gi {bins value[] = {GI_1_4, GI_1_8, GI_1_16, GI_1_32};}
+    mode_gi: cross mode_at_lock, gi_at_lock;
+  endgroup
+
+  cg_mode_gi mode_gi_cover = new;
+
+  always @(posedge clk) begin
+    if (rst_n && dp_rst_n && gi_lock && td_valid && td_tag.symbol_start) mode_gi_cover.sample();
+  end
+
+  zk_reset_cover u_reset_cover (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_dp_rst_n(dp_rst_n),
+      .i_traffic (bb_valid)
+  );
+
 endmodule

@@ -7,5 +7,6 @@ rtl/tdi/zk_tdi_pkg.sv
 rtl/tdi/zk_tdi_table.sv
 rtl/tdi/zk_tdi_config.sv
 rtl/tdi/zk_tdi.sv
+dv/tb/common/zk_reset_cover.sv
 dv/tb/zk_tdi/tb_zk_tdi_env.sv
 dv/tb/zk_tdi/tb_zk_tdi.sv

@@ -963,4 +963,27 @@ module tb_zk_tdi_env
     drain();
   endtask
 
+  // cover points
+  covergroup cg_tdi_length with function sample (zk_mode_e cell_mode, logic [1:0] length);
+    mode_out: coverpoint cell_mode {bins value[] = {MODE_1, MODE_2, MODE_3};}
+    length_out: coverpoint length {bins value[] = {[0 : 3]};}
+    mode_length: cross mode_out, length_out;
+  endgroup
+
+  cg_tdi_length length_cover = new;
+
+  always @(posedge i_clk) begin
+    if (rst_n && dp_rst_n && out_valid && out_ready && out_tag.valid &&
+        int'(out_tag.layer) < LAYERS_MAX) begin
+      length_cover.sample(drive_mode, drive_sets[out_tag.epoch[0]].layer[int'(out_tag.layer)].interleave);
+    end
+  end
+
+  zk_reset_cover u_reset_cover (
+      .i_clk     (i_clk),
+      .i_rst_n   (rst_n),
+      .i_dp_rst_n(dp_rst_n),
+      .i_traffic (in_valid)
+  );
+
 endmodule

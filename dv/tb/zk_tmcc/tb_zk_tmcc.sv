@@ -448,4 +448,12 @@ module tb_zk_tmcc;
     $finish;
   end
 
+  // cover points
+  zk_reset_cover u_reset_cover (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_dp_rst_n(dp_rst_n),
+      .i_traffic (tm_valid)
+  );
+
 endmodule

@@ -10,4 +10,5 @@ rtl/tmcc/zk_tmcc_detect.sv
 rtl/tmcc/zk_tmcc_frame.sv
 rtl/tmcc/zk_tmcc_params.sv
 rtl/tmcc/zk_tmcc.sv
+dv/tb/common/zk_reset_cover.sv
 dv/tb/zk_tmcc/tb_zk_tmcc.sv

@@ -819,4 +819,45 @@ module tb_zk_ts;
     $finish;
   end
 
+  // cover points
+  logic ts_mid_packet_r = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) ts_mid_packet_r <= 1'b0;
+    else if (ts_tvalid && ts_tready) ts_mid_packet_r <= !ts_tlast;
+  end
+
+  c_stall_drop :
+  cover property (@(posedge clk) rst_n && dp_rst_n && !ts_tready && drop != '0);
+  c_dp_reset_stalled_mid_packet :
+  cover property (@(posedge clk) rst_n && $fell(dp_rst_n) && ts_mid_packet_r && ts_tvalid && !ts_tready);
+
+  // bank decision at each output frame start
+  covergroup cg_bank_outcome with function sample (int code);
+    outcome: coverpoint code {
+      bins kept = {0};
+      bins switched = {1};
+      bins not_ready = {2};
+      bins other_source = {3};
+    }
+  endgroup
+
+  cg_bank_outcome bank_cover = new;
+
+  always @(posedge clk) begin
+    if (rst_n && dp_rst_n && u_dut.u_sender.state_r == u_dut.u_sender.E_FRAME) begin
+      if (!u_dut.u_sender.epoch_change) bank_cover.sample(0);
+      else if (u_dut.u_sender.inactive_ready) bank_cover.sample(1);
+      else if (!bank_ready[u_dut.u_sender.inactive_bank]) bank_cover.sample(2);
+      else bank_cover.sample(3);
+    end
+  end
+
+  zk_reset_cover u_reset_cover (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_dp_rst_n(dp_rst_n),
+      .i_traffic (pkt_valid)
+  );
+
 endmodule

@@ -8,4 +8,5 @@ rtl/ts/zk_ts_timer.sv
 rtl/ts/zk_ts_slot_map.sv
 rtl/ts/zk_ts_sender.sv
 rtl/ts/zk_ts.sv
+dv/tb/common/zk_reset_cover.sv
 dv/tb/zk_ts/tb_zk_ts.sv

@@ -9,4 +9,5 @@ rtl/vit/zk_vit_acs.sv
 rtl/vit/zk_vit_trace.sv
 rtl/vit/zk_vit_out.sv
 rtl/vit/zk_vit.sv
+dv/tb/common/zk_reset_cover.sv
 dv/tb/zk_vit/tb_zk_vit.sv

@@ -394,6 +394,8 @@ def main():
     if spec.get("model"):
         expect = model_expect(words, len(spec["layers"]), expect)
     (out / "input.txt").write_text("".join(f"{w:05x}\n" for w in words))
+    (out / "rates.txt").write_text("".join(f"{list(PATTERNS).index(rate)}\n"
+                                           for rate, _, _ in spec["layers"]))
     (out / "expect.txt").write_text("".join(f"{l} {s} {v} {f} {e}\n" for l, s, v, f, e in expect))
     print(f"{args.test}: {len(words)} input words, {len(expect)} expected bytes")
 

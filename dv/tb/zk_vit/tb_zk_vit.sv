@@ -57,6 +57,7 @@ module tb_zk_vit;
   int exp_frame[VIT_LAYERS][MAX_BYTES];
   int exp_epoch[VIT_LAYERS][MAX_BYTES];
   int exp_count[VIT_LAYERS];
+  int layer_rate[VIT_LAYERS];
 
   task automatic load_files();
     int fd;
@@ -90,6 +91,13 @@ module tb_zk_vit;
       exp_frame[layer][exp_count[layer]]   = frame;
       exp_epoch[layer][exp_count[layer]]   = epoch;
       exp_count[layer]++;
+    end
+    $fclose(fd);
+    foreach (layer_rate[l]) layer_rate[l] = -1;
+    fd = $fopen("rates.txt", "r");
+    if (fd == 0) $fatal(1, "cannot open rates.txt");
+    for (int l = 0; l < VIT_LAYERS; l++) begin
+      if ($fscanf(fd, "%d\n", layer_rate[l]) != 1) break;
     end
     $fclose(fd);
     if (word_count == 0) $fatal(1, "input.txt is empty");
@@ -462,5 +470,29 @@ module tb_zk_vit;
              real'(occupancy_max) / 10.0);
     end
   endtask
+
+  // cover points
+  covergroup cg_rate_erased with function sample (int rate, logic erased);
+    rate_in: coverpoint rate {bins value[] = {[0 : 4]};}
+    erased_in: coverpoint erased {bins erased = {1'b1};}
+    rate_erased: cross rate_in, erased_in;
+  endgroup
+
+  cg_rate_erased rate_erased_cover = new;
+
+  // a zero soft bit is an erasure; only the depunctured stream of rate 1/2 has none
+  always @(posedge clk) begin
+    if (rst_n && dp_rst_n && llr_valid && llr_ready && llr_tag.valid &&
+        int'(llr_tag.layer) < VIT_LAYERS && layer_rate[int'(llr_tag.layer)] >= 0) begin
+      rate_erased_cover.sample(layer_rate[int'(llr_tag.layer)], llr_data.g1 == '0 || llr_data.g2 == '0);
+    end
+  end
+
+  zk_reset_cover u_reset_cover (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_dp_rst_n(dp_rst_n),
+      .i_traffic (llr_valid)
+  );
 
 endmodule

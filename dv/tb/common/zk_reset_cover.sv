@@ -1,0 +1,31 @@
+module zk_reset_cover (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_dp_rst_n,
+    input logic i_traffic
+);
+
+  logic rst_n_r = 1'b1;
+  logic dp_rst_n_r = 1'b1;
+  logic traffic_r = 1'b0;
+  logic rst_alone_r = 1'b0;
+  logic dp_rst_alone_r = 1'b0;
+
+  // a reset counts when it began in the cycle after traffic and the other
+  // reset stayed released throughout
+  always_ff @(posedge i_clk) begin
+    rst_n_r    <= i_rst_n;
+    dp_rst_n_r <= i_dp_rst_n;
+    traffic_r  <= i_traffic;
+    if (rst_n_r && !i_rst_n) rst_alone_r <= traffic_r && i_dp_rst_n;
+    else if (!i_dp_rst_n) rst_alone_r <= 1'b0;
+    if (dp_rst_n_r && !i_dp_rst_n) dp_rst_alone_r <= traffic_r && i_rst_n;
+    else if (!i_rst_n) dp_rst_alone_r <= 1'b0;
+  end
+
+  c_rst_mid_traffic_access :
+  cover property (@(posedge i_clk) !rst_n_r && i_rst_n && rst_alone_r && i_traffic);
+  c_dp_rst_mid_traffic_access :
+  cover property (@(posedge i_clk) i_rst_n && !dp_rst_n_r && i_dp_rst_n && dp_rst_alone_r && i_traffic);
+
+endmodule
