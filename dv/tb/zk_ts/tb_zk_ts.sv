@@ -696,16 +696,17 @@ module tb_zk_ts;
     @(negedge clk);
   endtask
 
-  // explicit flop enables and RAM chip enables, all low while the unit has no work
+  // explicit flop enables, RAM chip enables and clock gates, all low while the unit has no work
   bit   quiet_check = 1'b0;
   logic queue_active;
 
   assign queue_active = u_dut.u_queue.pointer_en || u_dut.u_queue.base_en ||
       u_dut.u_queue.base_pending_r || u_dut.u_queue.u_ram.i_ce;
 
-  logic [8:0] unit_active;
+  logic [9:0] unit_active;
 
   assign unit_active = {
+    u_dut.u_gate.enable || u_dut.u_timer_gate.enable || u_dut.u_queue_gate.enable,
     u_dut.drop_en,
     u_dut.u_timer.symbol_last_en,
     u_dut.u_timer.grid_en || u_dut.u_timer.backlog_en,
@@ -721,7 +722,7 @@ module tb_zk_ts;
     if (quiet_check && unit_active != '0) begin
       $fatal(
           1,
-          "idle unit: enables %09b (drop, symbol, timer, slot map, engine, pulse, send, out, queue)",
+          "idle unit: enables %010b (gates, drop, symbol, timer, slot map, engine, pulse, send, out, queue)",
           unit_active);
     end
   end
@@ -769,7 +770,7 @@ module tb_zk_ts;
       quiet_check = 1'b1;
       repeat (2000) @(negedge clk);
       quiet_check = 1'b0;
-      $display("no flop or RAM enable over 2000 idle clocks");
+      $display("no flop, RAM or clock gate enable over 2000 idle clocks");
     end
     run_start = cycle;
 
