@@ -37,10 +37,11 @@ test-long:
 
 # the CI top tests again from two other seeds of the random initial state
 XINIT_SEEDS ?= 1001 2002
+XINIT_TESTS ?= zk_demod zk_demod_small
 test-xinit:
 	@mkdir -p build
 	python3 dv/run_tests.py $(addprefix --reset-seed ,$(XINIT_SEEDS)) --timeout 7200 $(if $(JOBS),--jobs $(JOBS)) \
-	  zk_demod zk_demod_small | tee build/test-xinit-summary.txt; exit $${PIPESTATUS[0]}
+	  $(XINIT_TESTS) | tee build/test-xinit-summary.txt; exit $${PIPESTATUS[0]}
 
 # line, branch and cover-point coverage over the CI tests of every bench
 coverage:
