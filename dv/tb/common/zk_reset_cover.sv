@@ -1,4 +1,6 @@
-module zk_reset_cover (
+module zk_reset_cover #(
+    parameter int RECENT = 16
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_dp_rst_n,
@@ -7,19 +9,19 @@ module zk_reset_cover (
 
   logic rst_n_r = 1'b1;
   logic dp_rst_n_r = 1'b1;
-  logic traffic_r = 1'b0;
+  int quiet_r = RECENT;
   logic rst_alone_r = 1'b0;
   logic dp_rst_alone_r = 1'b0;
 
-  // a reset counts when it began in the cycle after traffic and the other
-  // reset stayed released throughout
+  // a reset counts when it began within RECENT cycles of traffic and the
+  // other reset stayed released throughout
   always_ff @(posedge i_clk) begin
     rst_n_r    <= i_rst_n;
     dp_rst_n_r <= i_dp_rst_n;
-    traffic_r  <= i_traffic;
-    if (rst_n_r && !i_rst_n) rst_alone_r <= traffic_r && i_dp_rst_n;
+    quiet_r    <= i_traffic ? 0 : (quiet_r < RECENT ? quiet_r + 1 : RECENT);
+    if (rst_n_r && !i_rst_n) rst_alone_r <= quiet_r < RECENT && i_dp_rst_n;
     else if (!i_dp_rst_n) rst_alone_r <= 1'b0;
-    if (dp_rst_n_r && !i_dp_rst_n) dp_rst_alone_r <= traffic_r && i_rst_n;
+    if (dp_rst_n_r && !i_dp_rst_n) dp_rst_alone_r <= quiet_r < RECENT && i_rst_n;
     else if (!i_rst_n) dp_rst_alone_r <= 1'b0;
   end
 
