@@ -18,6 +18,14 @@ EXCLUDED = {
     "sim": "simulation models of the ASAP7 fakeram macros, replaced by the macros in layout",
 }
 
+# implicit else arms left out, by file and the text of the if line
+EXCLUDED_ELSE = {
+    ("rtl/common/zk_spram.sv", "if (access && i_we) begin"):
+        "the write clock is gated by this condition, so it holds at every write-clock edge",
+    ("rtl/common/zk_spram.sv", "if (access && !i_we) begin"):
+        "the read clock is gated by this condition, so it holds at every read-clock edge",
+}
+
 # decision arms, whichever of Verilator's line or branch types holds them
 ARMS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
 
@@ -52,6 +60,11 @@ def read_points(merged):
         key = tuple(record.get(name, "") for name in ("t", "f", "l", "n", "o", "S", "h", "bin"))
         points[key] += int(match.group(2))
     return points
+
+
+def excluded_else(path, line):
+    text = (ROOT / path).read_text().splitlines()[line - 1].strip()
+    return (path.as_posix(), text) in EXCLUDED_ELSE
 
 
 def unit_of(path):
@@ -123,6 +136,8 @@ def main():
             for number in lines_of(spec, line):
                 lines[unit][(path.as_posix(), number)] += count
         if comment in ARMS:
+            if comment == "else" and kind == "branch" and excluded_else(path, int(line)):
+                continue
             arms[unit][(path.as_posix(), int(line), int(column), comment)] += count
 
     failed = bool(missing)
@@ -145,6 +160,8 @@ def main():
                 fh.write(f"{path}:{number}:{column} {comment}\n")
     for name, reason in EXCLUDED.items():
         print(f"excluded rtl/{name}: {reason}")
+    for (path, text), reason in EXCLUDED_ELSE.items():
+        print(f"excluded else of {path} '{text}': {reason}")
     print(f"uncovered lines and branches: {holes.relative_to(ROOT) if holes.is_relative_to(ROOT) else holes}")
 
     # a cover property counts in every bench that has it, a bin once over all
