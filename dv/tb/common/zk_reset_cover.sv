@@ -13,14 +13,14 @@ module zk_reset_cover #(
   logic rst_alone_r = 1'b0;
   logic dp_rst_alone_r = 1'b0;
 
-  // a reset counts when it began within RECENT cycles of traffic and the
-  // other reset stayed released throughout
+  // a reset counts when it began within RECENT cycles of traffic; a DP reset
+  // counts only while i_rst_n stays released, because i_rst_n resets the
+  // datapath too
   always_ff @(posedge i_clk) begin
     rst_n_r    <= i_rst_n;
     dp_rst_n_r <= i_dp_rst_n;
     quiet_r    <= i_traffic ? 0 : (quiet_r < RECENT ? quiet_r + 1 : RECENT);
-    if (rst_n_r && !i_rst_n) rst_alone_r <= quiet_r < RECENT && i_dp_rst_n;
-    else if (!i_dp_rst_n) rst_alone_r <= 1'b0;
+    if (rst_n_r && !i_rst_n) rst_alone_r <= quiet_r < RECENT;
     if (dp_rst_n_r && !i_dp_rst_n) dp_rst_alone_r <= quiet_r < RECENT && i_rst_n;
     else if (!i_rst_n) dp_rst_alone_r <= 1'b0;
   end

@@ -858,7 +858,7 @@ module tb_zk_ts;
       .i_clk     (clk),
       .i_rst_n   (rst_n),
       .i_dp_rst_n(dp_rst_n),
-      .i_traffic (pkt_valid)
+      .i_traffic (pkt_valid || tbus_req.valid)
   );
 
 endmodule
