@@ -16,6 +16,7 @@ TARGET = 90.0
 # folders of rtl/ left out of the figures
 EXCLUDED = {
     "sim": "simulation models of the ASAP7 fakeram macros, replaced by the macros in layout",
+    "pkg": "Verilator 5.052 places no line or branch points in package functions, so nothing here is measured",
 }
 
 # implicit else arms left out, by file and the text of the if line
@@ -144,6 +145,10 @@ def main():
     holes = out / "uncovered.txt"
     with holes.open("w") as fh:
         print(f"{'unit':8s} {'lines':>18s} {'branches':>18s}")
+        units = {unit_of(path.relative_to(ROOT).as_posix()) for path in (ROOT / "rtl").rglob("*.sv")}
+        for unit in sorted(units - set(EXCLUDED) - set(lines) - set(arms)):
+            failed = True
+            print(f"{unit:8s} no coverage data")
         for unit in sorted(set(lines) | set(arms)):
             line_hit = sum(1 for count in lines[unit].values() if count)
             arm_hit = sum(1 for count in arms[unit].values() if count)
