@@ -16,7 +16,6 @@ TARGET = 90.0
 # folders of rtl/ left out of the figures
 EXCLUDED = {
     "sim": "simulation models of the ASAP7 fakeram macros, replaced by the macros in layout",
-    "pkg": "Verilator 5.052 places no line or branch points in package functions, so nothing here is measured",
 }
 
 # implicit else arms left out, by file and the text of the if line
