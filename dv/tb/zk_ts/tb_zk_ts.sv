@@ -697,16 +697,17 @@ module tb_zk_ts;
     @(negedge clk);
   endtask
 
-  // explicit flop enables and RAM chip enables, all low while the unit has no work
+  // explicit flop enables, RAM chip enables and clock gates, all low while the unit has no work
   bit   quiet_check = 1'b0;
   logic queue_active;
 
   assign queue_active = u_dut.u_queue.pointer_en || u_dut.u_queue.base_en ||
       u_dut.u_queue.base_pending_r || u_dut.u_queue.u_ram.i_ce;
 
-  logic [8:0] unit_active;
+  logic [9:0] unit_active;
 
   assign unit_active = {
+    u_dut.u_gate.enable || u_dut.u_timer_gate.enable || u_dut.u_queue_gate.enable,
     u_dut.drop_en,
     u_dut.u_timer.symbol_last_en,
     u_dut.u_timer.grid_en || u_dut.u_timer.backlog_en,
@@ -722,7 +723,7 @@ module tb_zk_ts;
     if (quiet_check && unit_active != '0) begin
       $fatal(
           1,
-          "idle unit: enables %09b (drop, symbol, timer, slot map, engine, pulse, send, out, queue)",
+          "idle unit: enables %010b (gates, drop, symbol, timer, slot map, engine, pulse, send, out, queue)",
           unit_active);
     end
   end
@@ -770,7 +771,7 @@ module tb_zk_ts;
       quiet_check = 1'b1;
       repeat (2000) @(negedge clk);
       quiet_check = 1'b0;
-      $display("no flop or RAM enable over 2000 idle clocks");
+      $display("no flop, RAM or clock gate enable over 2000 idle clocks");
     end
     run_start = cycle;
 
@@ -819,5 +820,46 @@ module tb_zk_ts;
     $display("TEST PASSED");
     $finish;
   end
+
+  // cover points
+  logic ts_mid_packet_r = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) ts_mid_packet_r <= 1'b0;
+    else if (ts_tvalid && ts_tready) ts_mid_packet_r <= !ts_tlast;
+  end
+
+  c_stall_drop :
+  cover property (@(posedge clk) rst_n && dp_rst_n && !ts_tready && drop != '0);
+  c_dp_reset_stalled_mid_packet :
+  cover property (@(posedge clk) rst_n && $fell(dp_rst_n) && ts_mid_packet_r && ts_tvalid && !ts_tready);
+
+  // bank decision at each output frame start
+  covergroup cg_bank_outcome with function sample (int code);
+    outcome: coverpoint code {
+      bins kept = {0};
+      bins switched = {1};
+      bins not_ready = {2};
+      bins other_source = {3};
+    }
+  endgroup
+
+  cg_bank_outcome bank_cover = new;
+
+  always @(posedge clk) begin
+    if (rst_n && dp_rst_n && u_dut.u_sender.state_r == u_dut.u_sender.E_FRAME) begin
+      if (!u_dut.u_sender.epoch_change) bank_cover.sample(0);
+      else if (u_dut.u_sender.inactive_ready) bank_cover.sample(1);
+      else if (!bank_ready[u_dut.u_sender.inactive_bank]) bank_cover.sample(2);
+      else bank_cover.sample(3);
+    end
+  end
+
+  zk_reset_cover u_reset_cover (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_dp_rst_n(dp_rst_n),
+      .i_traffic (pkt_valid || tbus_req.valid)
+  );
 
 endmodule
