@@ -11,7 +11,7 @@ VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint.vlt
 # top is wired each unit is linted alone, so the other modules count as unused
 SLANG := slang --quiet -Weverything -Werror -Wno-unused-package-parameter -Wno-unused-package-typedef -Wno-unused-package-subroutine -Wno-unused-wildcard-import -Wno-unused-def
 
-.PHONY: all lint lint-unit test test-long test-xinit coverage elab power-flops mutants formal synth clean
+.PHONY: all lint lint-unit test test-long test-xinit coverage elab power-flops mutants formal formal-ci synth clean
 
 all: lint test elab
 
@@ -74,13 +74,20 @@ clean:
 mutants:
 	python3 dv/mutants/run.py
 
-# every proof runs, and any failed, undecided or broken task fails the target at the end
+# every proof runs, and any failed, undecided or broken task fails the target at the end;
+# PROOFS picks some (CI leaves out the zk_ts pool and zk_tdi proofs, which take most of an hour)
+PROOFS ?= $(wildcard formal/*/*.sby)
+FORMAL_CI := formal/vit/vit.sby formal/tmcc/tmcc_switch.sby formal/ts/ts_sender.sby formal/fft/order.sby formal/mutants/m07.sby
+
 formal:
-	@status=0; for f in formal/*/*.sby; do \
+	@status=0; for f in $(PROOFS); do \
 	  echo "formal $$f"; \
 	  (cd $$(dirname $$f) && sby -f --prefix $(CURDIR)/build/formal/$$(basename $$f .sby) $$(basename $$f)) \
 	    || { echo "formal $$f failed"; status=1; }; \
 	done; exit $$status
+
+formal-ci:
+	$(MAKE) formal PROOFS="$(FORMAL_CI)"
 
 synth:
 	syn/synth.sh $(UNITS)

@@ -71,7 +71,8 @@ budget is the cycle watchdog of the bench's longest test.
    * - ``zk_cg``
      - a register on ``i_clk`` into one on the gated clock and back, with the
        enable changed at both edges and glitched in the high phase, against a
-       model that samples the enable at the clock edge
+       model that samples the enable at the clock edge, and the test enable
+       holding the gate open (``test_enable``)
      - 20,000 clocks
    * - ``zk_regs``
      - reset values, APB wait states and idle cycles, PSLVERR, byte strobes,
@@ -118,7 +119,8 @@ budget is the cycle watchdog of the bench's longest test.
        the floating-point version of the same estimator at C/N 20 dB for the
        0/50, 0/500 and 5:3:2 profiles static and at 39.5 Hz Doppler, the fixed
        filter on the long profiles, CSI 0 in deep fades of the estimate and on
-       impulse symbols, DQPSK, modes 2 and 3, pruning and a switch into it
+       impulse symbols, the averaged CSI reference over a 10 dB fade of eight
+       symbols (``ref_fade``), DQPSK, modes 2 and 3, pruning and a switch into it
        mid-stream with narrow jobs after whole-band ones (``switch_pruned``),
        coherent groups of mixed modulation with the data carriers spread by
        inter-segment interleaving (``spread_layers``, ``mixed_groups``), both
@@ -153,14 +155,18 @@ budget is the cycle watchdog of the bench's longest test.
        valid/ready, ring-full backpressure, restarts and a step held across
        one (``restart_held``), a stream ended by a planned switch decoded to
        its last byte against the bit-true model and a restart that drops the
-       partial block (``switch``), both resets, traceback tie-break, occupancy
+       partial block (``switch``), a byte held on the output withdrawn at its
+       layer's restart (``restart_sync``), both resets, traceback tie-break,
+       occupancy
      - 6 M
    * - ``zk_rs``, ``zk_rs_small``
      - every byte and flag against reedsolo and the chapter with 0 to 8 and 9
        or more symbol errors, miscorrection, sync lock and its loss, byte
        deinterleaver fill and the first frame delivered from it
        (``first_frame``), a frame-start byte erased to 0x00 taken in hunt
-       (``first_frame_erased``), the last codeword of a stream ended by a
+       (``first_frame_erased``) and with the next two sync bytes garbled too
+       (``first_frame_syncs``), a byte of a restarted layer held at the input
+       dropped (``restart_held``), the last codeword of a stream ended by a
        planned switch and the new stream from its frame start (``switch``),
        restart, tables, both resets, backpressure, bytes per clock
      - 4 M
@@ -184,7 +190,9 @@ budget is the cycle watchdog of the bench's longest test.
        register's reset value and access, interrupts, table loading from the
        model's load file with read-back and refused writes, i_rst_n and
        DP_RESET in mid-traffic with a sample and an access in the first cycle
-       after each, DP_RESET with the sink stalled mid-packet, random tready
+       after each, DP_RESET with the sink stalled mid-packet, ``i_test_mode``
+       high with every gate open and the TS unchanged
+       (``main_qpsk12_first_test_mode``), random tready
        and stalls, and the main path (13 segments QPSK 1/2 and 2/3, forced
        parameters and frame timing) against the model's TS from packet 11 of
        the first multiplex frame, with AXI4-Stream and APB checks in the sink
@@ -438,19 +446,107 @@ and 30 mutants. Each test group of the top bench runs from its own process,
 so its test tasks compile as separate C++ functions. In one process they
 formed one function of about 13 MB whose compile took about 15 minutes.
 
-Cover points
-------------
+Coverage
+--------
 
-The points the plan requires, and the bench that reaches each: every mode and
-GI (``zk_sync``, ``zk_fft``), each code rate with erasures (``zk_vit``,
-``zk_demap``), 0 to 8 and 9 or more RS symbol errors (``zk_rs``), each
-interleaving length per mode (``zk_tdi``), a stall past the absorbed length
-(``zk_ts`` ``stall_long``), DP reset with the sink stalled mid-packet
-(``zk_ts`` ``dp_reset``), each slot-map bank outcome (``zk_ts``), and each
-reset alone in mid-traffic followed by an access in the first cycle after it
-(every bench). They are reached by directed tests. Coverage collection
-(``make coverage``) is not set up, so line, branch and cover-point figures do
-not exist yet.
+``make coverage`` builds every bench under ``build/cov`` with
+``--coverage-line --coverage-user`` and runs its CI tests, each writing its
+own ``coverage.dat``. ``dv/coverage.py`` merges them with
+``verilator_coverage --write`` and writes an annotated copy of the sources to
+``build/cov/annotate``. For each folder of ``rtl/`` it reports lines (source
+lines of Verilator statement blocks) and branches (each arm of an if, case or
+``?:``, including the missing else), summed over instances and tests, and
+lists the uncovered points in ``build/cov/uncovered.txt``. The target fails
+when a unit is below 90% of its lines or branches, when a folder has no data,
+when a cover point of the plan is not hit, or when a test left no data.
+``rtl/sim`` (the simulation models of the ASAP7 macros) and the implicit else
+arms of the two ``zk_spram`` ifs that repeat their own clock gate's condition
+are excluded.
+
+The figures below come from the unit benches' CI tests alone, run through
+``run_tests.py --coverage`` in three processes. The coverage builds of the top
+and wiring benches did not finish on the loaded machine (35 and 25 minutes
+without completing), so ``rtl/top`` and ``rtl/zk_demod.sv`` have no data, and
+``make coverage`` as a whole fails. The functions of ``rtl/pkg`` have no data
+either, because they are called only from continuous assignments, where
+Verilator places no coverage points. ``make coverage`` is not part of CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - branches
+   * - zk_chest
+     - 344 / 365 (94.2%)
+     - 441 / 478 (92.3%)
+   * - common
+     - 18 / 18
+     - 18 / 18
+   * - zk_demap
+     - 308 / 308
+     - 249 / 249
+   * - zk_fdi
+     - 163 / 165 (98.8%)
+     - 159 / 161 (98.8%)
+   * - zk_fft
+     - 1,278 / 1,284 (99.5%)
+     - 1,270 / 1,280 (99.2%)
+   * - zk_pilot
+     - 387 / 410 (94.4%)
+     - 452 / 477 (94.8%)
+   * - zk_regs
+     - 210 / 210
+     - 129 / 129
+   * - zk_rs
+     - 335 / 357 (93.8%)
+     - 256 / 259 (98.8%)
+   * - zk_sync
+     - 218 / 227 (96.0%)
+     - 338 / 365 (92.6%)
+   * - zk_tdi
+     - 185 / 193 (95.9%)
+     - 177 / 184 (96.2%)
+   * - zk_tmcc
+     - 211 / 211
+     - 211 / 218 (96.8%)
+   * - zk_ts
+     - 349 / 361 (96.7%)
+     - 262 / 282 (92.9%)
+   * - zk_vit
+     - 226 / 231 (97.8%)
+     - 244 / 250 (97.6%)
+   * - top (``rtl/top``, ``rtl/zk_demod.sv``)
+     - no data
+     - no data
+
+Every measured unit is above 90%. The case arms inside ``zk_chest_mer``
+``axis_error`` read 0 although the if arms nested in them are hit 520,610
+times, so they are a counting artifact rather than holes. The 252 uncovered
+points of the run are not yet listed here one by one with their reasons.
+
+The cover points of the plan are covergroups and cover properties in the
+benches (``cg_mode_gi``, ``cg_rate_erased``, ``cg_demap_rate_erased``,
+``cg_rs_errors``, ``cg_tdi_length``, ``cg_bank_outcome``, ``c_stall_drop``,
+``c_dp_reset_stalled_mid_packet``, and ``zk_reset_cover`` in every bench with
+a reset). Every mode and GI, each code rate with erasures in zk_vit and
+zk_demap, 0 to 8 and 9 or more RS symbol errors, each interleaving length per
+mode, a stall past the absorbed length, DP reset with the sink stalled
+mid-packet and each slot-map bank outcome are hit. Each reset alone in
+mid-traffic followed by an access in the first cycle after it is not hit for
+``i_rst_n`` in the zk_fdi, zk_pilot, zk_rs, zk_sync, zk_tdi and zk_ts benches
+and for DP reset in zk_pilot and zk_ts, which is a hole in those benches.
+
+``make test-xinit`` runs the CI top tests again with other seeds of the
+initial state (``+verilator+seed`` 1001 and 2002, with
+``+verilator+rand+reset+2``) and the same stimulus. Run in parts, it passed
+``apb_regs``, ``apb_irq``, ``tables``, ``rst_traffic``, ``dp_reset_traffic``,
+``dp_reset_ts_stall``, ``ts_backpressure``, ``main_qpsk12_first``,
+``dp_reset_ts_stall_decoded``, ``small_apb_regs``, ``small_rst_traffic`` and
+``small_main_mode2`` with both seeds. ``main_qpsk12``,
+``main_qpsk23_offsets``, ``ts_stall_2ms``, ``main_16qam34``,
+``main_64qam78``, ``hier_three_layers_mixed`` and ``hier_ppm100`` were not
+run with other seeds.
 
 Mutants
 -------
@@ -461,17 +557,37 @@ catch it. ``dv/mutants/draw.py`` draws a unit's lines with ``shuf`` from a
 fixed random source, half of them in control logic, and picks each fault from
 a fixed list of operators. A unit's rows were drawn and committed in the
 landing where its own tests first passed, before any mutant run. The shares
-are three rows each for zk_fft, zk_vit, zk_rs, zk_tdi, zk_ts and zk_chest and
-two each for zk_sync, zk_pilot, zk_tmcc, zk_fdi, zk_demap and zk_regs, 30 in
-all. ``dv/mutants/run.py`` applies each row to a copy of the tree and runs its
-test. A row counts as killed only when the test fails or its watchdog fires.
+of the first draw are three rows each for zk_fft, zk_vit, zk_rs, zk_tdi, zk_ts
+and zk_chest and two each for zk_sync, zk_pilot, zk_tmcc, zk_fdi, zk_demap and
+zk_regs, 30 in all. Rows M16 and M22 were redrawn as M33 and M34 because their
+lines left the RTL. ``dv/mutants/run.py`` applies each row to a copy of the
+tree and runs its test, finding the line by its text when its number has
+moved. A row counts as killed only when the test fails or its watchdog fires.
 A build error or a wall-clock time-out is not a kill. A row that survived its
 first test names the test that was added or found to catch it.
+
+A second draw (M35 to M45, ``draw.py --more --lines``) covers logic added
+after the first: ``zk_chest_profile``, ``zk_demap_soft``, ``zk_idle_cg``,
+``zk_ts_queue``, the switch handling of ``zk_vit`` and ``zk_vit_ring``, and
+the sync hunt of ``zk_rs_deint``. It takes only lines whose text is unique in
+their file. No row fell in ``zk_chest_span`` or ``zk_demap_line``. M39 did
+not build and left the table, and M45 was drawn in its place. M45 survived
+``zk_ts:idle_enables`` until that test also checked the enables of zk_ts's
+three clock gates. M38 widens a cast in ``zk_demap_soft`` from 17 to 19 bits
+where no value of 8-bit cells can reach the upper bits (a diagonal is at most
+32,768 in magnitude, checked exhaustively for every cell pair), and it is
+waived with that reason. It is the one waiver of the two allowed.
 
 Formal
 ------
 
-``make formal`` runs each ``.sby`` file under ``formal/``.
+``make formal`` runs each ``.sby`` file under ``formal/`` and fails at the
+end on any failed, undecided or broken task. Every proof runs with the clock
+gates open (``formal/common/zk_cg_open.sv``), so gating is checked in
+simulation only. Each property is also a concurrent assertion at the end of
+its unit, so the unit benches check it in simulation. Tasks marked "must
+fail" check the harness: each must reach its cover-like failure, or the
+proof would be vacuous.
 
 .. list-table::
    :header-rows: 1
@@ -480,6 +596,50 @@ Formal
    * - proof
      - property
      - depth
+   * - ``formal/vit/vit.sby`` ``layers``
+     - a short zk_vit build (three layers, blocks of 8 + 16 + 8 steps, a ring
+       of 64) never mixes layer contexts: the ACS reads LLRs only from its
+       job's ring and path metrics only after its own job wrote them,
+       traceback starts from its job's best state with its layer, and a
+       buffered byte leaves with the layer of the job that wrote it, under
+       free inputs, stalls, restarts, switches and DP resets
+     - unbounded (abc pdr)
+   * - ``formal/vit/vit.sby`` ``owners``
+     - with the rings' outputs free, a survivor word is read only by the
+       traceback of the job that wrote it, and nothing of a stream ended by a
+       restart leaves the buffer
+     - unbounded (k-induction, depth 4)
+   * - ``formal/vit/vit.sby`` ``wait``
+     - a layer with a complete block waits for at most two blocks of other
+       layers
+     - unbounded (k-induction, depth 4)
+   * - ``formal/vit/vit.sby`` ``reach``, ``tight``, ``sanity``
+     - must fail: a drained byte (step 86), two other blocks first (step 81),
+       an LLR read of the watched layer (step 14)
+     - 120, 200 and 45 steps (abc bmc3)
+   * - ``formal/tmcc/tmcc_switch.sby`` ``prove``
+     - zk_tmcc_params with free inputs: the set of the newest epoch is the
+       set in use and changes only with the epoch, in one clock, the old
+       epoch's set kept; epochs move only at a frame boundary or for a commit
+       while no frame timing is valid; the countdown switch only at the wrap
+       from 0 to 15, made also when the last countdown field is erased (DR-17)
+       and with a commit pending, which then waits. One assumption: no frame
+       boundary falls inside a field parse.
+     - unbounded (abc pdr)
+   * - ``formal/tmcc/tmcc_switch.sby`` ``reach``
+     - must fail: the DR-17 switch with a commit pending is reachable
+     - unbounded (abc pdr)
+   * - ``formal/ts/ts_sender.sby`` ``prove``
+     - zk_ts_sender with three layers, free timer, slot map and sink, and the
+       queues as zk_ts_queue presents them: every packet has 188 bytes and
+       one tuser, and a layer's packet is exactly its next head packet,
+       whole, so none is sent twice, reordered or lost except those counted
+       by ``o_late``. The input side and its overflow drop have no proof, and
+       DP reset is held inactive.
+     - unbounded (k-induction, depth 4)
+   * - ``formal/ts/ts_sender.sby`` ``sanity``
+     - must fail: packets expected one ahead (step 11)
+     - 20 steps
    * - ``formal/ts/ts_queue.sby`` ``lists``
      - the zk_ts packet pool, at two layers and three places, keeps every
        layer's packets in order and its head and full flags right under a
@@ -489,11 +649,16 @@ Formal
      - the same, and every data word read is the right next word
      - 20 steps
    * - ``formal/tdi/tdi.sby`` ``steady``
-     - every cell of a reduced zk_tdi comes out exactly its delay later, no
-       two carriers share an address, with no stalls and delays up to 8
+     - every cell of a reduced zk_tdi (largest delay 12 symbols) comes out
+       exactly its delay later, no two carriers share an address, with no
+       stalls and delays up to 8. Depth 136 reaches output symbol 11, so the
+       watched cell is checked at every delay up to 8 symbols for input
+       symbols 0 to 3. Delays 9 to 12 are outside the task.
      - 136 steps
    * - ``formal/tdi/tdi.sby`` ``stall``
-     - the same with free valid/ready and delays up to 4
+     - the same with free valid/ready and delays up to 4. Depth 56 reaches
+       output symbols 0 and 1 only, so no delayed cell leaves within the
+       bound, and the task checks the valid flags and undelayed cells.
      - 56 steps
    * - ``formal/fft/order.sby``
      - zk_fft's pruned pass order visits and writes exactly the blocks and
@@ -503,8 +668,10 @@ Formal
      - equivalence of mutant rows that no input can expose
      - see each file
 
-The zk_vit, zk_tmcc and zk_ts ordering properties that the requirements name
-for formal proof exist as concurrent assertions in simulation only.
+``make formal`` took 3,930 s on the shared machine, most of it in
+``ts_queue.sby`` (42 minutes for ``lists``). CI runs ``make formal-ci``, the
+zk_vit, zk_tmcc, zk_ts sender, zk_fft order and mutant proofs, and leaves the
+zk_ts pool and zk_tdi proofs to ``make formal`` for that reason.
 
 Known issues
 ------------
@@ -519,26 +686,35 @@ built yet.
    * - item
      - reason
    * - BER measurement
-     - The target is met (README), measured by ``make ber`` on the bit-true
-       model before the leading-edge timing was added to the bit-true zk_sync
-       model. Each crossing rests on one set of seeds. The double-precision
-       receiver uses zk_chest's shifted eight-column filter, so the 0.5 dB
-       margin covers the fixed-point loss only. The BER of a layer in a mixed
-       coherent group was not measured.
+     - The target is met (README), measured by ``make ber`` on the bit-
+       true model before the leading-edge timing was added to its
+       zk_sync and before the averaged CSI reference (DR-33) changed its
+       zk_chest, and ``make ber`` was not run again since. ``make csi-
+       fade`` measured the bit-true BER of QPSK 1/2 in AWGN at 4.9 dB
+       with both CSI rules on the same bits and noise: 2.24x10^-4 (330
+       errors) with the averaged reference against 2.33x10^-4 (344
+       errors) with the per-symbol one, one seed. Each crossing rests on
+       one set of seeds. The double-precision receiver uses zk_chest's
+       shifted eight-column filter, so the 0.5 dB margin covers the
+       fixed-point loss only. The BER of a layer in a mixed coherent
+       group was not measured.
    * - DR-01 range
      - At the BER target points 0.21%, 2.44% and 0.78% of QPSK, 16QAM and
        64QAM cell axis values sit at +-127, and 0.06%, 0.31% and 0.03% of the
        LLRs differ from those of the same cells without the limit (``make
        ber``). doc/demap.rst allows 1%.
    * - CSI clamp and reference
-     - CSI clamps at 15 on 25% of QPSK cells at 5.2 dB, 10% of 16QAM cells at
-       14.2 dB and 0.4% of 64QAM cells at 21.9 dB. Its BER cost was not
-       measured. Pilot noise raises the CSI reference by log2(1 + 9/(16 C/N))
-       bits. The reference is the mean pilot power of one recent symbol, so
-       a fade longer than about two symbols lowers the reference with the
-       cells and the faded cells keep a CSI near 14 (DR-25). A reference can
-       be committed with a zero pilot sum, and the CSI is undefined when the
-       first seven symbols after ``i_rst_n`` are all impulse-flagged.
+     - CSI clamps at 15 on 25% of QPSK cells at 5.2 dB, 10% of 16QAM
+       cells at 14.2 dB and 0.4% of 64QAM cells at 21.9 dB (measured
+       with the per-symbol reference). Its BER cost was not measured.
+       Pilot noise raises the CSI reference by log2(1 + 9/(16 C/N))
+       bits. The reference is a 32-symbol average of the pilot level
+       (DR-33), so a lasting input-level change that the block exponent
+       does not follow shifts every cell's CSI until the average takes
+       it up; a 12 dB step takes 78 symbols to come within 1 dB. ``make
+       csi-fade`` rests on one seed and sets ``LOCK_HYSTERESIS`` to 15,
+       because with the reset value of 4 zk_sync loses lock during the
+       10 dB fade.
    * - mixed coherent groups
      - In a coherent group that mixes modulations every cell is on the 64QAM
        scale, so ``MER_A`` to ``MER_C`` are measured against the 64QAM grid
@@ -567,32 +743,27 @@ built yet.
        prunes, and the bench takes its pacing grid again only after a spacing
        change. Whether the bench or zk_ts should follow the other is not
        decided. Leaving partial reception is not tested at the top (DR-26).
-   * - first frame at DQPSK
-     - At DQPSK the first multiplex frame after decoding starts is lost,
-       because zk_demap erases the first symbol of a start and zk_rs cannot
-       lock on its frame-start byte. The bit-true chain shows the same.
-       ``acquire_dqpsk13`` compares multiplex frame 3 for this reason.
+   * - first frame after a start
+     - zk_rs holds a frame-start byte found in hunt at once and
+       tolerates up to three wrong sync bytes after it, so a layer whose
+       first symbols decode badly keeps its first frame (``zk_rs``
+       ``first_frame_syncs``, ``acquire_dqpsk13``, ``acquire_dqpsk_a``).
+       A layer still loses its first frame when four or more sync bytes
+       after its frame-start byte are wrong, as when a DQPSK layer's
+       erased first symbol holds 816 bytes or more (mode 3, 13 segments
+       at 7/8). Not tested. The bit-true model's zk_rs hunts on 0x47
+       only and delivers no part frame (doc/model.rst).
    * - long tests not run
      - ``hier_mode3_ti`` (stopped at symbol 268 of 97 M clocks),
        ``hier_switch_b_erased`` and ``hier_switch_b_mixed`` have not run to
        completion, so time interleaving in mode 3 and DR-17 are not shown
        at the top. No long run was made on
        the final merged tree (see the table above).
-   * - DQPSK beside a coherent layer
-     - ``zk_demod:acquire_dqpsk_a`` (DQPSK 1/2 on the center segment, QPSK
-       2/3 on 12) fails on the merged tree. Every lock holds without cycling
-       from frame lock at symbol 425 (DR-14), and 16 data packets equal the
-       model from symbol 833, then packet 1 of the third listed frame leaves
-       in slot 97 instead of slot 1. Not diagnosed.
-   * - first frame after a restart
-     - A byte that zk_vit holds on its output when a layer restarts is taken
-       by zk_rs as the first byte of the new stream. If that byte is 0x47
-       (about 1 time in 256) the layer's first frame can be lost.
    * - pacing grid of the bench
-     - The top bench's slot-pacing check assumes a chain latency fixed in
-       samples and takes its grid again only after a spacing change (in
-       ``overrun``). A change of latency for another reason reads as a
-       pacing fault, as in ``hier_partial_switch``.
+     - The top bench takes its slot grid again after a spacing change,
+       and follows one step of the grid at a change of receive choice as
+       doc/ts.rst specifies. It cannot see a step of four samples or
+       less.
    * - window moves
      - At start-up, path jobs whose time interpolation reaches pilots from
        before the window settled report a last path of 512 or 683 samples,
@@ -611,18 +782,14 @@ built yet.
        (5:3:2) static at C/N 20 dB, within 1 dB of the floating-point
        estimator as required, but low for 64QAM on such echoes.
    * - power controls
-     - ``power_partial`` passes on the merged tree (17.4% of the
-       flop-cycles and 7.7% of the zk_tdi accesses of 13-segment 64QAM 7/8
-       decoding), run before one change to a zk_vit ring gate's activity.
-       ``power_partial_qpsk12`` fails its own 35% check against the lighter
-       QPSK 1/2 reference (36.6%, on the clock-gated RTL before the merge).
-       The zk_pilot,
-       zk_tmcc and zk_rs gates keep holds of 512, 512 and 1,024 clocks that
-       are margins, not derived from their internal states. Per-layer
-       registers of zk_demap (serializer phase, front state) and zk_rs
-       (deinterleaver lock and pointers) are clocked whenever their unit
-       works on any layer, and only the layer arrays and the zk_vit rings
-       are gated per layer.
+     - ``power_partial`` passes on this tree with the pending-work gates
+       (DR-36): 17.1% of the flop-cycles and 7.7% of the zk_tdi accesses
+       of 13-segment 64QAM 7/8 decoding. ``power_partial_qpsk12`` fails
+       its own 35% check against the lighter QPSK 1/2 reference (35.5%).
+       The zk_demap serializer phase (7 flops per layer) runs whenever
+       zk_demap works on any layer, because it is smaller than a gate's
+       own overhead. The power count is valid only with ``i_test_mode``
+       low, which the bench enforces.
    * - small build
      - The small-build top tests feed samples 48 clocks apart, eight times
        faster than the nominal 384, and none runs time interleaving. A set
@@ -641,11 +808,12 @@ built yet.
        was 55.8 dB in a probe on the bit-true model, against 64 to 69 dB
        elsewhere.
    * - design review
-     - The relative CSI, the two partial flags and the unit timing had an
-       independent review in this release (DR-24 to DR-31). The frame number
-       in the stream tag, the zk_ts pool in linked lists, the first frame
-       from zk_rs's fill, path selection, zk_rs taking a ``frame_start`` byte
-       in hunt, the mixed-group scale and the planned-switch flush had none.
+     - The relative CSI, the two partial flags and the unit timing had
+       an independent review (DR-24 to DR-31), and DR-32 to DR-37 come
+       from a code review of the later changes. The frame number in the
+       stream tag, the zk_ts pool in linked lists, the first frame from
+       zk_rs's fill, path selection, the mixed-group scale and the
+       planned-switch flush had no independent design review.
    * - top-level control glue
      - Layer restarts on symbol overrun and on loss of lock, FFT pruning and
        the region event are made by ``zk_demod_control`` in ``rtl/top``
@@ -669,4 +837,22 @@ built yet.
      - See doc/synthesis.rst. ``make pnr`` is not set up, and no gate-level
        simulation has been run.
    * - coverage
-     - ``make coverage`` is not set up.
+     - ``make coverage`` fails: the coverage builds of the top and
+       wiring benches did not finish, so ``rtl/top`` and
+       ``rtl/zk_demod.sv`` have no figures, the functions of ``rtl/pkg``
+       have no coverage points, and the reset cover point is missed in
+       six unit benches (Coverage). The uncovered points are not listed
+       with reasons yet. ``make test-xinit`` ran 12 of the 19 CI top
+       tests (Coverage).
+   * - zk_chest size
+     - zk_chest has 128,615 cells at synthesis and is too large for
+       layout on these machines. A tap register in place of the shifted
+       tap table made it larger (133,968 cells, ``make synth
+       UNITS=zk_chest``), because the size lies in the filter and
+       equalizer arithmetic (DR-34). A smaller zk_chest needs another
+       filter and equalizer structure.
+   * - formal with open gates
+     - Every proof runs with the clock gates open, so a gating fault is
+       found in simulation only. The input side of zk_ts with its
+       overflow drop has no proof. The zk_ts pool and zk_tdi proofs are
+       not run in CI because they take most of an hour.
