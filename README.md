@@ -33,14 +33,15 @@ decodes its center segment in modes 1, 2 and 3 and acquires with nothing
 forced but the receive choice (`zk_demod_small`). Longer top-level runs
 (`make test-long`) show path selection on echoes and a transmitter handover,
 every unit boundary equal to the bit-true chain in modes 1 and 2, acquisition
-with nothing forced at QPSK and DQPSK, loss of lock, a symbol overrun, three
-layers in partial and full reception, time interleaving at I = 2 and 4 with an
-impulse, a counted-drop stall, both resets under three-layer traffic, and the
-partial-reception power count. Those runs were made on the separate changes
-of this release rather than on the final tree (doc/verification.rst). The
-block is not complete: a countdown switch, a switch into partial reception and
-a DQPSK layer beside a coherent one fail at the top, several long runs have
-not run, and doc/verification.rst lists every known issue.
+with nothing forced at DQPSK alone and with a DQPSK layer beside a coherent
+one, loss of lock, a symbol overrun, three layers in partial and full
+reception, time interleaving at I = 2 and 4 with an impulse, a counted-drop
+stall, both resets under three-layer traffic, and the partial-reception power
+count. Most of those runs were made on earlier trees of this release
+(doc/verification.rst). The block is not complete: the countdown switch of
+layer B and a change of receive choice during decoding fail at the top,
+coverage is measured on the unit benches only, and doc/verification.rst lists
+every known issue.
 
 | unit | what works today, in its own bench |
 |---|---|
@@ -48,18 +49,19 @@ not run, and doc/verification.rst lists every known issue.
 | zk_fft | radix-4/2 engine with block floating point for 256 to 8,192 points, butterfly pruning to the center segment, N/4 and narrow N/32 IFFT jobs, overrun, no enable while idle |
 | zk_pilot | carrier classification, pilot removal, integer offset (+-32 carriers), SP phase, CPE, CFO and SFO estimates, TMCC and AC extraction, frame numbers |
 | zk_tmcc | DBPSK combining, sync word, frame lock, parameter sets with the broadcast's partial flag and the receive choice, countdown flywheel, register commits, epochs, planned switches kept apart from restarts, search held during a GI loss |
-| zk_chest | SP time interpolation, delay profile by IFFT job, path selection with the threshold register, frequency filter shifted to the surviving paths, first and last path to zk_sync, equalization with reciprocal normalization, CSI in 1.5 dB steps relative to the mean pilot power, one cell scale for a coherent group of mixed modulation, MER |
+| zk_chest | SP time interpolation, delay profile by IFFT job, path selection with the threshold register, frequency filter shifted to the surviving paths, first and last path to zk_sync, equalization with reciprocal normalization, CSI in 1.5 dB steps relative to a 32-symbol average of the pilot level, one cell scale for a coherent group of mixed modulation, MER |
 | zk_fdi | layer division, inverse inter- and intra-segment interleaving |
 | zk_tdi | per-carrier delay lines in banked RAM, restarts, bank sleep |
 | zk_demap | QPSK, 16QAM and 64QAM soft demapping (also on the scale of a mixed group), DQPSK differential detection, bit deinterleaving with loaded 64QAM delays, depuncturing for all rates |
-| zk_vit | shared K=7 decoder with per-layer contexts, a switched layer's old stream decoded to its end |
-| zk_rs | sync lock (an erased frame-start byte taken in hunt), byte deinterleaving, first frame from the deinterleaver fill, energy-dispersal removal, RS(204,188), a switched layer's last codeword delivered |
+| zk_vit | shared K=7 decoder with per-layer contexts, a switched layer's old stream decoded to its end, a restarted layer's presented byte withdrawn |
+| zk_rs | sync lock (a frame-start byte found in hunt held at once), a restarted layer's held byte dropped, byte deinterleaving, first frame from the deinterleaver fill, energy-dispersal removal, RS(204,188), a switched layer's last codeword delivered |
 | zk_ts | packet pool in linked lists, slot-map recombination by frame number, null insertion, stall catch-up, bank switching |
 | zk_regs | APB4 registers, interrupts, table windows, shadow commit |
 
 The datapath runs on gated clocks, one gate for each group of registers with
-its own activity term, and the testbench counts the enabled flop-cycles of
-every flop (doc/power.rst).
+its own pending-work term, and the testbench counts the enabled flop-cycles of
+every flop (doc/power.rst). The input `i_test_mode` opens every gate for a
+scan-inserted netlist and must be held low in operation (doc/interface.rst).
 
 ## Layout
 
@@ -83,9 +85,12 @@ make test
 ```
 
 `make lint`, `make elab`, `make mutants` and `make formal` run the other
-checks, and `.ci/run` installs the Python packages and runs lint, elab, test
-and mutants. `make test-long` adds the top-level runs that are too long for
-CI, and `make ber` the BER measurement of the model. doc/verification.rst
+checks, and `.ci/run` installs the Python packages and runs lint, elab, the
+flop-table check, the proofs of `make formal-ci`, test and mutants.
+`make test-long` adds the top-level runs that are too long for CI, `make ber`
+and `make csi-fade` the BER measurements of the model, `make coverage` the
+coverage figures and `make test-xinit` the top tests from other initial
+states. doc/verification.rst
 describes the benches, the test plan and the known issues.
 
 ## Measured results
@@ -107,10 +112,11 @@ use compressed sample spacing.
 | 2 ms sink stall without loss | no loss at the worst configuration | no loss, with a 12-segment 64QAM 7/8 layer beside a 1-segment QPSK 1/2 layer and at 13 segments 64QAM 7/8; at the top, 301 packets in order across the stall (13 segments QPSK 1/2) | `zk_ts` `stall_2ms_mixed`, `stall_2ms`; `zk_demod` `ts_stall_2ms` |
 | zk_vit service bound at the top | a ready layer waits at most two blocks | at most one block of another layer begun after a complete block, over 2,052 blocks of three layers, measured before the CSI change | `zk_demod` `hier_three_layers_mixed` |
 | BER 2x10^-4 after Viterbi, mode 1 GI 1/8 AWGN | at most 0.5 dB above the double-precision model | met: bit-true crossings 4.89, 13.91 and 21.61 dB against double precision 4.76, 13.77 and 21.44 dB for QPSK 1/2, 16QAM 3/4 and 64QAM 7/8 (0.13, 0.14 and 0.17 dB), at least 500 errors at every bracket point; at the double-precision crossing + 0.5 dB (5.2, 14.2, 21.9 dB) 8.3x10^-5, 1.09x10^-4 and 9.3x10^-5 | `make ber` (model only, hours of CPU, not in CI) |
+| BER over a 10 dB flat fade of eight symbols, QPSK 1/2, mode 1, I = 4, C/N 4.9 dB | no figure in the requirements (review finding DR-33) | 4.0x10^-4 with the averaged CSI reference against 7.3x10^-4 with the per-symbol one, bit-true chain, one seed; in AWGN at the same C/N 2.24x10^-4 against 2.33x10^-4 | `make csi-fade` (model only, not in CI) |
 | DR-01 cell limit | at most 1% of LLRs changed by the +-127 limit (doc/demap.rst) | 0.06%, 0.31% and 0.03% at those three points | `make ber` |
 | Viterbi occupancy in the chain, 13 segments 64QAM 7/8 GI 1/32, nominal spacing | at most 65%, no overflow, TS equal to the model's | 58.62% over 2,676 blocks, no drop or overrun, frame 1 equal | `zk_demod` `throughput_64qam78` (`make test-long`) |
 | DR-01 in the chain | at most 1% of LLRs changed by the +-127 limit | at most 0.014% (16QAM 3/4 at 20 dB) and 0.001% (64QAM 7/8 at 26 dB), an upper bound from the top | `zk_demod` `main_16qam34`, `main_64qam78` |
-| partial-reception power, large build | at most 35% of the enabled flop-cycles and 10% of the zk_tdi accesses per symbol of 13-segment 64QAM 7/8 decoding | 17.4% (92.4 M against 531.3 M flop-cycles per symbol) and 7.7% (476 against 6,188 accesses at I = 4), no gate enabled in the idle states | `zk_demod` `power_partial` (`make test-long`) |
+| partial-reception power, large build | at most 35% of the enabled flop-cycles and 10% of the zk_tdi accesses per symbol of 13-segment 64QAM 7/8 decoding | 17.1% (85.0 M against 498.3 M flop-cycles per symbol) and 7.7% (476 against 6,188 accesses at I = 4), no gate enabled in the idle states | `zk_demod` `power_partial` (`make test-long`) |
 
 Without path selection, the unshifted filter gives -0.34 dB on the 0/500
 profile and 3.59 dB on the 5:3:2 profile (`zk_chest` `fixed_11_500_static`,
@@ -125,8 +131,8 @@ gates. Neither top was synthesized on this tree, and placement and routing
 have not been run (doc/synthesis.rst).
 
 The BER figures were measured on the bit-true model as it was before the
-leading-edge timing was added to its zk_sync. The chain occupancy and the
-DR-01 bounds in the chain were measured on the RTL at the start of this
-release, before the mixed-group scale and the planned-switch changes. The
-power figures were measured on the final tree before one change to a zk_vit
-ring gate's activity (the handover of an ended stream).
+leading-edge timing was added to its zk_sync and before the averaged CSI
+reference, and `make ber` was not run again since. The chain occupancy and
+the DR-01 bounds in the chain were measured on the RTL at the start of the
+previous release. The power figures come from this release's RTL with the
+pending-work gates.
