@@ -170,8 +170,8 @@ any difference.
 =========  ======  ============  =====
 build      flops   on ``i_clk``  gates
 =========  ======  ============  =====
-large      55,888  217           63
-small      40,147  193           49
+large      55,926  255           63
+small      40,185  231           49
 =========  ======  ============  =====
 
 Measurement
@@ -208,7 +208,11 @@ The 64QAM and partial-reception rows come from ``make test-long
 BENCH=zk_demod:power_partial``, run to its end (25,684,377 clocks) on the RTL
 with the pending-work gates of DR-36. The QPSK 1/2 rows come from
 ``power_partial_qpsk12`` on the same RTL, which stopped at its own check after
-53,285,662 clocks.
+53,285,662 clocks. Both ran before the averaged CSI reference of zk_chest
+added 38 flops on ``i_clk`` in each build. At 32 clocks per sample those add
+about 2.8 M flop-cycles per symbol to both cases, which by arithmetic would
+move the 64QAM ratio from 17.1 % to about 17.5 %. The test was not run again
+on this tree.
 
 =======================================================  =============
 measurement                                              value
