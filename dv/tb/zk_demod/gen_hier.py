@@ -26,6 +26,9 @@ from zkmodel import params, transmitter  # noqa: E402
 #                    cleared in OFDM frame partial_until, so B and C are nulls
 #                    up to multiplex frame partial_until - 1, restart with the
 #                    next and deliver it from their packet 11 (doc/rs.rst)
+#   first_decoded    the multiplex frame that the acquisition switch starts
+#                    decoding with, which every layer delivers from its
+#                    packet 11 (doc/rs.rst)
 TESTS = {
     "hier_three_layers": dict(case="mode1_three_layers_partial_qpsk", first=180, symbols=470,
                               from_frame=1, frames=1),
@@ -37,12 +40,12 @@ TESTS = {
     "hier_acquire": dict(case="mode1_three_layers_full_qpsk", first=184, symbols=880,
                          from_frame=3, frames=1),
     "hier_switch_b": dict(case="mode1_switch_b_qpsk", first=184, symbols=1465,
-                          from_frame=3, frames=4, packets=3 * 1056 + 300),
+                          from_frame=3, frames=4, packets=3 * 1056 + 300, first_decoded=2),
     "hier_switch_b_erased": dict(case="mode1_switch_b_qpsk", first=184, symbols=1465,
                                  from_frame=3, frames=4, packets=3 * 1056 + 300,
-                                 erase_countdown=True),
+                                 first_decoded=2, erase_countdown=True),
     "hier_switch_b_mixed": dict(case="mode1_switch_b_mixed", first=184, symbols=1465,
-                                from_frame=3, frames=4, packets=3 * 1056 + 300),
+                                from_frame=3, frames=4, packets=3 * 1056 + 300, first_decoded=2),
     "hier_partial_switch": dict(case="mode1_three_layers_partial_qpsk", first=180, symbols=680,
                                 from_frame=1, frames=2, partial_from=2),
     "hier_partial_leave": dict(case="mode1_three_layers_partial_qpsk", first=180, symbols=680,
@@ -177,6 +180,7 @@ def generate(test, out, helpers):
     care = []
     partial_from = spec.get("partial_from")
     partial_until = spec.get("partial_until")
+    first_decoded = spec.get("first_decoded")
     for position, f in enumerate(listed):
         free = summary["unchecked_layers"].get(str(f), [])
         sent = [0, 0, 0]
@@ -190,6 +194,8 @@ def generate(test, out, helpers):
                     care[-1] = 2
                 elif f == partial_until and sent[user] < 11:
                     care[-1] = 0
+            if f == first_decoded and user < 3 and sent[user] < 11:
+                care[-1] = 0
             if user < 3:
                 sent[user] += 1
 

@@ -189,6 +189,9 @@
   longint     vit_complete      [3] [$];
   int         vit_bytes         [3];
   bit         vit_leftover      [3];
+  bit         vit_ending        [3];
+  int         vit_end_bytes     [3] [$];
+  int         vit_streams       [3];
   int         vit_run_layer = -1;
   vit_block_t vit_served        [$];
   int         vit_blocks = 0;
@@ -205,6 +208,9 @@
         vit_complete[l] = {};
         vit_bytes[l] = 0;
         vit_leftover[l] = 1'b0;
+        vit_ending[l] = 1'b0;
+        vit_end_bytes[l] = {};
+        vit_streams[l] = 0;
       end
       vit_run_layer = -1;
     end else if (vit_watch) begin
@@ -214,6 +220,8 @@
           vit_complete[l] = {};
           vit_bytes[l] = 0;
           vit_leftover[l] = dut.byte_valid && !dut.byte_ready && int'(dut.byte_tag.layer) == l;
+          vit_ending[l] = 1'b0;
+          vit_end_bytes[l] = {};
           if (vit_run_layer == l) vit_run_layer = -1;
         end
       end
@@ -224,12 +232,20 @@
         l = int'(dut.llr_tag.layer);
         if (l >= LAYERS) $fatal(1, "zk_vit: step of layer %0d", l);
         if (!dut.layer_restart[l]) begin
+          if (dut.llr_tag.frame_start && dut.u_vit.i_switch[l])
+            $fatal(1, "zk_vit: switch of layer %0d in the cycle of its frame's first step, not before it",
+                   l);
+          if (dut.llr_tag.frame_start && vit_ending[l]) vit_end_stream(l);
           vit_steps[l]++;
           if (vit_steps[l] >= VIT_FIRST_BLOCK_STEPS &&
               (vit_steps[l] - VIT_FIRST_BLOCK_STEPS) % VIT_BLOCK_STEPS == 0)
             vit_complete[l].push_back(cycle);
         end
       end
+
+      // a restart in the cycle of the pulse cancels the switch
+      for (int l = 0; l < LAYERS; l++)
+        if (dut.u_vit.i_switch[l] && !dut.layer_restart[l]) vit_ending[l] = 1'b1;
 
       if (dut.byte_valid && dut.byte_ready) vit_byte(int'(dut.byte_tag.layer));
 
@@ -244,10 +260,30 @@
   // where the stream of each layer stands, for a failure report
   task automatic hier_layer_summary();
     for (int l = 0; l < LAYERS; l++)
-      $display("  layer %0d: %0d zk_vit steps and %0d bytes since its start, %0d zk_rs packets (%0d errored)",
-               l, vit_steps[l], vit_bytes[l], rs_packets[l], rs_errored[l]);
+      $display("  layer %0d: %0d zk_vit steps and %0d bytes since its stream started, %0d streams ended by a switch, %0d zk_rs packets (%0d errored)",
+               l, vit_steps[l], vit_bytes[l], vit_streams[l], rs_packets[l], rs_errored[l]);
     $display("  zk_vit: %0d blocks served, at most %0d blocks of other layers begun after a complete block, %0d served between, longest wait %0d clocks",
              vit_blocks, vit_most_after, vit_most_between, vit_longest_wait);
+  endtask
+
+  // end of a stream at the first frame start after a switch: every block
+  // that holds a decoded byte and was not complete yet runs with the steps
+  // there are, and the stream delivers the bytes of its whole octets only
+  task automatic vit_end_stream(input int l);
+    int total, complete;
+    vit_ending[l] = 1'b0;
+    total = (vit_steps[l] / 8 * 8 + VIT_BLOCK_STEPS - 1) / VIT_BLOCK_STEPS;
+    complete = vit_steps[l] >= VIT_FIRST_BLOCK_STEPS ?
+               (vit_steps[l] - VIT_FIRST_BLOCK_STEPS) / VIT_BLOCK_STEPS + 1 : 0;
+    $display("zk_vit: stream %0d of layer %0d ended by a switch after %0d steps, %0d bytes in %0d blocks, %0d of them short",
+             vit_streams[l], l, vit_steps[l], vit_steps[l] / 8, total, total - complete);
+    for (int n = complete; n < total; n++) vit_complete[l].push_back(cycle);
+    if (vit_end_bytes[l].size() > 0)
+      $fatal(1, "zk_vit: stream of layer %0d ended while the one before it still waits for %0d of its %0d bytes",
+             l, vit_end_bytes[l][0] - vit_bytes[l], vit_end_bytes[l][0]);
+    if (vit_steps[l] / 8 > 0) vit_end_bytes[l].push_back(vit_steps[l] / 8);
+    vit_steps[l] = 0;
+    vit_streams[l]++;
   endtask
 
   task automatic vit_byte(input int l);
@@ -262,8 +298,8 @@
              vit_run_layer, cycle);
     if (vit_bytes[l] % VIT_BLOCK_BYTES == 0) begin
       if (vit_complete[l].size() == 0)
-        $fatal(1, "zk_vit: block %0d of layer %0d left before its steps were in the ring",
-               vit_bytes[l] / VIT_BLOCK_BYTES, l);
+        $fatal(1, "zk_vit: block %0d of stream %0d of layer %0d left before its steps were in the ring",
+               vit_bytes[l] / VIT_BLOCK_BYTES, vit_streams[l] - vit_end_bytes[l].size(), l);
       block.layer = l;
       block.complete = vit_complete[l].pop_front();
       block.first_byte = cycle;
@@ -290,6 +326,13 @@
     end
     vit_bytes[l]++;
     if (vit_bytes[l] % VIT_BLOCK_BYTES == 0) vit_run_layer = -1;
+
+    // last byte of an ended stream, the next byte is byte 0 of the new one
+    if (vit_end_bytes[l].size() > 0 && vit_bytes[l] == vit_end_bytes[l][0]) begin
+      void'(vit_end_bytes[l].pop_front());
+      vit_bytes[l] = 0;
+      vit_run_layer = -1;
+    end
   endtask
 
   // firmware
