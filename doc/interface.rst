@@ -992,7 +992,15 @@ The choice can be changed while the layers decode. Firmware writes
 (with forced frame timing, ``FRAME_SYMBOL`` is the index of the symbol being
 received, as at the first commit), and commits. The commit is a parameter
 switch at the next frame boundary, with ``PARAM_SWITCH`` and a new epoch, and
-every unit applies the choice from symbol 0 of the new frame.
+every unit applies the choice from symbol 0 of the new frame. zk_fft is the
+exception, because it collects a symbol before the switch reaches it. A
+commit that clears ``PARTIAL_RX`` stops pruning at once, and a commit that
+sets it lets pruning start with the first window collected after the switch.
+The commit must be written while symbols 1 to 203 of the frame before the
+switch enter the block, after the window of its symbol 0 and before the
+window of symbol 0 of the new frame. Symbol 0 of the frame before is then
+transformed with the old choice, and symbol 0 of the new frame whole, in
+either direction.
 
 Into partial reception, layer A is not restarted and its TS continues
 without a lost or repeated packet. B and C receive no cells from the new
@@ -1016,7 +1024,8 @@ the commit, as above.
 
 The TS keeps the multiplex rate across a change of receive choice in either
 direction, but its slot grid steps once, at the first output frame of the
-new epoch. It steps earlier into partial reception and later out of it,
+new epoch out of partial reception and at the frame after it into partial
+reception. It steps earlier into partial reception and later out of it,
 because zk_fft spends fewer clocks on a pruned symbol, and the step is
 bounded as given in doc/ts.rst (Change of receive choice). No packet is lost,
 repeated or reordered by the step.

@@ -323,7 +323,9 @@ unit                          bit              use
 zk_fdi                        ``partial``      segment 0 forms a group of its own
 zk_demod_control (to zk_fft,  ``partial_rx``   pruning to the center segment, which also
 zk_chest)                                      selects zk_chest's narrow profile job, and
-                                               the SP lock requirement
+                                               the SP lock requirement (a commit that
+                                               clears ``PARTIAL_RX`` stops pruning at
+                                               once, doc/ts.rst)
 zk_tdi                        ``partial_rx``   segments of B and C inactive
 zk_demap, zk_vit, zk_rs       neither          layer parameters only
 ============================  ===============  ==========================================

@@ -277,12 +277,25 @@ samples. A pruned symbol takes zk_fft fewer clocks than a whole one
 (doc/interface.rst, Partial reception) moves the received frame start, and
 the slot grid steps once. zk_ts does not pad its latency to hide the step.
 
-Into partial reception the grid steps earlier, and out of it later. zk_fft
-takes the choice from symbol 0 of the frame that opens the new epoch, so the
-step falls at slot 0 of the first output frame of the new epoch, the frame
-that also takes the new slot-map bank. From that slot on every slot falls due
-the same number of samples earlier or later than on the old grid, and no
-slot before it moves. The sender still takes the slots in order, so the step
+Into partial reception the grid steps earlier, and out of it later. The step
+falls at slot 0 of the first output frame whose frame-start symbol zk_fft
+transformed with the new choice. zk_fft takes the choice when it starts to
+collect a window, before that symbol reaches zk_tmcc and opens the new epoch,
+so zk_demod_control drives pruning as follows:
+
+* Out of partial reception, pruning stops as soon as whole-band reception is
+  committed. Symbol 0 of the new frame is transformed whole, and the step
+  falls at slot 0 of the first output frame of the new epoch, the frame that
+  also takes the new slot-map bank.
+* Into partial reception, pruning starts with the first window collected
+  after the switch, because the symbols of the old frame still carry B and C.
+  Symbol 0 of the new frame is transformed whole, and the step falls at slot
+  0 of the next output frame.
+
+This holds while the commit is written as doc/interface.rst (Partial
+reception) requires. From the step on every slot falls due the same number
+of samples earlier or later than on the old grid, and no slot before it
+moves. The sender still takes the slots in order, so the step
 loses, repeats or reorders no packet. A step earlier by more than one slot
 (``SLOT_SAMPLES``) makes the slots of the old frame still to come fall due at
 once, as under `Slot timer`_.
@@ -314,9 +327,10 @@ its grid never steps. Pruning lifted below lock (doc/acquisition.rst) moves
 the grid in the same way, but the loss of lock restarts every layer.
 
 The top-level tests ``hier_partial_switch`` and ``hier_partial_leave`` check
-at T = 24 that the grid steps exactly once, at slot 0 of the first output
-frame of the new epoch, in the direction above and by at most B, and that
-every packet of layer A equals the model's across the step.
+at T = 24 that the grid steps exactly once, at the slot given above (slot 0 of
+the second output frame of the new epoch into partial reception, of the first
+out of it), in the direction above and by at most B, and that every packet of
+layer A equals the model's across the step.
 
 Bank switching
 --------------

@@ -602,20 +602,21 @@ module zk_demod
 
   // layer restarts, pruning and the region event
   zk_demod_control u_control (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_dp_rst_n     (dp_rst_n),
-      .i_gi_lock      (gi_lock),
-      .i_offset_lock  (offset_lock),
-      .i_sp_lock      (sp_lock),
-      .i_frame_valid  (frame_valid),
-      .i_param_set    (param_sets[epoch[0]]),
-      .i_tmcc_restart (tmcc_restart),
-      .i_overrun      (overrun),
-      .i_segment_error(segment_error),
-      .o_layer_restart(layer_restart),
-      .o_prune        (prune),
-      .o_region_error (region_error)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_dp_rst_n         (dp_rst_n),
+      .i_gi_lock          (gi_lock),
+      .i_offset_lock      (offset_lock),
+      .i_sp_lock          (sp_lock),
+      .i_frame_valid      (frame_valid),
+      .i_param_set        (param_sets[epoch[0]]),
+      .i_commit_partial_rx(force_set.params.partial_rx),
+      .i_tmcc_restart     (tmcc_restart),
+      .i_overrun          (overrun),
+      .i_segment_error    (segment_error),
+      .o_layer_restart    (layer_restart),
+      .o_prune            (prune),
+      .o_region_error     (region_error)
   );
 
   // frame starts for the output frame timing of zk_ts

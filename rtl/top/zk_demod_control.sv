@@ -15,6 +15,7 @@ module zk_demod_control
     /* verilator lint_off UNUSEDSIGNAL */
     input zk_param_set_t i_param_set,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic          i_commit_partial_rx,
 
     // restart sources
     input logic [LAYERS_MAX-1:0] i_tmcc_restart,
@@ -87,12 +88,13 @@ module zk_demod_control
 
   assign o_layer_restart = i_tmcc_restart | {LAYERS_MAX{restart_r}};
 
-  // pruning
+  // pruning stops as soon as whole-band reception is committed, because symbol 0
+  // of the new frame is collected before the switch reaches the set in use
   always_ff @(posedge i_clk) begin
     if (!dp_rst_n) begin
       prune_r <= 1'b0;
     end else begin
-      prune_r <= i_param_set.partial_rx && locked;
+      prune_r <= i_param_set.partial_rx && i_commit_partial_rx && locked;
     end
   end
 

@@ -220,13 +220,16 @@ def generate(test, out, helpers):
     new_words = layer_words(switch["layers"]) if switch else words
     # the OFDM frame that opens with the switch, and for a change of receive
     # choice the expected packet at which the slot grid steps, slot 0 of the
-    # multiplex frame that frame carries
+    # multiplex frame that frame carries; into partial reception symbol 0 of
+    # that frame is collected whole, so the step falls one frame later
     choice_frame = spec.get("partial_from", spec.get("partial_until"))
     if switch:
         switch_frame = switch["frame"]
     else:
         switch_frame = choice_frame + 1 if choice_frame is not None else -1
-    step_at = listed.index(choice_frame) * slots if choice_frame is not None else -1
+    step_at = -1
+    if choice_frame is not None:
+        step_at = (listed.index(choice_frame) + int("partial_from" in spec)) * slots
     limit = listed.index(taken[0]) * slots + spec.get("packets", len(taken) * slots)
     assert limit <= len(care)
     settings = [int(case.get("partial", False)), *words, *new_words, switch_frame, must_from,

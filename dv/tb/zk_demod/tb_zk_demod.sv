@@ -187,6 +187,10 @@ module tb_zk_demod;
   int     pacing_step_out = -1;
   int     pacing_step_due_out = -1;
   int     pacing_step_samples = 0;
+  // a wrong step is kept for the end of the run when deferred, so that the
+  // packets after it are still compared
+  bit     pacing_step_defer = 1'b0;
+  string  pacing_step_wrong = "";
   int     pacing_last_out = -1;
   longint pacing_last_offset = 0;
   longint pacing_last_cycle = 0;
@@ -238,8 +242,14 @@ module tb_zk_demod;
       wrong = {wrong, $sformatf(", beyond the bound of %0d", pacing_step_bound)};
     if (pacing_step_due_out >= 0 && out_index != pacing_step_due_out)
       wrong = {wrong, $sformatf(", due at packet %0d", pacing_step_due_out)};
-    if (wrong != "")
-      $fatal(1, "scoreboard: slot grid stepped %0d samples at packet %0d%s", step, out_index, wrong);
+    if (wrong != "") begin
+      if (!pacing_step_defer)
+        $fatal(1, "scoreboard: slot grid stepped %0d samples at packet %0d%s", step, out_index,
+               wrong);
+      pacing_step_wrong = $sformatf("scoreboard: slot grid stepped %0d samples at packet %0d%s",
+                                    step, out_index, wrong);
+      $display("%s", pacing_step_wrong);
+    end
     pacing_steps++;
     pacing_step_out = out_index;
     pacing_step_samples = step;

@@ -37,11 +37,15 @@
   end
 
   // clocks from a window start to the frame-start carrier leaving zk_pilot,
-  // printed for the grid step of a change of receive choice
+  // and the window moves, printed for the grid step of a change of receive
+  // choice
   longint      hier_window_cycle = -1;
   always @(posedge clk)
     if (pacing_watch && rst_n && dut.dp_rst_n) begin
       if (dut.td_valid && dut.td_tag.symbol_start) hier_window_cycle = cycle;
+      if (dut.td_valid && dut.td_tag.symbol_start && dut.td_tag.window_move != 0)
+        $display("window move of %0d samples at symbol %0d, pruning %b", dut.td_tag.window_move,
+                 symbol_now(), dut.prune);
       if (dut.pilot_valid && dut.pilot_ready && dut.pilot_tag.frame_start &&
           dut.pilot_tag.symbol_start)
         $display("frame-start carrier out of zk_pilot %0d clocks after the latest window start, symbol %0d, pruning %b, window slips %0d inserted and %0d skipped",
@@ -304,8 +308,9 @@
   endtask
 
   // the one step of the slot grid at a change of receive choice, at slot 0 of
-  // the first multiplex frame of the new choice; without it the run goes on
-  // to the next frame, so that a late step is reported where it falls
+  // the first multiplex frame whose frame-start symbol zk_fft transformed
+  // with the new choice; without it the run goes on to the next frame, so
+  // that a late step is reported where it falls
   task automatic hier_step_done();
     while (pacing_steps == 0 && out_index <= pacing_step_due_out + slots &&
            symbol_now() < first_symbol + sample_count / symbol_samples - 1)
@@ -316,6 +321,7 @@
     if (pacing_step_out - hier_out_offset != hier_step_at)
       $fatal(1, "scoreboard: slot grid stepped at expected packet %0d, not at %0d",
              pacing_step_out - hier_out_offset, hier_step_at);
+    if (pacing_step_wrong != "") $fatal(1, "%s", pacing_step_wrong);
     $display("slot grid stepped once, %0d samples at expected packet %0d, bound %0d",
              pacing_step_samples, hier_step_at, pacing_step_bound);
   endtask
@@ -586,6 +592,7 @@
     slot_check = 1'b0;
     sink.ready_percent = 80;
     pacing_watch = 1'b1;
+    pacing_step_defer = 1'b1;
     hier_release(1'b1);
     wait_locks(40);
     commit_frame(1'b1);
@@ -669,6 +676,7 @@
     sink.ready_percent = 80;
     partial_rx = 1'b1;
     pacing_watch = 1'b1;
+    pacing_step_defer = 1'b1;
     hier_defer_bc = 1'b1;
     hier_release(1'b1);
     wait_locks(40);
