@@ -11,7 +11,7 @@ VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint.vlt
 # top is wired each unit is linted alone, so the other modules count as unused
 SLANG := slang --quiet -Weverything -Werror -Wno-unused-package-parameter -Wno-unused-package-typedef -Wno-unused-package-subroutine -Wno-unused-wildcard-import -Wno-unused-def
 
-.PHONY: all lint lint-unit test test-long elab power-flops mutants formal synth clean
+.PHONY: all lint lint-unit test test-long elab power-flops mutants formal synth gate clean
 
 all: lint test elab
 
@@ -67,6 +67,10 @@ formal:
 
 synth:
 	syn/synth.sh $(UNITS)
+
+# one zk_vit bench test replayed on the netlist of make synth UNITS=zk_vit, from X
+gate:
+	python3 dv/gate/run.py --build $(or $(BUILD),large)
 
 # BER crossings of the double-precision receiver and the bit-true chain, and
 # the DR-01 range figures; model only and outside CI, since it needs hours of CPU

@@ -193,6 +193,30 @@ module tb_zk_vit;
     end
   end
 
+  // port trace for the gate-level replay, one line per clock as sampled at the edge
+  int trace_fd;
+  string trace_file;
+
+  initial begin
+    trace_fd = 0;
+    if ($value$plusargs("record=%s", trace_file)) begin
+      trace_fd = $fopen(trace_file, "w");
+      if (trace_fd == 0) $fatal(1, "cannot open %s", trace_file);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (trace_fd != 0) begin
+      $fwrite(trace_fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h\n", rst_n, dp_rst_n, llr_valid,
+              llr_data, llr_tag, restart, switch_pulse, byte_ready, llr_ready, byte_valid,
+              byte_data, byte_tag, busy);
+    end
+  end
+
+  final begin
+    if (trace_fd != 0) $fclose(trace_fd);
+  end
+
   // run
   int in_prob;
   int out_prob;
