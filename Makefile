@@ -11,7 +11,7 @@ VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint.vlt
 # top is wired each unit is linted alone, so the other modules count as unused
 SLANG := slang --quiet -Weverything -Werror -Wno-unused-package-parameter -Wno-unused-package-typedef -Wno-unused-package-subroutine -Wno-unused-wildcard-import -Wno-unused-def
 
-.PHONY: all lint lint-unit test test-long elab power-flops mutants formal synth gate clean
+.PHONY: all lint lint-unit test test-long elab power-flops mutants formal synth pnr pnr-report gate clean
 
 all: lint test elab
 
@@ -67,6 +67,26 @@ formal:
 
 synth:
 	syn/synth.sh $(UNITS)
+
+# layout of one unit through the whole flow: make pnr UNIT=zk_vit [BUILD=small] [NUM_CORES=4]
+PNR_NAME = $(UNIT)_$(or $(BUILD),large)
+PNR_WORK ?= build/pnr/$(PNR_NAME)
+NUM_CORES ?= $(shell nproc)
+
+pnr:
+	@test -n "$(UNIT)" || { echo "pnr: give UNIT=<module>"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p build/pnr
+	@echo "pnr $(PNR_NAME), log build/pnr/$(PNR_NAME).log"
+	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk UNIT=$(UNIT) \
+	  BUILD=$(or $(BUILD),large) WORK_HOME=$(CURDIR)/$(PNR_WORK) NUM_CORES=$(NUM_CORES) \
+	  > build/pnr/$(PNR_NAME).log 2>&1 || { tail -20 build/pnr/$(PNR_NAME).log; exit 1; }
+	python3 syn/pnr_report.py --unit $(UNIT) --build $(or $(BUILD),large) --work $(PNR_WORK)
+
+# the checks of make pnr on a finished flow run, PNR_WORK naming its WORK_HOME
+pnr-report:
+	@test -n "$(UNIT)" || { echo "pnr-report: give UNIT=<module>"; exit 1; }
+	python3 syn/pnr_report.py --unit $(UNIT) --build $(or $(BUILD),large) --work $(PNR_WORK)
 
 # one zk_vit bench test replayed on the netlist of make synth UNITS=zk_vit, from X
 gate:

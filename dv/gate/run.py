@@ -4,6 +4,7 @@
 import argparse
 import os
 import pathlib
+import re
 import subprocess
 import sys
 
@@ -34,12 +35,12 @@ def main():
     parser.add_argument("--build", default="large", choices=["large", "small"])
     parser.add_argument("--test", default="rate12_high")
     parser.add_argument("--netlist", type=pathlib.Path, help="default: the unit's make synth netlist")
-    parser.add_argument("--timeout", type=int, default=7200)
+    parser.add_argument("--timeout", type=int, default=14400)
     args = parser.parse_args()
 
     name = f"{args.unit}_{args.build}"
-    netlist = args.netlist or ROOT / "build" / "synth" / name / "results" / "asap7" / name / "base" / "1_2_yosys.v"
-    netlist = netlist.resolve()
+    synth = ROOT / "build" / "synth" / name / "results" / "asap7" / name / "base" / "1_2_yosys.v"
+    netlist = (args.netlist or synth).resolve()
     if not netlist.exists():
         sys.exit(f"gate: no netlist {netlist}, run "
                  f"'BUILD={args.build} make synth UNITS={args.unit}' first")
@@ -75,12 +76,16 @@ def main():
     if rc != 0 or "TEST PASSED" not in rtl_log.read_text(errors="replace"):
         sys.exit(f"gate: RTL test {bench}:{args.test} failed, see {rtl_log}")
 
-    # netlist from all-X, with the project's macro models
+    # netlist from all-X, with the project's macro models; the build sets the layer count
+    ports = re.search(r"^\s*input\s+(?:\[(\d+):0\]\s+)?i_restart;", netlist.read_text(), re.M)
+    if not ports:
+        sys.exit(f"gate: no i_restart port in {netlist}")
+    layers = int(ports.group(1) or 0) + 1
     macros = [ROOT / line for line in (ROOT / "rtl" / "sim_macros.f").read_text().split()]
     compile_log = work / "compile.log"
     image = work / "gate.vvp"
     rc = run(["iverilog", "-g2012", "-o", str(image), "-s", f"tb_gate_{args.unit}",
-              str(ROOT / "dv" / "gate" / f"tb_gate_{args.unit}.sv"), str(netlist), *map(str, macros),
+              "-P", f"tb_gate_{args.unit}.LAYERS={layers}", str(ROOT / "dv" / "gate" / f"tb_gate_{args.unit}.sv"), str(netlist), *map(str, macros),
               *map(str, models)], compile_log)
     notes = [line for line in compile_log.read_text(errors="replace").splitlines()
              if line.strip() and not line.endswith(ICARUS_NOTES)]

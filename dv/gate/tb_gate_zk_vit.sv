@@ -1,10 +1,11 @@
 `timescale 1ns / 1ps
 
-module tb_gate_zk_vit;
+module tb_gate_zk_vit #(
+    parameter int LAYERS = 3
+);
 
   localparam int LLR_BITS = 8;
   localparam int TAG_BITS = 10;
-  localparam int LAYERS = 3;
   localparam int MAX_ERRORS = 10;
 
   logic clk = 1'b0;

@@ -1,0 +1,19 @@
+include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
+
+# resets are timed here, since the flow buffers them after placement
+export SDC_FILE = $(REPO)/syn/pnr.sdc
+
+# macros take much of each block, so the core is sized loosely and placement kept open
+ifeq ($(DESIGN_NICKNAME),zk_ts_small)
+# at 40 % the core is lower than a fakeram7_2048x39 (166.6 um)
+export CORE_UTILIZATION ?= 20
+endif
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# every failing endpoint is repaired, but the last-gasp pass is skipped for run time,
+# because every unit leaves synthesis with over 400 ps of setup slack
+export TNS_END_PERCENT = 100
+export SKIP_LAST_GASP = 1
