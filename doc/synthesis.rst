@@ -3,9 +3,11 @@ Synthesis
 
 Every unit and the top ``zk_demod`` are synthesized for ASAP7 by
 the synthesis step of the OpenROAD flow and then timed at the slow corner with
-OpenSTA. ``make synth`` runs both for the large build. The results below are
+OpenSTA. ``make synth`` runs both for the large build. Its results are
 from the gate netlist straight out of Yosys, before floorplan, placement and
-buffering.
+buffering. ``make pnr`` takes one unit through floorplan, placement, clock
+tree, routing and sign-off timing at both corners, and ``make gate`` simulates
+a synthesized netlist against the RTL.
 
 Flow
 ----
@@ -63,7 +65,8 @@ Results
 
 Large build, measured by ``make synth`` on this release's tree with the clock
 gates, before the zk_vit ring gates took the handover of an ended stream into
-their enable. Each unit's ``zk_cg`` instances map to ``ICGx1_ASAP7_75t_R``
+their enable. The zk_vit row was measured again after that change with
+``make synth UNITS=zk_vit``. Each unit's ``zk_cg`` instances map to ``ICGx1_ASAP7_75t_R``
 (18 in zk_sync, 6 in zk_vit). Area is the Yosys cell area including the
 macros. Every unit meets 2,563 ps at WC before placement and passes the
 memory check. The zk_demod row is older, from the tree before path selection,
@@ -115,11 +118,11 @@ and the top was not synthesized again.
      - 234 / 1
      - ``word_new_r`` to ``word_new_r``
    * - zk_vit
-     - 23,366
-     - 36,773
+     - 23,607
+     - 36,795
      - 10
-     - 1,197
-     - 54 / 3
+     - 1,232
+     - 82 / 2
      - ``i_llr_tag`` to ``o_llr_ready``
    * - zk_fft
      - 24,210
@@ -205,12 +208,12 @@ which is reached from the reset alone.
 Small build
 -----------
 
-Every unit of the small build was synthesized again by ``BUILD=small make
-synth`` on the RTL at the start of this release, before the clock gates, the
-mixed-group scale and the planned-switch flush, so the rows predate those
-changes. Every unit meets 2,563 ps at WC before placement and passes the
-memory check. The top ``zk_demod`` of the small build was not run again. Its
-last attempt ran past the script's limit of 3,600 s on the loaded machine.
+Every unit of the small build but zk_chest was synthesized again by
+``BUILD=small make synth`` on this release's tree with the clock gates. Every
+one meets 2,563 ps at WC before placement and passes the memory check. The
+zk_chest row is older, from the RTL at the start of this release before the
+clock gates, because that unit's tap table is being replaced and it was not
+run again.
 
 .. list-table::
    :header-rows: 1
@@ -222,11 +225,11 @@ last attempt ran past the script's limit of 3,600 s on the loaded machine.
      - WC slack (ps)
      - worst path
    * - zk_pilot
-     - 78,150
-     - 26,766
+     - 78,135
+     - 26,780
      - 5
-     - 899
-     - ``u_in.y_r`` to ``u_in.power_re_r``
+     - 920
+     - ``u_estimate.u_cordic.step_r`` to ``u_estimate.u_cordic.x_r``
    * - zk_chest
      - 122,330
      - 29,785
@@ -234,70 +237,240 @@ last attempt ran past the script's limit of 3,600 s on the loaded machine.
      - 583
      - ``i_path_threshold`` to ``u_profile.limit_high_r``
    * - zk_sync
-     - 42,733
-     - 12,351
+     - 43,073
+     - 12,378
      - 3
-     - 450
+     - 492
      - ``i_gi_threshold`` to ``u_search.threshold_r``
    * - zk_rs
-     - 36,860
-     - 8,358
+     - 36,922
+     - 8,366
      - 1
-     - 1,478
+     - 1,459
      - ``u_deint.in_data_r`` to ``o_byte_ready``
    * - zk_tdi
-     - 9,136
-     - 168,833
+     - 9,073
+     - 168,830
      - 50
-     - 1,423
-     - ``i_mode`` to ``o_access_count``
+     - 1,429
+     - ``i_mode`` to ``u_table.o_factor_sum``
    * - zk_vit
-     - 21,767
-     - 23,034
+     - 22,100
+     - 23,118
      - 6
-     - 1,351
-     - ``i_restart`` to ``u_out.u_buffer.o_rdata``
+     - 1,313
+     - ``i_llr_tag`` to ``g_layer[0].u_ring.count_r``
    * - zk_fft
-     - 22,684
-     - 12,894
+     - 22,698
+     - 12,891
      - 3
-     - 1,092
-     - ``u_engine.u_butterfly.y_re_r`` to ``u_engine.u_butterfly.ri_r``
+     - 921
+     - ``u_engine.u_twiddle.o_re`` to ``u_engine.u_butterfly.rr_r``
    * - zk_tmcc
-     - 11,429
-     - 2,273
+     - 11,602
+     - 2,298
      - 2
-     - 1,227
-     - ``u_detect.s3_value_r`` to ``u_detect.s4_real_r``
+     - 1,315
+     - ``u_detect.s3_value_r`` to ``u_detect.s4_imag_r``
    * - zk_demap
-     - 22,243
-     - 6,261
+     - 23,634
+     - 6,415
      - 1
-     - 1,104
+     - 1,127
      - ``i_tbus_req`` to ``u_table.o_qam64_layout``
    * - zk_regs
-     - 6,423
-     - 843
+     - 6,281
+     - 835
      - 0
-     - 1,415
-     - ``i_apb_psel`` to ``table_index_r``
+     - 1,522
+     - ``i_apb_psel`` to ``u_tmcc_capture.o_data``
    * - zk_fdi
-     - 7,284
-     - 11,099
+     - 7,335
+     - 11,107
      - 3
-     - 1,456
-     - ``i_mode`` to ``half_meta_r``
+     - 1,466
+     - ``i_mode`` to ``half_config_r``
    * - zk_ts
-     - 4,054
+     - 4,057
      - 7,235
      - 2
-     - 1,347
+     - 1,322
      - ``i_output_delay`` to ``u_timer.backlog_r``
+
+Layout
+------
+
+``make pnr UNIT=<unit>`` takes one unit through the whole OpenROAD flow, from
+synthesis to the routed and filled block, with the config ``syn/pnr.mk`` and
+the constraints ``syn/pnr.sdc``, into ``build/pnr/<unit>_<build>/``.
+``BUILD=small`` selects the small build and ``NUM_CORES`` the threads
+(default ``nproc``). The config includes ``syn/config.mk``, so synthesis, the
+macros, both corners and the memory limit are the same as for ``make synth``,
+and adds the floorplan and placement settings below.
+
+==========================  ==========  ==============================================
+setting                     value       reason
+==========================  ==========  ==============================================
+``CORE_UTILIZATION``        40 %        macros take most of a block's area
+``CORE_ASPECT_RATIO``       1
+``CORE_MARGIN``             2 um
+``PLACE_DENSITY``           0.60        placement is kept open around the macros
+``MACRO_PLACE_HALO``        2 um, 2 um  from ``syn/config.mk``
+``CORNERS``                 WC BC       slow and fast corner in every timing step
+``TNS_END_PERCENT``         100         every failing endpoint is repaired
+``SKIP_LAST_GASP``          1           saves run time, every unit has setup slack
+``GDS_ALLOW_EMPTY``         ``fake.*``  the fakeram macros have no layout
+==========================  ==========  ==============================================
+
+The constraints differ from those of ``make synth`` in three ways. The clock
+has 50 ps of uncertainty for setup and hold, which stands for source jitter
+and the skew between this block's clock tree and a neighbour's. The minimum
+input delay is 50 ps, about the fastest clock-to-output of an ASAP7 flop at
+BC plus a short wire. Both resets are timed as data inputs with the same
+delays as every other input, because ``i_rst_n`` comes from the integrator's
+reset synchronizer on ``i_clk`` and ``i_dp_rst_n`` from a zk_regs flop, and the
+flow buffers them after placement. The maximum delays stay at 513 ps on each
+side, so paths between units are budgeted the same way as in synthesis.
+
+The port delays refer to the ideal clock at ``i_clk``, while the flops inside
+see the propagated clock, which at WC arrives 600 to 670 ps later in zk_vit.
+Every input path therefore has to be delayed by about that much to meet hold,
+and the flow inserts chains of hold buffers on the inputs (1,315 after clock
+tree synthesis and 415 more after global routing in zk_vit). This costs setup
+slack on input paths and area that a block placed in the top, whose
+neighbours share the clock tree, would not need.
+
+The fakeram Liberty views exist for one corner only, so the same macro timing
+is read for WC and BC.
+
+``syn/pnr_report.py`` checks a finished run. It reads the area, the
+utilization, the cell and macro counts and the flow's worst slack from
+``6_report.json``, the DRC count after detailed routing from
+``5_2_route.json`` (and checks it against ``5_route_drc.rpt`` when the flow
+wrote one), and the total power at each corner from ``6_finish.rpt``. Because
+the flow's reports give the worst slack over both corners together,
+``syn/pnr_sta.tcl`` loads ``6_final.odb`` with the extracted parasitics
+through the flow's own loader (``make run``) and reports the worst setup and
+hold slack and the TNS at WC and at BC, with the worst path of each, and
+counts signal nets without wires. The script fails when a file or a report
+section is missing or cannot be parsed, when any slack at either corner is
+negative, when the corner timing and the flow's worst slack differ by more
+than 1 ps, when a DRC violation remains or when a net is unrouted. ``make
+pnr-report UNIT=<unit> PNR_WORK=<dir>`` runs the same checks on a flow run in
+another directory. The power is with the flow's default switching activity.
+
+Results
+~~~~~~~
+
+The zk_vit layout ran with the flow, config and constraints of ``make pnr
+UNIT=zk_vit`` from a copy of this release's tree, with its work directory
+outside the worktree, and was still in detailed routing when this table was
+written. Its figures are the flow's own, after global routing, over both
+corners together, and ``syn/pnr_report.py`` has not yet checked it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - build
+     - cells
+     - macros
+     - WC setup slack (ps)
+     - BC hold slack (ps)
+     - area (um2)
+     - utilization
+     - DRC
+     - result
+   * - zk_vit
+     - large
+     - 30,606 after global routing
+     - 10
+     - 158 (worst of both corners)
+     - -2 (worst of both corners)
+     - 37,530
+     - 40.5 %
+     - not yet routed
+     - detailed routing still running
+   * - zk_ts
+     - small
+     - 7,228 after placement
+     - 2
+     - --
+     - --
+     - --
+     - --
+     - --
+     - fails in clock tree synthesis
+
+zk_ts of the small build was run twice with ``make pnr UNIT=zk_ts
+BUILD=small``. At 40 % utilization the core (135 um square) was lower than
+its ``fakeram7_2048x39`` macros (166.6 um), and the floorplan failed, so
+``syn/pnr.mk`` sets 20 % for this block. The second run failed in the hold
+repair after clock tree synthesis. The repair inserted 1,470 hold buffers for
+567 endpoints and stopped at the flow's buffer limit with -88 ps of hold
+slack left on a macro address pin, because every input of this small block
+needs a chain of buffers several hundred picoseconds long to meet hold
+against the propagated clock, as described above.
+
+Gate-level simulation
+---------------------
+
+``make gate`` simulates the netlist of ``make synth UNITS=zk_vit``
+(``build/synth/zk_vit_<build>/``) in Icarus Verilog 13 from an all-X state.
+``dv/gate/run.py`` first runs the ``rate12_high`` test of the RTL bench under
+Verilator with ``+record``, which writes the bench's inputs and the DUT's
+outputs at every clock edge to a trace. ``dv/gate/tb_gate_zk_vit.sv`` drives
+the netlist with the recorded inputs, including the five reset clocks of
+``i_rst_n``, and compares every clock from the first one with ``i_rst_n``
+high. ``o_llr_ready``, ``o_byte_valid`` and ``o_busy`` must be known and equal
+to the RTL's in every clock, and ``o_byte_data`` and ``o_byte_tag`` must be
+equal whenever ``o_byte_valid`` is high. The netlist uses the ASAP7 cell
+models of the platform (RVT, TT, functional only, since Icarus skips their
+specify blocks) and the project's own fakeram models in ``rtl/sim``.
+
+Both builds were run by ``make gate`` and ``make gate BUILD=small`` on the
+netlists of ``make synth`` from this release's tree. Both pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - netlist cells
+     - test
+     - clocks compared
+     - bytes compared
+     - clocks with byte and tag unknown
+     - result
+   * - large
+     - 23,607
+     - ``rate12_high`` (seed 11)
+     - 97,055
+     - 896
+     - 10,957
+     - passes
+   * - small
+     - 22,100
+     - ``rate12_high`` (seed 111)
+     - 289,055
+     - 896
+     - 37,069
+     - passes
+
+``o_byte_data`` and ``o_byte_tag`` are unknown until the first byte leaves,
+because the output register that holds them is datapath and has no reset. The
+check counts these clocks and does not fail on them.
 
 Not run
 -------
 
-Hold timing and the BC corner were not timed. Neither top was synthesized on
-this release's tree, and the small build's units were not synthesized again
-after the clock gates. Floorplan, placement, routing and the gate-level
-simulation of the netlist were not run, and ``make pnr`` is not set up.
+The layouts of zk_sync and zk_tdi were not run. On the shared machine the
+detailed routing of zk_vit alone took hours, and one layout runs at a time to
+stay within memory (zk_vit's router held 9 GB). The flow's synthesis of zk_sync
+for its layout has run (42,839 cells, 5 macros), so ``make pnr UNIT=zk_sync``
+continues from the floorplan. No other unit and neither top was laid out.
+
+The gate-level simulation covers zk_vit with one bench test per build. No
+other unit's netlist and no top-level test was simulated at gate level, and
+timing was not annotated.
+
+The small build's zk_chest was not synthesized again after the clock gates.
