@@ -85,9 +85,23 @@ module tb_gate_zk_vit #(
 
     // every line holds the inputs of one clock and the RTL outputs before its edge
     forever begin
-      code = $fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h\n", rst_n, dp_rst_n, llr_valid,
-                     llr_data, llr_tag, restart, switch_pulse, byte_ready, exp_llr_ready,
-                     exp_byte_valid, exp_byte_data, exp_byte_tag, exp_busy);
+      code = $fscanf(
+          fd,
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          rst_n,
+          dp_rst_n,
+          llr_valid,
+          llr_data,
+          llr_tag,
+          restart,
+          switch_pulse,
+          byte_ready,
+          exp_llr_ready,
+          exp_byte_valid,
+          exp_byte_data,
+          exp_byte_tag,
+          exp_busy
+      );
       if (code == -1) break;
       if (code != 13) $fatal(1, "%s line %0d: %0d fields read", trace_file, cycle + 1, code);
       #4;
@@ -96,18 +110,27 @@ module tb_gate_zk_vit #(
       if (rst_n === 1'b1) out_of_reset = 1'b1;
       if (out_of_reset) begin
         if (unknown({llr_ready, byte_valid, busy})) begin
-          mismatch(cycle, $sformatf("unknown control output: ready %b valid %b busy %b",
-                                    llr_ready, byte_valid, busy));
+          mismatch(cycle, $sformatf(
+                   "unknown control output: ready %b valid %b busy %b", llr_ready, byte_valid, busy
+                   ));
         end else if ({llr_ready, byte_valid, busy} != {exp_llr_ready, exp_byte_valid, exp_busy})
         begin
-          mismatch(cycle, $sformatf("ready %b valid %b busy %b, RTL %b %b %b", llr_ready,
-                                    byte_valid, busy, exp_llr_ready, exp_byte_valid, exp_busy));
+          mismatch(cycle, $sformatf(
+                   "ready %b valid %b busy %b, RTL %b %b %b",
+                   llr_ready,
+                   byte_valid,
+                   busy,
+                   exp_llr_ready,
+                   exp_byte_valid,
+                   exp_busy
+                   ));
         end
         if (exp_byte_valid) begin
           bytes++;
           if ({byte_data, byte_tag} !== {exp_byte_data, exp_byte_tag}) begin
-            mismatch(cycle, $sformatf("byte %h tag %h, RTL %h %h", byte_data, byte_tag,
-                                      exp_byte_data, exp_byte_tag));
+            mismatch(cycle, $sformatf(
+                     "byte %h tag %h, RTL %h %h", byte_data, byte_tag, exp_byte_data, exp_byte_tag
+                     ));
           end
         end else if (unknown({byte_data, byte_tag})) begin
           data_unknown++;
