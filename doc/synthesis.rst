@@ -473,4 +473,8 @@ The gate-level simulation covers zk_vit with one bench test per build. No
 other unit's netlist and no top-level test was simulated at gate level, and
 timing was not annotated.
 
-The small build's zk_chest was not synthesized again after the clock gates.
+Neither top was synthesized again on this tree. ``BUILD=small make synth
+UNITS=zk_demod`` was still running after 80 minutes on the loaded machine when
+this was written, and the large top was to follow it, so the zk_demod row
+above is the older one. The small build's zk_chest was not synthesized again
+after the clock gates.
