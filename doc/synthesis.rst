@@ -297,6 +297,18 @@ run again.
      - 1,322
      - ``i_output_delay`` to ``u_timer.backlog_r``
 
+   * - zk_demod
+     - 368,652
+     - 307,937
+     - 83
+     - 624
+     - ``u_chest.u_equalize.n_r`` to ``u_chest.u_equalize.rounded_im_r``
+
+The small top was synthesized by ``BUILD=small make synth UNITS=zk_demod`` on
+this tree, with the unit netlists above inside it (zk_chest as it now is). It
+took 5,503 s on the loaded machine, meets 2,563 ps at WC with no failing
+endpoint and passes the memory check.
+
 Layout
 ------
 
@@ -473,8 +485,7 @@ The gate-level simulation covers zk_vit with one bench test per build. No
 other unit's netlist and no top-level test was simulated at gate level, and
 timing was not annotated.
 
-Neither top was synthesized again on this tree. ``BUILD=small make synth
-UNITS=zk_demod`` was still running after 80 minutes on the loaded machine when
-this was written, and the large top was to follow it, so the zk_demod row
-above is the older one. The small build's zk_chest was not synthesized again
-after the clock gates.
+The large top was not synthesized again on this tree, so the zk_demod row of
+the large build is the older one. Its run follows the small top's and was not
+finished when this was written. The small build's zk_chest was not
+synthesized again after the clock gates.
