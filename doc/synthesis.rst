@@ -305,7 +305,7 @@ run again.
      - ``u_chest.u_equalize.n_r`` to ``u_chest.u_equalize.rounded_im_r``
 
 The small top was synthesized by ``BUILD=small make synth UNITS=zk_demod`` on
-this tree, with the unit netlists above inside it (zk_chest as it now is). It
+this tree, from the RTL of every unit (zk_chest as it is on this tree). It
 took 5,503 s on the loaded machine, meets 2,563 ps at WC with no failing
 endpoint and passes the memory check.
 
