@@ -246,7 +246,11 @@ bytes of that layer in a row. A block of another layer that leaves after a
 block was complete, and was itself completed after it, certainly began after
 it. The test fails when more than two such blocks come before the waiting
 block, when a block leaves before its steps are in the ring, or when bytes
-of two layers mix inside a block. The forced tests also compare
+of two layers mix inside a block. At a planned switch of a layer the
+monitor ends the old stream at the layer's first frame-start step after the
+``i_switch`` pulse. Blocks not complete by then count as complete at that
+step, the stream must end after floor(L / 8) of its L steps in bytes, and
+counting starts again for the new stream. The forced tests also compare
 ``o_bank_sleep`` of zk_tdi with the banks that the layers' delays use
 (doc/tdi.rst) once the compared frame has begun.
 
@@ -297,8 +301,9 @@ of two layers mix inside a block. The forced tests also compare
        the acquired set streams. ``TMCC_NEXT`` before the switch,
        ``PARAM_SWITCH`` at the wrap with the epoch one up, ``SLOT_SWITCH``
        and bank 1 active, no ``CFG_SLOT_BANK``, ``TMCC_INFO.COUNTDOWN`` 15
-       at ``PARAM_SWITCH``. Frames 3 to 5 and 300 packets of frame 6, A
-       without loss across the switch.
+       at ``PARAM_SWITCH``. Multiplex frame 2, the first decoded after the
+       acquisition switch, from each layer's packet 11, then frames 3 to 5
+       and 300 packets of frame 6, A without loss across the switch.
      - 67 M
      - ``make test-long``
    * - ``hier_switch_b_erased``
@@ -330,7 +335,18 @@ of two layers mix inside a block. The forced tests also compare
      - the ``hier_three_layers`` case in full reception, ``PARTIAL_RX``
        committed in OFDM frame 2 with slot-map bank 1 giving nulls for B and
        C. A compared across multiplex frames 1 and 2, B and C nulls in frame
-       2, ``SLOT_SWITCH``, FFT pruning on.
+       2, ``SLOT_SWITCH``, FFT pruning on, and one step of the slot grid at
+       the first output frame whose frame-start symbol was pruned, earlier
+       and within the bound of doc/ts.rst.
+     - 40 M
+     - ``make test-long``
+   * - ``hier_partial_leave``
+     - the ``hier_three_layers`` case started in partial reception, bank 0
+       with nulls for B and C, ``PARTIAL_RX`` cleared in OFDM frame 2 with
+       bank 1 holding the whole map. A compared across multiplex frames 1
+       and 2, B and C nulls in frame 1 and equal to the model from their
+       packet 11 in frame 2, ``SLOT_SWITCH``, pruning off, one later step of
+       the slot grid within the bound.
      - 40 M
      - ``make test-long``
 
@@ -354,9 +370,10 @@ input stopped. ``power_partial_qpsk12`` makes the same count against
 ``boundary_*`` tests compare every unit boundary with the bit-true chain,
 with the RTL's loop words and path reports replayed.
 
-The long runs were made on the trees of the separate changes that make up
-this release, most of them on the RTL of the release's starting point, and
-not on the final merged tree. Each row names its tree.
+``make test-long`` was not run in full on one tree. The long runs below were
+made test by test, each on the tree of the change it checks, and none on the
+final merged tree. Each row names its tree. Rows from the previous release
+keep its trees.
 
 .. list-table::
    :header-rows: 1
@@ -365,79 +382,80 @@ not on the final merged tree. Each row names its tree.
    * - test
      - result
      - tree and figures
+   * - ``acquire_dqpsk_a``
+     - pass
+     - with the zk_rs held-on-tag rule and ``TS_START_DELAY`` 33. Frame lock
+       at symbol 425, no lock cycling, layer B's first frame from packet 11,
+       300 slots from layer A's packet 11 of the first decoded frame equal,
+       39.2 M clocks.
+   * - ``acquire_dqpsk13``
+     - pass
+     - the same tree. First decoded frame delivered from packet 11, 300
+       slots from its packet 12 equal, 28.5 M clocks.
+   * - ``hier_switch_b``
+     - pass
+     - with the zk_rs held-on-tag rule and the monitor that follows planned
+       switches, before the stale-byte, gate and pruning changes. Expected
+       packets 2230 to 6635 equal, countdown switch at symbol 1224,
+       ``SLOT_SWITCH`` at 1251, one short block at the end of each old
+       stream of B and C, 67.5 M clocks.
+   * - ``hier_switch_b_erased``
+     - fail
+     - the same tree, see Known issues. The switch arrives on time with the
+       last countdown field erased (DR-17) in a run on the earlier bench.
+   * - ``hier_switch_b_mixed``
+     - not run
+     - last run on the previous release's bench, where it lost frame 2.
+   * - ``hier_partial_switch``, ``hier_partial_leave``
+     - fail
+     - with the pruning stopped at a commit that clears ``PARTIAL_RX``. Every
+       compared packet of A, B and C equal, the grid step at the specified
+       frame, but 161 and 165 samples against the bound of 152, see Known
+       issues.
+   * - ``power_partial``
+     - pass
+     - with the pending-work gates, before the averaged CSI reference. 17.1%
+       of the flop-cycles and 7.7% of the zk_tdi accesses, no gate enabled in
+       the idle states, 25.7 M clocks.
+   * - ``power_partial_qpsk12``
+     - fail
+     - the same tree, 35.5% against its own 35% check, 53.3 M clocks.
    * - ``path_echo813``
      - pass
-     - starting RTL, before zk_rs took a frame-start byte in hunt. Slots 0 to
-       99 of frame 1 equal (18 data packets), one move of -33 as in the
-       bit-true chain, 230 path reports, no GI lock loss. Output frame 0
-       carried no layer-A packet.
+     - previous release's starting RTL. Slots 0 to 99 of frame 1 equal (18
+       data packets), one move of -33 as in the bit-true chain, 230 path
+       reports, no GI lock loss.
    * - ``path_echo500``
      - pass
-     - with the zk_rs hunt rule and the planned-switch changes. The first
-       frame is delivered from packet 11.
+     - previous release, with its zk_rs hunt rule and planned-switch
+       changes.
    * - ``boundary_qpsk12``, ``boundary_qpsk23_offsets``, ``path_handover``
      - pass
      - RTL before the CSI, TMCC and back-end changes of the previous
        release. All nine boundaries equal.
-   * - ``boundary_mode2``
+   * - ``boundary_mode2``, ``hier_mode2_ti``
      - pass
-     - with the TMCC switch output. Every boundary from zk_sync to zk_rs
-       equal to the bit-true chain in 13-segment mode 2 to symbol 446.
-   * - ``hier_mode2_ti``
-     - pass
-     - with the TMCC switch output. Packets 4352 to 4751 of frame 1 equal,
-       bank sleep as expected, 50.3 M clocks.
-   * - ``acquire_dqpsk13``
-     - pass
-     - with the TMCC switch output. Frame lock at symbol 425,
-       ``PARAM_SWITCH`` at 612, no lock cycling, 300 slots of multiplex frame
-       3 equal (the first frame after the start is lost at DQPSK, see Known
-       issues), 39.2 M clocks.
+     - previous release, with the TMCC switch output. Every boundary from
+       zk_sync to zk_rs equal in mode 2 to symbol 446, packets 4352 to 4751
+       of frame 1 equal with bank sleep as expected.
    * - ``throughput_64qam78``
      - pass
-     - starting RTL. zk_vit occupancy 58.62% over 2,676 blocks, no drop or
-       overrun, zk_demap and zk_vit equal to their bit-true models, at most
-       0.001% of LLRs changed by the limit.
-   * - ``overrun``
+     - previous release's starting RTL. zk_vit occupancy 58.62% over 2,676
+       blocks, no drop or overrun, zk_demap and zk_vit equal to their
+       bit-true models.
+   * - ``overrun``, ``dp_reset_three_layers``, ``hier_impulse_i4``
      - pass
-     - starting RTL with the bench's spacing fixes. Overrun at symbol 230,
-       locks held, 300 packets of frame 2 equal, 2,412 slots due and started.
-   * - ``dp_reset_three_layers``
-     - pass
-     - starting RTL. DP_RESET in mid-packet, registers kept, the packet in
-       flight completed, 714 packets equal in order afterwards.
-   * - ``hier_impulse_i4``
-     - pass
-     - starting RTL, with the impulse-flag check. 3,744 flagged cells all at
-       CSI 0, frame 1 whole with 206 data packets, banks asleep 0xC000.
-   * - ``power_partial``
-     - pass
-     - merged tree, before the zk_vit ring gate's handover term. 17.4% of the
-       flop-cycles and 7.7% of the zk_tdi accesses of 13-segment 64QAM 7/8
-       decoding, no gate enabled after ``i_rst_n``, under ``DP_RESET`` and
-       after it, 25.7 M clocks.
-   * - ``hier_three_layers_mixed`` (CI)
-     - pass
-     - with the mixed-group scale. zk_demap and zk_vit equal to their
-       bit-true models on every layer.
-   * - ``small_main_mode1``, ``small_main_mode3``, ``small_acquire_mode1``
-     - pass
-     - starting RTL with the scoreboard fix. Multiplex frame 1 whole in each
-       mode; acquisition with nothing forced but ``PARTIAL_RX`` finds the
-       -20-carrier offset and compares 1,152 slots.
+     - previous release's starting RTL. Overrun at symbol 230 with 300
+       packets of frame 2 equal, DP_RESET in mid-packet with 714 packets
+       equal afterwards, 3,744 impulse-flagged cells all at CSI 0 with frame
+       1 whole.
    * - ``hier_three_layers``, ``hier_three_layers_full``, ``lock_loss``,
        ``hier_acquire``, ``ts_stall_drop``, ``rst_three_layers``
      - pass
-     - on the trees of the previous release
-   * - ``hier_switch_b``, ``hier_partial_switch``
-     - fail
-     - see Known issues
-   * - ``acquire_dqpsk_a``
-     - fail
-     - merged tree, see Known issues
-   * - ``hier_mode3_ti``, ``hier_switch_b_erased``, ``hier_switch_b_mixed``
+     - on the trees of earlier releases
+   * - ``hier_mode3_ti``
      - not run to completion
-     - ``hier_mode3_ti`` was stopped at symbol 268 of 97 M clocks.
+     - stopped at symbol 268 of 97 M clocks in an earlier release.
 
 The CI tests of ``zk_demod`` and ``zk_demod_small`` take 6 to 35 M clocks
 each and run in parallel with the other benches. On the 8-core machine,
@@ -686,23 +704,23 @@ built yet.
    * - item
      - reason
    * - BER measurement
-     - The target is met (README), measured by ``make ber`` on the bit-
-       true model before the leading-edge timing was added to its
+     - The target is met (README), measured by ``make ber`` on the
+       bit-true model before the leading-edge timing was added to its
        zk_sync and before the averaged CSI reference (DR-33) changed its
-       zk_chest, and ``make ber`` was not run again since. ``make csi-
-       fade`` measured the bit-true BER of QPSK 1/2 in AWGN at 4.9 dB
-       with both CSI rules on the same bits and noise: 2.24x10^-4 (330
-       errors) with the averaged reference against 2.33x10^-4 (344
+       zk_chest, and ``make ber`` was not run again since. ``make
+       csi-fade`` measured the bit-true BER of QPSK 1/2 in AWGN at 4.9
+       dB with both CSI rules on the same bits and noise: 2.24x10^-4
+       (330 errors) with the averaged reference against 2.33x10^-4 (344
        errors) with the per-symbol one, one seed. Each crossing rests on
        one set of seeds. The double-precision receiver uses zk_chest's
        shifted eight-column filter, so the 0.5 dB margin covers the
        fixed-point loss only. The BER of a layer in a mixed coherent
        group was not measured.
    * - DR-01 range
-     - At the BER target points 0.21%, 2.44% and 0.78% of QPSK, 16QAM and
-       64QAM cell axis values sit at +-127, and 0.06%, 0.31% and 0.03% of the
-       LLRs differ from those of the same cells without the limit (``make
-       ber``). doc/demap.rst allows 1%.
+     - At the BER target points 0.21%, 2.44% and 0.78% of QPSK, 16QAM
+       and 64QAM cell axis values sit at +-127, and 0.06%, 0.31% and
+       0.03% of the LLRs differ from those of the same cells without the
+       limit (``make ber``). doc/demap.rst allows 1%.
    * - CSI clamp and reference
      - CSI clamps at 15 on 25% of QPSK cells at 5.2 dB, 10% of 16QAM
        cells at 14.2 dB and 0.4% of 64QAM cells at 21.9 dB (measured
@@ -716,33 +734,46 @@ built yet.
        because with the reset value of 4 zk_sync loses lock during the
        10 dB fade.
    * - mixed coherent groups
-     - In a coherent group that mixes modulations every cell is on the 64QAM
-       scale, so ``MER_A`` to ``MER_C`` are measured against the 64QAM grid
-       and read far below the true MER. When another layer's change makes a
-       group mixed or single, the cells of a streaming layer still inside
-       zk_tdi keep the old scale for up to the interleaving delay; this is
-       not tested. The 16QAM step of 33 on that scale puts the thresholds 0.4
-       LSB from the exact ones.
+     - In a coherent group that mixes modulations every cell is on the
+       64QAM scale, so ``MER_A`` to ``MER_C`` are measured against the
+       64QAM grid and read far below the true MER. When another layer's
+       change makes a group mixed or single, the cells of a streaming
+       layer still inside zk_tdi keep the old scale for up to the
+       interleaving delay; this is not tested. The 16QAM step of 33 on
+       that scale puts the thresholds 0.4 LSB from the exact ones.
    * - low input level
      - At an input 12 dB below normal with a fixed block exponent
-       (``zk_chest:level_down``) the 11-bit data storage costs 5.6 dB of SDR
-       against the double-precision estimator (43.08 against 48.67 dB).
+       (``zk_chest:level_down``) the 11-bit data storage costs 5.6 dB of
+       SDR against the double-precision estimator (43.08 against 48.67
+       dB).
    * - countdown switch
-     - ``zk_demod:hier_switch_b`` fails before its switch. zk_tmcc restarts
-       the three layers at the acquisition switch at symbol 612, and the run
-       stops at expected packet 2279 (multiplex frame 2, layer C, a late
-       null). Not diagnosed. The flush of the old stream at a planned switch
-       is shown in the ``zk_vit`` ``switch`` and ``zk_rs`` ``switch`` tests
-       only, so DR-04, DR-16 and DR-17 are not shown at the top.
-   * - switch into partial reception
-     - ``zk_demod:hier_partial_switch`` fails on the bench's pacing check.
-       Every compared packet equals the model across the parameter switch at
-       symbol 612 and the slot-map switch at 639, then packet 3456 leaves 161
-       samples before its slot. zk_ts starts each output frame from zk_pilot's
-       frame-start carrier, whose latency in samples drops when zk_fft
-       prunes, and the bench takes its pacing grid again only after a spacing
-       change. Whether the bench or zk_ts should follow the other is not
-       decided. Leaving partial reception is not tested at the top (DR-26).
+     - ``zk_demod:hier_switch_b`` passes. ``hier_switch_b_erased`` fails
+       before its switch at expected packet 2274: layer B's packet 11 of
+       multiplex frame 2, its first delivered packet after the
+       acquisition switch at symbol 612, leaves uncorrectable (byte 1
+       0xD9 where 0x01 was sent), although ``hier_switch_b`` has the
+       same stimulus up to there and decodes that packet. The two runs
+       differ in the simulator's random initial values, so state without
+       a defined value probably reaches this packet. Not diagnosed.
+       ``hier_switch_b_mixed`` was not run again, so DR-17 and a change
+       of modulation are not shown at the top end to end.
+   * - change of receive choice
+     - ``zk_demod:hier_partial_switch`` and ``hier_partial_leave`` step
+       the slot grid once at the specified frame, and every compared
+       packet of A, B and C equals the model, but the steps are 161 and
+       165 samples against the bound of 152 at 24 clocks per sample.
+       zk_sync moves the FFT window when zk_chest's delay profile
+       changes between the whole-band and the narrow job (12 samples
+       earlier into partial reception, two moves out of it), and the
+       bound in doc/ts.rst counts only zk_fft's saved clocks. Either the
+       window must stay when the profile width changes, or the bound
+       must include the move. A commit written after symbol 0 of the new
+       frame has entered the block leaves that symbol pruned when
+       leaving partial reception. doc/interface.rst forbids that timing,
+       and no test checks it. Leaving partial reception with a DQPSK
+       center segment (DR-26) is not run at the top. The bench's print
+       of a window move shows moves out of partial reception with a
+       wrong upper field.
    * - first frame after a start
      - zk_rs holds a frame-start byte found in hunt at once and
        tolerates up to three wrong sync bytes after it, so a layer whose
@@ -754,32 +785,34 @@ built yet.
        at 7/8). Not tested. The bit-true model's zk_rs hunts on 0x47
        only and delivers no part frame (doc/model.rst).
    * - long tests not run
-     - ``hier_mode3_ti`` (stopped at symbol 268 of 97 M clocks),
-       ``hier_switch_b_erased`` and ``hier_switch_b_mixed`` have not run to
-       completion, so time interleaving in mode 3 and DR-17 are not shown
-       at the top. No long run was made on
-       the final merged tree (see the table above).
+     - ``make test-long`` was not run in full on one tree.
+       ``hier_mode3_ti`` (stopped at symbol 268 of 97 M clocks in an
+       earlier release) and ``hier_switch_b_mixed`` have not run to
+       completion, so time interleaving in mode 3 is not shown at the
+       top, and most long runs predate this release's merged tree (the
+       table above).
    * - pacing grid of the bench
      - The top bench takes its slot grid again after a spacing change,
        and follows one step of the grid at a change of receive choice as
        doc/ts.rst specifies. It cannot see a step of four samples or
        less.
    * - window moves
-     - At start-up, path jobs whose time interpolation reaches pilots from
-       before the window settled report a last path of 512 or 683 samples,
-       so the window moves to +32 and back (-36 in ``boundary_qpsk12``), two
-       moves where one would do. After a handover the RTL moved once in
-       ``path_handover`` (+12), where the bit-true chain moves three times
-       (+12, -11, +11) to the same offset. A first path more than about 43
-       samples from G/8 on the fixed grid can be read as its alias.
+     - At start-up, path jobs whose time interpolation reaches pilots
+       from before the window settled report a last path of 512 or 683
+       samples, so the window moves to +32 and back (-36 in
+       ``boundary_qpsk12``), two moves where one would do. After a
+       handover the RTL moved once in ``path_handover`` (+12), where the
+       bit-true chain moves three times (+12, -11, +11) to the same
+       offset. A first path more than about 43 samples from G/8 on the
+       fixed grid can be read as its alias.
    * - lock hysteresis at G = 256
      - With one path at G = 256 the leading edge moves by more than the
-       position tolerance in about 3% of blocks (6 of 192 at C/N 30 dB in
-       the bit-true model), so ``LOCK_HYSTERESIS`` = 1 would lose lock there.
-       The reset value of 4 holds.
+       position tolerance in about 3% of blocks (6 of 192 at C/N 30 dB
+       in the bit-true model), so ``LOCK_HYSTERESIS`` = 1 would lose
+       lock there. The reset value of 4 holds.
    * - long-echo SDR
-     - The shifted eight-column filter reaches 11.7 dB (0/500) and 15.2 dB
-       (5:3:2) static at C/N 20 dB, within 1 dB of the floating-point
+     - The shifted eight-column filter reaches 11.7 dB (0/500) and 15.2
+       dB (5:3:2) static at C/N 20 dB, within 1 dB of the floating-point
        estimator as required, but low for 64QAM on such echoes.
    * - power controls
      - ``power_partial`` passes on this tree with the pending-work gates
@@ -791,22 +824,24 @@ built yet.
        own overhead. The power count is valid only with ``i_test_mode``
        low, which the bench enforces.
    * - small build
-     - The small-build top tests feed samples 48 clocks apart, eight times
-       faster than the nominal 384, and none runs time interleaving. A set
-       without a partial-reception segment gives no configuration error on
-       the small build (DR-27).
+     - The small-build top tests feed samples 48 clocks apart, eight
+       times faster than the nominal 384, and none runs time
+       interleaving. A set without a partial-reception segment gives no
+       configuration error on the small build (DR-27).
    * - synthesis of this release
-     - Every unit of the large build meets 2,563 ps on this release's tree
-       with the clock gates, and every unit of the small build on the RTL at
-       the start of this release (doc/synthesis.rst). The small build's units
-       were not synthesized again after the clock gates, and neither top was
-       synthesized.
+     - Every unit of the large build meets 2,563 ps at WC before
+       placement on this release's tree with the clock gates, and every
+       unit of the small build but zk_chest, and the small top, on this
+       release's tree (doc/synthesis.rst). The large top was last
+       synthesized before path selection. The small build's zk_chest was
+       not synthesized again after the clock gates. zk_chest changed
+       after its last synthesis (the averaged CSI reference).
    * - FFT pruning
-     - Pruned outputs are bit-exact with the chapter's pruning rule, not with
-       the unpruned transform, because the block exponent is measured over
-       the values a pruned pass writes. The SQNR of the ten bins around DC
-       was 55.8 dB in a probe on the bit-true model, against 64 to 69 dB
-       elsewhere.
+     - Pruned outputs are bit-exact with the chapter's pruning rule, not
+       with the unpruned transform, because the block exponent is
+       measured over the values a pruned pass writes. The SQNR of the
+       ten bins around DC was 55.8 dB in a probe on the bit-true model,
+       against 64 to 69 dB elsewhere.
    * - design review
      - The relative CSI, the two partial flags and the unit timing had
        an independent review (DR-24 to DR-31), and DR-32 to DR-37 come
@@ -815,27 +850,36 @@ built yet.
        zk_rs's fill, path selection, the mixed-group scale and the
        planned-switch flush had no independent design review.
    * - top-level control glue
-     - Layer restarts on symbol overrun and on loss of lock, FFT pruning and
-       the region event are made by ``zk_demod_control`` in ``rtl/top``
-       rather than by a unit. The prune margin is a constant 32 carriers.
+     - Layer restarts on symbol overrun and on loss of lock, FFT pruning
+       and the region event are made by ``zk_demod_control`` in
+       ``rtl/top`` rather than by a unit. The prune margin is a constant
+       32 carriers.
    * - zk_rs packet ring
      - The ring holds two packets per layer (374 bytes) rather than the
-       architecture's 204, because three layers in bursts reached only 0.49
-       bytes per clock with one.
+       architecture's 204, because three layers in bursts reached only
+       0.49 bytes per clock with one.
    * - energy-dispersal clocking
      - The PRBS is not clocked during sync bytes, as in the model. The
        reference documents at hand do not settle this.
    * - table values
      - Several table contents in the model (mode 2 and 3 TMCC and AC
-       positions and randomization, pilot PRBS seeds per segment) are the
-       model's own construction, listed in doc/model.rst. The RTL does not
-       depend on them.
+       positions and randomization, pilot PRBS seeds per segment) are
+       the model's own construction, listed in doc/model.rst. The RTL
+       does not depend on them.
    * - small-build coverage
-     - zk_tdi runs its small-build sizes as a second instance under the large
-       package rather than from the small file list.
+     - zk_tdi runs its small-build sizes as a second instance under the
+       large package rather than from the small file list.
    * - timing and layout
-     - See doc/synthesis.rst. ``make pnr`` is not set up, and no gate-level
-       simulation has been run.
+     - ``make pnr`` is set up and its checks are in
+       ``syn/pnr_report.py``, but no block has passed it. The zk_vit
+       layout was still in detailed routing when this tree was made, so
+       it has no checked figures. zk_ts of the small build failed in the
+       hold repair after clock tree synthesis (-88 ps on a macro address
+       pin, with 1,470 hold buffers at the flow's limit), because every
+       input of a small block needs a long buffer chain against the
+       propagated clock. zk_sync, zk_tdi and the other units were not
+       laid out. The gate-level check (``make gate``) covers zk_vit with
+       one bench test per build (doc/synthesis.rst).
    * - coverage
      - ``make coverage`` fails: the coverage builds of the top and
        wiring benches did not finish, so ``rtl/top`` and

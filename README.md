@@ -37,11 +37,14 @@ with nothing forced at DQPSK alone and with a DQPSK layer beside a coherent
 one, loss of lock, a symbol overrun, three layers in partial and full
 reception, time interleaving at I = 2 and 4 with an impulse, a counted-drop
 stall, both resets under three-layer traffic, and the partial-reception power
-count. Most of those runs were made on earlier trees of this release
-(doc/verification.rst). The block is not complete: the countdown switch of
-layer B and a change of receive choice during decoding fail at the top,
-coverage is measured on the unit benches only, and doc/verification.rst lists
-every known issue.
+count, and a countdown switch of layer B's modulation and segment count
+while layer A streams without loss (`hier_switch_b`). Those runs were made on
+the trees of the separate changes of this release, not on the final tree
+(doc/verification.rst). The block is not complete: the same switch with the
+last countdown field erased and a change of receive choice during decoding
+fail at the top (the latter only on the bound of its slot-grid step), no
+block has passed layout, coverage is measured on the unit benches only, and
+doc/verification.rst lists every known issue.
 
 | unit | what works today, in its own bench |
 |---|---|
