@@ -127,11 +127,15 @@ profile and 3.59 dB on the 5:3:2 profile (`zk_chest` `fixed_11_500_static`,
 
 `make synth` synthesizes each unit and the top for ASAP7 and times them at
 the slow corner before placement. Every unit of the large build meets
-2,563 ps on this release's tree with the clock gates (zk_sync has the least
-slack, 476 ps), and every unit passes the memory check. The small build's
-units meet it on the RTL at the start of this release, before the clock
-gates. Neither top was synthesized on this tree, and placement and routing
-have not been run (doc/synthesis.rst).
+2,563 ps with the clock gates (zk_sync has the least slack, 476 ps), and
+every unit passes the memory check. Every unit of the small build but
+zk_chest, and the small top (368,652 cells, 624 ps of slack), meet it on this
+release's tree. The large top was last synthesized before path selection.
+`make pnr` runs one unit through the OpenROAD flow and checks its reports,
+but no block has passed it yet: the zk_vit layout had not finished routing
+when this tree was made, and the small build's zk_ts failed its hold repair.
+`make gate` simulates the zk_vit netlist from X in Icarus and matches the RTL
+on one bench test per build (doc/synthesis.rst).
 
 The BER figures were measured on the bit-true model as it was before the
 leading-edge timing was added to its zk_sync and before the averaged CSI
