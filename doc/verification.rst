@@ -880,6 +880,13 @@ built yet.
        propagated clock. zk_sync, zk_tdi and the other units were not
        laid out. The gate-level check (``make gate``) covers zk_vit with
        one bench test per build (doc/synthesis.rst).
+   * - gate level
+     - ``make gate`` runs one zk_vit bench test on its netlist per
+       build. No top-level test has run on a synthesized netlist.
+       ``o_byte_data`` and ``o_byte_tag`` of the netlist are unknown
+       after reset until the first byte, because their output register
+       is datapath without a reset, so only the control outputs are
+       known from reset on.
    * - coverage
      - ``make coverage`` fails: the coverage builds of the top and
        wiring benches did not finish, so ``rtl/top`` and

@@ -71,15 +71,16 @@ scan-inserted netlist and must be held low in operation (doc/interface.rst).
 | folder | contents |
 |---|---|
 | `rtl/` | RTL, with the file lists `zk_demod_large.f` and `zk_demod_small.f` |
-| `dv/` | testbenches (`dv/tb`), the Python reference model (`dv/model`), test cases (`dv/tests/cases`), mutant table (`dv/mutants`) |
+| `dv/` | testbenches (`dv/tb`), the Python reference model (`dv/model`), test cases (`dv/tests/cases`), mutant table (`dv/mutants`), gate-level check (`dv/gate`), coverage report (`dv/coverage.py`) |
 | `doc/` | specification, starting with `doc/architecture.rst` and `doc/interface.rst` |
 | `formal/` | SymbiYosys proofs |
-| `syn/` | synthesis scripts |
+| `syn/` | synthesis and layout scripts for the OpenROAD flow |
 | `sw/` | C register header |
 
 ## Running the checks
 
-The tools are Verilator 5.052, slang, Yosys 0.69 with `read_slang`,
+The tools are Verilator 5.052, slang, Icarus Verilog 13, the OpenROAD flow for
+ASAP7, Yosys 0.69 with `read_slang`,
 SymbiYosys, Verible and Python 3.11 with NumPy, SciPy and reedsolo. The test
 command is
 
