@@ -318,11 +318,9 @@ test                   checks
                        decides the last bits of each block
 =====================  ===================================================================
 
-The small build has no bench of its own. Verilator -Wall and slang report
-nothing in the zk_vit files for either build, and ``make elab`` passes for
-both. The same testbench built with the small build package passed the
-single-layer cases (three rates at high C/N, a restart and the bit-exact
-comparison) when run by hand.
+The bench ``zk_vit_small`` runs the same testbench on the small build with
+one butterfly and one layer: three rates at high C/N, a restart, the
+bit-exact comparison with the bit-true model and a DP reset under traffic.
 
 Formal proofs
 ~~~~~~~~~~~~~
