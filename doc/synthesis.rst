@@ -376,9 +376,11 @@ Results
 
 The zk_vit layout ran with the flow, config and constraints of ``make pnr
 UNIT=zk_vit`` from a copy of this release's tree, with its work directory
-outside the worktree, and was still in detailed routing when this table was
-written. Its figures are the flow's own, after global routing, over both
-corners together, and ``syn/pnr_report.py`` has not yet checked it.
+outside the worktree. It was stopped in the first iteration of detailed
+routing, 80 % through with 1,707 violations left and 12.8 GB of memory, after
+2.5 hours there on the shared machine, so it has no routed result. Its figures
+are the flow's own, after global routing, over both corners together, and
+``syn/pnr_report.py`` has not checked it.
 
 .. list-table::
    :header-rows: 1

@@ -872,8 +872,8 @@ built yet.
    * - timing and layout
      - ``make pnr`` is set up and its checks are in
        ``syn/pnr_report.py``, but no block has passed it. The zk_vit
-       layout was still in detailed routing when this tree was made, so
-       it has no checked figures. zk_ts of the small build failed in the
+       layout was stopped in its first detailed-routing iteration (80 %,
+       1,707 violations left), so it has no checked figures. zk_ts of the small build failed in the
        hold repair after clock tree synthesis (-88 ps on a macro address
        pin, with 1,470 hold buffers at the flow's limit), because every
        input of a small block needs a long buffer chain against the

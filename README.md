@@ -133,8 +133,8 @@ every unit passes the memory check. Every unit of the small build but
 zk_chest, and the small top (368,652 cells, 624 ps of slack), meet it on this
 release's tree. The large top was last synthesized before path selection.
 `make pnr` runs one unit through the OpenROAD flow and checks its reports,
-but no block has passed it yet: the zk_vit layout had not finished routing
-when this tree was made, and the small build's zk_ts failed its hold repair.
+but no block has passed it yet: the zk_vit layout was stopped in detailed
+routing after 2.5 hours on the shared machine, and the small build's zk_ts failed its hold repair.
 `make gate` simulates the zk_vit netlist from X in Icarus and matches the RTL
 on one bench test per build (doc/synthesis.rst).
 
