@@ -459,8 +459,9 @@ keep its trees.
 
 The CI tests of ``zk_demod`` and ``zk_demod_small`` take 6 to 35 M clocks
 each and run in parallel with the other benches. On the 8-core machine,
-``.ci/run`` took 19 minutes for lint, elab, the flop-table check, 383 tests
-and 30 mutants. Each test group of the top bench runs from its own process,
+``.ci/run`` took 33 minutes for lint, elab, the flop-table check, the proofs
+of ``make formal-ci``, 389 tests and 40 mutants, while a layout and other
+simulations shared the machine. Each test group of the top bench runs from its own process,
 so its test tasks compile as separate C++ functions. In one process they
 formed one function of about 13 MB whose compile took about 15 minutes.
 
