@@ -103,7 +103,7 @@ pnr:
 	@mkdir -p build/pnr
 	@echo "pnr $(PNR_NAME), log build/pnr/$(PNR_NAME).log"
 	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk UNIT=$(UNIT) \
-	  BUILD=$(or $(BUILD),large) WORK_HOME=$(CURDIR)/$(PNR_WORK) NUM_CORES=$(NUM_CORES) \
+	  BUILD=$(or $(BUILD),large) WORK_HOME=$(abspath $(PNR_WORK)) NUM_CORES=$(NUM_CORES) \
 	  > build/pnr/$(PNR_NAME).log 2>&1 || { tail -20 build/pnr/$(PNR_NAME).log; exit 1; }
 	python3 syn/pnr_report.py --unit $(UNIT) --build $(or $(BUILD),large) --work $(PNR_WORK)
 

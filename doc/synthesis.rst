@@ -344,13 +344,16 @@ reset synchronizer on ``i_clk`` and ``i_dp_rst_n`` from a zk_regs flop, and the
 flow buffers them after placement. The maximum delays stay at 513 ps on each
 side, so paths between units are budgeted the same way as in synthesis.
 
-The port delays refer to the ideal clock at ``i_clk``, while the flops inside
-see the propagated clock, which at WC arrives 600 to 670 ps later in zk_vit.
-Every input path therefore has to be delayed by about that much to meet hold,
-and the flow inserts chains of hold buffers on the inputs (1,315 after clock
-tree synthesis and 415 more after global routing in zk_vit). This costs setup
-slack on input paths and area that a block placed in the top, whose
-neighbours share the clock tree, would not need.
+The port delays are taken from the clock at one of the block's own flop clock
+pins (``-reference_pin``, the first register clock pin by name), because the
+neighbouring units hang on the same clock tree. Before clock tree synthesis
+that pin sees the ideal clock, and afterwards its propagated clock at each
+corner, so an input launched by a neighbour's flop arrives as late as the
+block's own clock does. With the delays taken from the ideal clock at
+``i_clk``, as in an earlier version of these constraints, every input path had
+to be delayed by the whole insertion delay (600 to 670 ps at WC in zk_vit) to
+meet hold, and the flow inserted 1,730 hold buffers on the inputs of zk_vit
+and could not close hold on the small build's zk_ts at all.
 
 The fakeram Liberty views exist for one corner only, so the same macro timing
 is read for WC and BC.

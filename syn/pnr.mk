@@ -4,9 +4,12 @@ include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 export SDC_FILE = $(REPO)/syn/pnr.sdc
 
 # macros take much of each block, so the core is sized loosely and placement kept open
+# at 40 % the core of these blocks is lower than their fakeram7_2048x39 (166.6 um)
 ifeq ($(DESIGN_NICKNAME),zk_ts_small)
-# at 40 % the core is lower than a fakeram7_2048x39 (166.6 um)
 export CORE_UTILIZATION ?= 20
+endif
+ifeq ($(DESIGN_NICKNAME),zk_tmcc_large)
+export CORE_UTILIZATION ?= 25
 endif
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1

@@ -16,9 +16,29 @@ create_clock -name clk -period $clk_period [get_ports i_clk]
 # for setup and hold alike
 set_clock_uncertainty 50 [get_clocks clk]
 
+# The neighbouring units hang on the same clock tree as this block's flops, so the port
+# delays are taken from the clock at one of this block's own flop clock pins (the first by
+# name, so that every step of the flow picks the same one). Before clock tree synthesis
+# that is the ideal clock; after it, the propagated clock of that pin at each corner.
+# Without a netlist (a step that reads this file before synthesis) the delays refer to
+# the clock port.
+set ref_pin ""
+set ref_name ""
+foreach pin [all_registers -clock_pins] {
+  set name [get_full_name $pin]
+  if {$ref_name eq "" || [string compare $name $ref_name] < 0} {
+    set ref_name $name
+    set ref_pin $pin
+  }
+}
+set ref_opt {}
+if {$ref_pin ne ""} {
+  set ref_opt [list -reference_pin $ref_pin]
+}
+
 # i_rst_n comes from the reset synchronizer on i_clk and i_dp_rst_n from a zk_regs flop, so
 # both are timed as data inputs, once the flow has buffered them
-set_input_delay -max $input_delay_max -clock clk [all_inputs -no_clocks]
-set_input_delay -min $input_delay_min -clock clk [all_inputs -no_clocks]
-set_output_delay -max $output_delay_max -clock clk [all_outputs]
-set_output_delay -min $output_delay_min -clock clk [all_outputs]
+set_input_delay -max $input_delay_max -clock clk {*}$ref_opt [all_inputs -no_clocks]
+set_input_delay -min $input_delay_min -clock clk {*}$ref_opt [all_inputs -no_clocks]
+set_output_delay -max $output_delay_max -clock clk {*}$ref_opt [all_outputs]
+set_output_delay -min $output_delay_min -clock clk {*}$ref_opt [all_outputs]
