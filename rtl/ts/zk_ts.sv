@@ -390,6 +390,68 @@ module zk_ts
   a_drop_only_full :
   assert property (@(posedge i_clk) disable iff (!dp_rst_n)
       (first_byte && int'(i_pkt_tag.layer) < LAYERS) |-> (alloc == !pool_full));
+  a_drop_unbuilt :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n)
+      (first_byte && int'(i_pkt_tag.layer) >= LAYERS) |-> !alloc);
+  a_alloc_first :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n) alloc |-> first_byte);
+
+  // drop pulses and stored packets, kept on the ungated clock
+  localparam logic [6:0] LAST_WORD = 7'(TS_PACKET_BYTES / 2 - 1);
+
+  logic [LAYERS_MAX-1:0] drop_check_r;
+  logic [1:0] stored_open_r;
+  logic [1:0] stored_layer_r[2];
+  logic [6:0] stored_words_r;
+  logic stored_last;
+
+  assign stored_last = pend_written && (stored_words_r == LAST_WORD);
+
+  always_ff @(posedge i_clk) begin
+    if (!dp_rst_n) begin
+      drop_check_r <= '0;
+    end else begin
+      drop_check_r <= (first_byte && !alloc) ? (LAYERS_MAX'(1) << i_pkt_tag.layer) : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!dp_rst_n) begin
+      stored_open_r  <= '0;
+      stored_words_r <= '0;
+    end else begin
+      if (pend_written) begin
+        stored_words_r <= stored_last ? '0 : stored_words_r + 1'b1;
+      end
+      if (stored_last) begin
+        stored_layer_r[0] <= stored_layer_r[1];
+      end
+      if (alloc) begin
+        if (stored_open_r == 2'd0 || (stored_open_r == 2'd1 && stored_last)) begin
+          stored_layer_r[0] <= i_pkt_tag.layer;
+        end else begin
+          stored_layer_r[1] <= i_pkt_tag.layer;
+        end
+      end
+      stored_open_r <= stored_open_r + 2'(alloc) - 2'(stored_last);
+    end
+  end
+
+  a_drop_once :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n) o_drop == drop_check_r);
+  a_stored_bound :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n) stored_open_r <= 2'd2);
+  a_write_stored :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n)
+      pend_written |-> (stored_open_r != '0 && pend_layer_r == stored_layer_r[0]));
+  a_write_last :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n)
+      pend_written |-> (pend_last_r == (stored_words_r == LAST_WORD)));
+  a_pend_held :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n)
+      (pend_valid_r && !pend_written) |=> (pend_valid_r && $stable(
+      {pend_data_r, pend_layer_r, pend_last_r}
+  )));
 `endif
 
 endmodule
