@@ -77,7 +77,8 @@ mutants:
 # every proof runs, and any failed, undecided or broken task fails the target at the end;
 # PROOFS picks some (CI leaves out the zk_ts pool and zk_tdi proofs, which take most of an hour)
 PROOFS ?= $(wildcard formal/*/*.sby)
-FORMAL_CI := formal/vit/vit.sby formal/tmcc/tmcc_switch.sby formal/ts/ts_sender.sby formal/fft/order.sby formal/mutants/m07.sby
+FORMAL_CI := formal/vit/vit.sby formal/tmcc/tmcc_switch.sby formal/ts/ts_sender.sby formal/ts/ts_input.sby \
+  formal/fft/order.sby formal/mutants/m07.sby
 
 formal:
 	@status=0; for f in $(PROOFS); do \
