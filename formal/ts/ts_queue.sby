@@ -12,8 +12,8 @@ lists: abc pdr
 words: abc bmc3
 
 [script]
-lists: read_slang -D SYNTHESIS -D FORMAL -D TS_LISTS_ONLY zk_build_small_pkg.sv zk_pkg.sv zk_cg_open.sv zk_idle_cg.sv zk_spram.sv zk_ts_queue.sv ts_queue_harness.sv --top ts_queue_harness
-words: read_slang -D SYNTHESIS -D FORMAL zk_build_small_pkg.sv zk_pkg.sv zk_cg_open.sv zk_idle_cg.sv zk_spram.sv zk_ts_queue.sv ts_queue_harness.sv --top ts_queue_harness
+lists: read_slang -D SYNTHESIS -D FORMAL -D TS_LISTS_ONLY zk_build_small_pkg.sv zk_pkg.sv zk_cg_open.sv zk_idle_cg.sv zk_spram.sv zk_ts_queue.sv ts_pool_reader.sv ts_queue_harness.sv --top ts_queue_harness
+words: read_slang -D SYNTHESIS -D FORMAL zk_build_small_pkg.sv zk_pkg.sv zk_cg_open.sv zk_idle_cg.sv zk_spram.sv zk_ts_queue.sv ts_pool_reader.sv ts_queue_harness.sv --top ts_queue_harness
 prep -top ts_queue_harness
 
 [files]
@@ -23,4 +23,5 @@ prep -top ts_queue_harness
 ../../rtl/common/zk_idle_cg.sv
 ../../rtl/common/zk_spram.sv
 ../../rtl/ts/zk_ts_queue.sv
+ts_pool_reader.sv
 ts_queue_harness.sv

@@ -100,78 +100,58 @@ module ts_queue_harness (
 
   // reader, shaped like the sender: one layer's head at a time, and a packet once read from is
   // exempt from the datapath reset
-  logic reading_r;
-  logic read_layer_r;
-  logic [WORD_INDEX_W-1:0] issued_r;
-  logic [SEQ_W-1:0] expect_seq_r[LAYERS];
-  logic check_r;
-  logic [WORD_W-1:0] check_data_r;
-  logic resync_r;
-  logic [SEQ_W-1:0] resync_seq_r;
+  logic [LAYERS-1:0][SEQ_W-1:0] taken_seq;
   logic start_read;
   logic purge_any;
   logic read_issue;
   logic read_done;
   logic keep;
+  logic read_layer;
+  logic [WORD_INDEX_W-1:0] issued;
+  logic [LAYERS-1:0][SEQ_W-1:0] expect_seq;
+  logic check_r;
+  logic [WORD_W-1:0] check_data_r;
 
-  assign keep = reading_r && (issued_r != '0);
-  assign start_read = dp_rst_n && !reading_r && head_valid[i_read_layer] && i_start_read;
-  assign purge_any = dp_rst_n && !reading_r && head_valid[i_read_layer] && i_purge && !i_start_read;
-  assign read_issue = reading_r && i_read_word && (dp_rst_n || keep);
-  assign read_done = read_issue && (issued_r == WORD_INDEX_W'(PACKET_WORDS - 1));
+  assign taken_seq[0] = alloc_seq_r[0];
+  assign taken_seq[1] = alloc_seq_r[1];
 
-  always_comb begin
-    for (int layer = 0; layer < LAYERS; layer++) begin
-      purge[layer] = purge_any && (i_read_layer == layer[0]);
-      rd_issue[layer] = read_issue && (read_layer_r == layer[0]);
-      exempt[layer] = keep && (read_layer_r == layer[0]);
-    end
-  end
+  ts_pool_reader #(
+      .PACKET_WORDS(PACKET_WORDS),
+      .SEQ_W       (SEQ_W)
+  ) u_reader (
+      .i_clk       (i_clk),
+      .i_rst_n     (rst_n),
+      .i_dp_rst_n  (dp_rst_n),
+      .i_start_read(i_start_read),
+      .i_read_layer(i_read_layer),
+      .i_read_word (i_read_word),
+      .i_purge     (i_purge),
+      .i_head_valid(head_valid),
+      .i_taken_seq (taken_seq),
+      .o_rd_issue  (rd_issue),
+      .o_purge     (purge),
+      .o_exempt    (exempt),
+      .o_start_read(start_read),
+      .o_purge_any (purge_any),
+      .o_read_issue(read_issue),
+      .o_read_done (read_done),
+      .o_keep      (keep),
+      .o_reading   (),
+      .o_read_layer(read_layer),
+      .o_issued    (issued),
+      .o_expect_seq(expect_seq),
+      .o_resync    (),
+      .o_resync_seq()
+  );
 
+  // the word each read must return, one clock later
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      reading_r <= 1'b0;
-      read_layer_r <= 1'b0;
-      issued_r <= '0;
-      expect_seq_r[0] <= '0;
-      expect_seq_r[1] <= '0;
       check_r <= 1'b0;
       check_data_r <= '0;
-      resync_r <= 1'b0;
-      resync_seq_r <= '0;
     end else begin
       check_r <= read_issue;
-      check_data_r <= {read_layer_r, expect_seq_r[read_layer_r], issued_r};
-      if (start_read) begin
-        reading_r <= 1'b1;
-        read_layer_r <= i_read_layer;
-        issued_r <= '0;
-      end
-      if (read_issue) begin
-        issued_r <= issued_r + 1'b1;
-      end
-      if (read_done) begin
-        reading_r <= 1'b0;
-        expect_seq_r[read_layer_r] <= resync_r ? resync_seq_r : expect_seq_r[read_layer_r] + 1'b1;
-        resync_r <= 1'b0;
-      end
-      if (purge_any) begin
-        expect_seq_r[i_read_layer] <= expect_seq_r[i_read_layer] + 1'b1;
-      end
-
-      // everything not yet read from is discarded, later packets are numbered on
-      if (!dp_rst_n) begin
-        expect_seq_r[0] <= alloc_seq_r[0];
-        expect_seq_r[1] <= alloc_seq_r[1];
-        if (!keep || read_done) begin
-          reading_r <= 1'b0;
-          resync_r  <= 1'b0;
-        end else begin
-          expect_seq_r[read_layer_r] <= expect_seq_r[read_layer_r];
-          resync_r <= 1'b1;
-          resync_seq_r <= alloc_seq_r[read_layer_r];
-        end
-      end
+      check_data_r <= {read_layer, expect_seq[read_layer], issued};
     end
   end
 
@@ -239,7 +219,7 @@ module ts_queue_harness (
     end
 `endif
     if (start_read) begin
-      assert (head_flags[i_read_layer] == expect_seq_r[i_read_layer][1:0]);
+      assert (head_flags[i_read_layer] == expect_seq[i_read_layer][1:0]);
     end
     if (rst_n) begin
       assert (head_valid[0] == (model_ready_r[0] != '0));
