@@ -601,11 +601,15 @@ Formal
 ------
 
 ``make formal`` runs each ``.sby`` file under ``formal/`` and fails at the
-end on any failed, undecided or broken task. Every proof runs with the clock
-gates open (``formal/common/zk_cg_open.sv``), so gating is checked in
-simulation only. Each property is also a concurrent assertion at the end of
-its unit, so the unit benches check it in simulation. Tasks marked "must
-fail" check the harness: each must reach its cover-like failure, or the
+end on any failed, undecided or broken task. The proofs run with the clock
+gates open (``formal/common/zk_cg_open.sv``), except the ``gated`` task of
+``formal/ts/ts_input.sby``. That task reads the simulation model of zk_cg (a
+latch open while the clock is low, and an AND) through
+``formal/common/zk_cg_real.sv`` and runs with ``multiclock on``, so a gated
+group that misses a clock it needs fails the proof. Elsewhere gating is
+checked in simulation only. Each property is also a concurrent assertion at
+the end of its unit, so the unit benches check it in simulation. Tasks marked
+"must fail" check the harness: each must reach its cover-like failure, or the
 proof would be vacuous.
 
 .. list-table::
@@ -653,12 +657,34 @@ proof would be vacuous.
        queues as zk_ts_queue presents them: every packet has 188 bytes and
        one tuser, and a layer's packet is exactly its next head packet,
        whole, so none is sent twice, reordered or lost except those counted
-       by ``o_late``. The input side and its overflow drop have no proof, and
-       DP reset is held inactive.
+       by ``o_late``. DP reset is held inactive.
      - unbounded (k-induction, depth 4)
    * - ``formal/ts/ts_sender.sby`` ``sanity``
      - must fail: packets expected one ahead (step 11)
      - 20 steps
+   * - ``formal/ts/ts_input.sby`` ``prove``
+     - zk_ts at two layers sharing a pool of two places, with the sender,
+       slot timer and slot map cut and a reader shaped like the sender in
+       their place, under a free source of whole packets and a free reader,
+       count clears and DP reset. Every packet offered is stored, with its layer and flags,
+       exactly when a place is free and its layer is built, and is dropped
+       otherwise. A drop pulses ``o_drop`` once for its layer in the next
+       clock and moves the drop count of ``zk_regs_counters`` by exactly one
+       until it saturates. The 94 words of a stored packet are written once
+       each, in order, into its own place, and nothing of a dropped packet is
+       written. Each layer's packets become present whole and leave the
+       pool, read or discarded, in the order they were stored.
+     - unbounded (k-induction, smtbmc with yices, depth 4)
+   * - ``formal/ts/ts_input.sby`` ``gated``
+     - as ``prove``, with the gate model in the main and queue gates of
+       zk_ts and in the gate of the drop count (the timer's gate is cut with
+       the timer)
+     - unbounded (k-induction, depth 8 steps of the global clock)
+   * - ``formal/ts/ts_input.sby`` ``drop``, ``reuse``
+     - must fail, each on a steady stream of layer A packets: an overflow
+       drop (step 379), and a packet stored into a place a read has released
+       (step 472)
+     - 400 and 500 steps (abc bmc3)
    * - ``formal/ts/ts_queue.sby`` ``lists``
      - the zk_ts packet pool, at two layers and three places, keeps every
        layer's packets in order and its head and full flags right under a
@@ -687,10 +713,41 @@ proof would be vacuous.
      - equivalence of mutant rows that no input can expose
      - see each file
 
+The input proof (``formal/ts/ts_input.sby``) follows each packet from
+``i_pkt_valid`` into the pool and out of it. In place of the cut sender, the
+reader of ``ts_queue.sby`` (``formal/ts/ts_pool_reader.sv``) reads or discards
+one layer's head at a time, as ``ts_sender.sby`` takes the queues. Together with
+``ts_queue.sby`` (the lists at three places) and ``ts_sender.sby`` (the pool
+to ``o_ts``), this shows that zk_ts loses or duplicates no packet, except
+those dropped on overflow and counted and those discarded late and counted by
+``o_late``. Each step rests on its own proof, and no single proof runs the
+whole unit. The input and pool proofs take DP reset, while the sender proof
+holds it inactive. The input proof shows safety only, so an input that stalls
+for good would not fail it, and the RAM read path (read addresses and data)
+is outside it.
+
+Two deliberate test faults, each applied to a copy of ``zk_ts.sv``, checked
+the ``gated`` task. With ``drop_r`` taken out of the activity of the main
+gate, ``gated`` failed at step 7 while ``prove`` passed on the same copy. With
+the hold clock of the queue's gate removed (``HOLD`` 0), ``gated`` passed, so
+what that hold protects is not covered by the proof. The drop, pairing and
+write rules also stand as concurrent assertions at the end of ``zk_ts``
+(``a_drop_only_full`` to ``a_pend_held``). The packet numbers of the harness
+have no counterpart in the RTL, so in simulation the order and contents of
+the packets are the bench's own comparison. The step of one in the drop count
+has no concurrent assertion in ``zk_regs_counters``.
+
 ``make formal`` took 3,930 s on the shared machine, most of it in
-``ts_queue.sby`` (42 minutes for ``lists``). CI runs ``make formal-ci``, the
-zk_vit, zk_tmcc, zk_ts sender, zk_fft order and mutant proofs, and leaves the
-zk_ts pool and zk_tdi proofs to ``make formal`` for that reason.
+``ts_queue.sby`` (42 minutes for ``lists``), before ``ts_input.sby`` was
+added. ``make formal PROOFS=formal/ts/ts_input.sby`` took 24 s, with 6 s
+(``prove``), 9 s (``gated``), 15 s (``drop``) and 22 s (``reuse``) of process
+time in tasks that sby runs side by side. Since the reader of
+``ts_queue.sby`` moved into ``ts_pool_reader.sv``, its ``lists`` task took 22
+minutes (12 minutes of process time) and its ``words`` task 20 minutes (10
+minutes), each run alone with sby. CI runs ``make formal-ci``, the zk_vit,
+zk_tmcc, zk_ts sender, zk_ts input, zk_fft order and mutant proofs, and leaves
+the zk_ts pool and zk_tdi proofs to ``make formal`` for that reason. With the
+input proof, ``make formal-ci`` took 5.5 minutes.
 
 Known issues
 ------------
@@ -904,7 +961,8 @@ built yet.
        equalizer arithmetic (DR-34). A smaller zk_chest needs another
        filter and equalizer structure.
    * - formal with open gates
-     - Every proof runs with the clock gates open, so a gating fault is
-       found in simulation only. The input side of zk_ts with its
-       overflow drop has no proof. The zk_ts pool and zk_tdi proofs are
-       not run in CI because they take most of an hour.
+     - Every proof but the ``gated`` task of ``ts_input.sby`` runs with
+       the clock gates open, so a gating fault outside the input side of
+       zk_ts is found in simulation only, and the hold clock of the zk_ts
+       queue's gate is not covered by any proof. The zk_ts pool and zk_tdi
+       proofs are not run in CI because they take most of an hour.
