@@ -715,10 +715,11 @@ proof would be vacuous.
 
 The input proof (``formal/ts/ts_input.sby``) follows each packet from
 ``i_pkt_valid`` into the pool and out of it. In place of the cut sender, the
-reader of ``ts_queue.sby`` (``formal/ts/ts_pool_reader.sv``) reads or discards
-one layer's head at a time, as ``ts_sender.sby`` takes the queues. Together with
-``ts_queue.sby`` (the lists at three places) and ``ts_sender.sby`` (the pool
-to ``o_ts``), this shows that zk_ts loses or duplicates no packet, except
+reader of ``ts_queue.sby`` (``formal/ts/ts_pool_reader.sv``) reads or
+discards one layer's head at a time, as ``ts_sender.sby`` takes the queues.
+Together with ``ts_queue.sby`` (the lists at three places) and
+``ts_sender.sby`` (the pool to ``o_ts``), this shows that zk_ts loses or
+duplicates no packet, except
 those dropped on overflow and counted and those discarded late and counted by
 ``o_late``. Each step rests on its own proof, and no single proof runs the
 whole unit. The input and pool proofs take DP reset, while the sender proof
@@ -744,7 +745,7 @@ added. ``make formal PROOFS=formal/ts/ts_input.sby`` took 24 s, with 6 s
 time in tasks that sby runs side by side. Since the reader of
 ``ts_queue.sby`` moved into ``ts_pool_reader.sv``, its ``lists`` task took 22
 minutes (12 minutes of process time) and its ``words`` task 20 minutes (10
-minutes), each run alone with sby. CI runs ``make formal-ci``, the zk_vit,
+minutes), run side by side with sby outside ``make formal``. CI runs ``make formal-ci``, the zk_vit,
 zk_tmcc, zk_ts sender, zk_ts input, zk_fft order and mutant proofs, and leaves
 the zk_ts pool and zk_tdi proofs to ``make formal`` for that reason. With the
 input proof, ``make formal-ci`` took 5.5 minutes.
