@@ -542,10 +542,21 @@ time in ``make formal``. The k-induction states the sender's
 byte, word and read-buffer relations as further assertions, which are proved
 with it. ``i_dp_rst_n`` stays high, so a packet kept on the port across a
 datapath reset is not covered. Together with the ``lists`` task of
-``ts_queue.sby`` this shows the order from the pool to ``o_ts``. The input
-side (byte pairing and the counted overflow drop on ``o_drop``) has no proof,
-and the end-to-end property of the whole unit rests on the two proofs and the
-bench. The framing and accounting rules also stand as concurrent assertions at
+``ts_queue.sby`` this shows the order from the pool to ``o_ts``.
+
+The proof ``formal/ts/ts_input.sby`` covers the input side of the whole zk_ts
+at two layers and two places, with the sender, slot timer and slot map cut
+and a reader shaped like the sender in their place. Every packet offered is
+stored with its own layer and flags when a place is free and its layer is
+built, and dropped otherwise. A place released in the same clock is not free.
+Each drop pulses ``o_drop`` once and raises the drop count of
+``zk_regs_counters`` by exactly one until it saturates, and every word of a
+stored packet is written once, in order, in its own place. The ``prove`` task
+holds without a bound (k-induction, depth 4), and the ``gated`` task proves
+the same with the clock gate's own latch model in place of an open gate
+(depth 8 of the global clock). The end-to-end property of the whole unit
+rests on the three proofs and the bench, and the sender proof keeps the
+datapath reset inactive. The framing and accounting rules also stand as concurrent assertions at
 the end of ``zk_ts_sender`` (``a_packet_length`` to ``a_late_counted``), which
 the ``zk_ts`` bench runs. The packet numbers exist only in the harness, so in
 simulation the order of the packets is the bench's own comparison.
