@@ -58,7 +58,8 @@ module zk_chest
   localparam int WORD_W = 1 + 2 * Y_W;
   localparam int STAGES = 6;
   localparam int COL_STAGES = 5;
-  localparam int EQ_STAGES = 16;
+  localparam int EQ_STAGES = 25;
+  localparam int PACE_W = $clog2(STEP_CLOCKS);
   localparam int INFLIGHT_W = 6;
   localparam int FIFO_AW = $clog2(FIFO_DEPTH);
   localparam int SEG_IDX_W = (SEGMENTS > 1) ? $clog2(SEGMENTS) : 1;
@@ -106,7 +107,22 @@ module zk_chest
   logic capture;
   logic capture_pruned;
 
-  assign credit = (32'(fifo_count_r) + 32'(inflight_r)) < unsigned'(FIFO_DEPTH);
+  // steps are at least STEP_CLOCKS clocks apart
+  logic [PACE_W-1:0] pace_r;
+  logic paced;
+  assign paced = (pace_r == PACE_W'(unsigned'(STEP_CLOCKS - 1)));
+
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n) begin
+      pace_r <= PACE_W'(unsigned'(STEP_CLOCKS - 1));
+    end else if (step) begin
+      pace_r <= '0;
+    end else if (!paced) begin
+      pace_r <= pace_r + 1'b1;
+    end
+  end
+
+  assign credit = paced && ((32'(fifo_count_r) + 32'(inflight_r)) < unsigned'(FIFO_DEPTH));
 
   zk_chest_step #(
       .SMALL   (SMALL),
@@ -162,9 +178,9 @@ module zk_chest
     );
   end
 
-  // token stages
+  // token stages, which hold one token at a time because steps are paced
   logic valid_r[STAGES];
-  zk_chest_step_t step_q[COL_STAGES];
+  zk_chest_step_t token_r;
   logic [1:0] read_bank_r;
 
   always_ff @(posedge clk) begin
@@ -178,25 +194,20 @@ module zk_chest
 
   always_ff @(posedge clk) begin
     if (step) begin
-      step_q[0]   <= step_nxt;
+      token_r     <= step_nxt;
       read_bank_r <= data_rbank;
-    end
-    for (int stage = 1; stage < COL_STAGES; stage++) begin
-      if (valid_r[stage-1]) step_q[stage] <= step_q[stage-1];
     end
   end
 
   // time and frequency interpolation of the pilot columns
   logic col_valid[COL_STAGES];
-  zk_chest_col_t col_token[COL_STAGES];
   zk_chest_t_t window[TAPS];
-  zk_chest_tap_t taps[TAPS];
+  logic [SHIFT_W-1:0] tap_shift;
+  logic [1:0] tap_variant;
+  logic [1:0] tap_phase;
   zk_chest_t_t column_t;
   always_comb begin
-    for (int stage = 0; stage < COL_STAGES; stage++) begin
-      col_valid[stage] = valid_r[stage];
-      col_token[stage] = step_q[stage].col;
-    end
+    for (int stage = 0; stage < COL_STAGES; stage++) col_valid[stage] = valid_r[stage];
   end
 
   zk_chest_column #(
@@ -210,20 +221,18 @@ module zk_chest
       .i_col_addr (col_addr),
       .i_col_wdata(col_wdata),
       .i_valid    (col_valid),
-      .i_token    (col_token),
+      .i_token    (token_r.col),
       .o_window   (window),
-      .o_taps     (taps),
+      .o_tap_shift(tap_shift),
+      .o_tap_variant(tap_variant),
+      .o_tap_phase(tap_phase),
       .o_column   (column_t)
   );
 
-  // data word, registered at the RAM output and carried to stage 4
+  // data word, registered at the RAM output and held to stage 4
   logic [WORD_W-1:0] word_r;
-  logic [WORD_W-1:0] word_q [3];
   always_ff @(posedge clk) begin
-    if (valid_r[0] && step_q[0].has_out) word_r <= data_rdata[read_bank_r];
-    if (valid_r[1]) word_q[0] <= word_r;
-    if (valid_r[2]) word_q[1] <= word_q[0];
-    if (valid_r[3]) word_q[2] <= word_q[1];
+    if (valid_r[0] && token_r.has_out) word_r <= data_rdata[read_bank_r];
   end
 
   // output bookkeeping in token order
@@ -240,19 +249,19 @@ module zk_chest
   zk_mod_e layer_mod;
   logic out_group_mixed;
 
-  assign out_set = i_param_sets[step_q[4].out_epoch[0]];
-  assign layer_mod = (step_q[4].out_layer == LAYER_NULL) ? MOD_NONE :
-      out_set.layer[step_q[4].out_layer].modulation;
+  assign out_set = i_param_sets[token_r.out_epoch[0]];
+  assign layer_mod = (token_r.out_layer == LAYER_NULL) ? MOD_NONE :
+      out_set.layer[token_r.out_layer].modulation;
   assign out_coherent = (layer_mod == MOD_QPSK) || (layer_mod == MOD_16QAM) ||
       (layer_mod == MOD_64QAM);
   assign out_group_mixed = coherent_group_mixed(out_set) &&
-      !(out_set.partial && step_q[4].out_segment == '0);
+      !(out_set.partial && token_r.out_segment == '0);
 
   // a mixed coherent group takes the 64QAM scale, the finest grid
   assign out_mod = (out_coherent && out_group_mixed) ? MOD_64QAM : layer_mod;
-  assign out_cell = valid_r[4] && step_q[4].has_out && step_q[4].out_whole && word_q[2][WORD_W-1];
-  assign rank = (sym_pending_r || rank_segment_r != step_q[4].out_segment) ? '0 : rank_r + 1'b1;
-  assign cell_index = ((13'(step_q[4].out_segment) * 13'd96) << step_q[4].mode_shift) + 13'(rank);
+  assign out_cell = valid_r[4] && token_r.has_out && token_r.out_whole && word_r[WORD_W-1];
+  assign rank = (sym_pending_r || rank_segment_r != token_r.out_segment) ? '0 : rank_r + 1'b1;
+  assign cell_index = ((13'(token_r.out_segment) * 13'd96) << token_r.mode_shift) + 13'(rank);
 
   always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
@@ -260,11 +269,11 @@ module zk_chest
       rank_r <= '0;
       rank_segment_r <= '0;
     end else if (valid_r[4]) begin
-      if (step_q[4].col.first) sym_pending_r <= 1'b1;
+      if (token_r.col.first) sym_pending_r <= 1'b1;
       if (out_cell) begin
         sym_pending_r <= 1'b0;
         rank_r <= rank;
-        rank_segment_r <= step_q[4].out_segment;
+        rank_segment_r <= token_r.out_segment;
       end
     end
   end
@@ -286,48 +295,48 @@ module zk_chest
   logic use_loaded_r;
 
   always_ff @(posedge clk) begin
-    if (valid_r[0] && step_q[0].has_in) begin
-      square_re_r <= unsigned'(22'(step_q[0].in_y.re) * 22'(step_q[0].in_y.re));
-      square_im_r <= unsigned'(22'(step_q[0].in_y.im) * 22'(step_q[0].in_y.im));
+    if (valid_r[0] && token_r.has_in) begin
+      square_re_r <= unsigned'(22'(token_r.in_y.re) * 22'(token_r.in_y.re));
+      square_im_r <= unsigned'(22'(token_r.in_y.im) * 22'(token_r.in_y.im));
     end
-    if (valid_r[1] && step_q[1].has_in) begin
+    if (valid_r[1] && token_r.has_in) begin
       power_r <= SUM_W'(square_re_r) + SUM_W'(square_im_r);
     end
   end
 
   logic acc_restart;
   logic [SUM_W-1:0] acc_sum;
-  assign acc_restart = step_q[2].col.first || !acc_active_r ||
-      (step_q[2].in_segment != acc_segment_r);
-  assign acc_sum = (acc_restart ? '0 : acc_r) + (step_q[2].in_data ? power_r : '0);
+  assign acc_restart = token_r.col.first || !acc_active_r ||
+      (token_r.in_segment != acc_segment_r);
+  assign acc_sum = (acc_restart ? '0 : acc_r) + (token_r.in_data ? power_r : '0);
 
   always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       acc_active_r <= 1'b0;
       use_loaded_r <= 1'b0;
     end else begin
-      if (valid_r[2] && step_q[2].has_in) acc_active_r <= !step_q[2].in_last;
-      if (valid_r[4] && step_q[4].col.first) use_loaded_r <= 1'b0;
+      if (valid_r[2] && token_r.has_in) acc_active_r <= !token_r.in_last;
+      if (valid_r[4] && token_r.col.first) use_loaded_r <= 1'b0;
       else if (out_cell) use_loaded_r <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_r[2] && step_q[2].has_in) begin
+    if (valid_r[2] && token_r.has_in) begin
       acc_r <= acc_sum;
-      acc_segment_r <= step_q[2].in_segment;
-      acc_impulse_r <= step_q[2].in_impulse;
-      acc_exp_r <= step_q[2].in_exp;
+      acc_segment_r <= token_r.in_segment;
+      acc_impulse_r <= token_r.in_impulse;
+      acc_exp_r <= token_r.in_exp;
       // a finished segment is committed when the next one starts
       if (acc_restart && acc_active_r && !acc_impulse_r &&
           32'(acc_segment_r) < unsigned'(SEGMENTS)) begin
         seg_sum_r[SEG_IDX_W'(acc_segment_r)] <= acc_r;
         seg_exp_r[SEG_IDX_W'(acc_segment_r)] <= acc_exp_r;
       end
-      if (step_q[2].in_last && !step_q[2].in_impulse &&
-          32'(step_q[2].in_segment) < unsigned'(SEGMENTS)) begin
-        seg_sum_r[SEG_IDX_W'(step_q[2].in_segment)] <= acc_sum;
-        seg_exp_r[SEG_IDX_W'(step_q[2].in_segment)] <= step_q[2].in_exp;
+      if (token_r.in_last && !token_r.in_impulse &&
+          32'(token_r.in_segment) < unsigned'(SEGMENTS)) begin
+        seg_sum_r[SEG_IDX_W'(token_r.in_segment)] <= acc_sum;
+        seg_exp_r[SEG_IDX_W'(token_r.in_segment)] <= token_r.in_exp;
       end
     end
   end
@@ -351,23 +360,23 @@ module zk_chest
   logic signed [CSI_BASE_W-1:0] ref_rounded;
   logic signed [CSI_BASE_W-1:0] csi_base_r;
 
-  assign pilot_sum = (step_q[2].col.first ? '0 : pilot_acc_r) +
-      (step_q[2].in_pilot ? PILOT_SUM_W'(power_r) : '0);
-  assign pilot_count = (step_q[2].col.first ? '0 : pilot_count_r) +
-      PILOT_COUNT_W'(step_q[2].in_pilot);
+  assign pilot_sum = (token_r.col.first ? '0 : pilot_acc_r) +
+      (token_r.in_pilot ? PILOT_SUM_W'(power_r) : '0);
+  assign pilot_count = (token_r.col.first ? '0 : pilot_count_r) +
+      PILOT_COUNT_W'(token_r.in_pilot);
   // a zero sum would give a reference of lg(0) = 0, so such a symbol is left out
-  assign ref_commit = valid_r[2] && step_q[2].has_in && step_q[2].in_last &&
-      !step_q[2].in_impulse && (pilot_sum != '0);
+  assign ref_commit = valid_r[2] && token_r.has_in && token_r.in_last &&
+      !token_r.in_impulse && (pilot_sum != '0);
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[2] && step_q[2].has_in) begin
+    if (valid_r[2] && token_r.has_in) begin
       pilot_acc_r   <= pilot_sum;
       pilot_count_r <= pilot_count;
     end
     if (ref_commit) begin
       ref_sum_r   <= pilot_sum;
       ref_count_r <= pilot_count;
-      ref_exp_r   <= step_q[2].in_exp;
+      ref_exp_r   <= token_r.in_exp;
     end
     if (ref_busy_r[0]) begin
       ref_log_sum_r   <= log8(32'(ref_sum_r));
@@ -401,8 +410,8 @@ module zk_chest
 
   // CSI base of the output symbol, formed at its first step
   always_ff @(posedge i_clk) begin
-    if (valid_r[4] && step_q[4].col.first) begin
-      csi_base_r <= ref_rounded - (CSI_BASE_W'(step_q[4].out_exp) <<< 4) -
+    if (valid_r[4] && token_r.col.first) begin
+      csi_base_r <= ref_rounded - (CSI_BASE_W'(token_r.out_exp) <<< 4) -
           CSI_BASE_W'(CSI_BASE_OFFSET);
     end
   end
@@ -410,23 +419,23 @@ module zk_chest
   // the power is latched at the first cell of each output segment
   logic use_load;
   logic out_seg_in_build;
-  assign out_seg_in_build = 32'(step_q[4].out_segment) < unsigned'(SEGMENTS);
-  assign use_load = out_cell && (!use_loaded_r || use_segment_r != step_q[4].out_segment);
+  assign out_seg_in_build = 32'(token_r.out_segment) < unsigned'(SEGMENTS);
+  assign use_load = out_cell && (!use_loaded_r || use_segment_r != token_r.out_segment);
   always_ff @(posedge clk) begin
     if (use_load && out_seg_in_build) begin
-      use_sum_r <= seg_sum_r[SEG_IDX_W'(step_q[4].out_segment)];
-      use_exp_r <= seg_exp_r[SEG_IDX_W'(step_q[4].out_segment)];
+      use_sum_r <= seg_sum_r[SEG_IDX_W'(token_r.out_segment)];
+      use_exp_r <= seg_exp_r[SEG_IDX_W'(token_r.out_segment)];
     end
-    if (use_load) use_segment_r <= step_q[4].out_segment;
+    if (use_load) use_segment_r <= token_r.out_segment;
   end
 
   // the latched power is valid one token later, so the shift is formed from the mux
   logic [SUM_W-1:0] dq_sum;
   logic signed [EXP_W-1:0] dq_exp;
   assign dq_sum = (use_load && out_seg_in_build) ?
-      seg_sum_r[SEG_IDX_W'(step_q[4].out_segment)] : use_sum_r;
+      seg_sum_r[SEG_IDX_W'(token_r.out_segment)] : use_sum_r;
   assign dq_exp = (use_load && out_seg_in_build) ?
-      seg_exp_r[SEG_IDX_W'(step_q[4].out_segment)] : use_exp_r;
+      seg_exp_r[SEG_IDX_W'(token_r.out_segment)] : use_exp_r;
 
   // the leading one and the exponent offset are registered with the token, and the shift
   // is formed from them on the way into the equalizer. t = floor(h / 2) - 6 is taken as
@@ -442,8 +451,8 @@ module zk_chest
   logic dq_empty_r;
   logic signed [DQ_W-1:0] dq_t;
   logic [5:0] dq_shift;
-  assign dq_exp_diff = DQ_W'(dq_exp) - DQ_W'(step_q[4].out_exp);
-  assign dq_offset   = (dq_exp_diff <<< 1) - $signed(DQ_W'(step_q[4].mode_shift)) -
+  assign dq_exp_diff = DQ_W'(dq_exp) - DQ_W'(token_r.out_exp);
+  assign dq_offset   = (dq_exp_diff <<< 1) - $signed(DQ_W'(token_r.mode_shift)) -
       DQ_W'(DQ_CONSTANT);
 
   always_ff @(posedge clk) begin
@@ -466,27 +475,27 @@ module zk_chest
   always_comb begin
     meta = '0;
     meta.out = out_cell;
-    meta.first = step_q[4].col.first;
+    meta.first = token_r.col.first;
     meta.coherent = out_coherent;
-    meta.erase = step_q[4].out_impulse || !step_q[4].out_valid;
+    meta.erase = token_r.out_impulse || !token_r.out_valid;
     meta.modulation = out_mod;
     meta.tag.symbol_start = sym_pending_r;
-    meta.tag.frame_start = sym_pending_r && step_q[4].out_frame;
-    meta.tag.frame = step_q[4].out_frame_number;
-    meta.tag.symbol = step_q[4].out_symbol;
+    meta.tag.frame_start = sym_pending_r && token_r.out_frame;
+    meta.tag.frame = token_r.out_frame_number;
+    meta.tag.symbol = token_r.out_symbol;
     meta.tag.carrier = cell_index;
-    meta.tag.segment = step_q[4].out_segment;
+    meta.tag.segment = token_r.out_segment;
     meta.tag.kind = KIND_DATA;
-    meta.tag.layer = step_q[4].out_layer;
-    meta.tag.epoch = step_q[4].out_epoch;
-    meta.tag.impulse = step_q[4].out_impulse;
-    meta.tag.valid = step_q[4].out_valid;
+    meta.tag.layer = token_r.out_layer;
+    meta.tag.epoch = token_r.out_epoch;
+    meta.tag.impulse = token_r.out_impulse;
+    meta.tag.valid = token_r.out_valid;
   end
 
   always_ff @(posedge clk) begin
     if (valid_r[4]) begin
       meta_r <= meta;
-      y_r <= word_q[2][2*Y_W-1:0];
+      y_r <= word_r[2*Y_W-1:0];
     end
   end
 
@@ -507,7 +516,9 @@ module zk_chest
       .i_rst_n  (dp_rst_n),
       .i_valid  (valid_r[5]),
       .i_columns(window),
-      .i_taps   (taps),
+      .i_tap_shift(tap_shift),
+      .i_tap_variant(tap_variant),
+      .i_tap_phase(tap_phase),
       .i_y      (y_r),
       .i_meta   (eq_meta_in),
       .i_csi_base(csi_base_r),
@@ -590,9 +601,9 @@ module zk_chest
       .i_capture_pruned(capture_pruned),
       .o_idle          (profile_idle),
       .o_shift         (filter_shift),
-      .i_col_valid     (valid_r[4] && step_q[4].col.has_col && step_q[4].col.capture),
-      .i_col_index     (step_q[4].col.column),
-      .i_col_present   (step_q[4].col.present),
+      .i_col_valid     (valid_r[4] && token_r.col.has_col && token_r.col.capture),
+      .i_col_index     (token_r.col.column),
+      .i_col_present   (token_r.col.present),
       .i_col_t         (column_t),
       .o_job_valid     (o_job_valid),
       .i_job_ready     (i_job_ready),
@@ -617,11 +628,11 @@ module zk_chest
   // the equalizer loads the CSI base with the first step, which must carry no cell
   a_first_step_empty :
   assert property (@(posedge i_clk) disable iff (!dp_rst_n)
-      (valid_r[4] && step_q[4].col.first) |-> !out_cell);
+      (valid_r[4] && token_r.col.first) |-> !out_cell);
   // the reference of the symbol three back settles long before the next first step
   a_reference_settled :
   assert property (@(posedge i_clk) disable iff (!dp_rst_n)
-      (valid_r[4] && step_q[4].col.first) |-> ref_busy_r == '0);
+      (valid_r[4] && token_r.col.first) |-> ref_busy_r == '0);
   a_fifo_bound :
   assert property (@(posedge i_clk) disable iff (!dp_rst_n)
       32'(fifo_count_r) <= unsigned'(FIFO_DEPTH));

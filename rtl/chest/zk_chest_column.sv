@@ -1,7 +1,6 @@
 module zk_chest_column
   import zk_pkg::*;
   import zk_chest_pkg::*;
-  import zk_chest_rom_pkg::*;
 #(
     parameter  bit SMALL     = zk_build_pkg::SMALL_BUILD,
     localparam int COL_DEPTH = SMALL ? COL_DEPTH_SMALL : COL_DEPTH_LARGE,
@@ -17,13 +16,18 @@ module zk_chest_column
     input logic [COL_AW-1:0] i_col_addr,
     input logic [ 2*P_W-1:0] i_col_wdata,
 
-    // column part of the tokens in stages 0 to 4
+    // stages 0 to 4 of the column part of the one token between them
     input logic          i_valid[STAGES],
-    input zk_chest_col_t i_token[STAGES],
+    // the capture fields are read by the profile engine
+    /* verilator lint_off UNUSEDSIGNAL */
+    input zk_chest_col_t i_token,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    // window and taps of the token that left stage 4
-    output zk_chest_t_t   o_window[TAPS],
-    output zk_chest_tap_t o_taps  [TAPS],
+    // window and filter choice of the token that left stage 4
+    output zk_chest_t_t               o_window     [TAPS],
+    output logic        [SHIFT_W-1:0] o_tap_shift,
+    output logic        [        1:0] o_tap_variant,
+    output logic        [        1:0] o_tap_phase,
 
     // time-interpolated column of the token in stage 4
     output zk_chest_t_t o_column
@@ -55,11 +59,11 @@ module zk_chest_column
   logic signed [P_W-1:0] prev_im_r;
   logic [2*P_W-1:0] pilot_last;
   logic [2*P_W-1:0] pilot_prev;
-  assign pilot_last = i_token[0].bank_last ? col_rdata[1] : col_rdata[0];
-  assign pilot_prev = i_token[0].bank_last ? col_rdata[0] : col_rdata[1];
+  assign pilot_last = i_token.bank_last ? col_rdata[1] : col_rdata[0];
+  assign pilot_prev = i_token.bank_last ? col_rdata[0] : col_rdata[1];
 
   always_ff @(posedge i_clk) begin
-    if (i_valid[0] && i_token[0].present) begin
+    if (i_valid[0] && i_token.present) begin
       last_re_r <= $signed(pilot_last[2*P_W-1-:P_W]);
       last_im_r <= $signed(pilot_last[P_W-1:0]);
       prev_re_r <= $signed(pilot_prev[2*P_W-1-:P_W]);
@@ -88,23 +92,23 @@ module zk_chest_column
   logic [2:0] weight_prev;
 
   always_comb begin
-    weight_last = 3'd1 + 3'(i_token[1].age);
-    weight_prev = 3'd3 - 3'(i_token[1].age);
-    if (i_token[1].impulse_last && !i_token[1].impulse_prev) begin
+    weight_last = 3'd1 + 3'(i_token.age);
+    weight_prev = 3'd3 - 3'(i_token.age);
+    if (i_token.impulse_last && !i_token.impulse_prev) begin
       weight_last = 3'd0;
       weight_prev = 3'd4;
-    end else if (i_token[1].impulse_prev && !i_token[1].impulse_last) begin
+    end else if (i_token.impulse_prev && !i_token.impulse_last) begin
       weight_last = 3'd4;
       weight_prev = 3'd0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_valid[1] && i_token[1].present) begin
-      a_last_re_r   <= align(last_re_r, i_token[1].shift_last);
-      a_last_im_r   <= align(last_im_r, i_token[1].shift_last);
-      a_prev_re_r   <= align(prev_re_r, i_token[1].shift_prev);
-      a_prev_im_r   <= align(prev_im_r, i_token[1].shift_prev);
+    if (i_valid[1] && i_token.present) begin
+      a_last_re_r   <= align(last_re_r, i_token.shift_last);
+      a_last_im_r   <= align(last_im_r, i_token.shift_last);
+      a_prev_re_r   <= align(prev_re_r, i_token.shift_prev);
+      a_prev_im_r   <= align(prev_im_r, i_token.shift_prev);
       weight_last_r <= weight_last;
       weight_prev_r <= weight_prev;
     end
@@ -128,13 +132,13 @@ module zk_chest_column
   zk_chest_t_t term_prev_r;
   zk_chest_t_t column_t_r;
   always_ff @(posedge i_clk) begin
-    if (i_valid[2] && i_token[2].present) begin
+    if (i_valid[2] && i_token.present) begin
       term_last_r.re <= weigh(a_last_re_r, weight_last_r);
       term_last_r.im <= weigh(a_last_im_r, weight_last_r);
       term_prev_r.re <= weigh(a_prev_re_r, weight_prev_r);
       term_prev_r.im <= weigh(a_prev_im_r, weight_prev_r);
     end
-    if (i_valid[3] && i_token[3].present) begin
+    if (i_valid[3] && i_token.present) begin
       column_t_r.re <= term_last_r.re + term_prev_r.re;
       column_t_r.im <= term_last_r.im + term_prev_r.im;
     end
@@ -149,15 +153,15 @@ module zk_chest_column
 
   always_comb begin
     window_nxt  = window_r;
-    present_nxt = i_token[4].first ? '0 : present_r;
-    if (i_token[4].has_col) begin
+    present_nxt = i_token.first ? '0 : present_r;
+    if (i_token.has_col) begin
       for (int tap = 0; tap < TAPS - 1; tap++) window_nxt[tap] = window_r[tap+1];
       window_nxt[TAPS-1] = column_t_r;
-      present_nxt = {i_token[4].present, present_nxt[TAPS-1:1]};
+      present_nxt = {i_token.present, present_nxt[TAPS-1:1]};
     end
   end
 
-  assign window_update = i_valid[4] && (i_token[4].has_col || i_token[4].first);
+  assign window_update = i_valid[4] && (i_token.has_col || i_token.first);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -173,28 +177,30 @@ module zk_chest_column
 
   // filter variant
   logic [1:0] variant;
-  logic [3:0] tap_row;
   always_comb begin
     if (present_nxt == '1) variant = 2'd0;
     else if (present_nxt[3] && present_nxt[4]) variant = 2'd1;
     else if (present_nxt[2]) variant = 2'd2;
     else variant = 2'd3;
   end
-  assign tap_row = 4'(variant) * 4'd3 + 4'(i_token[4].out_phase);
 
-  // the taps are registered so the filter products start from flops
-  zk_chest_tap_t taps_r[TAPS];
+  logic [SHIFT_W-1:0] tap_shift_r;
+  logic [1:0] tap_variant_r;
+  logic [1:0] tap_phase_r;
   always_ff @(posedge i_clk) begin
     if (i_valid[4]) begin
-      for (int tap = 0; tap < TAPS; tap++) begin
-        taps_r[tap] <= FILTER_TAPS[i_token[4].shift][tap_row][tap];
-      end
+      tap_shift_r   <= i_token.shift;
+      tap_variant_r <= variant;
+      tap_phase_r   <= i_token.out_phase;
     end
   end
 
-  // a later token changes window_r only at the edge where this one is multiplied
-  assign o_window = window_r;
-  assign o_taps   = taps_r;
-  assign o_column = column_t_r;
+  // the filter reads the window and its choice over the STEP_CLOCKS clocks that follow, and
+  // the next token changes them only at the edge after the last of those clocks
+  assign o_window      = window_r;
+  assign o_tap_shift   = tap_shift_r;
+  assign o_tap_variant = tap_variant_r;
+  assign o_tap_phase   = tap_phase_r;
+  assign o_column      = column_t_r;
 
 endmodule

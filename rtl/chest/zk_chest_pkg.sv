@@ -18,7 +18,8 @@ package zk_chest_pkg;
   localparam int COLUMN_W = 12;
   localparam int SHIFTS = 32;
   localparam int SHIFT_W = $clog2(SHIFTS);
-  localparam int FILTER_ROWS = 12;
+  // stored tap rows: phase 1 of every variant, then phase 2 of variants 2 and 3
+  localparam int FILTER_ROWS = 6;
   localparam int PATH_POS_W = 13;
 
   // RAM depths, the small build covers the center segment and a margin of 63 carriers
@@ -28,6 +29,9 @@ package zk_chest_pkg;
 
   // output carrier trails the input carrier by this many steps
   localparam int LAG = 16;
+
+  // clocks per step, over which the filter and the equalizer share their multipliers
+  localparam int STEP_CLOCKS = 8;
 
   // CSI in half bits of log2 |H|^2, its code at the pilot reference and the base offset
   localparam int CSI_AVERAGE = 14;
@@ -42,7 +46,7 @@ package zk_chest_pkg;
   localparam int CSI_REF_W = CSI_BASE_W + CSI_REF_FRAC;
   localparam int LOG8_W = LZ_W + 3;
   localparam int MER_CELLS_LOG2 = 12;
-  localparam int FIFO_DEPTH = 32;
+  localparam int FIFO_DEPTH = 8;
 
   // constellation scale KQ = round(64 * 8 N G / 3)
   localparam logic [14:0] KQ_QPSK = 15'd7723;

@@ -506,7 +506,7 @@ module tb_zk_chest;
       sdr_cells <= 0;
     end else if (in_reset) begin
       h_pos <= count_before;
-    end else if (dut.u_equalize.valid_r[5] && dut.u_equalize.meta_r[5].out) begin
+    end else if (dut.u_equalize.valid_r[10] && dut.u_equalize.meta_r[1].out) begin
       if (h_pos >= (reset_done ? out_total : count_before)) begin
         $fatal(1, "more channel estimates than expected cells");
       end
