@@ -14,7 +14,7 @@ Flow
 
 ``syn/synth.sh`` runs ``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk
 UNIT=<module> synth`` for each unit, two at a time, with every job held to
-5 GB. A unit takes 1 to 41 minutes (zk_chest) and the top about 42 minutes on a shared
+5 GB. A unit takes 1 to 41 minutes (zk_chest, 14 since it shares its multipliers) and the top about 42 minutes on a shared
 8-core machine. The one config takes the unit as ``UNIT`` and the build as ``BUILD``
 (``large`` by default), reads the file list ``rtl/zk_demod_<build>.f`` through
 ``read_slang`` with ``SYNTHESIS`` defined, and maps with ``SYNTH_ARGS =
@@ -66,7 +66,9 @@ Results
 Large build, measured by ``make synth`` on this release's tree with the clock
 gates, before the zk_vit ring gates took the handover of an ended stream into
 their enable. The zk_vit row was measured again after that change with
-``make synth UNITS=zk_vit``. Each unit's ``zk_cg`` instances map to ``ICGx1_ASAP7_75t_R``
+``make synth UNITS=zk_vit``, and the zk_chest row with ``make synth
+UNITS=zk_chest`` after its filter and equalizer were put on shared multipliers
+(doc/chest.rst). Each unit's ``zk_cg`` instances map to ``ICGx1_ASAP7_75t_R``
 (18 in zk_sync, 6 in zk_vit). Area is the Yosys cell area including the
 macros. Every unit meets 2,563 ps at WC before placement and passes the
 memory check. The zk_demod row is older, from the tree before path selection,
@@ -83,11 +85,11 @@ and the top was not synthesized again.
      - largest stage (ps / fanout)
      - worst path
    * - zk_chest
-     - 128,615
-     - 66,442
+     - 53,075
+     - 56,983
      - 15
-     - 648
-     - 65 / 4
+     - 647
+     - 76 / 10
      - ``i_path_threshold`` to ``u_profile.limit_low_r``
    * - zk_pilot
      - 78,731
@@ -198,9 +200,9 @@ zk_ts passes the memory check because the largest writable arrays left for
 Yosys are the pool's links (``u_queue.link_r``, 2,048 bits as mapped) and
 packet flags (``u_queue.flags_r``, 1,792 bits), both built from flops below
 the 4,096-bit limit. zk_chest's shifted filter taps form a constant table of
-86,016 bits, which maps to logic, so ``SYNTH_MEMORY_MAX_BITS`` is 131,072 in
-``syn/config.mk``, and ``syn/summary.py`` still holds every writable memory to
-4,096 bits.
+43,008 bits, which maps to logic. ``SYNTH_MEMORY_MAX_BITS`` is 131,072 in
+``syn/config.mk``, set when that table held 86,016 bits, and ``syn/summary.py``
+still holds every writable memory to 4,096 bits.
 
 zk_sync reports one unconstrained endpoint (``u_search.tolerance_r[1]``),
 which is reached from the reset alone.
@@ -211,9 +213,9 @@ Small build
 Every unit of the small build but zk_chest was synthesized again by
 ``BUILD=small make synth`` on this release's tree with the clock gates. Every
 one meets 2,563 ps at WC before placement and passes the memory check. The
-zk_chest row is older, from the RTL at the start of this release before the
-clock gates, because that unit's tap table is being replaced and it was not
-run again.
+zk_chest row was measured later with ``BUILD=small make synth UNITS=zk_chest``,
+after its filter and equalizer were put on shared multipliers, and also meets
+2,563 ps with no failing endpoint and passes the memory check.
 
 .. list-table::
    :header-rows: 1
@@ -231,11 +233,11 @@ run again.
      - 920
      - ``u_estimate.u_cordic.step_r`` to ``u_estimate.u_cordic.x_r``
    * - zk_chest
-     - 122,330
-     - 29,785
+     - 46,632
+     - 20,331
      - 7
-     - 583
-     - ``i_path_threshold`` to ``u_profile.limit_high_r``
+     - 594
+     - ``i_path_threshold`` to ``u_profile.limit_low_r``
    * - zk_sync
      - 43,073
      - 12,378
@@ -305,7 +307,8 @@ run again.
      - ``u_chest.u_equalize.n_r`` to ``u_chest.u_equalize.rounded_im_r``
 
 The small top was synthesized by ``BUILD=small make synth UNITS=zk_demod`` on
-this tree, from the RTL of every unit (zk_chest as it is on this tree). It
+this tree, from the RTL of every unit (zk_chest before its multipliers were
+shared). It
 took 5,503 s on the loaded machine, meets 2,563 ps at WC with no failing
 endpoint and passes the memory check.
 
@@ -489,5 +492,4 @@ timing was not annotated.
 
 The large top was not synthesized again on this tree, so the zk_demod row of
 the large build is the older one. Its run follows the small top's and was not
-finished when this was written. The small build's zk_chest was not
-synthesized again after the clock gates.
+finished when this was written.
