@@ -359,14 +359,16 @@ not exist yet says so, and the test is in the test plan
        constant table, which was read as the reason zk_chest is the largest
        unit (128,615 cells) and too large for layout on the machines at hand.
      - high
-     - None. A tap register of 12 rows by 8 taps filled by one pipelined
-       multiplier was built and matched the table for all 3,072 taps, but the
-       unit grew to 133,968 cells (``make synth UNITS=zk_chest``), because the
-       table maps to about 2,100 cells and the unit's size lies in the filter
-       and equalizer arithmetic (about 10,800 full adders and 26,600 XOR
-       cells). The table was kept. zk_chest stays too large for layout here
-       (doc/synthesis.rst).
-     - ``make synth`` (doc/synthesis.rst)
+     - The table was not the cause. A tap register filled by one multiplier
+       matched the table for all 3,072 taps but made the unit larger (133,968
+       cells), because the size lay in 32 parallel tap multipliers and 11
+       equalizer multipliers. Since zk_chest needs one carrier step per eight
+       clocks at most, the filter now takes one complex tap per clock on three
+       multipliers and the equalizer shares two, and the table keeps 6 of its
+       12 rows by symmetry (43,008 bits). zk_chest has 53,075 cells (large)
+       and 46,632 (small), bit-exact with the old unit.
+     - ``zk_chest`` and ``zk_chest_small`` benches unchanged, ``make synth
+       UNITS=zk_chest`` (doc/synthesis.rst)
    * - DR-35 clock-gate test mode
      - The test enable of every ``zk_cg`` was tied low, so a scan-inserted
        netlist could not clock the gated flops.

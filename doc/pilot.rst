@@ -19,10 +19,10 @@ carriers are copied to zk_tmcc on a second stream.
 A symbol passes in two phases. In the input phase the carriers are accepted at
 one per clock, derotated and written to one of two symbol banks, while the
 other bank, which holds the previous symbol, is read at the same address. In
-the output phase the bank is read back at one carrier per clock and the input
-is held off (``o_fd_ready`` low). Both phases take about K clocks, well within
-the 81 clocks per cell of the budget, and a symbol leaves before the next one
-is accepted.
+the output phase the bank is read back as zk_chest takes carriers, one step in
+eight clocks, and the input is held off (``o_fd_ready`` low). The input phase
+takes about K clocks and the output phase about 8K, well within the 81 clocks
+per cell of the budget, and a symbol leaves before the next one is accepted.
 
 The modules are in ``rtl/pilot``, and sines and cosines come from
 ``zk_fft_twiddle``.

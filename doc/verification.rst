@@ -890,11 +890,11 @@ built yet.
    * - synthesis of this release
      - Every unit of the large build meets 2,563 ps at WC before
        placement on this release's tree with the clock gates, and every
-       unit of the small build but zk_chest, and the small top, on this
-       release's tree (doc/synthesis.rst). The large top was last
-       synthesized before path selection. The small build's zk_chest was
-       not synthesized again after the clock gates. zk_chest changed
-       after its last synthesis (the averaged CSI reference).
+       unit of the small build and the small top (doc/synthesis.rst).
+       zk_chest was synthesized again in both builds after its filter and
+       equalizer were time-shared, the other units and the small top
+       before it. The large top was last synthesized before path
+       selection.
    * - FFT pruning
      - Pruned outputs are bit-exact with the chapter's pruning rule, not
        with the unpruned transform, because the block exponent is
@@ -954,13 +954,6 @@ built yet.
        six unit benches (Coverage). The uncovered points are not listed
        with reasons yet. ``make test-xinit`` ran 12 of the 19 CI top
        tests (Coverage).
-   * - zk_chest size
-     - zk_chest has 128,615 cells at synthesis and is too large for
-       layout on these machines. A tap register in place of the shifted
-       tap table made it larger (133,968 cells, ``make synth
-       UNITS=zk_chest``), because the size lies in the filter and
-       equalizer arithmetic (DR-34). A smaller zk_chest needs another
-       filter and equalizer structure.
    * - formal with open gates
      - Every proof but the ``gated`` task of ``ts_input.sby`` runs with
        the clock gates open, so a gating fault outside the input side of

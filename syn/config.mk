@@ -16,7 +16,7 @@ export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
 # constant tables (the FFT twiddles, the shifted zk_chest filter taps) become
-# ROMs of up to 86,016 bits, which map to logic, so the flow's limit is raised
+# ROMs above the flow's default limit, which map to logic, so the limit is raised
 # and syn/summary.py holds every writable memory to 4,096 bits instead
 export SYNTH_MEMORY_MAX_BITS = 131072
 
