@@ -38,7 +38,10 @@ port              dir  type or width          meaning
 
 Both resets clear every piece of control state in zk_vit, which has no
 registers or tables. While either is low, ``o_llr_ready`` and ``o_byte_valid``
-are low. In the small build ``LAYERS`` is 1 and the tag's layer must be 0.
+are low. The output register is reset as well, so ``o_byte_data`` and
+``o_byte_tag`` are 0 from a reset until the first byte, and afterwards hold
+the last byte presented while ``o_byte_valid`` is low. In the small build
+``LAYERS`` is 1 and the tag's layer must be 0.
 
 Code and trellis
 ----------------

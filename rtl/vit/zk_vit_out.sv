@@ -212,8 +212,12 @@ module zk_vit_out
     end
   end
 
+  // reset with the valid, so the byte port is known before the first byte
   always_ff @(posedge i_clk) begin
-    if (pending_r) begin
+    if (!i_rst_n) begin
+      out_data_r <= '0;
+      out_tag_r  <= '0;
+    end else if (pending_r) begin
       out_data_r <= ram_rdata;
       out_tag_r  <= pending_tag_r;
     end

@@ -143,12 +143,19 @@ module zk_vit_ring
     end
   end
 
+  // Reset although read only while ending_r, because count_r's next value is built from
+  // end_count_r and a netlist started from X would otherwise keep count_r unknown through reset.
   always_ff @(posedge i_clk) begin
-    if (i_write && i_end && !ending_r) begin
-      end_addr_r <= head_r;
-    end
-    if ((i_write && i_end && !ending_r) || (ending_r && i_consume)) begin
-      end_count_r <= end_count_nxt;
+    if (!i_rst_n) begin
+      end_addr_r  <= '0;
+      end_count_r <= '0;
+    end else begin
+      if (i_write && i_end && !ending_r) begin
+        end_addr_r <= head_r;
+      end
+      if ((i_write && i_end && !ending_r) || (ending_r && i_consume)) begin
+        end_count_r <= end_count_nxt;
+      end
     end
   end
 
