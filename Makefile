@@ -112,9 +112,10 @@ pnr-report:
 	@test -n "$(UNIT)" || { echo "pnr-report: give UNIT=<module>"; exit 1; }
 	python3 syn/pnr_report.py --unit $(UNIT) --build $(or $(BUILD),large) --work $(PNR_WORK)
 
-# one zk_vit bench test replayed on the netlist of make synth UNITS=zk_vit, from X
+# one bench test replayed on the netlist of make synth UNITS=<unit>, from X:
+# make gate [UNIT=zk_vit|zk_rs] [BUILD=small]
 gate:
-	python3 dv/gate/run.py --build $(or $(BUILD),large)
+	python3 dv/gate/run.py --unit $(or $(UNIT),zk_vit) --build $(or $(BUILD),large)
 
 # BER crossings of the double-precision receiver and the bit-true chain, and
 # the DR-01 range figures; model only and outside CI, since it needs hours of CPU

@@ -20,6 +20,13 @@ CELL_MODELS = [
     "asap7sc7p5t_SIMPLE_RVT_TT_201020.v",
     "asap7sc7p5t_SEQ_RVT_TT_220101.v",
 ]
+# the test replayed when none is given, per unit and build
+DEFAULT_TESTS = {
+    ("zk_vit", "large"): "rate12_high",
+    ("zk_vit", "small"): "rate12_high",
+    ("zk_rs", "large"): "three",
+    ("zk_rs", "small"): "single",
+}
 # the cell models carry specify blocks that Icarus cannot take, which it reports and skips
 ICARUS_NOTES = ("sorry: ifnone with an edge-sensitive path is not supported.",)
 
@@ -31,14 +38,15 @@ def run(cmd, log, **kwargs):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--unit", default="zk_vit", choices=["zk_vit"])
+    parser.add_argument("--unit", default="zk_vit", choices=["zk_vit", "zk_rs"])
     parser.add_argument("--build", default="large", choices=["large", "small"])
-    parser.add_argument("--test", default="rate12_high")
+    parser.add_argument("--test", help="default: one test per unit and build")
     parser.add_argument("--netlist", type=pathlib.Path, help="default: the unit's make synth netlist")
     parser.add_argument("--timeout", type=int, default=14400)
     args = parser.parse_args()
 
     name = f"{args.unit}_{args.build}"
+    test = args.test or DEFAULT_TESTS[(args.unit, args.build)]
     synth = ROOT / "build" / "synth" / name / "results" / "asap7" / name / "base" / "1_2_yosys.v"
     netlist = (args.netlist or synth).resolve()
     if not netlist.exists():
@@ -57,14 +65,14 @@ def main():
 
     # RTL run of the bench test, recording the ports
     bench = args.unit if args.build == "large" else f"{args.unit}_small"
-    tests = {test: (seed, plusargs) for test, seed, plusargs in run_tests.read_tests(bench, long=True)}
-    if args.test not in tests:
-        sys.exit(f"gate: {bench} has no test {args.test}")
-    seed, plusargs = tests[args.test]
+    tests = {entry: (seed, plusargs) for entry, seed, plusargs in run_tests.read_tests(bench, long=True)}
+    if test not in tests:
+        sys.exit(f"gate: {bench} has no test {test}")
+    seed, plusargs = tests[test]
     ok, log = run_tests.build(bench)
     if not ok:
         sys.exit(f"gate: bench build failed, see {log}")
-    if run([sys.executable, str(run_tests.BENCHES / bench / "gen.py"), "--test", args.test, "--out", str(work)],
+    if run([sys.executable, str(run_tests.BENCHES / bench / "gen.py"), "--test", test, "--out", str(work)],
            work / "gen.log") != 0:
         sys.exit(f"gate: stimulus generation failed, see {work / 'gen.log'}")
     trace = work / "trace.txt"
@@ -74,7 +82,7 @@ def main():
                              "+verilator+rand+reset+2", f"+seed={seed}", *plusargs, f"+record={trace}"],
                             cwd=work, stdout=fh, stderr=subprocess.STDOUT, timeout=args.timeout).returncode
     if rc != 0 or "TEST PASSED" not in rtl_log.read_text(errors="replace"):
-        sys.exit(f"gate: RTL test {bench}:{args.test} failed, see {rtl_log}")
+        sys.exit(f"gate: RTL test {bench}:{test} failed, see {rtl_log}")
 
     # netlist from all-X, with the project's macro models; the build sets the layer count
     ports = re.search(r"^\s*input\s+(?:\[(\d+):0\]\s+)?i_restart;", netlist.read_text(), re.M)
@@ -100,7 +108,7 @@ def main():
     text = gate_log.read_text(errors="replace")
     print(text.strip())
     if rc != 0 or "GATE PASSED" not in text or "GATE FAILED" in text:
-        sys.exit(f"gate: {name} {args.test} failed, see {gate_log}")
+        sys.exit(f"gate: {name} {test} failed, see {gate_log}")
 
 
 if __name__ == "__main__":

@@ -29,6 +29,7 @@ module tb_gate_zk_vit #(
       .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_dp_rst_n  (dp_rst_n),
+      .i_test_mode (1'b0),
       .i_llr_valid (llr_valid),
       .o_llr_ready (llr_ready),
       .i_llr_data  (llr_data),
@@ -52,7 +53,7 @@ module tb_gate_zk_vit #(
   int errors;
 
   // Icarus gets $isunknown wrong on a concatenation, so the reduction is used instead
-  function automatic bit unknown(input logic [31:0] value);
+  function automatic bit unknown(input logic [63:0] value);
     return (^value) === 1'bx;
   endfunction
 
@@ -69,7 +70,7 @@ module tb_gate_zk_vit #(
     longint cycle;
     longint checked;
     longint bytes;
-    longint data_unknown;
+    longint before_first;
     bit out_of_reset;
 
     if (!$value$plusargs("trace=%s", trace_file)) $fatal(1, "no +trace= given");
@@ -80,7 +81,7 @@ module tb_gate_zk_vit #(
     cycle = 0;
     checked = 0;
     bytes = 0;
-    data_unknown = 0;
+    before_first = 0;
     out_of_reset = 1'b0;
 
     // every line holds the inputs of one clock and the RTL outputs before its edge
@@ -106,35 +107,36 @@ module tb_gate_zk_vit #(
       if (code != 13) $fatal(1, "%s line %0d: %0d fields read", trace_file, cycle + 1, code);
       #4;
 
-      // compared from the first clock with i_rst_n high, after the reset edges
+      // every output bit in every clock from the first one with i_rst_n high
       if (rst_n === 1'b1) out_of_reset = 1'b1;
       if (out_of_reset) begin
-        if (unknown({llr_ready, byte_valid, busy})) begin
+        if (unknown({llr_ready, byte_valid, byte_data, byte_tag, busy})) begin
           mismatch(cycle, $sformatf(
-                   "unknown control output: ready %b valid %b busy %b", llr_ready, byte_valid, busy
-                   ));
-        end else if ({llr_ready, byte_valid, busy} != {exp_llr_ready, exp_byte_valid, exp_busy})
-        begin
-          mismatch(cycle, $sformatf(
-                   "ready %b valid %b busy %b, RTL %b %b %b",
+                   "unknown output: ready %b valid %b byte %b tag %b busy %b",
                    llr_ready,
                    byte_valid,
+                   byte_data,
+                   byte_tag,
+                   busy
+                   ));
+        end else if ({llr_ready, byte_valid, byte_data, byte_tag, busy} !==
+                     {exp_llr_ready, exp_byte_valid, exp_byte_data, exp_byte_tag, exp_busy}) begin
+          mismatch(cycle, $sformatf(
+                   "ready %b valid %b byte %h tag %h busy %b, RTL %b %b %h %h %b",
+                   llr_ready,
+                   byte_valid,
+                   byte_data,
+                   byte_tag,
                    busy,
                    exp_llr_ready,
                    exp_byte_valid,
+                   exp_byte_data,
+                   exp_byte_tag,
                    exp_busy
                    ));
         end
-        if (exp_byte_valid) begin
-          bytes++;
-          if ({byte_data, byte_tag} !== {exp_byte_data, exp_byte_tag}) begin
-            mismatch(cycle, $sformatf(
-                     "byte %h tag %h, RTL %h %h", byte_data, byte_tag, exp_byte_data, exp_byte_tag
-                     ));
-          end
-        end else if (unknown({byte_data, byte_tag})) begin
-          data_unknown++;
-        end
+        if (exp_byte_valid && byte_ready) bytes++;
+        if (bytes == 0) before_first++;
         checked++;
       end
 
@@ -143,9 +145,8 @@ module tb_gate_zk_vit #(
     end
     $fclose(fd);
 
-    $display("%0d clocks compared after reset, %0d output bytes, byte and tag unknown while",
-             checked, bytes);
-    $display("o_byte_valid was low in %0d clocks", data_unknown);
+    $display("%0d clocks compared after reset, %0d of them before the first byte, %0d bytes",
+             checked, before_first, bytes);
     if (!out_of_reset || bytes == 0) $fatal(1, "GATE FAILED: trace has no bytes after reset");
     if (errors != 0) $fatal(1, "GATE FAILED with %0d mismatches", errors);
     $display("GATE PASSED");

@@ -438,6 +438,30 @@ module tb_zk_rs;
     end
   end
 
+  // port trace for the gate-level replay, one line per clock as sampled at the edge
+  int trace_fd;
+  string trace_file;
+
+  initial begin
+    trace_fd = 0;
+    if ($value$plusargs("record=%s", trace_file)) begin
+      trace_fd = $fopen(trace_file, "w");
+      if (trace_fd == 0) $fatal(1, "cannot open %s", trace_file);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (trace_fd != 0) begin
+      $fwrite(trace_fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n", rst_n, dp_rst_n,
+              byte_valid, byte_data, byte_tag, pkt_ready, restart, switch_pulse, tbus_req,
+              byte_ready, pkt_valid, pkt_data, pkt_tag, locked, corrected, uncorrectable, tbus_rsp);
+    end
+  end
+
+  final begin
+    if (trace_fd != 0) $fclose(trace_fd);
+  end
+
   // ready on the output side
   always @(negedge clk) begin
     pkt_ready <= throughput ? 1'b1 : ($urandom_range(99) < ready_pct);
