@@ -345,9 +345,10 @@ module zk_rs_pktbuf
     end
   end
 
+  // the fifo entries have no reset, so the port reads 0 while it is empty
   assign o_pkt_valid = fifo_count_r != '0;
-  assign o_pkt_data  = fifo_r[fifo_head_r].data;
-  assign o_pkt_tag   = fifo_r[fifo_head_r].tag;
+  assign o_pkt_data = o_pkt_valid ? fifo_r[fifo_head_r].data : '0;
+  assign o_pkt_tag = o_pkt_valid ? fifo_r[fifo_head_r].tag : '0;
 
   assign o_busy = active_r || (ready_r != '0) || (pending_r != '0) || (slot_valid_r != '0)
       || (fifo_count_r != '0);
