@@ -65,8 +65,9 @@ Results
 
 Large build, measured by ``make synth`` on this release's tree with the clock
 gates, before the zk_vit ring gates took the handover of an ended stream into
-their enable. The zk_vit row was measured again after that change with
-``make synth UNITS=zk_vit``. Each unit's ``zk_cg`` instances map to ``ICGx1_ASAP7_75t_R``
+their enable. The zk_vit row was measured again with ``make synth
+UNITS=zk_vit`` after that change and the resets of its output register and
+ended-stream count (Gate-level simulation). Each unit's ``zk_cg`` instances map to ``ICGx1_ASAP7_75t_R``
 (18 in zk_sync, 6 in zk_vit). Area is the Yosys cell area including the
 macros. Every unit meets 2,563 ps at WC before placement and passes the
 memory check. The zk_demod row is older, from the tree before path selection,
@@ -118,12 +119,12 @@ and the top was not synthesized again.
      - 234 / 1
      - ``word_new_r`` to ``word_new_r``
    * - zk_vit
-     - 23,607
-     - 36,795
+     - 23,759
+     - 36,800
      - 10
-     - 1,232
-     - 82 / 2
-     - ``i_llr_tag`` to ``o_llr_ready``
+     - 1,244
+     - 78 / 1
+     - ``i_llr_tag`` to ``g_layer[2].u_ring.count_r``
    * - zk_fft
      - 24,210
      - 43,236
@@ -213,7 +214,8 @@ Every unit of the small build but zk_chest was synthesized again by
 one meets 2,563 ps at WC before placement and passes the memory check. The
 zk_chest row is older, from the RTL at the start of this release before the
 clock gates, because that unit's tap table is being replaced and it was not
-run again.
+run again. The zk_vit row is from ``BUILD=small make synth UNITS=zk_vit`` after
+the resets of Gate-level simulation.
 
 .. list-table::
    :header-rows: 1
@@ -255,11 +257,11 @@ run again.
      - 1,429
      - ``i_mode`` to ``u_table.o_factor_sum``
    * - zk_vit
-     - 22,100
-     - 23,118
+     - 20,508
+     - 22,997
      - 6
-     - 1,313
-     - ``i_llr_tag`` to ``g_layer[0].u_ring.count_r``
+     - 1,316
+     - ``i_restart`` to ``g_layer[0].u_ring.count_r``
    * - zk_fft
      - 22,698
      - 12,891
@@ -429,21 +431,37 @@ against the propagated clock, as described above.
 Gate-level simulation
 ---------------------
 
-``make gate`` simulates the netlist of ``make synth UNITS=zk_vit``
-(``build/synth/zk_vit_<build>/``) in Icarus Verilog 13 from an all-X state.
-``dv/gate/run.py`` first runs the ``rate12_high`` test of the RTL bench under
-Verilator with ``+record``, which writes the bench's inputs and the DUT's
-outputs at every clock edge to a trace. ``dv/gate/tb_gate_zk_vit.sv`` drives
-the netlist with the recorded inputs, including the five reset clocks of
-``i_rst_n``, and compares every clock from the first one with ``i_rst_n``
-high. ``o_llr_ready``, ``o_byte_valid`` and ``o_busy`` must be known and equal
-to the RTL's in every clock, and ``o_byte_data`` and ``o_byte_tag`` must be
-equal whenever ``o_byte_valid`` is high. The netlist uses the ASAP7 cell
-models of the platform (RVT, TT, functional only, since Icarus skips their
-specify blocks) and the project's own fakeram models in ``rtl/sim``.
+``make gate`` simulates the netlist of ``make synth UNITS=<unit>``
+(``build/synth/<unit>_<build>/``) in Icarus Verilog 13 from an all-X state.
+``UNIT`` is ``zk_vit`` (the default) or ``zk_rs``, and ``BUILD=small`` selects
+the small build, whose netlist must be synthesized with the same ``BUILD``
+first. ``dv/gate/run.py`` runs one test of the unit's RTL bench under Verilator
+with ``+record``, which writes the bench's inputs and the DUT's outputs at
+every clock edge to a trace. The test is ``rate12_high`` for zk_vit, ``three``
+for zk_rs and ``single`` for the small build's zk_rs, and ``--test`` selects
+another. ``dv/gate/tb_gate_<unit>.sv`` drives the netlist with the recorded
+inputs, including the five reset clocks of ``i_rst_n``. In every clock from
+the first one with ``i_rst_n`` high, every bit of every output must be 0 or 1
+and equal to the RTL's, whether or not the valid of its port is high. The
+netlist uses the ASAP7 cell models of the platform (RVT, TT, functional only,
+since Icarus skips their specify blocks) and the project's own fakeram models
+in ``rtl/sim``. A run fails when the netlist or a cell model is missing, the
+RTL test fails, Icarus warns, or the trace has no output byte after reset.
 
-Both builds were run by ``make gate`` and ``make gate BUILD=small`` on the
-netlists of ``make synth`` from this release's tree. Both pass.
+Two groups of zk_vit registers are reset for this check. The output register
+of ``zk_vit_out`` is reset with ``o_byte_valid``, so ``o_byte_data`` and
+``o_byte_tag`` read 0 from reset until the first byte. Each ring resets the
+end address and step count of a stream ended by a switch (``end_addr_r``,
+``end_count_r``). These are read only while such a stream drains, but
+synthesis folds the reset of ``count_r`` into next-state logic that also reads
+``end_count_r``, and in the cell models the unknown count then kept
+``count_r`` unknown through reset, which made ``o_llr_ready`` unknown in
+both builds and ``o_busy`` in the large one. Neither change alters a flop
+count of ``make power-flops``.
+
+Both zk_vit builds were run by ``make gate`` and ``make gate BUILD=small`` on
+the netlists of ``make synth UNITS=zk_vit`` from this tree. Both pass. On the
+shared machine the runs took 24 and 61 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -452,27 +470,76 @@ netlists of ``make synth`` from this release's tree. Both pass.
      - netlist cells
      - test
      - clocks compared
-     - bytes compared
-     - clocks with byte and tag unknown
+     - clocks before the first byte
+     - bytes
      - result
    * - large
-     - 23,607
+     - 23,759
      - ``rate12_high`` (seed 11)
      - 97,055
-     - 896
      - 10,957
+     - 896
      - passes
    * - small
-     - 22,100
+     - 20,508
      - ``rate12_high`` (seed 111)
      - 289,055
-     - 896
      - 37,069
+     - 896
      - passes
 
-``o_byte_data`` and ``o_byte_tag`` are unknown until the first byte leaves,
-because the output register that holds them is datapath and has no reset. The
-check counts these clocks and does not fail on them.
+The zk_rs replay fails. It was run by ``make gate UNIT=zk_rs BUILD=small`` on
+the small build's ``single`` test (seed 101), first on the netlist of this
+tree's zk_rs and again after ``zk_rs_pktbuf`` was changed to present 0 on
+``o_pkt_data`` and ``o_pkt_tag`` while its FIFO is empty, because the FIFO
+entries have no reset. The runs took 21 and 15 minutes. No output that was
+known in the netlist differed from the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - netlist
+     - cells
+     - clocks compared
+     - bytes
+     - control output unknown (clocks)
+     - data or tag unknown, valid low (clocks)
+     - data or tag unknown, valid high (clocks)
+     - result
+   * - before the FIFO change
+     - 36,808
+     - 43,582
+     - 12,220
+     - 1
+     - 26,007
+     - 17,448
+     - fails
+   * - after the FIFO change
+     - 37,155
+     - 43,582
+     - 12,220
+     - 1
+     - 0
+     - 17,448
+     - fails
+
+The remaining unknowns start at the first RS verdict (clock 13,719 after
+reset), where ``o_corrected`` and ``o_uncorrectable`` are unknown for one
+clock. From the first packet on, the error flag of ``o_pkt_tag`` is unknown,
+and so are the data bytes after the sync byte, which are corrected or not by
+that flag. The flag is the decoder's ``i_verdict_correctable`` as held in
+``error_r`` of ``zk_rs_pktbuf``, so the verdict of the RS decoder is unknown
+in the netlist. Whether a decoder register without a reset or the cell
+models' handling of the merged reset logic, as in zk_vit, causes it was not
+found.
+
+The large build's zk_rs replay (``make gate UNIT=zk_rs``, ``three``, 100,705
+clocks, netlist of 76,747 cells) was stopped after 25 minutes, about a third
+of the way through, because it
+would not have finished in the time available. It had reported unknown
+``o_pkt_data`` and ``o_pkt_tag`` with ``o_pkt_valid`` low from the first clock
+after reset, on the netlist from before the FIFO change. It was not run after
+the change.
 
 Not run
 -------
@@ -483,9 +550,10 @@ stay within memory (zk_vit's router held 9 GB). The flow's synthesis of zk_sync
 for its layout has run (42,839 cells, 5 macros), so ``make pnr UNIT=zk_sync``
 continues from the floorplan. No other unit and neither top was laid out.
 
-The gate-level simulation covers zk_vit with one bench test per build. No
-other unit's netlist and no top-level test was simulated at gate level, and
-timing was not annotated.
+The gate-level simulation covers zk_vit with one bench test per build, which
+pass, and zk_rs with one test of the small build, which fails. No other
+unit's netlist and no top-level test was simulated at gate level, and timing
+was not annotated.
 
 The large top was not synthesized again on this tree, so the zk_demod row of
 the large build is the older one. Its run follows the small top's and was not

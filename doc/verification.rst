@@ -883,11 +883,13 @@ built yet.
        one bench test per build (doc/synthesis.rst).
    * - gate level
      - ``make gate`` runs one zk_vit bench test on its netlist per
-       build. No top-level test has run on a synthesized netlist.
-       ``o_byte_data`` and ``o_byte_tag`` of the netlist are unknown
-       after reset until the first byte, because their output register
-       is datapath without a reset, so only the control outputs are
-       known from reset on.
+       build, and every output is known and equal to the RTL's in
+       every clock after reset. The zk_rs replay of the small build
+       fails, because the RS verdict, and with it the tag's error flag
+       and the corrected bytes, is unknown in the netlist from the
+       first codeword on (doc/synthesis.rst). The large zk_rs replay
+       did not finish. No top-level test has run on a synthesized
+       netlist.
    * - coverage
      - ``make coverage`` fails: the coverage builds of the top and
        wiring benches did not finish, so ``rtl/top`` and

@@ -135,8 +135,10 @@ release's tree. The large top was last synthesized before path selection.
 `make pnr` runs one unit through the OpenROAD flow and checks its reports,
 but no block has passed it yet: the zk_vit layout was stopped in detailed
 routing after 2.5 hours on the shared machine, and the small build's zk_ts failed its hold repair.
-`make gate` simulates the zk_vit netlist from X in Icarus and matches the RTL
-on one bench test per build (doc/synthesis.rst).
+`make gate` simulates the zk_vit netlist from X in Icarus, and every output is
+known after reset and matches the RTL on one bench test per build. The small
+build's zk_rs netlist fails the same check, because its RS verdict stays
+unknown (doc/synthesis.rst).
 
 The BER figures were measured on the bit-true model as it was before the
 leading-edge timing was added to its zk_sync and before the averaged CSI
