@@ -529,9 +529,12 @@ clock. From the first packet on, the error flag of ``o_pkt_tag`` is unknown,
 and so are the data bytes after the sync byte, which are corrected or not by
 that flag. The flag is the decoder's ``i_verdict_correctable`` as held in
 ``error_r`` of ``zk_rs_pktbuf``, so the verdict of the RS decoder is unknown
-in the netlist. Whether a decoder register without a reset or the cell
-models' handling of the merged reset logic, as in zk_vit, causes it was not
-found.
+in the netlist. One clock before the first verdict leaves, the Chien search's
+registers (``u_chien.terms_r``, ``count_r``, ``o_correctable``) and 104 of the
+200 bits of ``u_bm.theta_r`` are unknown. Where the unknown value enters the
+Berlekamp-Massey unit or the syndromes was not traced, so it is not known
+whether a register without a reset or the cell models' handling of the
+merged reset logic, as in zk_vit, causes it.
 
 The large build's zk_rs replay (``make gate UNIT=zk_rs``, ``three``, 100,705
 clocks, netlist of 76,747 cells) was stopped after 25 minutes, about a third
