@@ -336,6 +336,8 @@ test                      case
 ``table``                 seed writes while running (refused) and reads
 ``dp_reset``              datapath reset in mid-traffic, a byte in the first clock after
 ``reset``                 reset in mid-traffic, seed reloaded after it
+``reset_byte_first``      reset between two bytes of three layers, a byte in the first clock
+                          after it, the seed reloaded after that byte
 ``backpressure``          three layers with the output ready 12% of clocks
 ``throughput``            rate, one layer
 ``throughput3``           rate, three layers

@@ -52,6 +52,9 @@ TESTS = {
     "table": dict(layers=2, packets=60, table=True),
     "dp_reset": dict(layers=3, packets=110, dp_reset=True),
     "reset": dict(layers=2, packets=110, dp_reset=True, full_reset=True),
+    # a byte in the first clock after the reset, the seed reloaded after that byte
+    "reset_byte_first": dict(layers=3, packets=110, dp_reset=True, full_reset=True,
+                             seed_after_byte=True),
     "throughput": dict(layers=1, packets=120, clean=True),
     "throughput3": dict(layers=3, packets=70, clean=True),
     "backpressure": dict(layers=3, packets=60),
@@ -389,6 +392,7 @@ def attempt(name, opts, rng):
         held_at = (target, starts[0] - 40)
         restart_at = {}
     dp_reset_at = total // 2 if opts.get("dp_reset") else None
+    seed_pending = False
     table_at = {total // 3, (2 * total) // 3} if opts.get("table") else set()
     clean = opts.get("clean")
     burst_max = 200 if clean else 120
@@ -410,7 +414,10 @@ def attempt(name, opts, rng):
                 receivers[index].reset()
                 held_at = None
             if dp_reset_at is not None and sent == dp_reset_at:
-                if opts.get("full_reset"):
+                if opts.get("seed_after_byte"):
+                    lines.append("X")
+                    seed_pending = True
+                elif opts.get("full_reset"):
                     # the seed is lost with the reset and loaded again
                     lines += ["X", "T 0 0 %x" % SEED, "Q %x" % SEED]
                 else:
@@ -434,6 +441,9 @@ def attempt(name, opts, rng):
             for packet in receivers[index].expected[before:]:
                 segments[-1].append(packet)
             lines.append("B %02x %d %d %x %d" % (byte, index, int(frame_start), epoch, number))
+            if seed_pending:
+                lines += ["T 0 0 %x" % SEED, "Q %x" % SEED]
+                seed_pending = False
             cursor[index] += 1
             sent += 1
             if index == 0 and following is not None and cursor[0] == len(layer.channel):
