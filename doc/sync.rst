@@ -532,8 +532,9 @@ handover            mode 1 GI 1/32, the signal 40 samples later in mid-stream an
 long echo           mode 1 GI 1/4, a 1:1 echo 500 samples late: lock, and coarse timing on the
                     first path within (G >> 2) + 2
 forces              ``o_mode`` and ``o_gi`` never show an hypothesis outside the forced set
-datapath reset      lock falls, nothing is presented, a sample in the first cycle after the reset
-                    is taken, and the unit locks again with timing
+resets              ``i_dp_rst_n`` or ``i_rst_n`` right after a sample: lock falls, nothing is
+                    presented, a sample in the first cycle after the reset is taken, and the
+                    unit locks again with timing
 lock loss           a change of mode and GI mid-stream loses lock and locks to the new signal
 impulse             a 20 dB burst inside a window flags that window and no window away from it
 level step          a lasting 12 dB step is flagged, and no window starting more than 512 (64)

@@ -99,6 +99,8 @@ TESTS.update({
     "force_mode": dict(mode=1, gi=3, force_mode=1),
     "force_gi": dict(mode=2, gi=0, force_gi=0),
     "dp_reset": dict(mode=0, gi=0, dp_reset=1),
+    # the same with i_rst_n
+    "reset": dict(mode=0, gi=0, dp_reset=1, full_reset=1),
     "lock_loss": dict(mode=0, gi=0, switch=(1, 1)),
     "window_move": dict(mode=0, gi=1, path=1, extra_symbols=12),
     # 1:1 echo 500 samples late at GI 1/4, whose correlation is flat over the echo
@@ -149,7 +151,7 @@ def main():
                force_gi_en=int(forced_gi is not None), force_gi=forced_gi or 0,
                dp_reset_at=-1, switch_at=-1, mode2=0, gi2=0, impulse_at=-1, impulse_len=0, level_at=-1,
                path=spec.get("path", 0), ppm_x100=int(round(ppm * 100)), handover_at=-1,
-               handover=0)
+               handover=0, full_reset=spec.get("full_reset", 0))
 
     x = ofdm(rng, build, mode, gi, nsym)
     x = np.concatenate([x[length - first:length], x])
