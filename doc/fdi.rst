@@ -330,6 +330,8 @@ dp_reset               two datapath resets mid-symbol, the next cell offered in 
                        cycle after the reset, stray cells without ``symbol_start`` dropped
 full_reset             ``i_rst_n`` mid-symbol with the output stalled, table reads and a write
                        from the first cycle after it (contents kept), then streaming again
+full_reset_mid         ``i_rst_n`` right after a cell in mid-symbol, a table read in the first
+                       cycle after it, then streaming again
 random                 random modes, layer shapes, epochs, missing segments and flags
 small_*                the same at the small-build size: partial reception in each mode, a
                        13-segment set whose cells from other segments leave invalid, table,

@@ -324,6 +324,25 @@ def test_full_reset(b, mode, shape):
     b.symbol(cfg, 3, 0)
 
 
+def test_full_reset_mid(b, mode, shape):
+    cfg = config(mode, shape)
+    r = [int(v) for v in tables.carrier_randomization(mode)]
+    start(b, cfg)
+    b.symbol(cfg, 0, 0, frame_start=True)
+    b.symbol(cfg, 1, 0)
+    # the reset follows the last cell sent, mid-symbol, and a read comes in the first cycle after
+    b.symbol(cfg, 2, 0, expect=False, drop_tail=300 if b.segments > 1 else 40)
+    b.inp.append("F 3")
+    b.exp.append("X")
+    b.table(0, (mode - 1) * 512 + 10, 0, 0, r[10])
+    b.inp.append("J")
+    b.param(0, cfg)
+    b.inp.append("U")
+    b.stray(2, 2, 0)
+    b.symbol(cfg, 3, 0)
+    b.symbol(cfg, 4, 0)
+
+
 def test_random(b, small):
     rng = b.rng
     shapes = [THREE, SPLIT, DIFF, PARTIAL_DIFF, CENTER, ONE13]
@@ -383,6 +402,8 @@ def main():
         test_dp_reset(b, 2, THREE)
     elif base == "full_reset":
         test_full_reset(b, 3, THREE)
+    elif base == "full_reset_mid":
+        test_full_reset_mid(b, 1, THREE if small else SPLIT)
     elif base == "random":
         test_random(b, small)
     else:

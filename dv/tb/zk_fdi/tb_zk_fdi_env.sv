@@ -585,7 +585,7 @@ module tb_zk_fdi_env
       .i_clk     (i_clk),
       .i_rst_n   (rst_n),
       .i_dp_rst_n(dp_rst_n),
-      .i_traffic (in_valid)
+      .i_traffic (in_valid || tbus_req.valid)
   );
 
 endmodule
