@@ -509,6 +509,11 @@ mode2_mixed             mode 2, three differential segments
 mode3_coherent          mode 3, whole band
 mode1_backpressure      output readies at 30%
 mode1_dp_reset          ``i_dp_rst_n`` in the middle of a symbol's input
+mode1_dp_reset_traffic  ``i_dp_rst_n`` while a symbol's cells flow, as soon
+                        as the outputs before it have left, a cell offered
+                        through it and in the first cycle after it
+mode1_rst_traffic       the same with ``i_rst_n``, tables loaded again
+                        before ``i_dp_rst_n`` is released
 mode1_gi_loss           ``i_gi_lock`` low for four clocks after symbol 13,
                         both locks cleared and found again
 small_mode3_offset_p6   small build, mode 3, offset +6 from the center
@@ -519,8 +524,8 @@ small_mode2_coherent    small build, no margin
 
 Every test passes (``python3 dv/run_tests.py zk_pilot zk_pilot_small``). The
 benches do not cover a frame load from zk_tmcc (``i_frame_load``), an
-abandoned symbol, a mode change between symbols, ``i_rst_n`` in mid-traffic,
-or hysteresis counts other than 4.
+abandoned symbol, a mode change between symbols, or hysteresis counts other
+than 4.
 
 Known limits
 ------------

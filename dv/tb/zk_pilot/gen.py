@@ -67,6 +67,12 @@ TESTS = {
                           frame=200, cpe=(0.3, 0.03), gi_loss=14),
     "mode1_dp_reset": dict(seed=11, mode=1, nsym=8, layers=[("qpsk", 13)], offset=0, moves={},
                            frame=None, cpe=(0.1, 0.02), dp_reset=4),
+    # each reset while a symbol's cells flow, once the outputs before it have left
+    "mode1_dp_reset_traffic": dict(seed=14, mode=1, nsym=8, layers=[("qpsk", 13)], offset=0,
+                                   moves={}, frame=None, cpe=(-0.3, 0.03), reset_traffic=(4, -3)),
+    "mode1_rst_traffic": dict(seed=15, mode=1, nsym=8, layers=[("dqpsk", 1), ("16qam", 12)],
+                              offset=0, moves={}, frame=None, cpe=(0.5, -0.02),
+                              reset_traffic=(4, -4)),
 }
 
 # tolerance of the drift estimate against the applied step, in 2^-16 cycles
@@ -468,6 +474,16 @@ def main():
             for c in range(c0, c0 + (c1 - c0) // 2):
                 inputs.append(f"{c} 100 -100 {int(c == c0)} 0 0 0")
             inputs.append(f"-1 {len(fd)} {len(tm)} 0 0 0 0")
+            model.reset()
+            if frame_valid:
+                model.force = cfg["frame"]
+        reset_traffic = cfg.get("reset_traffic")
+        if reset_traffic is not None and sym == reset_traffic[0]:
+            # all but the last cell of a symbol, of which the bench sends only those before
+            # the reset; -3 marks a datapath reset and -4 i_rst_n
+            for c in range(c0, c1):
+                inputs.append(f"{c} 100 -100 {int(c == c0)} 0 0 0")
+            inputs.append(f"{reset_traffic[1]} {len(fd)} {len(tm)} 0 0 0 0")
             model.reset()
             if frame_valid:
                 model.force = cfg["frame"]

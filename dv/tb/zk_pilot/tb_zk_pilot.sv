@@ -296,62 +296,102 @@ module tb_zk_pilot;
     end
   endtask
 
+  // a reset while cells flow, with a cell offered in the first cycle after it
+  task automatic reset_in_traffic(input bit full);
+    dp_rst_n <= 1'b0;
+    if (full) rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    if (full) begin
+      rst_n <= 1'b1;
+      @(posedge clk);
+      fd_in_valid <= 1'b0;
+      load_tables();
+    end
+  endtask
+
+  typedef struct {int carrier, re, im, start, impulse, exp, move;} input_row_t;
+
   task automatic drive_inputs();
     int fd;
     int code;
     int count;
-    int carrier;
-    int re;
-    int im;
-    int start;
-    int impulse;
-    int exp;
-    int move;
+    input_row_t rows[$];
+    int window[int];
+    int marker = -1;
+    bit release_next = 1'b0;
     fd = $fopen("input.txt", "r");
     if (fd == 0) $fatal(1, "no input.txt");
     code = $fscanf(fd, "%d", count);
     for (int i = 0; i < count; i++) begin
-      code = $fscanf(fd, "%d %d %d %d %d %d %d", carrier, re, im, start, impulse, exp, move);
+      input_row_t row;
+      code = $fscanf(fd, "%d %d %d %d %d %d %d", row.carrier, row.re, row.im, row.start,
+                     row.impulse, row.exp, row.move);
       if (code != 7) $fatal(1, "input.txt: cannot parse line %0d", i);
-      if (carrier == -2) begin
+      rows.push_back(row);
+    end
+    $fclose(fd);
+
+    // a reset-in-traffic marker closes the symbol whose cells it cuts short
+    for (int i = 0; i < rows.size(); i++) begin
+      if (rows[i].carrier <= -3) begin
+        int first = i - 1;
+        while (first > 0 && !(rows[first].carrier >= 0 && rows[first].start != 0)) first--;
+        window[first] = i;
+      end
+    end
+
+    for (int i = 0; i < rows.size(); i++) begin
+      input_row_t row;
+      row = rows[i];
+      if (row.carrier == -2) begin
         // stage 1 lost between symbols
         fd_in_valid <= 1'b0;
-        wait (fd_seen == re && tm_seen == im);
+        wait (fd_seen == row.re && tm_seen == row.im);
         repeat (2) @(posedge clk);
         gi_lock <= 1'b0;
         repeat (4) @(posedge clk);
         gi_lock <= 1'b1;
         continue;
       end
-      if (carrier < 0) begin
+      if (row.carrier == -1) begin
         // datapath reset after the outputs so far have left
         fd_in_valid <= 1'b0;
-        wait (fd_seen == re && tm_seen == im);
+        wait (fd_seen == row.re && tm_seen == row.im);
         repeat (2) @(posedge clk);
         dp_rst_n <= 1'b0;
         repeat (3) @(posedge clk);
         release_datapath();
         continue;
       end
-      while ($urandom_range(
-          99
-      ) >= 70) begin
-        fd_in_valid <= 1'b0;
-        @(posedge clk);
+      if (row.carrier < 0) $fatal(1, "outputs before the reset at input line %0d never left", i);
+      if (window.exists(i)) marker = window[i];
+      if (release_next) begin
+        dp_rst_n <= 1'b1;
+        release_next = 1'b0;
+      end else begin
+        while ($urandom_range(99) >= 70) begin
+          fd_in_valid <= 1'b0;
+          @(posedge clk);
+        end
       end
       fd_in_valid <= 1'b1;
-      fd_in_data.re <= 16'(re);
-      fd_in_data.im <= 16'(im);
+      fd_in_data.re <= 16'(row.re);
+      fd_in_data.im <= 16'(row.im);
       fd_in_tag <= '0;
-      fd_in_tag.carrier <= 13'(carrier);
-      fd_in_tag.symbol_start <= start[0];
-      fd_in_tag.impulse <= impulse[0];
-      fd_in_exp <= 8'(exp);
-      fd_in_move <= 13'(move);
+      fd_in_tag.carrier <= 13'(row.carrier);
+      fd_in_tag.symbol_start <= row.start[0];
+      fd_in_tag.impulse <= row.impulse[0];
+      fd_in_exp <= 8'(row.exp);
+      fd_in_move <= 13'(row.move);
       do @(posedge clk); while (!fd_in_ready);
+      if (marker >= 0 && fd_seen == rows[marker].re && tm_seen == rows[marker].im) begin
+        reset_in_traffic(rows[marker].carrier == -4);
+        i = marker;
+        marker = -1;
+        release_next = 1'b1;
+      end
     end
     fd_in_valid <= 1'b0;
-    $fclose(fd);
   endtask
 
   // output ready
