@@ -477,6 +477,8 @@ dp_reset             DP reset with the sink stalled mid-packet, packet completes
                      after the reset
 rst                  ``i_rst_n`` alone mid-traffic, table write in the first
                      cycle after it
+dp_reset_traffic     dp_reset with the DP reset while a packet streams in
+rst_traffic          rst with the reset while a packet streams in
 ===================  ===========================================================
 
 ``gen.py`` also holds the small-build tests (``small_*``), which the

@@ -90,6 +90,13 @@ TESTS = {
                                  load_bank1=("running", 0)),
     "rst": dict(layers={0: (12, 1), 1: (12 * 63, None)}, delay=3, frames=5, tready=80,
                 reset=("rst", 1, 200)),
+    # each reset while a packet streams in, the last element the clocks after the slot falls due;
+    # a lead of four symbols puts the packet's arrival 120 clocks after its own slot's due time,
+    # so the output is still mid-packet when the sink is held 40 clocks before the DP reset
+    "dp_reset_traffic": dict(layers={0: (13 * 63, None)}, delay=4, frames=5, tready=80,
+                             reset=("dp", 1, 300, 180)),
+    "rst_traffic": dict(layers={0: (12, 1), 1: (12 * 63, None)}, delay=4, frames=5, tready=80,
+                        reset=("rst", 1, 201, 180)),
 }
 
 
@@ -159,8 +166,8 @@ def main():
     reset_time = None
     restart_frame = None
     if reset:
-        kind, reset_frame, reset_slot = reset
-        reset_time = due(reset_frame, reset_slot) + 100
+        kind, reset_frame, reset_slot = reset[:3]
+        reset_time = due(reset_frame, reset_slot) + (reset[3] if len(reset) > 3 else 100)
         restart_frame = reset_frame + 2
 
     def frame_live(n):
@@ -227,6 +234,9 @@ def main():
         for p in packets:
             if (p["layer"], p["frame"], p["index"]) == (layer, n, first):
                 p["frame_start"], p["skip"] = 1, first
+    if reset and len(reset) > 3:
+        assert any(p["time"] + 20 <= reset_time <= p["time"] + 150 for p in packets), \
+            "no packet streaming in at the reset"
     if reset:
         packets = [p for p in packets
                    if p["frame"] <= reset[1] and p["time"] < reset_time or p["frame"] >= restart_frame]
