@@ -310,6 +310,8 @@ table               request in the first cycle after reset, refused and accepted
                     reads while streaming, rewritten mode 3 table used after the next load
 dp_reset            datapath resets mid-symbol, one with the output stalled, the next cell
                     offered in the first cycle after reset, then a full reset and table reload
+full_reset          ``i_rst_n`` mid-symbol with a cell offered through it and in the first
+                    cycle after it, the stream continued on the cleared table, then a reload
 random              random modes, layer sizes, codes, partial flag, restarts, invalid input
                     cells and flow control
 small_*             full_m1, restart, overflow, dp_reset and random at the small-build sizes

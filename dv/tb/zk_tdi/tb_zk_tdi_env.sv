@@ -646,6 +646,7 @@ module tb_zk_tdi_env
       "overflow": test_overflow();
       "table": test_table();
       "dp_reset": test_dp_reset();
+      "full_reset": test_full_reset();
       "random": test_random();
       default: $fatal(1, "%s: unknown test '%s'", NAME, test_name);
     endcase
@@ -886,6 +887,17 @@ module tb_zk_tdi_env
     out_ready_percent = 70;
   endtask
 
+  // the stopped stream resumes on a reloaded table, every carrier checked
+  task automatic reload_and_stream(input int segs);
+    load_tables(100);
+    stream_stop = 0;
+    clear_checked();
+    configure(MODE_3, make_set(0, 1, 2, segs, 1, segs, 3));
+    generate_symbols(100);
+    drain();
+    require_carriers(98);
+  endtask
+
   task automatic test_dp_reset();
     int segs = (SEGMENTS > 1) ? 1 : 0;
     reset_all();
@@ -908,13 +920,45 @@ module tb_zk_tdi_env
     repeat (10) @(posedge i_clk);
     reset_all();
     table_check(2, 7);
+    reload_and_stream(segs);
+  endtask
+
+  // i_rst_n in mid-stream, the cell in flight still offered in the first cycle after
+  task automatic full_reset_at(input longint cells);
+    while (accepted < cells) @(posedge i_clk);
+    rst_n <= 1'b0;
+    dp_rst_n <= 1'b0;
+    repeat ($urandom_range(6, 1)) @(posedge i_clk);
+    rst_n <= 1'b1;
+    dp_rst_n <= 1'b1;
+  endtask
+
+  task automatic test_full_reset();
+    int segs = (SEGMENTS > 1) ? 1 : 0;
+    reset_all();
     load_tables(100);
-    stream_stop = 0;
-    clear_checked();
+    // valid at 100% keeps a cell offered at the reset and in the first cycle after it
+    in_valid_percent = 100;
+    out_ready_percent = 70;
+    frame_length = 40;
     configure(MODE_3, make_set(0, 1, 2, segs, 1, segs, 3));
-    generate_symbols(100);
+    fork
+      generate_symbols(60);
+      full_reset_at(longint'(20 * (2 * segs + 1) * carriers_of(MODE_3) + $urandom_range(1000, 0)));
+    join
     drain();
-    require_carriers(98);
+
+    // the cleared table reads 0, and the stream resumes on a reloaded table; mode 3 is in
+    // use again since the first cell after the reset, so the reload follows a datapath reset
+    stream_stop = 1;
+    repeat (10) @(posedge i_clk);
+    dp_rst_n <= 1'b0;
+    repeat (3) @(posedge i_clk);
+    dp_rst_n <= 1'b1;
+    @(posedge i_clk);
+    table_check(2, 7);
+    table_check(0, 95);
+    reload_and_stream(segs);
   endtask
 
   // random configurations, restarts, invalid input cells and flow control
