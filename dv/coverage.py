@@ -18,6 +18,15 @@ EXCLUDED = {
     "sim": "simulation models of the ASAP7 fakeram macros, replaced by the macros in layout",
 }
 
+# folders that Verilator gives no point, reported as not measured rather than
+# as a pass or a missing row
+UNMEASURED = {
+    "pkg": "types, constants and eight functions (seg_carriers, seg_data_carriers, fft_log2, "
+           "coherent_group_mixed, layer_word, word_layer, strobe_merge, strobe_mask); Verilator "
+           "placed no line or branch point in these files, so the functions are exercised only "
+           "through the lines that call them and have no figure of their own",
+}
+
 # implicit else arms left out, by file and the text of the if line
 EXCLUDED_ELSE = {
     ("rtl/common/zk_spram.sv", "if (access && i_we) begin"):
@@ -28,6 +37,17 @@ EXCLUDED_ELSE = {
 
 # decision arms, whichever of Verilator's line or branch types holds them
 ARMS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
+
+# benches whose name is not their unit's folder
+BENCH_UNITS = {
+    "zk_cg": "common",
+    "zk_spram": "common",
+    "zk_spram_tiled": "common",
+    "zk_demod": "top",
+    "zk_demod_small": "top",
+    "zk_demod_wiring": "top",
+    "zk_demod_wiring_small": "top",
+}
 
 # the test plan's cover points: a point is hit when every listed cover
 # property (by label) and covergroup bin (by hierarchy prefix) was hit
@@ -44,18 +64,24 @@ COVER_POINTS = [
      ["c_rst_mid_traffic_access", "c_dp_rst_mid_traffic_access"]),
 ]
 
+LINE = re.compile(r"C '(.*)' (\d+)")
+
 
 def fields(key):
     return dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
 
 
-def read_points(merged):
+def parse(path, user_only=False):
+    """Points of one coverage file, keyed by type, file, line, column, comment,
+    line list, hierarchy and bin."""
     points = collections.Counter()
-    text = merged.read_text(errors="replace").splitlines()
+    text = path.read_text(errors="replace").splitlines()
     for line in text[1:]:
-        match = re.fullmatch(r"C '(.*)' (\d+)", line)
+        if user_only and "\x01t\x02user" not in line and "\x01t\x02covergroup" not in line:
+            continue
+        match = LINE.fullmatch(line)
         if not match:
-            raise SystemExit(f"{merged}: cannot parse line: {line[:120]}")
+            raise SystemExit(f"{path}: cannot parse line: {line[:120]}")
         record = fields(match.group(1))
         key = tuple(record.get(name, "") for name in ("t", "f", "l", "n", "o", "S", "h", "bin"))
         points[key] += int(match.group(2))
@@ -72,6 +98,13 @@ def unit_of(path):
     if len(parts) < 2 or parts[0] != "rtl":
         return None
     return parts[1] if len(parts) > 2 else "top"
+
+
+def bench_unit(bench):
+    if bench in BENCH_UNITS:
+        return BENCH_UNITS[bench]
+    name = bench.removeprefix("zk_").removesuffix("_small")
+    return name if (ROOT / "rtl" / name).is_dir() else None
 
 
 def lines_of(spec, line):
@@ -99,6 +132,10 @@ def expected_data(out):
     return found, missing
 
 
+def percent(hit, total):
+    return f"{100.0 * hit / total:5.1f}%" if total else "   - "
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("out", type=pathlib.Path, help="the coverage run's build directory")
@@ -113,7 +150,7 @@ def main():
     subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, found)], check=True)
     subprocess.run(["verilator_coverage", "--annotate", str(out / "annotate"), "--annotate-min", "1",
                     str(merged)], check=True, stdout=subprocess.DEVNULL)
-    points = read_points(merged)
+    points = parse(merged)
 
     # rtl points, summed over instances and tests
     lines = collections.defaultdict(collections.Counter)
@@ -140,57 +177,89 @@ def main():
                 continue
             arms[unit][(path.as_posix(), int(line), int(column), comment)] += count
 
+    # cover properties and bins per unit, from the tests of the unit's own benches; the
+    # large and small benches of a unit share their testbench, so a point counts once
+    # over both
+    unit_user = collections.defaultdict(collections.Counter)
+    for data in found:
+        unit = bench_unit(data.parent.parent.name)
+        if unit is None:
+            continue
+        for key, count in parse(data, user_only=True).items():
+            unit_user[unit][key[6]] += count
+
     failed = bool(missing)
     holes = out / "uncovered.txt"
+    units = {unit_of(path.relative_to(ROOT).as_posix()) for path in (ROOT / "rtl").rglob("*.sv")}
+    units -= set(EXCLUDED)
     with holes.open("w") as fh:
-        print(f"{'unit':8s} {'lines':>18s} {'branches':>18s}")
-        units = {unit_of(path.relative_to(ROOT).as_posix()) for path in (ROOT / "rtl").rglob("*.sv")}
-        for unit in sorted(units - set(EXCLUDED) - set(lines) - set(arms)):
-            failed = True
-            print(f"{unit:8s} no coverage data")
-        for unit in sorted(set(lines) | set(arms)):
+        print(f"{'unit':8s} {'lines':>19s} {'branches':>19s} {'cover points':>13s}")
+        for unit in sorted(units):
+            covered = unit_user[unit]
+            cover_hit = sum(1 for count in covered.values() if count)
+            cover = f"{cover_hit:6d}/{len(covered):<6d}"
+            if unit not in lines and unit not in arms:
+                if unit in UNMEASURED:
+                    print(f"{unit:8s} {'not measured':>19s} {'not measured':>19s} {cover}")
+                else:
+                    failed = True
+                    print(f"{unit:8s} {'no data':>19s} {'no data':>19s} {cover}")
+                continue
             line_hit = sum(1 for count in lines[unit].values() if count)
             arm_hit = sum(1 for count in arms[unit].values() if count)
-            line_pct = 100.0 * line_hit / max(1, len(lines[unit]))
-            arm_pct = 100.0 * arm_hit / max(1, len(arms[unit]))
-            low = line_pct < TARGET or arm_pct < TARGET
-            failed |= low
-            print(f"{unit:8s} {line_hit:6d}/{len(lines[unit]):<6d} {line_pct:5.1f}% "
-                  f"{arm_hit:6d}/{len(arms[unit]):<6d} {arm_pct:5.1f}%{'  below 90%' if low else ''}")
+            line_total = len(lines[unit])
+            arm_total = len(arms[unit])
+            low = (100.0 * line_hit < TARGET * line_total) or (100.0 * arm_hit < TARGET * arm_total)
+            failed |= low or cover_hit < len(covered)
+            print(f"{unit:8s} {line_hit:6d}/{line_total:<6d} {percent(line_hit, line_total)} "
+                  f"{arm_hit:6d}/{arm_total:<6d} {percent(arm_hit, arm_total)} {cover}"
+                  f"{'  below 90%' if low else ''}")
             for path, number in sorted(key for key, count in lines[unit].items() if not count):
-                fh.write(f"{path}:{number} line\n")
+                fh.write(f"{unit} {path}:{number} line\n")
             for path, number, column, comment in sorted(key for key, count in arms[unit].items()
                                                         if not count):
-                fh.write(f"{path}:{number}:{column} {comment}\n")
+                fh.write(f"{unit} {path}:{number}:{column} {comment}\n")
+            for name in sorted(key for key, count in covered.items() if not count):
+                fh.write(f"{unit} cover {name}\n")
     for name, reason in EXCLUDED.items():
         print(f"excluded rtl/{name}: {reason}")
+    for name, reason in UNMEASURED.items():
+        state = "not measured" if name not in lines and name not in arms else "measured"
+        print(f"{state} rtl/{name}: {reason}")
     for (path, text), reason in EXCLUDED_ELSE.items():
         print(f"excluded else of {path} '{text}': {reason}")
-    print(f"uncovered lines and branches: {holes.relative_to(ROOT) if holes.is_relative_to(ROOT) else holes}")
+    print(f"uncovered lines, branches and cover points: "
+          f"{holes.relative_to(ROOT) if holes.is_relative_to(ROOT) else holes}")
 
-    # a cover property counts in every bench that has it, a bin once over all
-    print("cover points")
+    # a cover property counts in every testbench that has it, a bin once over all
+    print("cover points of the test plan")
     for point, names in COVER_POINTS:
         state = "hit"
-        holes = []
+        missed = []
         for name in names:
             matched = {key: count for key, count in user.items()
                        if (name.endswith(".") and key.startswith(name)) or key.endswith("." + name)}
             if not matched:
                 state = "missing"
-                holes.append(name)
+                missed.append(name)
                 continue
-            holes += [key for key, count in matched.items() if not count]
-        if holes and state == "hit":
+            missed += [key for key, count in matched.items() if not count]
+        if missed and state == "hit":
             state = "not hit"
         failed |= state != "hit"
         print(f"  {state:8s} {point}")
-        for key in sorted(holes):
+        for key in sorted(missed):
             print(f"           {key}")
 
     for data in missing:
         print(f"no coverage data: {data.relative_to(out)}")
-    print("coverage: FAIL" if failed else "coverage: PASS")
+    unmeasured = [name for name in UNMEASURED if name not in lines and name not in arms]
+    if failed:
+        print("coverage: FAIL")
+    elif unmeasured:
+        print(f"coverage: PASS on the measured units, not measured: {', '.join(unmeasured)}")
+    else:
+        print("coverage: PASS")
     return 1 if failed else 0
 
 

@@ -2,11 +2,13 @@
 """Build and run the testbenches under dv/tb and print a pass/fail summary."""
 
 import argparse
+import collections
 import concurrent.futures
 import os
 import pathlib
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
@@ -22,7 +24,15 @@ VERILATOR_FLAGS = [
     "-O2", "--output-split", "20000",
     "-CFLAGS", "-O1",
 ]
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+# coverage counters make the top benches' C++ far larger, so their functions are
+# split as well as their files, and the run-once code (the counters' set-up among
+# it) is compiled without optimisation; its compile took about half of the top
+# benches' coverage build
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "2000",
+                  "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0",
+                  "-MAKEFLAGS", "OPT_GLOBAL=-O1"]
+# under --coverage, --jobs bounds compile jobs and simulations together
+SLOTS = None
 
 
 def read_tests(bench, long=False):
@@ -80,12 +90,63 @@ def build(bench, jobs=2):
     if extra.exists():
         cmd += extra.read_text().split()
     log = out / "build.log"
-    with log.open("w") as fh:
-        rc = subprocess.run(cmd, cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT).returncode
+    held = take_slots(jobs)
+    start = time.time()
+    try:
+        with log.open("w") as fh:
+            rc = subprocess.run(cmd, cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT).returncode
+            fh.write(f"\nbuild time {time.time() - start:.0f} s\n")
+    finally:
+        give_slots(held)
     return rc == 0, log
 
 
+class Slots:
+    """Job slots taken in arrival order, several at once, so a build that needs more
+    than one is neither starved by tests nor left holding part of its share."""
+
+    def __init__(self, total):
+        self.total = total
+        self.free = total
+        self.queue = collections.deque()
+        self.cond = threading.Condition()
+
+    def take(self, count):
+        count = min(count, self.total)
+        with self.cond:
+            ticket = object()
+            self.queue.append(ticket)
+            while self.queue[0] is not ticket or self.free < count:
+                self.cond.wait()
+            self.queue.popleft()
+            self.free -= count
+            self.cond.notify_all()
+        return count
+
+    def give(self, count):
+        with self.cond:
+            self.free += count
+            self.cond.notify_all()
+
+
+def take_slots(count):
+    return SLOTS.take(count) if SLOTS is not None else 0
+
+
+def give_slots(count):
+    if count:
+        SLOTS.give(count)
+
+
 def run_one(bench, name, seed, plusargs, timeout, reset_seed=None):
+    held = take_slots(1)
+    try:
+        return run_test(bench, name, seed, plusargs, timeout, reset_seed)
+    finally:
+        give_slots(held)
+
+
+def run_test(bench, name, seed, plusargs, timeout, reset_seed=None):
     work = BUILD / bench / name
     if reset_seed is not None:
         work = work / f"reset{reset_seed}"
@@ -150,11 +211,14 @@ def main():
                         help="run each test with this seed of the random initial state, stimulus "
                              "unchanged; may be given more than once")
     args = parser.parse_args()
-    global BUILD, COVERAGE
+    global BUILD, COVERAGE, SLOTS
     if args.coverage:
         BUILD = ROOT / "build" / "cov"
         COVERAGE = True
+        at = VERILATOR_FLAGS.index("-CFLAGS")
+        del VERILATOR_FLAGS[at:at + 2]
         VERILATOR_FLAGS.extend(COVERAGE_FLAGS)
+        SLOTS = Slots(max(1, args.jobs))
     reset_seeds = args.reset_seed or [None]
 
     benches = sorted(p.name for p in BENCHES.iterdir() if (p / "tests").exists())
@@ -175,17 +239,24 @@ def main():
     known = read_known()
     results = {}
     heavy = max(2, args.jobs // 2)
+    if args.coverage:
+        # one build at a time on at most two slots and never on all of them, so the
+        # tests of the benches already built run beside the later builds
+        heavy = max(1, min(2, args.jobs - 1))
     order = sorted(wanted, key=lambda b: b not in HEAVY_BENCHES)
     jobs = []
     # a bench's tests start as soon as its own build is done, the longest
     # budgets first, so the unit benches run while the top benches compile
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as builds, \
+    build_workers = 1 if args.coverage else max(1, args.jobs // 2)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=build_workers) as builds, \
             concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         if run_model:
             for script in model_scripts:
                 full = f"model:{script.stem}"
                 jobs.append((full, pool.submit(run_model_test, script, args.timeout)))
-        pending = {builds.submit(build, b, heavy if b in HEAVY_BENCHES else 2): b for b in order}
+        unit_jobs = heavy if args.coverage else 2
+        pending = {builds.submit(build, b, heavy if b in HEAVY_BENCHES else unit_jobs): b
+                   for b in order}
         for done in concurrent.futures.as_completed(pending):
             bench = pending[done]
             ok, log = done.result()
