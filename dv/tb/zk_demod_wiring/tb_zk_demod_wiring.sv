@@ -190,6 +190,34 @@ module tb_zk_demod_wiring;
     penable = 1'b0;
   endtask
 
+  // a write and then a read of ID back to back, psel held high from one to the other
+  task automatic write_then_read_id(input logic [15:0] addr, input logic [31:0] data);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = addr;
+    pwdata = data;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    while (!pready) @(negedge clk);
+    if (pslverr) $fatal(1, "write of 0x%08x to 0x%04x ended with PSLVERR", data, addr);
+    @(negedge clk);
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = R_ID;
+    @(negedge clk);
+    penable = 1'b1;
+    while (!pready) @(negedge clk);
+    if (pslverr || prdata !== ID_VALUE)
+      $fatal(1, "ID read after the write 0x%08x err %0b, expected 0x%08x", prdata, pslverr,
+             ID_VALUE);
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
   // one entry of every table through its window, with the bits of its format
   task automatic table_round_trip(output logic [31:0] slot_entry);
     logic [15:0] index[N_TABLES];
@@ -302,6 +330,29 @@ module tb_zk_demod_wiring;
       $fatal(1, "%0d samples offered, %0d recovered by zk_sync", offered, strobes - strobes_before);
     $display("datapath running: %0d samples in, %0d recovered", offered, strobes - strobes_before);
     read_expect(R_IRQ_STATUS, 32'h0000_0000);
+
+    // DP_RESET under traffic, released by a write that an access follows at once, then
+    // every sample recovered again
+    fork
+      drive_samples(FLOW_CLOCKS / 2, offered);
+      begin
+        repeat (FLOW_CLOCKS / 8) @(negedge clk);
+        write_ok(R_CTRL, 32'h0000_0001);
+        read_masked(R_STATUS, STATUS_MASK, 32'h0000_0000);
+        write_then_read_id(R_CTRL, 32'h0000_0000);
+      end
+    join
+    read_masked(R_STATUS, STATUS_MASK, 32'(1) << STATUS_DP_RUNNING);
+    // samples of the window above may still be in zk_sync, so it drains before the count
+    repeat (100) @(negedge clk);
+    strobes_before = strobes;
+    drive_samples(FLOW_CLOCKS, offered);
+    repeat (100) @(negedge clk);
+    if (strobes - strobes_before < offered - 4 || strobes - strobes_before > offered)
+      $fatal(1, "after DP_RESET %0d samples offered, %0d recovered", offered,
+             strobes - strobes_before);
+    $display("DP_RESET under traffic: %0d samples in, %0d recovered after it", offered,
+             strobes - strobes_before);
 
     // reset under traffic, then the whole sequence once more in short
     fork
