@@ -472,23 +472,94 @@ Coverage
 ``--coverage-line --coverage-user`` and runs its CI tests, each writing its
 own ``coverage.dat``. ``dv/coverage.py`` merges them with
 ``verilator_coverage --write`` and writes an annotated copy of the sources to
-``build/cov/annotate``. For each folder of ``rtl/`` it reports lines (source
-lines of Verilator statement blocks) and branches (each arm of an if, case or
-``?:``, including the missing else), summed over instances and tests, and
-lists the uncovered points in ``build/cov/uncovered.txt``. The target fails
-when a unit is below 90% of its lines or branches, when a folder has no data,
-when a cover point of the plan is not hit, or when a test left no data.
-``rtl/sim`` (the simulation models of the ASAP7 macros) and the implicit else
-arms of the two ``zk_spram`` ifs that repeat their own clock gate's condition
-are excluded.
+``build/cov/annotate``. For each folder of ``rtl/`` (a unit, with
+``rtl/top`` and ``rtl/zk_demod.sv`` as top) it reports lines (source lines of
+Verilator statement blocks), branches (each arm of an if, case or ``?:``,
+including the missing else) and cover points. Lines and branches are summed
+over instances and over the tests of every bench, so a unit's figure includes
+what the top and wiring tests reach in it. A unit's cover points are the
+cover properties and covergroup bins of its own benches. The large and small
+benches of a unit share one testbench, so each of its points counts once over
+both. Every uncovered line, branch and cover point is written to
+``build/cov/uncovered.txt``.
 
-The figures below come from the unit benches' CI tests alone, run through
-``run_tests.py --coverage`` in three processes. The coverage builds of the top
-and wiring benches did not finish on the loaded machine (35 and 25 minutes
-without completing), so ``rtl/top`` and ``rtl/zk_demod.sv`` have no data, and
-``make coverage`` as a whole fails. The functions of ``rtl/pkg`` have no data
-either, because they are called only from continuous assignments, where
-Verilator places no coverage points. ``make coverage`` is not part of CI.
+The target is 90% of the lines and 90% of the branches of every unit, every
+cover point of a unit hit, and every cover point of the test plan hit. It
+fails when one of these is missed, when a unit has no data or when a test
+left no data. The following are left out, each with its reason printed in the
+report:
+
+* ``rtl/sim``, the simulation models of the ASAP7 fakeram macros, which are
+  replaced by the macros in layout.
+* The implicit else arms of the two ``zk_spram`` ifs that repeat the
+  condition of their own clock gate, so they hold at every edge of that
+  clock.
+* ``rtl/pkg`` is reported as not measured, neither a pass nor a failure.
+  It holds types, constants and eight functions (``seg_carriers``,
+  ``seg_data_carriers``, ``fft_log2``, ``coherent_group_mixed``,
+  ``layer_word``, ``word_layer``, ``strobe_merge``, ``strobe_mask``), and
+  Verilator placed no line or branch point in its files. The functions are
+  exercised only through the lines that call them and have no figure of
+  their own.
+
+Under ``--coverage`` the ``--jobs`` count bounds compile jobs and
+simulations together. The benches are built one at a time, top benches
+first, on at most two of those jobs and never on all of them, so the tests
+of the benches already built run beside the later builds. Coverage builds
+split large functions as well as files (``--output-split-cfuncs 2000``) and
+compile the run-once code, most of it the set-up of the coverage counters,
+without optimisation (``OPT_SLOW=-O0``). Compiled with ``-O1``, that set-up
+took about 6 of the 11 minutes of a ``zk_demod_small`` coverage build with
+three jobs. The build time with the new settings was not compared with the
+old ones on an equal load.
+
+The figures below come from the parts of ``make coverage`` run on this tree
+with ``python3 dv/run_tests.py --coverage`` and then ``dv/coverage.py
+build/cov``, not from one ``make coverage`` command. The machine (8 cores) was
+shared with a layout and the builds and simulations of other work, at a load
+average of 22 to 30, and never more than three jobs of this run ran at once.
+Every unit bench ran all of its CI tests, and so did ``zk_demod_small``,
+``zk_demod_wiring`` and ``zk_demod_wiring_small``. ``zk_demod`` ran 8 of its
+17 CI tests (``apb_regs``, ``apb_irq``, ``tables``, ``rst_traffic``,
+``dp_reset_traffic``, ``dp_reset_ts_stall``, ``ts_backpressure`` and
+``main_qpsk12_first_test_mode``). Its other 9 (``dp_reset_ts_stall_decoded``,
+``main_qpsk12_first``, ``main_qpsk12``, ``main_qpsk23_offsets``,
+``ts_stall_2ms``, ``main_16qam34``, ``main_64qam78``,
+``hier_three_layers_mixed`` and ``hier_ppm100``) were not run for lack of
+time, so the report lists them as having no data and the target fails on that
+alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - jobs
+     - wall time
+   * - zk_fdi, zk_pilot, zk_rs, zk_sync, zk_tdi and zk_ts, 133 tests
+     - 2
+     - 32 min
+   * - the other 18 unit benches, and zk_tdi again after a fix of its
+       new test, 244 tests
+     - 2
+     - 50 min
+   * - ``zk_demod_small``, build and 3 tests
+     - 1
+     - 37 min (build 22 min, ``small_main_mode2`` 13 min)
+   * - ``zk_demod_wiring`` and ``zk_demod_wiring_small``, builds and 3 tests
+     - 2
+     - 6 min (builds 3 min each)
+   * - ``zk_demod``, build and 4 tests
+     - 1
+     - 29 min (build 23 min)
+   * - ``zk_demod``, 4 more tests
+     - 1
+     - 14 min
+
+The parts overlapped in time. Run one after another they would take about 2
+hours 48 minutes. A whole ``make coverage`` was not run, and its time on this
+machine was not measured. The 9 tests left out hold 208 M clocks of budget. At
+the 14,000 to 32,000 clocks a second that the top benches reached here with
+coverage on, they would take another 2 to 4 hours of one job.
 
 .. list-table::
    :header-rows: 1
@@ -496,65 +567,421 @@ Verilator places no coverage points. ``make coverage`` is not part of CI.
    * - unit
      - lines
      - branches
+     - cover points
    * - zk_chest
      - 344 / 365 (94.2%)
-     - 441 / 478 (92.3%)
-   * - common
+     - 447 / 484 (92.4%)
+     - 2 / 2
+   * - common (``rtl/common``)
      - 18 / 18
      - 18 / 18
+     - none
    * - zk_demap
-     - 308 / 308
+     - 307 / 307
      - 249 / 249
+     - 13 / 13
    * - zk_fdi
      - 163 / 165 (98.8%)
      - 159 / 161 (98.8%)
+     - 2 / 2
    * - zk_fft
      - 1,278 / 1,284 (99.5%)
      - 1,270 / 1,280 (99.2%)
+     - 2 / 2
    * - zk_pilot
      - 387 / 410 (94.4%)
-     - 452 / 477 (94.8%)
+     - 456 / 477 (95.6%)
+     - 2 / 2
+   * - ``rtl/pkg``
+     - not measured
+     - not measured
+     - none
    * - zk_regs
      - 210 / 210
      - 129 / 129
+     - 2 / 2
    * - zk_rs
-     - 335 / 357 (93.8%)
-     - 256 / 259 (98.8%)
+     - 341 / 363 (93.9%)
+     - 259 / 262 (98.9%)
+     - 12 / 12
    * - zk_sync
      - 218 / 227 (96.0%)
-     - 338 / 365 (92.6%)
+     - 352 / 365 (96.4%)
+     - 21 / 21
    * - zk_tdi
      - 185 / 193 (95.9%)
      - 177 / 184 (96.2%)
+     - 21 / 21
    * - zk_tmcc
-     - 211 / 211
-     - 211 / 218 (96.8%)
-   * - zk_ts
-     - 349 / 361 (96.7%)
-     - 262 / 282 (92.9%)
-   * - zk_vit
-     - 226 / 231 (97.8%)
-     - 244 / 250 (97.6%)
+     - 224 / 224
+     - 218 / 224 (97.3%)
+     - 2 / 2
    * - top (``rtl/top``, ``rtl/zk_demod.sv``)
-     - no data
-     - no data
+     - 15 / 15
+     - 15 / 15
+     - 4 / 4
+   * - zk_ts
+     - 357 / 367 (97.3%)
+     - 280 / 292 (95.9%)
+     - 8 / 8
+   * - zk_vit
+     - 236 / 240 (98.3%)
+     - 265 / 269 (98.5%)
+     - 13 / 13
 
-Every measured unit is above 90%. The case arms inside ``zk_chest_mer``
-``axis_error`` read 0 although the if arms nested in them are hit 520,610
-times, so they are a counting artifact rather than holes. The 252 uncovered
-points of the run are not yet listed here one by one with their reasons.
+Every measured unit is at or above 90% of its lines and of its branches, and
+every cover point of every unit is hit. ``make coverage`` still fails on this
+tree, only because of the 9 ``zk_demod`` CI tests that have no data.
 
-The cover points of the plan are covergroups and cover properties in the
-benches (``cg_mode_gi``, ``cg_rate_erased``, ``cg_demap_rate_erased``,
-``cg_rs_errors``, ``cg_tdi_length``, ``cg_bank_outcome``, ``c_stall_drop``,
-``c_dp_reset_stalled_mid_packet``, and ``zk_reset_cover`` in every bench with
-a reset). Every mode and GI, each code rate with erasures in zk_vit and
-zk_demap, 0 to 8 and 9 or more RS symbol errors, each interleaving length per
-mode, a stall past the absorbed length, DP reset with the sink stalled
-mid-packet and each slot-map bank outcome are hit. Each reset alone in
-mid-traffic followed by an access in the first cycle after it is not hit for
-``i_rst_n`` in the zk_fdi, zk_pilot, zk_rs, zk_sync, zk_tdi and zk_ts benches
-and for DP reset in zk_pilot and zk_ts, which is a hole in those benches.
+The plan's cover points are hit: every mode and GI, each code rate with
+erasures in zk_vit and in zk_demap, 0 to 8 and 9 or more RS symbol errors,
+each interleaving length per mode, a stall past the absorbed length, DP reset
+with the sink stalled mid-packet and each slot-map bank outcome. Each reset
+alone in mid-traffic with an access in the first cycle after it is hit in
+every testbench that holds ``zk_reset_cover``. In the zk_fdi, zk_pilot, zk_rs,
+zk_sync, zk_tdi and zk_ts benches it is hit by ``full_reset_mid``,
+``mode1_dp_reset_traffic`` and ``mode1_rst_traffic``, ``reset_byte_first``,
+``reset``, ``full_reset``, and ``dp_reset_traffic`` and ``rst_traffic``. Each
+of these tests checks the unit's output after the reset against the bench's
+own expected values. The zk_fdi bench counts a table request as traffic as
+well as a cell, because after ``i_rst_n`` the bench holds the datapath reset
+until the tables are written, so the first access is a table request. The
+wiring bench hits the point for DP_RESET with a release written just before an
+ID read.
+
+Uncovered lines and branches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every line and branch left uncovered is listed below by unit, with its
+reason. The reasons that recur are named as follows.
+
+* Default arm: the default of a case whose register or input holds only the
+  listed values. It is unreachable by design.
+* Return arm: an if or case arm whose body is a ``return``. Verilator
+  reports 0 for every such arm in the RTL (196 points in this run, none
+  counted), even where every call takes one of them (the mode arms of
+  ``frame_slots`` in ``zk_ts_timer``, whose GI arms in the same function are
+  counted). Whether these arms are reached is therefore not known from this
+  run. They count as uncovered in the figures above.
+* Saturation: an arm that clamps a value to its range. Whether any input can
+  reach the clamp was not worked out.
+* Constant function: a function called only to build a constant table at
+  elaboration, which never runs in simulation.
+
+Where a unit test could reach a hole, the table says so. No such test has
+been written yet.
+
+zk_chest
+^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - place
+     - lines, branches
+     - reason
+   * - ``chest/zk_chest_column.sv`` 75-77, 119-123
+     - 5, 8
+     - Return arm.
+   * - ``chest/zk_chest_equalize.sv`` 112-113, 256-257, 277-278
+     - 0, 6
+     - Return arm (saturation).
+   * - ``chest/zk_chest_equalize.sv`` 271-272
+     - 0, 2
+     - Return arm.
+   * - ``chest/zk_chest_mer.sv`` 32-33, 36, 38-39, 42, 44-46, 48-50
+     - 12, 6
+     - Return arm.
+   * - ``chest/zk_chest_mer.sv`` 34-35, 40-41
+     - 0, 4
+     - Clamp of the decided level to the outermost point. The benches' cells
+       stay inside the constellation.
+   * - ``chest/zk_chest_mer.sv`` 241, 243
+     - 2, 2
+     - MER register saturation for an error power of 0 or a value above
+       0xFFFF. Every bench adds noise. A unit test can reach it, but none has
+       been written.
+   * - ``chest/zk_chest_profile.sv`` 414, 416
+     - 0, 2
+     - Return arm (saturation).
+   * - ``chest/zk_chest_profile.sv`` 456
+     - 1, 1
+     - Default arm.
+   * - ``chest/zk_chest_step.sv`` 100
+     - 0, 1
+     - Input register emptied while the input is not ready. The stage never
+       takes a cell in that state in the benches.
+   * - ``chest/zk_chest_step.sv`` 179
+     - 1, 1
+     - Default arm.
+   * - ``chest/zk_chest_step.sv`` 308-309, 316-317
+     - 0, 4
+     - Return arm (saturation).
+
+zk_fdi
+^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - place
+     - lines, branches
+     - reason
+   * - ``fdi/zk_fdi_order.sv`` 181
+     - 1, 1
+     - Default arm.
+   * - ``fdi/zk_fdi_table.sv`` 66
+     - 1, 1
+     - Default arm.
+
+zk_fft
+^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - place
+     - lines, branches
+     - reason
+   * - ``fft/zk_fft_butterfly.sv`` 203-205
+     - 2, 2
+     - Return arm (saturation).
+   * - ``fft/zk_fft_engine.sv`` 125-127
+     - 1, 5
+     - Default arm.
+   * - ``fft/zk_fft_pkg.sv`` 39-41
+     - 3, 3
+     - Return arm.
+
+zk_pilot
+^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - place
+     - lines, branches
+     - reason
+   * - ``pilot/zk_pilot.sv`` 267-269, 275-276
+     - 4, 4
+     - A symbol abandoned by a new ``symbol_start`` during its input. The
+       bench sends whole symbols only. A unit test can reach it, but none has
+       been written.
+   * - ``pilot/zk_pilot.sv`` 318
+     - 1, 1
+     - Default arm.
+   * - ``pilot/zk_pilot_decide.sv`` 169, 228
+     - 0, 2
+     - Offset or SP lock lost through the hysteresis count. The bench's locks
+       fall only through the GI loss and the resets. A unit test can reach it,
+       but none has been written.
+   * - ``pilot/zk_pilot_decide.sv`` 185-186, 323-324
+     - 4, 2
+     - Frame position loaded from zk_tmcc (``i_frame_load``) out of reset. No
+       test of this run loads one while the unit runs.
+   * - ``pilot/zk_pilot_estimate.sv`` 114-116
+     - 2, 2
+     - Return arm (saturation).
+   * - ``pilot/zk_pilot_in.sv`` 117-119
+     - 2, 2
+     - Return arm (saturation).
+   * - ``pilot/zk_pilot_kind.sv`` 32
+     - 0, 1
+     - Segment count 15, read as no segments. No bench programs it.
+   * - ``pilot/zk_pilot_kind.sv`` 48-50
+     - 3, 1
+     - Segments of layer C. The unit bench programs at most two layers and
+       ``hier_three_layers_mixed``, the top test with three, was not in this
+       run.
+   * - ``pilot/zk_pilot_out.sv`` 115-117
+     - 2, 2
+     - Return arm (saturation).
+   * - ``pilot/zk_pilot_tables.sv`` 182-185
+     - 4, 1
+     - A table write refused because the datapath started while it waited for
+       the RAM port. Not driven. A unit test can reach it, but none has been
+       written.
+   * - ``pilot/zk_pilot_tables.sv`` 187, 206
+     - 0, 2
+     - Table access kept waiting for the RAM port. In the benches the port is
+       granted at once.
+   * - ``pilot/zk_pilot_tables.sv`` 212
+     - 1, 1
+     - Default arm.
+
+zk_rs
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - place
+     - lines, branches
+     - reason
+   * - ``rs/zk_rs_deint.sv`` 298
+     - 0, 1
+     - A codeword's last byte refused while its decoder slot is still busy. In
+       the benches the slot is always free by then.
+   * - ``rs/zk_rs_pkg.sv`` 103-109, 111, 124-125, 129-139, 141
+     - 22, 0
+     - Constant function.
+   * - ``rs/zk_rs_pkg.sv`` 120
+     - 0, 1
+     - Negative exponent of ``gf_alpha``, which is called with constant
+       operands 0 and above only. Unreachable by design.
+   * - ``rs/zk_rs_pktbuf.sv`` 240
+     - 0, 1
+     - Abandoned codeword whose ring pointer wraps past the end. The restart
+       tests abandon no codeword at the wrap. A unit test can reach it, but
+       none has been written.
+
+zk_sync
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - place
+     - lines, branches
+     - reason
+   * - ``sync/zk_sync_corr.sv`` 180
+     - 0, 1
+     - Return arm (saturation).
+   * - ``sync/zk_sync_corr.sv`` 321-324
+     - 0, 4
+     - Saturation.
+   * - ``sync/zk_sync_farrow.sv`` 76-78
+     - 2, 2
+     - Return arm (saturation).
+   * - ``sync/zk_sync_farrow.sv`` 128-129
+     - 2, 1
+     - Default arm.
+   * - ``sync/zk_sync_loops.sv`` 46-48
+     - 2, 2
+     - Return arm (saturation).
+   * - ``sync/zk_sync_search.sv`` 204, 513-514
+     - 3, 2
+     - Default arm.
+   * - ``sync/zk_sync_search.sv`` 484
+     - 0, 1
+     - Lock confirmed with the peak at the last sample of the period, where
+       the timing wraps to 0. Not met by the benches' start positions.
+
+zk_tdi
+^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - place
+     - lines, branches
+     - reason
+   * - ``tdi/zk_tdi.sv`` 262-263
+     - 2, 1
+     - Segment age held at its maximum of 2,047 symbols. The longest unit
+       test, full_m1, runs 1,528 symbols.
+   * - ``tdi/zk_tdi.sv`` 274-278
+     - 5, 5
+     - Return arm.
+   * - ``tdi/zk_tdi_config.sv`` 108
+     - 1, 1
+     - Default arm.
+
+zk_tmcc
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - place
+     - lines, branches
+     - reason
+   * - ``tmcc/zk_tmcc_detect.sv`` 109
+     - 0, 1
+     - TMCC position counter held at its full count, for a symbol whose items
+       never end with ``last``. Every bench ends each symbol's items with
+       ``last``.
+   * - ``tmcc/zk_tmcc_frame.sv`` 327, 345
+     - 0, 2
+     - Erased TMCC bits in the system identification or the next-parameters
+       field. The benches erase bits in the other fields only. A unit test can
+       reach it, but none has been written.
+   * - ``tmcc/zk_tmcc_params.sv`` 361
+     - 0, 1
+     - A commit with parameters neither forced now nor before. In the benches
+       every commit forces them or follows a forced set.
+   * - ``tmcc/zk_tmcc_params.sv`` 419, 450
+     - 0, 2
+     - The same erased fields when their candidates are taken.
+
+zk_ts
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - place
+     - lines, branches
+     - reason
+   * - ``ts/zk_ts_queue.sv`` 174
+     - 0, 1
+     - The packet kept through a DP reset sits in the first or last place of
+       the pool. In the benches it sits in another place. A unit test can
+       reach it, but none has been written.
+   * - ``ts/zk_ts_sender.sv`` 87-90
+     - 4, 4
+     - Return arm.
+   * - ``ts/zk_ts_timer.sv`` 39
+     - 1, 1
+     - Slot count of GI 1/4. The unit tests run GI 1/32 and the top tests of
+       this run GI 1/8 and 1/16. A unit test can reach it, but none has been
+       written.
+   * - ``ts/zk_ts_timer.sv`` 43
+     - 1, 1
+     - Default arm.
+   * - ``ts/zk_ts_timer.sv`` 46-49
+     - 4, 4
+     - Return arm.
+   * - ``ts/zk_ts_timer.sv`` 103
+     - 0, 1
+     - Output delay 0 symbols. Every bench programs a delay. A unit test can
+       reach it, but none has been written.
+
+zk_vit
+^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - place
+     - lines, branches
+     - reason
+   * - ``vit/zk_vit.sv`` 238
+     - 1, 1
+     - Default arm.
+   * - ``vit/zk_vit_ring.sv`` 116
+     - 0, 1
+     - A stream's end written in the same cycle as a traceback releases steps.
+       Not met in the benches.
+   * - ``vit/zk_vit_trace.sv`` 64-65
+     - 2, 1
+     - A layer restart during that layer's traceback. The restart tests
+       restart layers between tracebacks. A unit test can reach it, but none
+       has been written.
+   * - ``vit/zk_vit_trace.sv`` 71
+     - 1, 1
+     - Default arm.
+
 
 ``make test-xinit`` runs the CI top tests again with other seeds of the
 initial state (``+verilator+seed`` 1001 and 2002, with
@@ -889,13 +1316,12 @@ built yet.
        is datapath without a reset, so only the control outputs are
        known from reset on.
    * - coverage
-     - ``make coverage`` fails: the coverage builds of the top and
-       wiring benches did not finish, so ``rtl/top`` and
-       ``rtl/zk_demod.sv`` have no figures, the functions of ``rtl/pkg``
-       have no coverage points, and the reset cover point is missed in
-       six unit benches (Coverage). The uncovered points are not listed
-       with reasons yet. ``make test-xinit`` ran 12 of the 19 CI top
-       tests (Coverage).
+     - ``make coverage`` fails on this tree, because ZKDEMOD_LEFT of the 17
+       CI tests of ``zk_demod`` were not run with coverage for lack of
+       time and have no data (Coverage). ``rtl/pkg`` is reported as not
+       measured, because Verilator places no point in it. The holes that
+       a unit test could reach are listed, but have no test yet.
+       ``make test-xinit`` ran 12 of the 19 CI top tests (Coverage).
    * - zk_chest size
      - zk_chest has 128,615 cells at synthesis and is too large for
        layout on these machines. A tap register in place of the shifted
