@@ -86,7 +86,7 @@ budget is the cycle watchdog of the bench's longest test.
        +-100 ppm with window slips counted, window moves on the fixed grid,
        window placement from the first path with its margin, a 40-sample
        handover at GI 1/32 (one move, lock held), the 1:1 0/500 echo at GI 1/4
-       locked on the leading edge, forces, DP reset, lock loss and
+       locked on the leading edge, forces, both resets, lock loss and
        re-acquisition, impulse detector
      - 3 M
    * - ``zk_fft``, ``zk_fft_small``
@@ -101,7 +101,8 @@ budget is the cycle watchdog of the bench's longest test.
    * - ``zk_pilot``, ``zk_pilot_small``
      - every carrier, tag, TMCC item, offset, CFO and SFO report and lock
        against the chapter, integer offsets of +6, -20 and +30 (DR-03), SP
-       phase, CPE, window-move derotation, impulse, pruning, DP reset
+       phase, CPE, window-move derotation, impulse, pruning, both resets
+       while a symbol's cells flow
      - 3 M
    * - ``zk_tmcc``, ``zk_tmcc_small``
      - acquisition, countdown switch at the wrap, the last frame's field erased
@@ -183,7 +184,8 @@ budget is the cycle watchdog of the bench's longest test.
    * - ``zk_demod_wiring``, ``zk_demod_wiring_small``
      - outputs quiet and PREADY low through reset, a register read across the
        end of reset, one entry of each table through its window, samples
-       reaching zk_sync after DP reset
+       reaching zk_sync after DP reset, DP_RESET and ``i_rst_n`` under
+       traffic with an access in the first cycle after each
      - 0.3 M
    * - ``zk_demod``
      - written from doc/interface.rst and the model without the RTL: every
