@@ -1318,11 +1318,13 @@ built yet.
        is datapath without a reset, so only the control outputs are
        known from reset on.
    * - coverage
-     - ``make coverage`` fails on this tree, because ZKDEMOD_LEFT of the 17
+     - ``make coverage`` fails on this tree, because 9 of the 17
        CI tests of ``zk_demod`` were not run with coverage for lack of
        time and have no data (Coverage). ``rtl/pkg`` is reported as not
-       measured, because Verilator places no point in it. The holes that
-       a unit test could reach are listed, but have no test yet.
+       measured, because Verilator places no point in it. Verilator counts
+       0 on every if or case arm whose body is a ``return`` (196 points),
+       so whether those arms are reached is not known. The holes that a
+       unit test could reach are listed, but have no test yet.
        ``make test-xinit`` ran 12 of the 19 CI top tests (Coverage).
    * - zk_chest size
      - zk_chest has 128,615 cells at synthesis and is too large for
