@@ -519,14 +519,14 @@ The figures below come from the parts of ``make coverage`` run on this tree
 with ``python3 dv/run_tests.py --coverage`` and then ``dv/coverage.py
 build/cov``, not from one ``make coverage`` command. The machine (8 cores) was
 shared with a layout and the builds and simulations of other work, at a load
-average of 22 to 30, and never more than three jobs of this run ran at once.
+average of 12 to 30, and never more than three jobs of this run ran at once.
 Every unit bench ran all of its CI tests, and so did ``zk_demod_small``,
-``zk_demod_wiring`` and ``zk_demod_wiring_small``. ``zk_demod`` ran 8 of its
+``zk_demod_wiring`` and ``zk_demod_wiring_small``. ``zk_demod`` ran 10 of its
 17 CI tests (``apb_regs``, ``apb_irq``, ``tables``, ``rst_traffic``,
-``dp_reset_traffic``, ``dp_reset_ts_stall``, ``ts_backpressure`` and
-``main_qpsk12_first_test_mode``). Its other 9 (``dp_reset_ts_stall_decoded``,
-``main_qpsk12_first``, ``main_qpsk12``, ``main_qpsk23_offsets``,
-``ts_stall_2ms``, ``main_16qam34``, ``main_64qam78``,
+``dp_reset_traffic``, ``dp_reset_ts_stall``, ``dp_reset_ts_stall_decoded``,
+``ts_backpressure``, ``main_qpsk12_first`` and
+``main_qpsk12_first_test_mode``). Its other 7 (``main_qpsk12``,
+``main_qpsk23_offsets``, ``ts_stall_2ms``, ``main_16qam34``, ``main_64qam78``,
 ``hier_three_layers_mixed`` and ``hier_ppm100``) were not run for lack of
 time, so the report lists them as having no data and the target fails on that
 alone.
@@ -540,8 +540,8 @@ alone.
    * - zk_fdi, zk_pilot, zk_rs, zk_sync, zk_tdi and zk_ts, 133 tests
      - 2
      - 32 min
-   * - the other 18 unit benches, and zk_tdi again after a fix of its
-       new test, 244 tests
+   * - the other 18 unit benches, and zk_tdi again after a fix of its new
+       test, 244 tests
      - 2
      - 50 min
    * - ``zk_demod_small``, build and 3 tests
@@ -556,12 +556,15 @@ alone.
    * - ``zk_demod``, 4 more tests
      - 1
      - 14 min
+   * - ``zk_demod``, 2 more tests
+     - 2
+     - 5 min
 
 The parts overlapped in time. Run one after another they would take about 2
-hours 48 minutes. A whole ``make coverage`` was not run, and its time on this
-machine was not measured. The 9 tests left out hold 208 M clocks of budget. At
+hours 53 minutes. A whole ``make coverage`` was not run, and its time on this
+machine was not measured. The 7 tests left out hold 187 M clocks of budget. At
 the 14,000 to 32,000 clocks a second that the top benches reached here with
-coverage on, they would take another 2 to 4 hours of one job.
+coverage on, they would take another 1.5 to 4 hours of one job.
 
 .. list-table::
    :header-rows: 1
@@ -633,7 +636,7 @@ coverage on, they would take another 2 to 4 hours of one job.
 
 Every measured unit is at or above 90% of its lines and of its branches, and
 every cover point of every unit is hit. ``make coverage`` still fails on this
-tree, only because of the 9 ``zk_demod`` CI tests that have no data.
+tree, only because of the 7 ``zk_demod`` CI tests that have no data.
 
 The plan's cover points are hit: every mode and GI, each code rate with
 erasures in zk_vit and in zk_demap, 0 to 8 and 9 or more RS symbol errors,
@@ -1318,7 +1321,7 @@ built yet.
        is datapath without a reset, so only the control outputs are
        known from reset on.
    * - coverage
-     - ``make coverage`` fails on this tree, because 9 of the 17
+     - ``make coverage`` fails on this tree, because 7 of the 17
        CI tests of ``zk_demod`` were not run with coverage for lack of
        time and have no data (Coverage). ``rtl/pkg`` is reported as not
        measured, because Verilator places no point in it. Verilator counts
