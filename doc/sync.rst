@@ -74,6 +74,7 @@ port                       dir   type / width     meaning
 ``i_path_valid``           in    1                delay-profile report from zk_chest
 ``i_first_path``           in    13, signed       first path on the fixed grid, in samples
 ``i_last_path``            in    13, signed       last path on the fixed grid, in samples
+``i_path_narrow``          in    1                the report comes from a narrow (partial-reception) profile
 ``o_td_valid``             out   1                recovered sample to zk_fft
 ``o_td_data``              out   ``zk_sample_t``
 ``o_td_tag``               out   ``zk_td_tag_t``  window start, impulse, window move
@@ -454,10 +455,11 @@ A path report asks for the offset
 
 .. code-block:: text
 
-    want = max(first - (G >> 3), last - G),   clamped to -W0 .. (G >> 3)
+    want = max(first - (G >> 3), last - G) + Bw,   clamped to -W0 .. (G >> 3)
 
 so the window starts G/8 samples before the first path, unless the last path
-needs it later to stay out of the previous symbol. The upper bound keeps every
+needs it later to stay out of the previous symbol. Bw is the width bias
+described below, which is 0 while every report has the same width. The upper bound keeps every
 window start at or before the end of the guard interval found by the
 correlation (T0 + G), and the lower bound at or after its start, so a window
 never overlaps the one before it. Reports are used only while locked. If the
@@ -469,6 +471,27 @@ next window start carries ``window_move`` = At - Aw(old), every other sample 0.
 A positive move starts the window later. Because Aw is only ever set from a
 target on the fixed grid, a report that already reflects a move asks for no
 further move.
+
+The reports come from delay profiles of two widths. The whole-band profile
+has bins of 4/3 samples, and the narrow profile of partial reception
+(``i_path_narrow`` high) has bins of 32/3 samples and a main lobe eight times
+as wide, so for the same channel its first path reads about one bin earlier
+(12 samples in mode 1 at GI 1/8). A change of width is therefore not taken
+as a change of the channel. The first report after acceptance is used as
+above. A later report whose width differs from that of the report before it,
+and the seven reports after it, set a new reference instead: each makes
+Bw = Bw + At - want, with want formed with the old Bw, and leaves At
+unchanged, so the window stays where it is. Eight reports are taken because
+zk_chest's time interpolation reads pilots up to seven symbols old, so the
+first jobs after a change of carrier range still hold pilots of the old
+range (doc/chest.rst, Time interpolation). From the ninth report of the new
+width on, reports move the window by their change against the reference, as
+before.
+``SETTLE_REPORTS`` = 8 in ``zk_sync_pkg``. Bw is 0 after acceptance and stays
+within -8,192 to 8,192 (an assertion checks this). It is kept when the width
+changes back, so a small difference between the two widths' readings can
+remain in the placement. A real move of the paths within the eight
+reference reports is taken into the reference and not followed.
 
 Output stream
 ~~~~~~~~~~~~~
@@ -526,6 +549,10 @@ windows             consecutive window starts exactly N + G (+ move) samples apa
                     recovered sample presented while locked, none without lock or in reset
 window moves        reports of +6, +6 again and -10 from the nominal position give moves of +6,
                     none, and -16 on the next window start
+profile width       one report a window, from the nominal position: -6 (whole band), -10 and
+                    -16 seven times then -21 (narrow), -13 and -11 seven times then -4 (whole
+                    band) give moves of -6, -5 and +7 only, so neither change of width moves
+                    the window and both real steps do
 handover            mode 1 GI 1/32, the signal 40 samples later in mid-stream and path reports
                     40 samples later from six symbols after it: exactly one move (+8, the
                     upper bound), no loss of lock, windows N + G (+ move) apart throughout
@@ -541,19 +568,19 @@ level step          a lasting 12 dB step is flagged, and no window starting more
 ==================  ==============================================================================
 
 The results below come from ``python3 dv/run_tests.py zk_sync zk_sync_small``
-(50 tests), run on a shared machine, so no run time is given.
+(52 tests), run on a shared machine, so no run time is given.
 
 ===========  ===================================================================================
 build        result
 ===========  ===================================================================================
-large        26 of 26 tests pass. Coarse timing error -82 to +75 samples over all modes
+large        27 of 27 tests pass. Coarse timing error -82 to +75 samples over all modes
              and guards. With one path the leading-edge timing of guards of 256 samples
              or more moves by up to a tenth of G from the peak, which the window
              placement from zk_chest then corrects. CFO acquisition error at most 190
              in 2^-24 cycles per sample (long echo) and 51 otherwise. Ratio word within
              1 of the truth at +-100 ppm. Net slips 8 (+100 ppm, mode 1), -9 (-100 ppm,
              mode 1) and 9 (+100 ppm, mode 3) against 8.7, -8.5 and 9.3 expected.
-small        24 of 24 tests pass. Coarse timing error -1 to +15 samples. CFO acquisition error
+small        25 of 25 tests pass. Coarse timing error -1 to +15 samples. CFO acquisition error
              at most 292 in 2^-24 cycles per sample, at most 0.9% of the carrier spacing of
              the test's mode. Lock
              from 9,481 input samples (mode 1 GI 1/32) to 80,713 (mode 3 GI 1/4) in the

@@ -84,10 +84,10 @@ budget is the cycle watchdog of the bench's longest test.
      - every sample to zk_fft against a model of the NCO and resampler, mode
        and GI for all twelve combinations, coarse timing, CFO, tracking at
        +-100 ppm with window slips counted, window moves on the fixed grid,
-       window placement from the first path with its margin, a 40-sample
-       handover at GI 1/32 (one move, lock held), the 1:1 0/500 echo at GI 1/4
-       locked on the leading edge, forces, DP reset, lock loss and
-       re-acquisition, impulse detector
+       window placement from the first path with its margin and across a
+       change of profile width, a 40-sample handover at GI 1/32 (one move,
+       lock held), the 1:1 0/500 echo at GI 1/4 locked on the leading edge,
+       forces, DP reset, lock loss and re-acquisition, impulse detector
      - 3 M
    * - ``zk_fft``, ``zk_fft_small``
      - bit-exact against the bit-true model, SQNR against double precision per

@@ -305,6 +305,7 @@ module zk_demod
       .i_path_valid       (path_valid),
       .i_first_path       ($signed(first_path)),
       .i_last_path        ($signed(last_path)),
+      .i_path_narrow      (job_narrow),
       .o_td_valid         (td_valid),
       .o_td_data          (td_data),
       .o_td_tag           (td_tag),

@@ -27,6 +27,7 @@ module zk_sync
     input  logic                       i_path_valid,
     input  logic signed [  PATH_W-1:0] i_first_path,
     input  logic signed [  PATH_W-1:0] i_last_path,
+    input  logic                       i_path_narrow,
     output logic                       o_td_valid,
     output zk_sample_t                 o_td_data,
     output zk_td_tag_t                 o_td_tag,
@@ -316,25 +317,26 @@ module zk_sync
   end
 
   zk_sync_window u_window (
-      .i_clk       (window_clk),
-      .i_rst_n     (rst_n),
-      .i_lock      (lock),
-      .i_n_log2    (n_log2),
-      .i_g_log2    (g_log2),
-      .i_period    (period),
-      .i_timing    (timing),
-      .i_valid     (window_valid_r),
-      .i_position  (window_position_r),
-      .i_sample    (corr_sample),
-      .i_impulse   (impulse),
-      .i_margin    (i_move_margin),
-      .i_path_valid(i_path_valid),
-      .i_first_path(i_first_path),
-      .i_last_path (i_last_path),
-      .o_td_valid  (td_valid),
-      .o_td_data   (o_td_data),
-      .o_td_tag    (o_td_tag),
-      .o_busy      (window_busy)
+      .i_clk        (window_clk),
+      .i_rst_n      (rst_n),
+      .i_lock       (lock),
+      .i_n_log2     (n_log2),
+      .i_g_log2     (g_log2),
+      .i_period     (period),
+      .i_timing     (timing),
+      .i_valid      (window_valid_r),
+      .i_position   (window_position_r),
+      .i_sample     (corr_sample),
+      .i_impulse    (impulse),
+      .i_margin     (i_move_margin),
+      .i_path_valid (i_path_valid),
+      .i_first_path (i_first_path),
+      .i_last_path  (i_last_path),
+      .i_path_narrow(i_path_narrow),
+      .o_td_valid   (td_valid),
+      .o_td_data    (o_td_data),
+      .o_td_tag     (o_td_tag),
+      .o_busy       (window_busy)
   );
 
   // nothing is presented from the first cycle of a reset

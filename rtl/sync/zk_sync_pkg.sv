@@ -57,6 +57,10 @@ package zk_sync_pkg;
   localparam logic [7:0] GI_THRESHOLD_RESET = 8'd96;
   localparam logic [3:0] MOVE_MARGIN_RESET = 4'd2;
 
+  // path reports that set the reference after a change of profile width; the eighth job is
+  // the first whose time-interpolated pilots all come from symbols of the new carrier range
+  localparam int SETTLE_REPORTS = 8;
+
   typedef struct packed {
     logic signed [SUM_W-1:0] re;
     logic signed [SUM_W-1:0] im;

@@ -17,6 +17,7 @@ module zk_sync_window
     input  logic                       i_path_valid,
     input  logic signed [  PATH_W-1:0] i_first_path,
     input  logic signed [  PATH_W-1:0] i_last_path,
+    input  logic                       i_path_narrow,
     output logic                       o_td_valid,
     output zk_sample_t                 o_td_data,
     output zk_td_tag_t                 o_td_tag,
@@ -25,6 +26,8 @@ module zk_sync_window
 
   localparam int MOVE_W = PATH_W + 2;
   localparam int COUNT_W = PERIOD_W;
+  localparam int SETTLE_W = $clog2(SETTLE_REPORTS);
+  localparam logic signed [MOVE_W-1:0] BIAS_LIMIT = MOVE_W'(1 << PATH_W);
 
   logic [PERIOD_W-1:0] guard;
   logic [PERIOD_W-1:0] advance;
@@ -47,6 +50,13 @@ module zk_sync_window
   logic held_r;
 
   logic path_r;
+  logic narrow_r;
+  logic width_seen_r;
+  logic width_narrow_r;
+  logic [SETTLE_W-1:0] settle_r;
+  logic width_change;
+  logic rebase;
+  logic signed [MOVE_W-1:0] bias_r;
   logic signed [MOVE_W-1:0] early_r;
   logic signed [MOVE_W-1:0] late_r;
   logic want_valid_r;
@@ -75,8 +85,9 @@ module zk_sync_window
 
   always_ff @(posedge i_clk) begin
     if (i_path_valid) begin
-      early_r <= MOVE_W'(i_first_path) - advance_s;
-      late_r  <= MOVE_W'(i_last_path) - guard_s;
+      early_r  <= MOVE_W'(i_first_path) - advance_s + bias_r;
+      late_r   <= MOVE_W'(i_last_path) - guard_s + bias_r;
+      narrow_r <= i_path_narrow;
     end
   end
 
@@ -97,6 +108,10 @@ module zk_sync_window
 
   assign change = want_r - target_r;
 
+  // the first reports of the other profile width set a new reference and move nothing
+  assign width_change = width_seen_r && (narrow_r != width_narrow_r);
+  assign rebase = width_change || (settle_r != '0);
+
   // window start on the period grid
   assign guard_start = (i_position == i_timing);
   assign offset_now = guard_start ? target_r : offset_r;
@@ -111,13 +126,28 @@ module zk_sync_window
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_lock) begin
-      target_r <= '0;
-      offset_r <= '0;
-      move_r   <= '0;
-      count_r  <= '0;
-      held_r   <= 1'b0;
+      target_r       <= '0;
+      bias_r         <= '0;
+      width_seen_r   <= 1'b0;
+      width_narrow_r <= 1'b0;
+      settle_r       <= '0;
+      offset_r       <= '0;
+      move_r         <= '0;
+      count_r        <= '0;
+      held_r         <= 1'b0;
     end else begin
-      if (want_valid_r && (change > margin_s || change < -margin_s)) begin
+      if (want_valid_r) begin
+        width_seen_r   <= 1'b1;
+        width_narrow_r <= narrow_r;
+        if (width_change) begin
+          settle_r <= SETTLE_W'(SETTLE_REPORTS - 1);
+        end else if (settle_r != '0) begin
+          settle_r <= settle_r - 1'b1;
+        end
+      end
+      if (want_valid_r && rebase) begin
+        bias_r <= bias_r + target_r - want_r;
+      end else if (want_valid_r && (change > margin_s || change < -margin_s)) begin
         target_r <= want_r;
       end
       if (i_valid) begin
@@ -165,6 +195,11 @@ module zk_sync_window
   a_window_in_guard :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_lock)
       (offset_r >= -nominal_s) && (offset_r <= advance_s));
+
+  // the bias stays within the span of a report and a target, so the sums never wrap
+  a_bias_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_lock)
+      (bias_r >= -BIAS_LIMIT) && (bias_r <= BIAS_LIMIT));
 `endif
 
 endmodule

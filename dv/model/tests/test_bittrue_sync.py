@@ -209,6 +209,24 @@ moves = result.move[result.move != 0].tolist()
 want = [8, 24, -6, -250]
 c.check(moves == want, f"placement moves {moves}, expected {want}")
 
+# profile width: the first eight reports of the other width set a new
+# reference, so whole -6, narrow -10 then -16 seven times, narrow -21, whole
+# -13 then -11 seven times, and whole -4 move -6, -5 and +7 only
+i, q, first_guard = ofdm(mode_code, gi_code, 36)
+probe = zs.Sync(force_mode=0, force_gi=1, lock_hysteresis=4).run(i, q)
+lock = probe.locks[0]["sample"]
+steps = [(-6, 0), (-10, 1)] + [(-16, 1)] * 7 + [(-21, 1), (-13, 0)] + [(-11, 0)] * 7 + [(-4, 0)]
+reports = [(lock + (k + 1) * length + 5, d + (guard >> 3), d + (guard >> 3), narrow)
+           for k, (d, narrow) in enumerate(steps)]
+result = zs.Sync(force_mode=0, force_gi=1, lock_hysteresis=4).run(i, q, path_reports=reports)
+moves = result.move[result.move != 0].tolist()
+c.check(not result.losses and moves == [-6, -5, 7],
+        f"width moves {moves}, expected [-6, -5, 7], losses {result.losses}")
+plain = [r[:3] for r in reports]
+result = zs.Sync(force_mode=0, force_gi=1, lock_hysteresis=4).run(i, q, path_reports=plain)
+moves = result.move[result.move != 0].tolist()
+c.check(moves == [-6, -4, -6, -5, 8, 9], f"one width: moves {moves}")
+
 # handover at GI 1/32: the paths jump 40 samples late; one failed block is
 # absorbed by a hysteresis of 4, and the reports after the jump move the
 # window once by the clamp G/8

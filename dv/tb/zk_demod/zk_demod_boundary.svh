@@ -62,7 +62,7 @@
       if (bb_valid && dut.dp_rst_n) put("words", '{int'(dut.cfo), int'(dut.sfo)});
       if (dut.path_valid)
         put("paths", '{int'(recovered_samples), int'($signed(dut.first_path)),
-                       int'($signed(dut.last_path))});
+                       int'($signed(dut.last_path)), int'(dut.job_narrow)});
       if (dut.sample_strobe) recovered_samples <= recovered_samples + 1;
 
       if (dut.td_valid)

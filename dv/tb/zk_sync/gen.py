@@ -101,6 +101,8 @@ TESTS.update({
     "dp_reset": dict(mode=0, gi=0, dp_reset=1),
     "lock_loss": dict(mode=0, gi=0, switch=(1, 1)),
     "window_move": dict(mode=0, gi=1, path=1, extra_symbols=12),
+    # reports alternating between whole-band and narrow profiles, with two real steps
+    "width_change": dict(mode=0, gi=1, path=3, extra_symbols=26),
     # 1:1 echo 500 samples late at GI 1/4, whose correlation is flat over the echo
     "echo500": dict(mode=0, gi=0, echo=(500, 1.0), extra_symbols=8),
     # the first path moves 40 samples late in mid-stream, as at a transmitter handover

@@ -13,6 +13,18 @@ module tb_zk_sync;
   localparam int SETTLE_WINDOWS = 12;
   // 1 ppm of the ratio word
   localparam int SFO_TOLERANCE = 4295;
+  // width change, one report a window: whole -6, eight narrow reports reading about 10
+  // earlier, a real step of -5 seen narrow, eight whole reports of that channel, then a real
+  // step of +7 seen whole; the first report after each change is off as from stale pilots
+  localparam int WIDTH_REPORTS = 19;
+  localparam int WIDTH_STEPS[WIDTH_REPORTS] = '{
+      -6, -10, -16, -16, -16, -16, -16, -16, -16, -21,
+      -13, -11, -11, -11, -11, -11, -11, -11, -4
+  };
+  localparam bit WIDTH_NARROW[WIDTH_REPORTS] = '{
+      0, 1, 1, 1, 1, 1, 1, 1, 1, 1, 0, 0, 0, 0, 0, 0, 0, 0, 0
+  };
+  localparam int WIDTH_MOVES[3] = '{-6, -5, 7};
 
   logic clk = 1'b0;
   always #1 clk = ~clk;
@@ -35,6 +47,7 @@ module tb_zk_sync;
   logic path_valid;
   logic signed [PATH_W-1:0] first_path;
   logic signed [PATH_W-1:0] last_path;
+  logic path_narrow;
   logic td_valid;
   zk_sample_t td_data;
   zk_td_tag_t td_tag;
@@ -72,6 +85,7 @@ module tb_zk_sync;
       .i_path_valid       (path_valid),
       .i_first_path       (first_path),
       .i_last_path        (last_path),
+      .i_path_narrow      (path_narrow),
       .o_td_valid         (td_valid),
       .o_td_data          (td_data),
       .o_td_tag           (td_tag),
@@ -207,6 +221,7 @@ module tb_zk_sync;
   int slip_window;
   int move_sum;
   int moves_seen;
+  int moves[$];
   logic in_reset;
   logic first_after_reset;
   logic lock_q;
@@ -419,6 +434,7 @@ module tb_zk_sync;
     if (td_tag.window_move != 0) begin
       moves_seen++;
       move_sum += int'(td_tag.window_move);
+      moves.push_back(int'(td_tag.window_move));
       $display("window %0d moved by %0d", idx, int'(td_tag.window_move));
     end
     td_since_start = 0;
@@ -483,7 +499,13 @@ module tb_zk_sync;
   // interpolation and its job have seen only the later signal
   task automatic send_path(int rel);
     int p;
-    if (cfg_path == 2) begin
+    logic narrow;
+    narrow = 1'b0;
+    if (cfg_path == 3) begin
+      if (rel < 3 || rel >= 3 + WIDTH_REPORTS) return;
+      p = exp_guard / 8 + WIDTH_STEPS[rel-3];
+      narrow = WIDTH_NARROW[rel-3];
+    end else if (cfg_path == 2) begin
       if (rel < 2) return;
       p = exp_guard / 8;
       if (fed > cfg_handover_at + 6 * (exp_n + exp_guard)) p += cfg_handover;
@@ -492,9 +514,10 @@ module tb_zk_sync;
       p = exp_guard / 8 + ((rel == 9) ? -10 : 6);
     end
     repeat (100) @(posedge clk);
-    first_path <= PATH_W'(p);
-    last_path  <= PATH_W'(p);
-    path_valid <= 1'b1;
+    first_path  <= PATH_W'(p);
+    last_path   <= PATH_W'(p);
+    path_narrow <= narrow;
+    path_valid  <= 1'b1;
     @(posedge clk);
     path_valid <= 1'b0;
   endtask
@@ -546,6 +569,7 @@ module tb_zk_sync;
     sfo_valid = 1'b0;
     sfo_in = '0;
     path_valid = 1'b0;
+    path_narrow = 1'b0;
     first_path = '0;
     last_path = '0;
     fed = 0;
@@ -601,7 +625,16 @@ module tb_zk_sync;
       $fatal(1, "lock lost %0d times", losses);
     end
     if (cfg_pilot != 0) check_tracking();
-    if (cfg_path == 2) begin
+    if (cfg_path == 3) begin
+      // a change of profile width alone moves nothing, a step of the paths moves as before
+      if (moves.size() != 3 || moves[0] != WIDTH_MOVES[0] || moves[1] != WIDTH_MOVES[1] ||
+          moves[2] != WIDTH_MOVES[2]) begin
+        $fatal(1, "width change: %0d moves, expected %0d, %0d and %0d", moves.size(),
+               WIDTH_MOVES[0], WIDTH_MOVES[1], WIDTH_MOVES[2]);
+      end
+      $display("width change: moves %0d, %0d and %0d, none at a change of width", moves[0],
+               moves[1], moves[2]);
+    end else if (cfg_path == 2) begin
       // the move is limited to G/8, so the window then starts inside the later guard interval
       if (moves_seen != 1 || move_sum != exp_guard / 8) begin
         $fatal(1, "handover: %0d window moves, sum %0d, expected one of %0d", moves_seen,

@@ -353,9 +353,10 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_
         if len(chest.jobs) == jobs or chest.jobs[-1]["report"] is None or replay:
             return []
         report = chest.jobs[-1]["report"]
+        narrow = chest.jobs[-1]["size"] == size // 32
         reports.append(dict(symbol=symbol, sample=s + size + length // 2, first=report["first"],
-                            last=report["last"], q=report["q"]))
-        return [(s + size + length // 2, report["first"], report["last"])]
+                            last=report["last"], narrow=narrow, q=report["q"]))
+        return [(s + size + length // 2, report["first"], report["last"], narrow)]
 
     replay = path_reports is not None
     sync.track(recovered, path_reports if replay else (), window_done)

@@ -21,6 +21,7 @@ RATIO_ONE = 1 << 32
 FARROW_SIXTH = 10923
 GI_THRESHOLD_RESET = 96
 MOVE_MARGIN_RESET = 2
+SETTLE_REPORTS = 8
 IMPULSE_THRESHOLD_RESET = 128
 BLOCK = 64
 GOOD_PERIODS = 3
@@ -198,6 +199,13 @@ def block_average(q_i, q_q, threshold, build="large"):
     return after, before, flagged
 
 
+def report_fields(report):
+    """(first, last, narrow) of a report (sample, first, last[, narrow]), whole
+    width unless given."""
+    narrow = bool(report[3]) if len(report) > 3 else False
+    return int(report[1]), int(report[2]), narrow
+
+
 @dataclass
 class Result:
     """Recovered stream and what zk_sync presents of it."""
@@ -240,7 +248,8 @@ class Sync:
 
     def run(self, i, q, cfo_words=0, sfo_words=0, path_reports=(), window_done=None):
         """Run from a reset. path_reports holds (recovered sample, first,
-        last) and is taken while locked. window_done(start, impulse, move) is
+        last) or (recovered sample, first, last, narrow) and is taken while
+        locked. window_done(start, impulse, move) is
         called at the last sample of every window and returns more reports,
         each for a later sample."""
         out = Result()
@@ -252,7 +261,7 @@ class Sync:
         count = out.i.size
         q_i, q_q = quantize(out.i), quantize(out.q)
         avg_after, _, flagged = block_average(q_i, q_q, self.impulse_threshold, self.build)
-        reports = {int(s): (int(a), int(b)) for s, a, b in path_reports}
+        reports = {int(r[0]): report_fields(r) for r in path_reports}
         prefix = {}
 
         def cumulative(mode):
@@ -362,6 +371,9 @@ class Sync:
                               "cordic": z, "cfo_step": fractional_word(z, n)})
             offset = 0
             target = 0
+            bias = 0
+            width = None
+            settle = 0
             # flagged blocks that ended before lock are held for the first window
             ended = np.nonzero(flagged[:first // BLOCK])[0]
             held = bool(np.any(ended * BLOCK + BLOCK - 1 >= hold_from))
@@ -375,11 +387,18 @@ class Sync:
             while s < count:
                 pc = (s - s0 - guard) % length
                 if s in reports:
-                    a, b = reports[s]
-                    want = max(a - (guard >> 3), b - guard)
+                    a, b, narrow = reports[s]
+                    want = max(a - (guard >> 3), b - guard) + bias
                     want = min(max(want, -w0), guard >> 3)
-                    if abs(want - target) > self.move_margin:
+                    # the first reports of the other profile width set a new reference
+                    if width is not None and narrow != width:
+                        settle = SETTLE_REPORTS
+                    if settle > 0:
+                        bias += target - want
+                        settle -= 1
+                    elif abs(want - target) > self.move_margin:
                         target = want
+                    width = narrow
                 if pc == t0 and target != offset:
                     pending_move = target - offset
                     offset = target
@@ -405,10 +424,10 @@ class Sync:
                     if in_window == 0 and window_done is not None:
                         added = window_done(window_start, bool(impulse[window_start:s + 1].any()),
                                             int(move[window_start])) or ()
-                        for when, a, b in added:
-                            if when <= s:
+                        for report in added:
+                            if report[0] <= s:
                                 raise ValueError("a report added for a past sample")
-                            reports[int(when)] = (int(a), int(b))
+                            reports[int(report[0])] = report_fields(report)
                 s += 1
 
                 # lock monitor at the end of each period
