@@ -43,9 +43,11 @@
   always @(posedge clk)
     if (pacing_watch && rst_n && dut.dp_rst_n) begin
       if (dut.td_valid && dut.td_tag.symbol_start) hier_window_cycle = cycle;
+      // widened to int first, because the simulator prints a positive 13-bit signed value
+      // with stray upper bits
       if (dut.td_valid && dut.td_tag.symbol_start && dut.td_tag.window_move != 0)
-        $display("window move of %0d samples at symbol %0d, pruning %b", dut.td_tag.window_move,
-                 symbol_now(), dut.prune);
+        $display("window move of %0d samples at symbol %0d, pruning %b",
+                 int'($signed(dut.td_tag.window_move)), symbol_now(), dut.prune);
       if (dut.pilot_valid && dut.pilot_ready && dut.pilot_tag.frame_start &&
           dut.pilot_tag.symbol_start)
         $display("frame-start carrier out of zk_pilot %0d clocks after the latest window start, symbol %0d, pruning %b, window slips %0d inserted and %0d skipped",
