@@ -289,7 +289,7 @@ not exist yet says so, and the test is in the test plan
        them the whole slot map in the bank marked for the commit.
      - ``zk_demod`` ``hier_partial_leave`` (``tests_long``) leaves partial
        reception with a QPSK center segment, so SP lock is required on both
-       sides of the switch. It fails (doc/verification.rst, Known issues).
+       sides of the switch. It passes.
        The DQPSK center segment of this finding is not run at the top.
    * - DR-27 small build without a partial segment
      - A small-build receiver of a broadcast with no partial-reception
@@ -406,5 +406,8 @@ not exist yet says so, and the test is in the test plan
        (doc/ts.rst, Change of receive choice, and doc/interface.rst).
      - ``zk_demod`` ``hier_partial_switch`` and ``hier_partial_leave``
        (``tests_long``) check exactly one step, its frame, direction and
-       bound, and that no packet is lost or repeated. Both fail
-       (doc/verification.rst, Known issues).
+       bound, and that no packet is lost or repeated. Both failed at 161
+       and 165 samples while zk_sync moved the window at a change of
+       delay-profile width. The first eight reports of a new width now set
+       a new reference (doc/sync.rst), and both pass at -149 and +150
+       samples. ``zk_sync`` ``width_change`` covers the rule.

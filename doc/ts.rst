@@ -313,6 +313,13 @@ doc/fft.rst (Pruning), and equals the difference of the busy clocks measured
 there. The added sample is the strobe on which each received frame start is
 taken.
 
+The FFT window does not add to the step. zk_chest's delay profile changes
+between the whole-band and the narrow job with the receive choice, and the
+first report of the other width only sets a new reference for zk_sync's
+window placement (doc/sync.rst, Window generation). A move of the paths
+themselves near the switch moves the window as at any other time, and that
+move adds to the step.
+
 ====  ==========  ==============  ==============
 mode  D (clocks)  B at T = 48     B at T = 24
 ====  ==========  ==============  ==============

@@ -407,11 +407,11 @@ keep its trees.
      - not run
      - last run on the previous release's bench, where it lost frame 2.
    * - ``hier_partial_switch``, ``hier_partial_leave``
-     - fail
-     - with the pruning stopped at a commit that clears ``PARTIAL_RX``. Every
-       compared packet of A, B and C equal, the grid step at the specified
-       frame, but 161 and 165 samples against the bound of 152, see Known
-       issues.
+     - pass
+     - with zk_sync's reference after a change of profile width. Every
+       compared packet of A, B and C equal, one grid step at the specified
+       frame, -149 and +150 samples against the bound of 152, no window move
+       after start-up, 36.8 M clocks each.
    * - ``power_partial``
      - pass
      - with the pending-work gates, before the averaged CSI reference. 17.1%
@@ -759,22 +759,21 @@ built yet.
        ``hier_switch_b_mixed`` was not run again, so DR-17 and a change
        of modulation are not shown at the top end to end.
    * - change of receive choice
-     - ``zk_demod:hier_partial_switch`` and ``hier_partial_leave`` step
-       the slot grid once at the specified frame, and every compared
-       packet of A, B and C equals the model, but the steps are 161 and
-       165 samples against the bound of 152 at 24 clocks per sample.
-       zk_sync moves the FFT window when zk_chest's delay profile
-       changes between the whole-band and the narrow job (12 samples
-       earlier into partial reception, two moves out of it), and the
-       bound in doc/ts.rst counts only zk_fft's saved clocks. Either the
-       window must stay when the profile width changes, or the bound
-       must include the move. A commit written after symbol 0 of the new
-       frame has entered the block leaves that symbol pruned when
-       leaving partial reception. doc/interface.rst forbids that timing,
-       and no test checks it. Leaving partial reception with a DQPSK
-       center segment (DR-26) is not run at the top. The bench's print
-       of a window move shows moves out of partial reception with a
-       wrong upper field.
+     - ``hier_partial_switch`` and ``hier_partial_leave`` pass with
+       steps of -149 and +150 samples against the bound of 152, with 3
+       and 2 samples to spare. Out of partial reception the whole-band
+       first path read 43, 45 and then 47 samples, against 44 before the
+       switch, while the timing loop made 45 insert and skip pairs in
+       partial reception. The eight reference reports after the change
+       of width (doc/sync.rst) took the 45, and the 47 stayed within the
+       move margin. A larger displacement of the recovered grid during
+       partial reception is followed as a real move of the paths and
+       adds to the step, and a real move within the eight reference
+       reports is not followed at all. A commit written after symbol 0
+       of the new frame has entered the block leaves that symbol pruned
+       when leaving partial reception. doc/interface.rst forbids that
+       timing, and no test checks it. Leaving partial reception with a
+       DQPSK center segment (DR-26) is not run at the top.
    * - first frame after a start
      - zk_rs holds a frame-start byte found in hunt at once and
        tolerates up to three wrong sync bytes after it, so a layer whose

@@ -40,11 +40,11 @@ stall, both resets under three-layer traffic, and the partial-reception power
 count, and a countdown switch of layer B's modulation and segment count
 while layer A streams without loss (`hier_switch_b`). Those runs were made on
 the trees of the separate changes of this release, not on the final tree
-(doc/verification.rst). The block is not complete: the same switch with the
-last countdown field erased and a change of receive choice during decoding
-fail at the top (the latter only on the bound of its slot-grid step), no
-block has passed layout, coverage is measured on the unit benches only, and
-doc/verification.rst lists every known issue.
+(doc/verification.rst). A change of receive choice during decoding passes
+at the top in both directions (`hier_partial_switch`, `hier_partial_leave`).
+The block is not complete: the same switch with the last countdown field
+erased fails at the top, no block has passed layout, coverage is measured on
+the unit benches only, and doc/verification.rst lists every known issue.
 
 | unit | what works today, in its own bench |
 |---|---|
