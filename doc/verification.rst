@@ -433,6 +433,15 @@ keep its trees.
      - pass
      - RTL before the CSI, TMCC and back-end changes of the previous
        release. All nine boundaries equal.
+   * - ``path_handover``
+     - pass
+     - with zk_sync's reference after a change of profile width. Moves of
+       -4 at start-up and +12 after the handover, offset 8 as the bit-true
+       chain's, 15.2 M clocks.
+   * - ``boundary_qpsk12``
+     - fail
+     - the same tree. Every boundary from zk_sync to zk_vit equal, zk_rs's
+       output differs, see Known issues.
    * - ``boundary_mode2``, ``hier_mode2_ti``
      - pass
      - previous release, with the TMCC switch output. Every boundary from
@@ -796,6 +805,14 @@ built yet.
        and follows one step of the grid at a change of receive choice as
        doc/ts.rst specifies. It cannot see a step of four samples or
        less.
+   * - zk_rs boundary
+     - ``boundary_qpsk12`` (``tests_long``) finds every boundary from
+       zk_sync to zk_vit equal to the bit-true chain, but zk_rs's output
+       differs in 2,590 of 2,632 items from the first packet on. The RTL's
+       zk_rs keeps a frame-start byte found in hunt, where the model hunts
+       on 0x47 only (doc/model.rst). The test was last run whole before
+       that rule, and it was not run on the tree before the zk_sync
+       change of profile width. Not diagnosed.
    * - window moves
      - At start-up, path jobs whose time interpolation reaches pilots
        from before the window settled report a last path of 512 or 683
