@@ -170,8 +170,8 @@ any difference.
 =========  ======  ============  =====
 build      flops   on ``i_clk``  gates
 =========  ======  ============  =====
-large      55,944  255           63
-small      40,203  231           49
+large      55,947  255           63
+small      40,206  231           49
 =========  ======  ============  =====
 
 Measurement
