@@ -84,10 +84,10 @@ budget is the cycle watchdog of the bench's longest test.
      - every sample to zk_fft against a model of the NCO and resampler, mode
        and GI for all twelve combinations, coarse timing, CFO, tracking at
        +-100 ppm with window slips counted, window moves on the fixed grid,
-       window placement from the first path with its margin, a 40-sample
-       handover at GI 1/32 (one move, lock held), the 1:1 0/500 echo at GI 1/4
-       locked on the leading edge, forces, both resets, lock loss and
-       re-acquisition, impulse detector
+       window placement from the first path with its margin and across a
+       change of profile width, a 40-sample handover at GI 1/32 (one move,
+       lock held), the 1:1 0/500 echo at GI 1/4 locked on the leading edge,
+       forces, both resets, lock loss and re-acquisition, impulse detector
      - 3 M
    * - ``zk_fft``, ``zk_fft_small``
      - bit-exact against the bit-true model, SQNR against double precision per
@@ -409,11 +409,11 @@ keep its trees.
      - not run
      - last run on the previous release's bench, where it lost frame 2.
    * - ``hier_partial_switch``, ``hier_partial_leave``
-     - fail
-     - with the pruning stopped at a commit that clears ``PARTIAL_RX``. Every
-       compared packet of A, B and C equal, the grid step at the specified
-       frame, but 161 and 165 samples against the bound of 152, see Known
-       issues.
+     - pass
+     - with zk_sync's reference after a change of profile width. Every
+       compared packet of A, B and C equal, one grid step at the specified
+       frame, -149 and +150 samples against the bound of 152, no window move
+       after start-up, 36.8 M clocks each.
    * - ``power_partial``
      - pass
      - with the pending-work gates, before the averaged CSI reference. 17.1%
@@ -435,6 +435,15 @@ keep its trees.
      - pass
      - RTL before the CSI, TMCC and back-end changes of the previous
        release. All nine boundaries equal.
+   * - ``path_handover``
+     - pass
+     - with zk_sync's reference after a change of profile width. Moves of
+       -4 at start-up and +12 after the handover, offset 8 as the bit-true
+       chain's, 15.2 M clocks.
+   * - ``boundary_qpsk12``
+     - fail
+     - the same tree. Every boundary from zk_sync to zk_vit equal, zk_rs's
+       output differs, see Known issues.
    * - ``boundary_mode2``, ``hier_mode2_ti``
      - pass
      - previous release, with the TMCC switch output. Every boundary from
@@ -1252,22 +1261,21 @@ built yet.
        ``hier_switch_b_mixed`` was not run again, so DR-17 and a change
        of modulation are not shown at the top end to end.
    * - change of receive choice
-     - ``zk_demod:hier_partial_switch`` and ``hier_partial_leave`` step
-       the slot grid once at the specified frame, and every compared
-       packet of A, B and C equals the model, but the steps are 161 and
-       165 samples against the bound of 152 at 24 clocks per sample.
-       zk_sync moves the FFT window when zk_chest's delay profile
-       changes between the whole-band and the narrow job (12 samples
-       earlier into partial reception, two moves out of it), and the
-       bound in doc/ts.rst counts only zk_fft's saved clocks. Either the
-       window must stay when the profile width changes, or the bound
-       must include the move. A commit written after symbol 0 of the new
-       frame has entered the block leaves that symbol pruned when
-       leaving partial reception. doc/interface.rst forbids that timing,
-       and no test checks it. Leaving partial reception with a DQPSK
-       center segment (DR-26) is not run at the top. The bench's print
-       of a window move shows moves out of partial reception with a
-       wrong upper field.
+     - ``hier_partial_switch`` and ``hier_partial_leave`` pass with
+       steps of -149 and +150 samples against the bound of 152, with 3
+       and 2 samples to spare. Out of partial reception the whole-band
+       first path read 43, 45 and then 47 samples, against 44 before the
+       switch, while the timing loop made 45 insert and skip pairs in
+       partial reception. The eight reference reports after the change
+       of width (doc/sync.rst) took the 45, and the 47 stayed within the
+       move margin. A larger displacement of the recovered grid during
+       partial reception is followed as a real move of the paths and
+       adds to the step, and a real move within the eight reference
+       reports is not followed at all. A commit written after symbol 0
+       of the new frame has entered the block leaves that symbol pruned
+       when leaving partial reception. doc/interface.rst forbids that
+       timing, and no test checks it. Leaving partial reception with a
+       DQPSK center segment (DR-26) is not run at the top.
    * - first frame after a start
      - zk_rs holds a frame-start byte found in hunt at once and
        tolerates up to three wrong sync bytes after it, so a layer whose
@@ -1290,6 +1298,14 @@ built yet.
        and follows one step of the grid at a change of receive choice as
        doc/ts.rst specifies. It cannot see a step of four samples or
        less.
+   * - zk_rs boundary
+     - ``boundary_qpsk12`` (``tests_long``) finds every boundary from
+       zk_sync to zk_vit equal to the bit-true chain, but zk_rs's output
+       differs in 2,590 of 2,632 items from the first packet on. The RTL's
+       zk_rs keeps a frame-start byte found in hunt, where the model hunts
+       on 0x47 only (doc/model.rst). The test was last run whole before
+       that rule, and it was not run on the tree before the zk_sync
+       change of profile width. Not diagnosed.
    * - window moves
      - At start-up, path jobs whose time interpolation reaches pilots
        from before the window settled report a last path of 512 or 683
