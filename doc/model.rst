@@ -708,11 +708,6 @@ The chain differs from the RTL, or cannot be made exact, in these places.
   the RTL only when the bench replays the words seen on ``o_cfo`` and
   ``o_sfo`` at each strobe through ``sync.datapath``. The CORDIC step at lock
   is in ``chain.json``.
-* The symbols before the first frame boundary carry the empty set, so their
-  pilots are not stored by zk_chest, and cells of the first symbols of the
-  first frame whose interpolation needs them are open (doc/chest.rst). The
-  chain passes them on as I = Q = CSI = 0, marks them ``x``, and marks every
-  step, block and codeword that depends on them as undefined.
 * Layer interleaving in front of zk_rs and at its output depends on the
   clock, so ``rs_in.txt`` and ``rs_out.txt`` hold one stream per layer.
   ``ts.txt`` holds frame contents only: the pacing by the recovered sample
@@ -721,21 +716,14 @@ The chain differs from the RTL, or cannot be made exact, in these places.
 * zk_tmcc is not in the chain, since the frame timing and set are forced.
 * zk_rs counts a frame start only once its delay line is full, so nothing
   leaves zk_rs before the second frame boundary the chain receives.
-* A path-selection job whose pilots zk_chest never stored has an open
-  report, so the chain's own zk_sync gets no report from it. The RTL reports
-  whatever its RAM held for such a job (a last path of 512 or 683 samples in
-  ``boundary_qpsk12``), which can move its window to the upper bound until
-  the first complete job moves it back. In ``boundary_qpsk12`` both end at
-  offset -4, the RTL after two moves and the chain after one. The boundary
-  tests replay the RTL's reports.
 
 ``dv/model/tests/test_bittrue_chain.py`` runs 450 symbols of
 ``mode1_qpsk12_awgn`` from symbol 184 at 30 dB C/N. It checks that every
 file is written, that the presented samples are the input samples two
 samples late at zero words, that window starts are N + G (+ move) apart with
 the first one G/8 into the guard, the FFT output against a double-precision
-transform (above 40 dB), that open
-cells occur only in the first eight symbols after the commit, that the
+transform (above 40 dB), that no cell is open, also in the first symbols
+after the commit whose older pilots were never stored, that the
 decoded packets of frame 0 past the fill and every codeword of zk_rs equal
 the sent packets without errors, and that the TS of multiplex frame 1 equals
 the sent frame with the slot map's ``tuser``.

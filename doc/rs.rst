@@ -86,9 +86,9 @@ start of a stream the bit-deinterleaver fill of zk_demap, and at DQPSK its
 first symbol, are erasures, and the byte decoded from them is usually wrong.
 The next sync bytes can be wrong as well. After acquisition the symbols
 before the first frame carry no parameter set, so zk_chest keeps no pilots
-from them (doc/chest.rst) and equalizes the first symbols of the frame from
-incomplete estimates. A layer of many segments decodes its first codewords
-from those symbols. The tag therefore places the lock without verify, and a
+from them and interpolates the first symbols of the frame in time from one
+pilot per column (doc/chest.rst), which follows the channel less closely. A
+layer of many segments decodes its first codewords from those symbols. The tag therefore places the lock without verify, and a
 wrong placement is left through the held rule.
 
 Byte deinterleaver

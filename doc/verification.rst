@@ -14,7 +14,7 @@ Each unit bench computes its expected values in its generator
 designer, the bench also recomputes every expected value with the bit-true
 model and stops before simulation on any difference. This holds for zk_fft,
 zk_vit, zk_pilot, zk_tmcc, zk_demap and zk_fdi. zk_chest's generator is
-compared with the bit-true model by ``test_bittrue_chest`` on four of its
+compared with the bit-true model by ``test_bittrue_chest`` on eleven of its
 tests. zk_tdi and zk_ts check their outputs inside the testbench against
 models in SystemVerilog and Python written from their chapters by the units'
 designers, and zk_tdi's chapter has a separate model in
@@ -122,11 +122,13 @@ budget is the cycle watchdog of the bench's longest test.
        impulse symbols, the averaged CSI reference over a 10 dB fade of eight
        symbols (``ref_fade``), DQPSK, modes 2 and 3, pruning and a switch into it
        mid-stream with narrow jobs after whole-band ones (``switch_pruned``),
+       the switch out of it, where the pilots outside the pruned range were
+       never stored (``leave_pruned``),
        coherent groups of mixed modulation with the data carriers spread by
        inter-segment interleaving (``spread_layers``, ``mixed_groups``), both
        resets. The
        generator's expected jobs, reports and cells were compared job by job
-       with the separate bit-true model (``test_bittrue_chest``) on five tests
+       with the separate bit-true model (``test_bittrue_chest``) on eleven tests
      - 1.2 M
    * - ``zk_fdi``
      - every output cell and tag for one, two and three layers, partial

@@ -150,8 +150,10 @@ module zk_chest_step
   logic frame_h[4];
   zk_frame_t frame_number_h[4];
   logic valid_h[4];
-  logic [12:0] first_h[4];
-  logic [12:0] last_h[4];
+  logic [12:0] first_h[8];
+  logic [12:0] last_h[8];
+  logic coherent_h[8][SEGMENTS_MAX];
+  logic stored_h[8];
   zk_layer_e layer_h[4][SEGMENTS];
 
   always_ff @(posedge i_clk) begin
@@ -201,8 +203,8 @@ module zk_chest_step
       frame_h[slot_new[1:0]] <= in_tag_r.frame_start;
       frame_number_h[slot_new[1:0]] <= in_tag_r.frame;
       valid_h[slot_new[1:0]] <= in_tag_r.valid;
-      first_h[slot_new[1:0]] <= in_tag_r.carrier;
-      last_h[slot_new[1:0]] <= in_last_carrier;
+      first_h[slot_new] <= in_tag_r.carrier;
+      last_h[slot_new] <= in_last_carrier;
     end else if (step) begin
       step_r  <= step_r + 1'b1;
       phase_r <= (phase_r == 2'd2) ? 2'd0 : phase_r + 1'b1;
@@ -211,6 +213,15 @@ module zk_chest_step
     end
     if (step && state_r == ST_RUN && 32'(in_tag_r.segment) < unsigned'(SEGMENTS)) begin
       layer_h[slot_r[1:0]][SEG_IDX_W'(in_tag_r.segment)] <= in_tag_r.layer;
+    end
+  end
+
+  // segments whose pilots each slot stored, none before the reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      coherent_h <= '{default: '0};
+    end else if (step && state_r == ST_RUN && 32'(in_tag_r.segment) < unsigned'(SEGMENTS_MAX)) begin
+      coherent_h[slot_r][in_tag_r.segment] <= in_coherent;
     end
   end
 
@@ -223,10 +234,24 @@ module zk_chest_step
   logic run_capture_r;
   logic [SHIFT_W-1:0] run_shift_r;
 
-  assign accept_start = o_fd_ready && i_fd_valid && i_fd_tag.symbol_start;
-  assign slot_accept_d = slot_r[1:0] - 2'd2;
+  assign accept_start   = o_fd_ready && i_fd_valid && i_fd_tag.symbol_start;
+  assign slot_accept_d  = slot_r[1:0] - 2'd2;
   assign accept_d_valid = valid_h[slot_accept_d] && (fill_r >= 3'd6);
-  assign o_capture = accept_start && i_profile_idle && accept_d_valid;
+
+  // A job is taken only when the three symbols before the arriving one stored pilots over its
+  // whole range. Otherwise columns with neither pilot stored are absent from the job, and the
+  // gaps alias into false paths (about 512 samples after acquisition), which move the window.
+  logic accept_stored;
+  always_comb begin
+    accept_stored = 1'b1;
+    for (int back = 0; back < 3; back++) begin
+      if (!stored_h[slot_r-3'(unsigned'(back))] ||
+          (first_h[slot_r-3'(unsigned'(back))] > i_fd_tag.carrier)) begin
+        accept_stored = 1'b0;
+      end
+    end
+  end
+  assign o_capture = accept_start && i_profile_idle && accept_d_valid && accept_stored;
   assign o_capture_pruned = (i_fd_tag.carrier != '0);
 
   always_ff @(posedge i_clk) begin
@@ -290,17 +315,59 @@ module zk_chest_step
   assign have_d = fill_r >= 3'd4;
   assign out_carrier = $signed({1'b0, step_r}) - (I_W + 1)'(LAG);
   assign out_segment = seen_segment_r[LAG-1];
-  assign range_first = $signed({2'b0, first_h[slot_d[1:0]]});
-  assign range_last = $signed({2'b0, last_h[slot_d[1:0]]});
+  assign range_first = $signed({2'b0, first_h[slot_d]});
+  assign range_last = $signed({2'b0, last_h[slot_d]});
   assign out_in_range = have_d && seen_r[LAG-1] && (out_carrier >= range_first) &&
       (out_carrier <= range_last);
   assign pilot_write = (state_r == ST_RUN) && in_coherent && (phase_r == 2'd0) &&
       (column_r[1:0] == in_tag_r.symbol[1:0]) &&
       ((in_tag_r.kind == KIND_SP) || (in_tag_r.kind == KIND_CP));
+
+  // slots that stored any pilot
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stored_h <= '{default: '0};
+    end else if (state_r == ST_PREP2) begin
+      stored_h[slot_new] <= 1'b0;
+    end else if (step && pilot_write) begin
+      stored_h[slot_r] <= 1'b1;
+    end
+  end
   assign read_column = column_r - 1'b1;
   assign col_age = symbol_h[slot_r[1:0]][1:0] - read_column[1:0];
   assign slot_last = slot_r - 3'(col_age);
   assign slot_prev = slot_last - 3'd4;
+
+  // pilots kept for the column being read, carrier 3 j four steps back
+  logic [12:0] col_carrier;
+  zk_segment_t col_segment;
+  logic kept_last;
+  logic kept_prev;
+  logic left_last;
+  logic left_prev;
+  assign col_carrier = step_r[12:0] - 13'd4;
+  assign col_segment = seen_segment_r[3];
+  assign kept_last = (32'(col_segment) < unsigned'(SEGMENTS_MAX)) &&
+      coherent_h[slot_last][col_segment] && (col_carrier >= first_h[slot_last]) &&
+      (col_carrier <= last_h[slot_last]);
+  assign kept_prev = (32'(col_segment) < unsigned'(SEGMENTS_MAX)) &&
+      coherent_h[slot_prev][col_segment] && (col_carrier >= first_h[slot_prev]) &&
+      (col_carrier <= last_h[slot_prev]);
+
+  // A pilot that was never stored (its symbol was outside the range or not coherent there, as
+  // before the first parameter set) is left out like an impulse pilot, and a column with neither
+  // pilot stored is absent. Otherwise the stale RAM word would reach the estimate.
+  always_comb begin
+    left_last = impulse_h[slot_last];
+    left_prev = impulse_h[slot_prev];
+    if (!kept_last && kept_prev) begin
+      left_last = 1'b1;
+      left_prev = 1'b0;
+    end else if (kept_last && !kept_prev) begin
+      left_last = 1'b0;
+      left_prev = 1'b1;
+    end
+  end
 
   function automatic logic signed [Y_W-1:0] round_data(input logic signed [FD_W-1:0] value);
     logic signed [FD_W:0] shifted;
@@ -332,13 +399,13 @@ module zk_chest_step
     step_nxt.in_exp = exp_h[slot_r];
     step_nxt.col.first = (state_r == ST_RUN) && (step_r[12:0] == sym_first_r);
     step_nxt.col.has_col = (phase_r == 2'd1);
-    step_nxt.col.present = (phase_r == 2'd1) && coherent_r[3];
+    step_nxt.col.present = (phase_r == 2'd1) && coherent_r[3] && (kept_last || kept_prev);
     step_nxt.col.age = col_age;
     step_nxt.col.bank_last = slot_last[2];
     step_nxt.col.shift_last = (EXP_W + 1)'(exp_h[slot_last]) - (EXP_W + 1)'(exp_h[slot_d]);
     step_nxt.col.shift_prev = (EXP_W + 1)'(exp_h[slot_prev]) - (EXP_W + 1)'(exp_h[slot_d]);
-    step_nxt.col.impulse_last = impulse_h[slot_last];
-    step_nxt.col.impulse_prev = impulse_h[slot_prev];
+    step_nxt.col.impulse_last = left_last;
+    step_nxt.col.impulse_prev = left_prev;
     step_nxt.col.out_phase = (phase_r == 2'd0) ? 2'd2 : phase_r - 1'b1;
     step_nxt.col.shift = run_shift_r;
     step_nxt.col.capture = run_capture_r;
@@ -348,7 +415,7 @@ module zk_chest_step
     step_nxt.out_layer = (32'(out_segment) < unsigned'(SEGMENTS)) ?
         layer_h[slot_d[1:0]][SEG_IDX_W'(out_segment)] : LAYER_NULL;
     // a segment leaves whole only when both d and the newest symbol cover the band
-    step_nxt.out_whole = ((first_h[slot_d[1:0]] == '0) && (first_h[slot_r[1:0]] == '0)) ||
+    step_nxt.out_whole = ((first_h[slot_d] == '0) && (first_h[slot_r] == '0)) ||
         (out_segment == '0);
     step_nxt.out_valid = valid_h[slot_d[1:0]] && (fill_r == 3'd7);
     step_nxt.out_impulse = impulse_h[slot_d];

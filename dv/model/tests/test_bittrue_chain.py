@@ -67,16 +67,15 @@ error = scaled - ratio * spectrum[bins]
 sqnr = 10 * np.log10(np.sum(np.abs(scaled) ** 2) / np.sum(np.abs(error) ** 2))
 c.check(sqnr > 40, f"fft output SQNR {sqnr:.1f} dB")
 
-# cells: the first frame's symbols after the forced commit have open cells,
-# later ones are all defined and mostly at full CSI
+# cells: every one defined, also in the first symbols after the forced commit,
+# whose older pilots were never stored
 chest_rows = [l.split() for l in rows["chest.txt"]]
 cells_per_symbol = 13 * P.seg_data_carriers(cfg.mode)
 last_cell_symbol = result["windows"][-1][0] - 3
 c.check(len(chest_rows) == (last_cell_symbol - 204 + 1) * cells_per_symbol,
         f"{len(chest_rows)} chest cells")
 open_rows = [n for n, r in enumerate(chest_rows) if r[8] == "x"]
-c.check(len(open_rows) > 0 and max(open_rows) < 8 * cells_per_symbol,
-        "open cells outside the first symbols after the commit")
+c.check(not open_rows, f"{len(open_rows)} open cells")
 tdi_rows = [l.split() for l in rows["tdi.txt"]]
 c.check(len(tdi_rows) == len(chest_rows), "tdi cells equal to chest cells at I = 0")
 

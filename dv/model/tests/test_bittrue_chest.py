@@ -14,7 +14,8 @@ from zkmodel.bittrue import chest  # noqa: E402
 ROOT = Path(__file__).resolve().parents[3]
 BENCH_GEN = ROOT / "dv" / "tb" / "zk_chest" / "gen.py"
 CROSS_TESTS = ["impulse", "dqpsk", "exponent", "pruned_dqpsk"]
-PATH_TESTS = ["echo_mode3", "path_cross", "threshold", "echo_pruned", "sdr_11_500_static", "level_step"]
+PATH_TESTS = ["echo_mode3", "path_cross", "threshold", "echo_pruned", "sdr_11_500_static", "level_step",
+              "leave_pruned"]
 
 SINC_ROWS = {1: [-85, 268, -710, 3366, 1628, -510, 190, -51],
              2: [-51, 190, -510, 1628, 3366, -710, 268, -85]}

@@ -132,6 +132,11 @@ TESTS = {
     # outside the window of the first narrow job
     "switch_pruned": test(45, 28, 45.0, [(64, 1.0), (76, 0.5)], [("64qam", 1), ("qpsk", 6), ("16qam", 6)],
                           6, switch=(14, 30), gi=0),
+    # partial to full reception while streaming: the carriers outside the pruned range have no
+    # stored pilot in the symbols before the first whole one, so those pilots are left out and
+    # columns with neither pilot stored are absent
+    "leave_pruned": test(48, 28, 45.0, [(0, 1.0), (12, 0.5)], [("qpsk", 13)], 6, guard=30,
+                         switch=(14, None)),
     "small_m1": test(21, 50, 45.0, [(0, 1.0), (12, 0.5)], [("16qam", 1), ("qpsk", 12)], 6, guard=63),
     "small_m2": test(22, 50, 45.0, [(0, 1.0), (24, 0.5)], [("64qam", 1), ("qpsk", 12)], 6, guard=20,
                      mode=2, exps="vary"),
@@ -415,19 +420,32 @@ def main():
         return value << shift if shift >= 0 else value >> -shift
 
     def time_columns(d, first_symbol):
-        """Bit-true and double-precision time-interpolated columns of symbol d."""
+        """Bit-true and double-precision time-interpolated columns of symbol d, and the columns
+        present for it."""
         m = d + LAG_SYMBOLS
         t_re = np.zeros(ncol, np.int64)
         t_im = np.zeros(ncol, np.int64)
         t_float = np.zeros(ncol, complex)
+        present = np.zeros(ncol, bool)
         for j in np.nonzero(col_present[m])[0]:
             c = 3 * j
             a = (d + 3 - j) % 4
             pl, pp = m - a, m - a - 4
+            # a pilot never stored is left out like an impulse pilot, and a column with neither
+            # pilot stored is absent
+            kept_l = pl >= first_symbol and col_present[pl, j]
+            kept_p = pp >= first_symbol and col_present[pp, j]
+            if not (kept_l or kept_p):
+                continue
+            present[j] = True
+            flag_l = bool(impulse[pl])
+            flag_p = pp >= first_symbol and bool(impulse[pp])
+            if kept_l != kept_p:
+                flag_l, flag_p = not kept_l, not kept_p
             wl, wp = 1 + a, 3 - a
-            if impulse[pl] and (pp < first_symbol or not impulse[pp]):
+            if flag_l and not flag_p:
                 wl, wp = 0, 4
-            elif pp >= first_symbol and impulse[pp] and not impulse[pl]:
+            elif flag_p and not flag_l:
                 wl, wp = 4, 0
             if pp < first_symbol:
                 assert wp == 0, "a pilot from before the first symbol would be used"
@@ -439,19 +457,18 @@ def main():
             al = v[pl, c] / 16 * 2.0 ** (exps[pl] - exps[d])
             ap = v[pp, c] / 16 * 2.0 ** (exps[pp] - exps[d])
             t_float[j] = (wl * al + wp * ap) / 4
-        return t_re, t_im, t_float
+        return t_re, t_im, t_float, present
 
     def output_range(d):
         """Carriers of d that d + 3 covers too."""
         m = d + LAG_SYMBOLS
         return max(ranges[d][0], ranges[m][0]), min(ranges[d][1], ranges[m][1])
 
-    def frequency(d, t_re, t_im, t_float, q_bit, q_float):
+    def frequency(d, t_re, t_im, t_float, present, q_bit, q_float):
         """Bit-true filter with shift q_bit and the double-precision one with q_float."""
         h_re = np.zeros(K, np.int64)
         h_im = np.zeros(K, np.int64)
         h_float = np.zeros(K, complex)
-        present = col_present[d + LAG_SYMBOLS]
         lo, hi = output_range(d)
         for c in range(lo, hi + 1):
             j0, p = c // 3, c % 3
@@ -572,18 +589,20 @@ def main():
         for d in range(first_symbol, nsym - LAG_SYMBOLS):
             valid = d >= first_symbol + 3
             if valid:
-                t_re, t_im, t_float = time_columns(d, first_symbol)
-                h_re, h_im, hest = frequency(d, t_re, t_im, t_float, q_bit, q_float)
-                # the job of d is taken at the start of d + 3 and reported before d + 4 starts
-                job = profile_job(t_re, t_im, t_float, int(threshold[d + LAG_SYMBOLS]),
-                                  d + LAG_SYMBOLS)
-                job["symbol"] = d + LAG_SYMBOLS
-                job["shift"] = q_bit
-                jobs.append(job)
-                if job["report"] is not None:
-                    q_bit = job["report"][2]
-                if job["q_float"] is not None:
-                    q_float = job["q_float"]
+                t_re, t_im, t_float, present = time_columns(d, first_symbol)
+                h_re, h_im, hest = frequency(d, t_re, t_im, t_float, present, q_bit, q_float)
+                # the job of d is taken at the start of d + 3 and reported before d + 4 starts,
+                # when the three symbols before d + 3 stored pilots over its range
+                m = d + LAG_SYMBOLS
+                if all(pilot_count[n] > 0 and ranges[n][0] <= ranges[m][0] for n in range(m - 3, m)):
+                    job = profile_job(t_re, t_im, t_float, int(threshold[m]), m)
+                    job["symbol"] = m
+                    job["shift"] = q_bit
+                    jobs.append(job)
+                    if job["report"] is not None:
+                        q_bit = job["report"][2]
+                    if job["q_float"] is not None:
+                        q_float = job["q_float"]
             unit = 4 / 3 * BETA * 10.0 ** (gain_db[d] / 20) * 2.0 ** -exps[d] / 16
             if valid:
                 base, ref_log2, ref_level = reference(d, first_symbol)

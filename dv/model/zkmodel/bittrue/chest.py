@@ -316,12 +316,22 @@ class Chest:
         if self.arrived <= LAG:
             return []
         d_sym = self.past(LAG)
-        if self.path_selection and self.due is None and d_sym.valid and self.arrived > 2 * LAG:
+        if self.path_selection and self.due is None and d_sym.valid and self.arrived > 2 * LAG \
+                and self.stored_before(self.past(0)):
             self.take_job(arrival)
         return self.output()
 
+    def stored_before(self, newest):
+        """The three symbols before the newest stored pilots over its whole range."""
+        return all(self.past(back) is not None and self.past(back).pilot
+                   and self.past(back).c0 <= newest.c0 for back in range(1, 4))
+
     def present(self, j, newest):
-        return newest.c0 <= 3 * j <= newest.c1 and newest.coherent.get(3 * j, False)
+        if not (newest.c0 <= 3 * j <= newest.c1 and newest.coherent.get(3 * j, False)):
+            return False
+        # a column with neither pilot stored is absent
+        a = (newest.symbol - j) % 4
+        return any(src is not None and j in src.pilot for src in (self.past(a), self.past(a + 4)))
 
     def job_points(self):
         """Job of output symbol d while d + 3 is the newest: (M, re, im)."""
@@ -370,6 +380,11 @@ class Chest:
         wl, wp = 1 + a, 3 - a
         flag_l = pl.impulse if pl is not None else 0
         flag_p = pp.impulse if pp is not None else 0
+        # a pilot the unit never stored is left out like an impulse pilot
+        kept_l = pl is not None and j in pl.pilot
+        kept_p = pp is not None and j in pp.pilot
+        if kept_l != kept_p:
+            flag_l, flag_p = int(not kept_l), int(not kept_p)
         if flag_l and not flag_p:
             wl, wp = 0, 4
         elif flag_p and not flag_l:
