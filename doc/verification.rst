@@ -396,18 +396,20 @@ keep its trees.
        slots from its packet 12 equal, 28.5 M clocks.
    * - ``hier_switch_b``
      - pass
-     - with the zk_rs held-on-tag rule and the monitor that follows planned
-       switches, before the stale-byte, gate and pruning changes. Expected
-       packets 2230 to 6635 equal, countdown switch at symbol 1224,
-       ``SLOT_SWITCH`` at 1251, one short block at the end of each old
-       stream of B and C, 67.5 M clocks.
+     - with zk_chest leaving out pilots it never stored. Expected packets
+       2220 to 6635 equal, countdown switch at symbol 1224, ``SLOT_SWITCH``
+       at 1251, one short block at the end of each old stream of B and C,
+       no errored packet, 67.5 M clocks.
    * - ``hier_switch_b_erased``
-     - fail
-     - the same tree, see Known issues. The switch arrives on time with the
-       last countdown field erased (DR-17) in a run on the earlier bench.
+     - pass
+     - the same tree and figures, with the last countdown field erased
+       (DR-17). It failed before this rule with its own random initial
+       values, see Known issues.
    * - ``hier_switch_b_mixed``
-     - not run
-     - last run on the previous release's bench, where it lost frame 2.
+     - pass
+     - the same tree. Expected packets 2148 to 6635 equal, countdown switch
+       at symbol 1224, ``SLOT_SWITCH`` at 1251, no errored packet, 67.5 M
+       clocks.
    * - ``hier_partial_switch``, ``hier_partial_leave``
      - fail
      - with the pruning stopped at a commit that clears ``PARTIAL_RX``. Every
@@ -750,16 +752,19 @@ built yet.
        SDR against the double-precision estimator (43.08 against 48.67
        dB).
    * - countdown switch
-     - ``zk_demod:hier_switch_b`` passes. ``hier_switch_b_erased`` fails
-       before its switch at expected packet 2274: layer B's packet 11 of
-       multiplex frame 2, its first delivered packet after the
-       acquisition switch at symbol 612, leaves uncorrectable (byte 1
-       0xD9 where 0x01 was sent), although ``hier_switch_b`` has the
-       same stimulus up to there and decodes that packet. The two runs
-       differ in the simulator's random initial values, so state without
-       a defined value probably reaches this packet. Not diagnosed.
-       ``hier_switch_b_mixed`` was not run again, so DR-17 and a change
-       of modulation are not shown at the top end to end.
+     - ``zk_demod:hier_switch_b`` and ``hier_switch_b_erased`` pass.
+       Before the rule for pilots never stored (doc/chest.rst), the erased
+       run left layer B's packet 11 of multiplex frame 2, its first after
+       the acquisition switch at symbol 612, uncorrectable, while
+       ``hier_switch_b`` decoded it on the same stimulus with other random
+       initial values. zk_chest interpolated the first symbols of the frame
+       with column RAM words of the symbols before the first parameter set,
+       which it had never written, and took its first delay-profile jobs
+       over them. The cause was found by reading the RTL and the chapters
+       and both runs pass with the rule. A probe of the
+       RAM words at symbol 612 was not run to that point.
+       ``hier_switch_b_mixed`` passes as well, so DR-17 and a change of
+       modulation are shown at the top end to end.
    * - change of receive choice
      - ``zk_demod:hier_partial_switch`` and ``hier_partial_leave`` step
        the slot grid once at the specified frame, and every compared
@@ -787,13 +792,23 @@ built yet.
        erased first symbol holds 816 bytes or more (mode 3, 13 segments
        at 7/8). Not tested. The bit-true model's zk_rs hunts on 0x47
        only and delivers no part frame (doc/model.rst).
+   * - pilots never stored
+     - zk_chest leaves out a pilot that it never stored and takes no
+       delay-profile job until the three symbols before the arriving one
+       stored pilots over its range (doc/chest.rst). The job rule looks at
+       whole symbols only. When a layer changes from DQPSK to a coherent
+       modulation at a switch, its segments hold no stored pilots for three
+       symbols while the others do, and the jobs of those symbols have
+       absent columns there. Not tested. ``hier_partial_switch`` and
+       ``hier_partial_leave`` were not run again after this rule, which
+       takes the first whole-band job after leaving partial reception three
+       symbols later.
    * - long tests not run
      - ``make test-long`` was not run in full on one tree.
        ``hier_mode3_ti`` (stopped at symbol 268 of 97 M clocks in an
-       earlier release) and ``hier_switch_b_mixed`` have not run to
-       completion, so time interleaving in mode 3 is not shown at the
-       top, and most long runs predate this release's merged tree (the
-       table above).
+       earlier release) has not run to completion, so time interleaving
+       in mode 3 is not shown at the top, and most long runs predate this
+       release's merged tree (the table above).
    * - pacing grid of the bench
      - The top bench takes its slot grid again after a spacing change,
        and follows one step of the grid at a change of receive choice as

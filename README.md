@@ -38,11 +38,11 @@ one, loss of lock, a symbol overrun, three layers in partial and full
 reception, time interleaving at I = 2 and 4 with an impulse, a counted-drop
 stall, both resets under three-layer traffic, and the partial-reception power
 count, and a countdown switch of layer B's modulation and segment count
-while layer A streams without loss (`hier_switch_b`). Those runs were made on
-the trees of the separate changes of this release, not on the final tree
-(doc/verification.rst). The block is not complete: the same switch with the
-last countdown field erased and a change of receive choice during decoding
-fail at the top (the latter only on the bound of its slot-grid step), no
+while layer A streams without loss, also with the last countdown field erased
+(`hier_switch_b`, `hier_switch_b_erased`). Those runs were made on the trees of
+the separate changes of this release, not on the final tree
+(doc/verification.rst). The block is not complete: a change of receive choice
+during decoding fails at the top (only on the bound of its slot-grid step), no
 block has passed layout, coverage is measured on the unit benches only, and
 doc/verification.rst lists every known issue.
 
