@@ -569,7 +569,9 @@ initial state (``+verilator+seed`` 1001 and 2002, with
 ``small_main_mode2`` with both seeds. ``main_qpsk12``,
 ``main_qpsk23_offsets``, ``ts_stall_2ms``, ``main_16qam34``,
 ``main_64qam78``, ``hier_three_layers_mixed`` and ``hier_ppm100`` were not
-run with other seeds.
+run with other seeds. The long test ``hier_switch_b`` passed with
+``+verilator+seed`` 1001 and its own stimulus (67.5 M clocks), and 2002 was
+not run for it.
 
 Mutants
 -------
