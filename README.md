@@ -38,13 +38,13 @@ one, loss of lock, a symbol overrun, three layers in partial and full
 reception, time interleaving at I = 2 and 4 with an impulse, a counted-drop
 stall, both resets under three-layer traffic, and the partial-reception power
 count, and a countdown switch of layer B's modulation and segment count
-while layer A streams without loss (`hier_switch_b`). Those runs were made on
-the trees of the separate changes of this release, not on the final tree
-(doc/verification.rst). A change of receive choice during decoding passes
-at the top in both directions (`hier_partial_switch`, `hier_partial_leave`).
-The block is not complete: the same switch with the last countdown field
-erased fails at the top, no block has passed layout, coverage is measured on
-the unit benches only, and doc/verification.rst lists every known issue.
+while layer A streams without loss, also with the last countdown field erased
+(`hier_switch_b`, `hier_switch_b_erased`), and a change of receive choice
+during decoding in both directions (`hier_partial_switch`,
+`hier_partial_leave`). Those runs were made on the trees of the separate
+changes of this release, not on the final tree (doc/verification.rst). The
+block is not complete: no block has passed layout, and doc/verification.rst
+lists every known issue.
 
 | unit | what works today, in its own bench |
 |---|---|
