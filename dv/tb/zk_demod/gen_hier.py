@@ -205,7 +205,11 @@ def generate(test, out, helpers):
     # interleave (a lag of up to that many frames) delivers older frames still
     lag = max(params.ti_frames(case["mode"], layer.get("interleave", 0))
               for layer in case["layers"])
-    prefix_frames = [f for f in range(frames[0] - 1 - lag, frames[0]) if frames[0] > 0]
+    # decoding starts at the next OFDM frame boundary, whose bytes carry
+    # multiplex frame F - 1 - lag, so with a lag that frame can lie before 0
+    first_delivered = -(-spec["first"] // params.SYMBOLS_PER_FRAME) - 1 - lag
+    prefix_frames = [f for f in range(frames[0] - 1 - lag, frames[0])
+                     if frames[0] > 0 or f >= first_delivered]
     prefix = []
     for f in prefix_frames:
         sent = transmitter.multiplex_frame(case.get("seed", 1), maps[0], f)
