@@ -181,6 +181,19 @@ def generate(test, out, helpers):
     partial_from = spec.get("partial_from")
     partial_until = spec.get("partial_until")
     first_decoded = spec.get("first_decoded")
+    lag = max(params.ti_frames(case["mode"], layer.get("interleave", 0))
+              for layer in case["layers"])
+
+    # With forced frame timing zk_demap starts a layer at the first frame-start
+    # cell that leaves zk_tdi valid. That cell is on carrier 0, whose delay is
+    # 95 I symbols (doc/tdi.rst), so a time-interleaved layer starts frames
+    # later than the model's fill and delivers that frame from its packet 11.
+    start_frame = -(-spec["first"] // params.SYMBOLS_PER_FRAME)
+    layer_first = []
+    for layer in case["layers"]:
+        delay = 95 * params.TI_LENGTH[case["mode"]][layer.get("interleave", 0)]
+        layer_first.append(start_frame + -(-delay // params.SYMBOLS_PER_FRAME) - 1 - lag)
+
     for position, f in enumerate(listed):
         free = summary["unchecked_layers"].get(str(f), [])
         sent = [0, 0, 0]
@@ -196,6 +209,9 @@ def generate(test, out, helpers):
                     care[-1] = 0
             if f == first_decoded and user < 3 and sent[user] < 11:
                 care[-1] = 0
+            if (first_decoded is None and user < len(layer_first) and f == layer_first[user]
+                    and sent[user] < 11):
+                care[-1] = 0
             if user < 3:
                 sent[user] += 1
 
@@ -203,13 +219,10 @@ def generate(test, out, helpers):
     # delivers the frame before it from its deinterleaver fill on, and a layer
     # that the transmitter holds back by whole frames to match the longest time
     # interleave (a lag of up to that many frames) delivers older frames still
-    lag = max(params.ti_frames(case["mode"], layer.get("interleave", 0))
-              for layer in case["layers"])
     # decoding starts at the next OFDM frame boundary, whose bytes carry
     # multiplex frame F - 1 - lag, so with a lag that frame can lie before 0
-    first_delivered = -(-spec["first"] // params.SYMBOLS_PER_FRAME) - 1 - lag
     prefix_frames = [f for f in range(frames[0] - 1 - lag, frames[0])
-                     if frames[0] > 0 or f >= first_delivered]
+                     if frames[0] > 0 or f >= start_frame - 1 - lag]
     prefix = []
     for f in prefix_frames:
         sent = transmitter.multiplex_frame(case.get("seed", 1), maps[0], f)
