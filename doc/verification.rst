@@ -235,7 +235,11 @@ Each test compares the TS with the model's from the first error-free data
 packet on, packet by packet in transmit order with the nulls of the slot
 map, and requires the first data packet of its first whole frame to be
 compared. The frame before the first whole one is compared where zk_rs
-delivers it. While a layer refills after a switch, its slots may carry a
+delivers it. A time-interleaved layer starts at the first frame-start cell
+that leaves zk_tdi valid, which is on carrier 0 with a delay of 95 I
+symbols, so it can start a frame or more after the others and deliver that
+frame from its packet 11. With a frame lag that frame can come before
+multiplex frame 0. While a layer refills after a switch, its slots may carry a
 null or an errored packet of the layer, and an error-free packet there must
 still be the one sent.
 
@@ -454,8 +458,13 @@ keep its trees.
      - pass
      - on the trees of earlier releases
    * - ``hier_mode3_ti``
-     - not run to completion
-     - stopped at symbol 268 of 97 M clocks in an earlier release.
+     - fail (bench), not run again
+     - this tree. Stopped on the bench's expected list twice, at 7.25 M and
+       at 47.8 M clocks (about symbol 425). Every packet compared up to
+       there was equal, including layer B's multiplex frame -1 from its
+       packet 11. The generator was corrected after each stop (Known
+       issues, ``dv/known_issues.txt``), and the full run of about 97 M
+       clocks was not repeated.
 
 The CI tests of ``zk_demod`` and ``zk_demod_small`` take 6 to 35 M clocks
 each and run in parallel with the other benches. On the 8-core machine,
@@ -787,11 +796,27 @@ built yet.
        only and delivers no part frame (doc/model.rst).
    * - long tests not run
      - ``make test-long`` was not run in full on one tree.
-       ``hier_mode3_ti`` (stopped at symbol 268 of 97 M clocks in an
-       earlier release) and ``hier_switch_b_mixed`` have not run to
-       completion, so time interleaving in mode 3 is not shown at the
-       top, and most long runs predate this release's merged tree (the
-       table above).
+       ``hier_mode3_ti`` has not passed. It stopped twice on the bench's
+       expected list, which was corrected, and was not run again, so time
+       interleaving in mode 3 is not shown at the top.
+       ``hier_switch_b_mixed`` has not run to completion. Most long runs
+       predate this release's merged tree (the table above).
+   * - top-level test plan
+     - Every case that the requirements name has a top-level test, but
+       several run only in ``tests_long`` and some have no result on this
+       tree. Every CI top test of the large build runs mode 1 with I = 0,
+       and the small build's runs mode 2 with I = 0, so time interleaving,
+       mode 3, unforced acquisition, both resets under three-layer
+       traffic, loss of lock and the symbol overrun are tested in
+       ``tests_long`` only. A countdown change of B's modulation is tested
+       by ``hier_switch_b_mixed`` alone, which has not passed, and the
+       erased countdown field runs only with a change of code rate
+       (``hier_switch_b_erased``, failing). Every countdown switch at the
+       top has I = 0. The impulse at I > 0 runs on QPSK layers only, where
+       DR-05 also names 64QAM 7/8. ``lock_loss`` forces the frame timing,
+       so a loss of TMCC frame lock and a wrong current set for two frames
+       are tested in the zk_tmcc bench only. Unforced acquisition at the
+       top runs in mode 1 only.
    * - pacing grid of the bench
      - The top bench takes its slot grid again after a spacing change,
        and follows one step of the grid at a change of receive choice as
