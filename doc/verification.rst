@@ -567,14 +567,59 @@ and for DP reset in zk_pilot and zk_ts, which is a hole in those benches.
 
 ``make test-xinit`` runs the CI top tests again with other seeds of the
 initial state (``+verilator+seed`` 1001 and 2002, with
-``+verilator+rand+reset+2``) and the same stimulus. Run in parts, it passed
-``apb_regs``, ``apb_irq``, ``tables``, ``rst_traffic``, ``dp_reset_traffic``,
-``dp_reset_ts_stall``, ``ts_backpressure``, ``main_qpsk12_first``,
-``dp_reset_ts_stall_decoded``, ``small_apb_regs``, ``small_rst_traffic`` and
-``small_main_mode2`` with both seeds. ``main_qpsk12``,
-``main_qpsk23_offsets``, ``ts_stall_2ms``, ``main_16qam34``,
-``main_64qam78``, ``hier_three_layers_mixed`` and ``hier_ppm100`` were not
-run with other seeds.
+``+verilator+rand+reset+2``), with the stimulus and checks of the CI run.
+By default ``XINIT_TESTS`` names both top benches, so the target runs all 20
+CI top tests, and ``XINIT_TESTS="zk_demod:<test> ..."`` runs some of them.
+It has been run in parts, and every test run passed with both seeds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 18 32
+
+   * - tests
+     - clocks per seed
+     - run
+   * - ``apb_regs``, ``apb_irq``, ``tables``, ``rst_traffic``,
+       ``dp_reset_traffic``, ``dp_reset_ts_stall``, ``ts_backpressure``,
+       ``main_qpsk12_first``, ``dp_reset_ts_stall_decoded``,
+       ``small_apb_regs``, ``small_rst_traffic``, ``small_main_mode2``
+     - within budgets of up to 15 M
+     - an earlier tree
+   * - ``main_64qam78``
+     - 33,223,125
+     - this tree, 50 minutes
+   * - ``hier_three_layers_mixed``
+     - 25,504,755
+     - this tree, 29 minutes
+   * - ``main_qpsk12``
+     - 24,942,841
+     - this tree, 24 minutes
+   * - ``main_qpsk12_first_test_mode``
+     - 4,731,816
+     - this tree, 19 minutes for the two seeds in turn
+   * - ``main_qpsk23_offsets``
+     - 24,942,841
+     - this tree, 14 minutes
+   * - ``main_16qam34``
+     - 24,942,841
+     - this tree, 11 minutes
+
+On this tree the target ran as ``make test-xinit JOBS=2
+XINIT_TESTS="zk_demod:main_qpsk12 zk_demod:main_qpsk23_offsets
+zk_demod:ts_stall_2ms zk_demod:main_16qam34 zk_demod:main_64qam78
+zk_demod:hier_three_layers_mixed zk_demod:hier_ppm100"``, which runs the two
+seeds of a test in parallel, longest budget first, and was stopped after
+``main_16qam34``. ``main_qpsk12_first_test_mode`` ran through ``run_tests.py``
+with the target's options and one job. Each wall time includes the model's
+generation of the test, on a machine shared with other simulations (load
+average 15 to 27 on 8 cores), so it says little about the speed of the
+bench. Every run compared what its CI run compares: ``main_64qam78`` and
+``main_qpsk12`` multiplex frame 1 whole with zk_demap and zk_vit equal to
+their bit-true models, ``main_16qam34`` the same, ``main_qpsk23_offsets``
+multiplex frame 1 whole, ``hier_three_layers_mixed`` expected packets 34 to
+2,303, and ``main_qpsk12_first_test_mode`` packets 82 to 231 of multiplex
+frame 0 with every clock gate open. ``hier_ppm100`` and ``ts_stall_2ms``
+were not run with other seeds.
 
 Mutants
 -------
@@ -919,8 +964,8 @@ built yet.
        ``rtl/zk_demod.sv`` have no figures, the functions of ``rtl/pkg``
        have no coverage points, and the reset cover point is missed in
        six unit benches (Coverage). The uncovered points are not listed
-       with reasons yet. ``make test-xinit`` ran 12 of the 19 CI top
-       tests (Coverage).
+       with reasons yet. ``make test-xinit`` has run 18 of the 20 CI
+       top tests with both seeds (Coverage).
    * - zk_chest size
      - zk_chest has 128,615 cells at synthesis and is too large for
        layout on these machines. A tap register in place of the shifted
