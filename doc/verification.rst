@@ -239,7 +239,11 @@ Each test compares the TS with the model's from the first error-free data
 packet on, packet by packet in transmit order with the nulls of the slot
 map, and requires the first data packet of its first whole frame to be
 compared. The frame before the first whole one is compared where zk_rs
-delivers it. While a layer refills after a switch, its slots may carry a
+delivers it. A time-interleaved layer starts at the first frame-start cell
+that leaves zk_tdi valid, which is on carrier 0 with a delay of 95 I
+symbols, so it can start a frame or more after the others and deliver that
+frame from its packet 11. With a frame lag that frame can come before
+multiplex frame 0. While a layer refills after a switch, its slots may carry a
 null or an errored packet of the layer, and an error-free packet there must
 still be the one sent.
 
@@ -469,8 +473,13 @@ keep its trees.
      - pass
      - on the trees of earlier releases
    * - ``hier_mode3_ti``
-     - not run to completion
-     - stopped at symbol 268 of 97 M clocks in an earlier release.
+     - fail (bench), not run again
+     - this tree. Stopped on the bench's expected list twice, at 7.25 M and
+       at 47.8 M clocks (about symbol 425). Every packet compared up to
+       there was equal, including layer B's multiplex frame -1 from its
+       packet 11. The generator was corrected after each stop (Known
+       issues, ``dv/known_issues.txt``), and the full run of about 97 M
+       clocks was not repeated.
 
 The CI tests of ``zk_demod`` and ``zk_demod_small`` take 6 to 35 M clocks
 each and run in parallel with the other benches. On the 8-core machine,
@@ -1006,16 +1015,62 @@ zk_vit
 
 ``make test-xinit`` runs the CI top tests again with other seeds of the
 initial state (``+verilator+seed`` 1001 and 2002, with
-``+verilator+rand+reset+2``) and the same stimulus. Run in parts, it passed
-``apb_regs``, ``apb_irq``, ``tables``, ``rst_traffic``, ``dp_reset_traffic``,
-``dp_reset_ts_stall``, ``ts_backpressure``, ``main_qpsk12_first``,
-``dp_reset_ts_stall_decoded``, ``small_apb_regs``, ``small_rst_traffic`` and
-``small_main_mode2`` with both seeds. ``main_qpsk12``,
-``main_qpsk23_offsets``, ``ts_stall_2ms``, ``main_16qam34``,
-``main_64qam78``, ``hier_three_layers_mixed`` and ``hier_ppm100`` were not
-run with other seeds. The long test ``hier_switch_b`` passed with
-``+verilator+seed`` 1001 and its own stimulus (67.5 M clocks), and 2002 was
-not run for it.
+``+verilator+rand+reset+2``), with the stimulus and checks of the CI run.
+By default ``XINIT_TESTS`` names both top benches, so the target runs all 20
+CI top tests, and ``XINIT_TESTS="zk_demod:<test> ..."`` runs some of them.
+It has been run in parts, and every test run passed with both seeds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 18 32
+
+   * - tests
+     - clocks per seed
+     - run
+   * - ``apb_regs``, ``apb_irq``, ``tables``, ``rst_traffic``,
+       ``dp_reset_traffic``, ``dp_reset_ts_stall``, ``ts_backpressure``,
+       ``main_qpsk12_first``, ``dp_reset_ts_stall_decoded``,
+       ``small_apb_regs``, ``small_rst_traffic``, ``small_main_mode2``
+     - within budgets of up to 15 M
+     - an earlier tree
+   * - ``main_64qam78``
+     - 33,223,125
+     - before the last zk_chest and zk_sync changes, 50 minutes
+   * - ``hier_three_layers_mixed``
+     - 25,504,755
+     - before the last zk_chest and zk_sync changes, 29 minutes
+   * - ``main_qpsk12``
+     - 24,942,841
+     - before the last zk_chest and zk_sync changes, 24 minutes
+   * - ``main_qpsk12_first_test_mode``
+     - 4,731,816
+     - before the last zk_chest and zk_sync changes, 19 minutes for the two seeds in turn
+   * - ``main_qpsk23_offsets``
+     - 24,942,841
+     - before the last zk_chest and zk_sync changes, 14 minutes
+   * - ``main_16qam34``
+     - 24,942,841
+     - before the last zk_chest and zk_sync changes, 11 minutes
+
+Before the last zk_chest and zk_sync changes of this release the target ran as ``make test-xinit JOBS=2
+XINIT_TESTS="zk_demod:main_qpsk12 zk_demod:main_qpsk23_offsets
+zk_demod:ts_stall_2ms zk_demod:main_16qam34 zk_demod:main_64qam78
+zk_demod:hier_three_layers_mixed zk_demod:hier_ppm100"``, which runs the two
+seeds of a test in parallel, longest budget first, and was stopped after
+``main_16qam34``. ``main_qpsk12_first_test_mode`` ran through ``run_tests.py``
+with the target's options and one job. Each wall time includes the model's
+generation of the test, on a machine shared with other simulations (load
+average 15 to 27 on 8 cores), so it says little about the speed of the
+bench. Every run compared what its CI run compares: ``main_64qam78`` and
+``main_qpsk12`` multiplex frame 1 whole with zk_demap and zk_vit equal to
+their bit-true models, ``main_16qam34`` the same, ``main_qpsk23_offsets``
+multiplex frame 1 whole, ``hier_three_layers_mixed`` expected packets 34 to
+2,303, and ``main_qpsk12_first_test_mode`` packets 82 to 231 of multiplex
+frame 0 with every clock gate open. ``hier_ppm100`` and ``ts_stall_2ms``
+were not run with other seeds.
+The long test ``hier_switch_b`` passed with ``+verilator+seed`` 1001 and its
+own stimulus (67.5 M clocks) after the zk_chest fix for pilots never stored,
+and 2002 was not run for it. No test of this target ran on the final tree.
 
 Mutants
 -------
@@ -1308,10 +1363,26 @@ built yet.
        symbols later.
    * - long tests not run
      - ``make test-long`` was not run in full on one tree.
-       ``hier_mode3_ti`` (stopped at symbol 268 of 97 M clocks in an
-       earlier release) has not run to completion, so time interleaving
-       in mode 3 is not shown at the top, and most long runs predate this
-       release's merged tree (the table above).
+       ``hier_mode3_ti`` has not passed. It stopped twice on the bench's
+       expected list, which was corrected, and was not run again, so time
+       interleaving in mode 3 is not shown at the top.
+       Most long runs predate this release's merged tree (the table
+       above).
+   * - top-level test plan
+     - Every case that the requirements name has a top-level test, but
+       several run only in ``tests_long`` and some have no result on the
+       final tree. Every CI top test of the large build runs mode 1 with I = 0,
+       and the small build's runs mode 2 with I = 0, so time interleaving,
+       mode 3, unforced acquisition, both resets under three-layer
+       traffic, loss of lock and the symbol overrun are tested in
+       ``tests_long`` only. A countdown change of B's modulation is tested
+       by ``hier_switch_b_mixed`` alone, and the erased countdown field
+       runs only with a change of code rate (``hier_switch_b_erased``). Every countdown switch at the
+       top has I = 0. The impulse at I > 0 runs on QPSK layers only, where
+       DR-05 also names 64QAM 7/8. ``lock_loss`` forces the frame timing,
+       so a loss of TMCC frame lock and a wrong current set for two frames
+       are tested in the zk_tmcc bench only. Unforced acquisition at the
+       top runs in mode 1 only.
    * - pacing grid of the bench
      - The top bench takes its slot grid again after a spacing change,
        and follows one step of the grid at a change of receive choice as
@@ -1419,14 +1490,15 @@ built yet.
        did not finish. No top-level test has run on a synthesized
        netlist.
    * - coverage
-     - ``make coverage`` fails on this tree, because 7 of the 17
+     - ``make coverage`` fails, because 7 of the 17
        CI tests of ``zk_demod`` were not run with coverage for lack of
        time and have no data (Coverage). ``rtl/pkg`` is reported as not
        measured, because Verilator places no point in it. Verilator counts
        0 on every if or case arm whose body is a ``return`` (196 points),
        so whether those arms are reached is not known. The holes that a
        unit test could reach are listed, but have no test yet.
-       ``make test-xinit`` ran 12 of the 19 CI top tests (Coverage).
+       ``make test-xinit`` has run 18 of the 20 CI top tests with both
+       seeds, not on the final tree (Coverage).
    * - formal with open gates
      - Every proof but the ``gated`` task of ``ts_input.sby`` runs with
        the clock gates open, so a gating fault outside the input side of
