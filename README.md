@@ -129,9 +129,11 @@ profile and 3.59 dB on the 5:3:2 profile (`zk_chest` `fixed_11_500_static`,
 `make synth` synthesizes each unit and the top for ASAP7 and times them at
 the slow corner before placement. Every unit of the large build meets
 2,563 ps with the clock gates (zk_sync has the least slack, 476 ps), and
-every unit passes the memory check. Every unit of the small build but
-zk_chest, and the small top (368,652 cells, 624 ps of slack), meet it on this
-release's tree. The large top was last synthesized before path selection.
+every unit passes the memory check. Every unit of the small build and the
+small top (368,652 cells, 624 ps of slack, synthesized before zk_chest's
+filter and equalizer were time-shared) meet it. zk_chest has 53,075 cells in
+the large build and 46,632 in the small one. The large top was last
+synthesized before path selection.
 `make pnr` runs one unit through the OpenROAD flow and checks its reports,
 but no block has passed it yet: the zk_vit layout was stopped in detailed
 routing after 2.5 hours on the shared machine, and the small build's zk_ts failed its hold repair.
