@@ -114,8 +114,15 @@ module zk_rs_bm
     k_nxt = swap ? -k_in - K_ONE : k_in + K_ONE;
   end
 
+  // Every codeword loads these cells when it starts, yet they are reset. The netlist merges the
+  // load with the iteration logic, and from an unknown state its first start left cells unknown.
   always_ff @(posedge i_clk) begin
-    if (step) begin
+    if (!i_rst_n) begin
+      delta_r <= '0;
+      theta_r <= '0;
+      gamma_r <= '0;
+      k_r     <= '0;
+    end else if (step) begin
       delta_r <= delta_nxt;
       theta_r <= theta_nxt;
       gamma_r <= gamma_nxt;

@@ -56,7 +56,11 @@ module zk_rs_chien
   end
 
   always_ff @(posedge i_clk) begin
-    if (evaluate) begin
+    // reset for the same reason as the berlekamp-massey cells
+    if (!i_rst_n) begin
+      terms_r <= '0;
+      zero_r  <= '0;
+    end else if (evaluate) begin
       terms_r[0] <= terms_in[0];
       for (int power = 1; power <= RS_T; power++) begin
         terms_r[power] <= gf_mul(terms_in[power], gf_alpha(CHIEN_LANES * power));

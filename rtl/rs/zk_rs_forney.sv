@@ -38,7 +38,11 @@ module zk_rs_forney
 
   // terms at byte k hold lambda_j x^j and omega_i x^(i+16) with x = alpha^(k+52)
   always_ff @(posedge i_clk) begin
-    if (i_load) begin
+    // reset for the same reason as the berlekamp-massey cells
+    if (!i_rst_n) begin
+      lambda_terms_r <= '0;
+      omega_terms_r  <= '0;
+    end else if (i_load) begin
       for (int power = 0; power <= RS_T; power++) begin
         lambda_terms_r[power] <= gf_mul(i_lambda[power], gf_alpha(X_FIRST * power));
       end
