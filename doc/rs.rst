@@ -244,6 +244,10 @@ codeword of the old frame is complete and is delivered. A restart before the
 frame-start byte cancels the switch.
 
 ``i_dp_rst_n`` low clears every piece of control state except the seed table.
+It also clears the working registers of the Berlekamp-Massey, Chien and
+Forney stages. Every codeword loads these before it uses them, so the reset
+changes no result, but a netlist simulated from an unknown state then leaves
+reset with them known (doc/synthesis.rst, Gate-level simulation).
 While it or ``i_rst_n`` is low, ``o_byte_ready`` and ``o_pkt_valid`` are low,
 and a packet that was being sent is cut off. ``i_rst_n`` also clears the seed
 to 0 and the table bus response.
@@ -341,6 +345,7 @@ test                      case
 ``throughput3``           rate, three layers
 ========================  ==============================================================
 
-The small build (one layer) was run by hand with the ``single``,
-``miscorrect`` and ``throughput`` tests and passed. It has no bench of its own
-in ``make test``.
+The bench ``dv/tb/zk_rs_small`` runs the same testbench on the small build
+(one layer) in ``make test``, with the one-layer tests ``single``,
+``single_errors``, ``miscorrect``, ``single_lock``, ``single_dp_reset``,
+``single_reset``, ``throughput`` and ``single_first_frame``.

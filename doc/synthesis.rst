@@ -496,10 +496,11 @@ shared machine the runs took 24 and 61 minutes.
      - passes
 
 The zk_rs replay fails. It was run by ``make gate UNIT=zk_rs BUILD=small`` on
-the small build's ``single`` test (seed 101), first on the netlist of this
-tree's zk_rs and again after ``zk_rs_pktbuf`` was changed to present 0 on
-``o_pkt_data`` and ``o_pkt_tag`` while its FIFO is empty, because the FIFO
-entries have no reset. The runs took 21 and 15 minutes. No output that was
+the small build's ``single`` test (seed 101) three times. The first run used
+the netlist of the tree before ``zk_rs_pktbuf`` presented 0 on ``o_pkt_data``
+and ``o_pkt_tag`` while its FIFO is empty (the FIFO entries have no reset).
+The second followed that change, and the third followed the reset of the
+decoder's working registers described below. In every run no output that was
 known in the netlist differed from the RTL.
 
 .. list-table::
@@ -529,27 +530,67 @@ known in the netlist differed from the RTL.
      - 0
      - 17,448
      - fails
+   * - with the decoder registers reset
+     - 38,301
+     - 43,582
+     - 12,220
+     - 0
+     - 0
+     - 17,444
+     - fails
 
-The remaining unknowns start at the first RS verdict (clock 13,719 after
-reset), where ``o_corrected`` and ``o_uncorrectable`` are unknown for one
-clock. From the first packet on, the error flag of ``o_pkt_tag`` is unknown,
-and so are the data bytes after the sync byte, which are corrected or not by
-that flag. The flag is the decoder's ``i_verdict_correctable`` as held in
-``error_r`` of ``zk_rs_pktbuf``, so the verdict of the RS decoder is unknown
-in the netlist. One clock before the first verdict leaves, the Chien search's
-registers (``u_chien.terms_r``, ``count_r``, ``o_correctable``) and 104 of the
-200 bits of ``u_bm.theta_r`` are unknown. Where the unknown value enters the
-Berlekamp-Massey unit or the syndromes was not traced, so it is not known
-whether a register without a reset or the cell models' handling of the
-merged reset logic, as in zk_vit, causes it.
+The unknown values were traced by printing, at chosen clocks, every flop of
+the netlist whose output was unknown, in the Icarus run of the same trace.
+Two causes were found. Neither is a dependence of the RTL on an
+uninitialized value. On the RTL from before the change below, a four-state
+Icarus run of the elaborated design (Yosys ``proc`` and ``flatten`` of
+``zk_rs`` with the same macro models), started from X on the same trace,
+passes the comparison with every output known, and the ``zk_rs_small`` bench
+passes with the initial-state seeds 7 and 1234 of ``--reset-seed``. These
+runs were made by hand and are not a make target.
+
+The first cause was in the decoder. The Berlekamp-Massey cells
+(``u_bm.delta_r``, ``theta_r``, ``gamma_r``, ``k_r``) had no reset, because
+the RTL loads every cell from the syndromes when a codeword starts. In the
+netlist that load is merged with the iteration logic. At the first start
+(clock 13,690), with every syndrome known, two bits of ``delta_r`` became
+unknown, and the unknown spread to 104 bits of ``theta_r``, the locator, the
+Chien search and the verdict. The Chien terms and the Forney terms are loaded
+the same way. All of these registers are now reset by ``i_dp_rst_n``
+(doc/rs.rst). On the resynthesized netlist they are known from reset, and
+the first verdict on ``o_corrected`` and ``o_uncorrectable`` is known and
+equal to the RTL. A second run of that netlist by hand, with a monitor on
+``o_pkt_tag``, found the tag (error flag included) known and equal to the RTL
+in all 17,533 clocks in which the RTL had ``o_pkt_valid`` high.
+
+The second cause remains. A few bits of the packet-ring counters of
+``zk_rs_pktbuf`` stay unknown through reset although the RTL resets them
+(``write_ptr_r`` bits 0 and 7 and ``read_ptr_r`` bit 1 in the first
+netlists, ``write_ptr_r`` bit 0, ``read_ptr_r`` bit 1 and ``written_r`` bit 1
+in the third). ABC maps the next state of such a bit as (~q | a) & (q | b),
+a select on the bit's own value q. In reset both a and b are 0, but the cell
+models give an unknown result for an unknown q, so the bit never leaves X.
+The first write of the ring then makes the whole write pointer unknown, and
+from the first packet on the bytes after the sync byte are read from unknown
+addresses. The RTL cannot rule out this mapping. In a trial synthesis of
+``zk_rs_pktbuf`` alone with the same ABC script, clocking the pointers only
+when they move, or masking their next state with the reset, left other bits
+unknown. Two ways remain untried: keeping the synchronous reset of these
+flops out of the logic that ABC restructures, which is a change to the flow,
+and addressing the ring from the byte positions that the deinterleaver
+already knows instead of from counters.
+
+The third run took 15 minutes. Its four fewer unknown clocks are the sync
+byte of the first packet, whose tag is now known.
 
 The large build's zk_rs replay (``make gate UNIT=zk_rs``, ``three``, 100,705
 clocks, netlist of 76,747 cells) was stopped after 25 minutes, about a third
-of the way through, because it
-would not have finished in the time available. It had reported unknown
-``o_pkt_data`` and ``o_pkt_tag`` with ``o_pkt_valid`` low from the first clock
-after reset, on the netlist from before the FIFO change. It was not run after
-the change.
+of the way through, because it would not have finished in the time
+available. It had reported unknown ``o_pkt_data`` and ``o_pkt_tag`` with
+``o_pkt_valid`` low from the first clock after reset, on the netlist from
+before the FIFO change. The large build was synthesized again with the
+decoder registers reset (``make synth UNITS=zk_rs``, 77,503 cells, 1,308 ps
+of WC slack), and its replay was not run.
 
 Not run
 -------
