@@ -69,7 +69,8 @@ their enable. The zk_vit row was measured again with ``make synth
 UNITS=zk_vit`` after that change and the resets of its output register and
 ended-stream count (Gate-level simulation), and the zk_chest row with ``make
 synth UNITS=zk_chest`` after its filter and equalizer were put on shared
-multipliers (doc/chest.rst). Each unit's ``zk_cg`` instances map to ``ICGx1_ASAP7_75t_R``
+multipliers (doc/chest.rst), and the zk_rs row with ``make synth
+UNITS=zk_rs`` after the resets of its decoder registers. Each unit's ``zk_cg`` instances map to ``ICGx1_ASAP7_75t_R``
 (18 in zk_sync, 6 in zk_vit). Area is the Yosys cell area including the
 macros. Every unit meets 2,563 ps at WC before placement and passes the
 memory check. The zk_demod row is older, from the tree before path selection,
@@ -100,11 +101,11 @@ and the top was not synthesized again.
      - 70 / 10
      - ``u_in.y_r`` to ``u_in.power_re_r``
    * - zk_rs
-     - 76,848
-     - 20,594
+     - 77,503
+     - 20,680
      - 3
-     - 1,364
-     - 64 / 5
+     - 1,308
+     - 66 / 5
      - ``u_deint.in_tag_r`` to ``o_byte_ready``
    * - zk_sync
      - 42,839
@@ -216,8 +217,9 @@ synth`` on this release's tree with the clock gates. Every
 one meets 2,563 ps at WC before placement and passes the memory check. The
 zk_chest row was measured later with ``BUILD=small make synth UNITS=zk_chest``,
 after its filter and equalizer were put on shared multipliers, and the zk_vit
-row with ``BUILD=small make synth UNITS=zk_vit`` after the resets of
-Gate-level simulation. Both meet 2,563 ps with no failing endpoint and pass
+row with ``BUILD=small make synth UNITS=zk_vit`` and the zk_rs row with
+``BUILD=small make synth UNITS=zk_rs`` after the resets of Gate-level
+simulation. All three meet 2,563 ps with no failing endpoint and pass
 the memory check.
 
 .. list-table::
@@ -248,11 +250,11 @@ the memory check.
      - 492
      - ``i_gi_threshold`` to ``u_search.threshold_r``
    * - zk_rs
-     - 36,922
-     - 8,366
+     - 38,301
+     - 8,498
      - 1
      - 1,459
-     - ``u_deint.in_data_r`` to ``o_byte_ready``
+     - ``u_deint.layer_pos_r`` to ``o_byte_ready``
    * - zk_tdi
      - 9,073
      - 168,830

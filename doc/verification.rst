@@ -1484,10 +1484,13 @@ built yet.
      - ``make gate`` runs one zk_vit bench test on its netlist per
        build, and every output is known and equal to the RTL's in
        every clock after reset. The zk_rs replay of the small build
-       fails, because the RS verdict, and with it the tag's error flag
-       and the corrected bytes, is unknown in the netlist from the
-       first codeword on (doc/synthesis.rst). The large zk_rs replay
-       did not finish. No top-level test has run on a synthesized
+       fails. Its verdict and tag are known and equal to the RTL's, but
+       the packet bytes after the first sync byte are unknown, because
+       three bits of the packet-ring pointers stay X through reset in the
+       netlist, where the synthesized next-state logic selects on the
+       bit's own value (doc/synthesis.rst). The RTL resets them, and an
+       all-X Icarus run of the RTL passes. The large zk_rs replay was not
+       run. No top-level test has run on a synthesized
        netlist.
    * - coverage
      - ``make coverage`` fails, because 7 of the 17
