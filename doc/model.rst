@@ -649,6 +649,12 @@ and the reports with those the RTL produced (``cfo_words``, ``sfo_words`` and
 case's samples, which keep the noise of the whole case. The tables are those
 of ``apb.all_tables``.
 
+zk_rs follows the lock and frame rules of doc/rs.rst. Each layer's stream
+starts on its frame-start byte, which ends the hunt whatever its value and
+places the lock in held, so the first frame the chain receives is delivered
+from its packet 11 on, with a skip count of 11. A 0x47 found in hunt without
+the tag goes through verify.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 84
@@ -719,8 +725,6 @@ The chain differs from the RTL, or cannot be made exact, in these places.
   strobe, the output delay and null packets sent for late ones are not
   modelled.
 * zk_tmcc is not in the chain, since the frame timing and set are forced.
-* zk_rs counts a frame start only once its delay line is full, so nothing
-  leaves zk_rs before the second frame boundary the chain receives.
 * A path-selection job whose pilots zk_chest never stored has an open
   report, so the chain's own zk_sync gets no report from it. The RTL reports
   whatever its RAM held for such a job (a last path of 512 or 683 samples in
@@ -736,9 +740,12 @@ samples late at zero words, that window starts are N + G (+ move) apart with
 the first one G/8 into the guard, the FFT output against a double-precision
 transform (above 40 dB), that open
 cells occur only in the first eight symbols after the commit, that the
-decoded packets of frame 0 past the fill and every codeword of zk_rs equal
-the sent packets without errors, and that the TS of multiplex frame 1 equals
-the sent frame with the slot map's ``tuser``.
+decoded packets of frame 0 past the fill equal the sent packets, that zk_rs
+delivers multiplex frame 0 from its packet 11 (skip count 11) and frames 1
+and 2 from packet 0, with the undefined codewords only at the start of frame
+0 and every other codeword equal to the sent packet without errors, and that
+the TS of multiplex frame 1 equals the sent frame with the slot map's
+``tuser``.
 ``dv/model/tests/test_bittrue_sync.py`` checks the NCO against a scalar
 reading of doc/sync.rst, the resampler's delay at ratio 0, its error on a
 cubic and the slip counts at +-100 and 37 ppm, the CORDIC angle, lock,

@@ -6,10 +6,58 @@ import numpy as np
 from common import Checker
 
 from zkmodel import coding
+from zkmodel import rs
 from zkmodel import params as P
 from zkmodel.bittrue import chain
 
 c = Checker("test_bittrue_chain")
+
+# zk_rs lock and frame rules on a synthetic byte stream: frames of 30
+# packets, encoded, dispersed and byte-interleaved as zk_vit would deliver
+# them with the frame tag on the first byte of each frame
+FRAME_PACKETS = 30
+rng = np.random.default_rng(11)
+sent_packets = rng.integers(0, 256, (5 * FRAME_PACKETS, 188), dtype=np.uint8)
+sent_packets[:, 0] = 0x47
+encoded = rs.encode(sent_packets)
+plain_stream = np.concatenate([coding.energy_dispersal(encoded[f:f + FRAME_PACKETS]).reshape(-1)
+                               for f in range(0, encoded.shape[0], FRAME_PACKETS)])
+v = np.arange(plain_stream.size - 12 * 204)
+air = plain_stream[v + 204 * (11 - (v - 1) % 12)]
+
+
+def rs_run(begin, changes=()):
+    unit = chain.RsLayer()
+    stream = air.copy()
+    for where, value in changes:
+        stream[where] = value
+    for k in range(begin, stream.size):
+        frame = k // (204 * FRAME_PACKETS)
+        unit.byte(stream[k], k % (204 * FRAME_PACKETS) == 0, 1, frame=frame)
+    return unit.codewords
+
+
+def rs_case(name, begin, frame, skip, changes=()):
+    words = rs_run(begin, changes)
+    first = frame * FRAME_PACKETS + skip
+    got = [(w["frame"], w["skip"]) for w in words if w["frame_start"]]
+    want = [(frame, skip)] + [(f, 0) for f in range(frame + 1, frame + 1 + len(got) - 1)]
+    c.check(got == want, f"rs {name}: frame starts and skip counts {got}")
+    good = all(np.array_equal(w["packet"], sent_packets[first + n]) and not w["error"]
+               and w["corrected"] == 0 for n, w in enumerate(words))
+    c.check(len(words) > FRAME_PACKETS and good, f"rs {name}: {len(words)} packets, from "
+            f"packet {first}, not all equal to the sent ones")
+
+
+frame_bytes = 204 * FRAME_PACKETS
+rs_case("first frame", 0, 0, 11)
+rs_case("first frame erased", 0, 0, 11, [(0, 0x00)])
+rs_case("three bad syncs", 0, 0, 11, [(0, 0x00), (204, 0x00), (408, 0xb8), (612, 0x46 ^ 0x80)])
+rs_case("fill one short", frame_bytes - 10 * 204, 1, 1)
+rs_case("fill just full", frame_bytes - 11 * 204, 1, 0)
+rs_case("hunt mid-packet", frame_bytes - 20 * 204 + 57, 1, 0)
+c.check(rs_run(0, [(k, 0x00) for k in range(0, 1020, 204)])[0]["frame"] == 1,
+        "rs: four bad sync bytes after the frame-start byte keep the first frame")
 
 # main-path case, started 20 symbols before frame 1 and run until zk_rs has
 # delivered the whole of multiplex frame 1
@@ -105,22 +153,34 @@ for p in range(min(stream.size // 204, len(reference))):
     wrong += not np.array_equal(plain[:188], reference[p])
 c.check(compared >= 12 and wrong == 0, f"decoded packets: {compared} compared, {wrong} wrong")
 
-# rs output: every codeword belongs to a frame after the first counted tag
-# and equals the sent packet, error-free
+# rs output: the lock begins on the first frame-start byte, so multiplex
+# frame 0 is delivered from its packet 11 on. Codewords with open bytes lead
+# the stream inside that frame, and every other codeword equals the sent
+# packet, error-free
 slots = np.asarray(sent.slot_map)
 codewords = result["packets"][0]
 c.check(len(codewords) >= cfg.tsp_per_frame(0), f"{len(codewords)} codewords from zk_rs")
+starts = [(word["frame"] - 1 - result["lag"], word["skip"]) for word in codewords
+          if word["frame_start"]]
+c.check(starts == [(0, 11), (1, 0), (2, 0)], f"frame starts and skip counts from zk_rs {starts}")
 position = {}
-mismatches = errors = 0
-for word in codewords:
+mismatches = errors = opened = 0
+open_frames = set()
+for k, word in enumerate(codewords):
     frame = word["frame"] - 1 - result["lag"]
-    n = position.get(frame, 0)
+    n = position.get(frame, word["skip"])
     position[frame] = n + 1
+    if word["undefined"]:
+        opened += 1
+        open_frames.add(frame)
+        c.check(k == opened - 1, f"codeword {k} open after a defined one")
+        continue
     mismatches += not np.array_equal(word["packet"], sent.frames[frame][slots == 0][n])
-    errors += word["error"] or word["corrected"] != 0 or word["undefined"]
+    errors += word["error"] or word["corrected"] != 0
 c.check(mismatches == 0 and errors == 0, f"rs packets: {mismatches} wrong, {errors} flagged")
-c.check(sorted(position) == [1, 2] and position[1] == cfg.tsp_per_frame(0),
-        f"multiplex frames from zk_rs {position}")
+c.check(open_frames <= {0}, f"open codewords in multiplex frames {sorted(open_frames)}")
+c.check(sorted(position) == [0, 1, 2] and position[0] == cfg.tsp_per_frame(0) and
+        position[1] == cfg.tsp_per_frame(0), f"multiplex frames from zk_rs {position}")
 rs_rows = [l.split() for l in rows["rs_out.txt"]]
 c.check(len(rs_rows) == 188 * len(codewords), "rs_out rows")
 

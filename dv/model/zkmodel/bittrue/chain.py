@@ -117,6 +117,7 @@ class RsLayer:
         self.matches = 0
         self.misses = 0
         self.sync_count = 0
+        self.counted = False
         self.running = False
         self.branches = [[(0, True)] * (17 * (11 - j)) for j in range(11)]
         self.pointers = [0] * 11
@@ -125,12 +126,17 @@ class RsLayer:
     def byte(self, data, frame_start, epoch, undefined=False, frame=None):
         data = int(data)
         if self.state == "hunt":
-            if data != SYNC_BYTE:
+            # a frame-start byte is a sync position whatever its value
+            if frame_start:
+                self.state = "held"
+                self.misses = 0
+            elif data == SYNC_BYTE:
+                self.state = "verify"
+                self.matches = 1
+            else:
                 return
-            self.state = "verify"
             self.position = 0
-            self.matches = 1
-            self.sync_count = 1
+            self.sync_count = 0
         else:
             self.position = (self.position + 1) % P.RS_BYTES
             if self.position == 0:
@@ -141,6 +147,7 @@ class RsLayer:
                     self.matches += 1
                     if self.matches == VERIFY_MATCHES:
                         self.state = "held"
+                        self.misses = 0
                 else:
                     if bin(data ^ SYNC_BYTE).count("1") <= 1:
                         self.misses = 0
@@ -165,16 +172,20 @@ class RsLayer:
 
         # frames
         if p == 0:
-            full = self.sync_count >= FULL_SYNC
-            if frame_start and self.state == "held" and full:
-                self.running = True
+            if frame_start:
+                self.counted = True
                 self.epoch = epoch
                 self.frame = frame
                 self.frame_codeword = 0
-            elif self.running:
+            elif self.counted:
                 self.frame_codeword += 1
+            full = self.sync_count >= FULL_SYNC
+            first = self.counted and full and (frame_start or not self.running)
+            if first:
+                self.running = True
             self.word = [] if self.running else None
-            self.word_frame = frame_start and self.running and self.frame_codeword == 0
+            self.word_frame = first
+            self.word_skip = self.frame_codeword if first else 0
         if self.word is not None:
             self.word.append(out if isinstance(out, tuple) else (out, undefined))
             if len(self.word) == P.RS_BYTES:
@@ -195,6 +206,7 @@ class RsLayer:
         packet[0] = SYNC_BYTE
         self.codewords.append(dict(input=raw, packet=packet, error=error,
                                    corrected=int(count[0]), frame_start=self.word_frame,
+                                   skip=self.word_skip,
                                    epoch=self.epoch, frame=self.frame, undefined=undefined))
         self.word = None
 
