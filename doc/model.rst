@@ -725,6 +725,10 @@ The chain differs from the RTL, or cannot be made exact, in these places.
   strobe, the output delay and null packets sent for late ones are not
   modelled.
 * zk_tmcc is not in the chain, since the frame timing and set are forced.
+* zk_rs's lock takes the chain's values of bytes decoded from open cells,
+  which are not the RTL's. When such bytes fall on sync positions, the chain
+  can return to hunt where the RTL keeps its lock, or the reverse
+  (``boundary_qpsk23_offsets``).
 * A path-selection job whose pilots zk_chest never stored has an open
   report, so the chain's own zk_sync gets no report from it. The RTL reports
   whatever its RAM held for such a job (a last path of 512 or 683 samples in

@@ -441,9 +441,22 @@ keep its trees.
        -4 at start-up and +12 after the handover, offset 8 as the bit-true
        chain's, 15.2 M clocks.
    * - ``boundary_qpsk12``
+     - pass
+     - with the bit-true chain's zk_rs on the held-on-tag rule. All nine
+       boundaries equal, 155 packets of layer A out of zk_rs from packet 11
+       of the first frame (4 with open bytes), 13.7 M clocks.
+   * - ``boundary_qpsk23_offsets``
      - fail
-     - the same tree. Every boundary from zk_sync to zk_vit equal, zk_rs's
-       output differs, see Known issues.
+     - with the bit-true chain's zk_rs on the held-on-tag rule. Every
+       boundary up to zk_vit's output equal, zk_rs's output differs, see
+       Known issues. 13.7 M clocks to the comparison.
+   * - ``boundary_mode2``
+     - pass
+     - with the bit-true chain's zk_rs on the held-on-tag rule. Every
+       boundary equal, zk_rs's output of layers B (126 packets, 3 with
+       open bytes) and C (29 packets) among them. Layer A's 896 bytes
+       into zk_rs do not fill its delay line, so A has no packet to
+       compare. 26.9 M clocks.
    * - ``boundary_mode2``, ``hier_mode2_ti``
      - pass
      - previous release, with the TMCC switch output. Every boundary from
@@ -1284,8 +1297,8 @@ built yet.
        A layer still loses its first frame when four or more sync bytes
        after its frame-start byte are wrong, as when a DQPSK layer's
        erased first symbol holds 816 bytes or more (mode 3, 13 segments
-       at 7/8). Not tested. The bit-true model's zk_rs hunts on 0x47
-       only and delivers no part frame (doc/model.rst).
+       at 7/8). Not tested. The bit-true model's zk_rs takes the
+       frame-start byte in hunt in the same way (doc/model.rst).
    * - long tests not run
      - ``make test-long`` was not run in full on one tree.
        ``hier_mode3_ti`` (stopped at symbol 268 of 97 M clocks in an
@@ -1298,14 +1311,20 @@ built yet.
        and follows one step of the grid at a change of receive choice as
        doc/ts.rst specifies. It cannot see a step of four samples or
        less.
-   * - zk_rs boundary
-     - ``boundary_qpsk12`` (``tests_long``) finds every boundary from
-       zk_sync to zk_vit equal to the bit-true chain, but zk_rs's output
-       differs in 2,590 of 2,632 items from the first packet on. The RTL's
-       zk_rs keeps a frame-start byte found in hunt, where the model hunts
-       on 0x47 only (doc/model.rst). The test was last run whole before
-       that rule, and it was not run on the tree before the zk_sync
-       change of profile width. Not diagnosed.
+   * - zk_rs boundary on open bytes
+     - In ``boundary_qpsk23_offsets`` (``tests_long``, 13 segments QPSK
+       2/3 with 1.5 kHz and +20 ppm) every boundary up to zk_vit's output
+       equals the bit-true chain, but zk_rs's output of layer A differs
+       from its first item on (3,140 of 3,196 items, and 36,096 more from
+       the RTL). The chain expects packet 0 of the second frame first,
+       error-free, and the RTL sends packet 11 of the first frame,
+       uncorrectable (byte 1 0xF3 where the chain has 0x01). The sync
+       bytes of codewords 1 to 4 after the frame-start byte are decoded
+       from open cells. The chain has 0x00 there, so four bad sync bytes
+       send its zk_rs back to hunt, while the RTL had 0x26, 0x9B, 0x47 and
+       0x47 and kept the lock. Fed with the RTL's bytes at the 896 open
+       positions, the chain's zk_rs gives the RTL's 39,292 items exactly.
+       The boundary comparison does not replay those bytes yet.
    * - window moves
      - At start-up, path jobs whose time interpolation reaches pilots
        from before the window settled report a last path of 512 or 683
