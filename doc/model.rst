@@ -645,7 +645,9 @@ words stay at 0, because the loops are not closed in the chain. The path
 reports of the chain's own zk_chest place the window, each reaching zk_sync
 half a symbol after the window of its job ends. A bench can replace the words
 and the reports with those the RTL produced (``cfo_words``, ``sfo_words`` and
-``path_reports``). ``run_symbols`` limits the run to the first symbols of the
+``path_reports``). It can also give zk_rs the RTL's zk_vit bytes in place
+of the chain's bytes decoded from open cells (``vit_replay``).
+``run_symbols`` limits the run to the first symbols of the
 case's samples, which keep the noise of the whole case. The tables are those
 of ``apb.all_tables``.
 
@@ -725,10 +727,12 @@ The chain differs from the RTL, or cannot be made exact, in these places.
   strobe, the output delay and null packets sent for late ones are not
   modelled.
 * zk_tmcc is not in the chain, since the frame timing and set are forced.
-* zk_rs's lock takes the chain's values of bytes decoded from open cells,
-  which are not the RTL's. When such bytes fall on sync positions, the chain
-  can return to hunt where the RTL keeps its lock, or the reverse
-  (``boundary_qpsk23_offsets``).
+* Bytes decoded from open cells are not the RTL's, and on sync positions
+  they decide zk_rs's lock. In ``boundary_qpsk23_offsets`` the chain's 0x00
+  on the four sync bytes after the frame-start byte sends its zk_rs back to
+  hunt, while the RTL keeps its lock. The boundary tests therefore replay
+  the RTL's zk_vit bytes at open positions into the chain's zk_rs, and
+  ``rs_in.txt`` keeps the chain's own bytes.
 * A path-selection job whose pilots zk_chest never stored has an open
   report, so the chain's own zk_sync gets no report from it. The RTL reports
   whatever its RAM held for such a job (a last path of 512 or 683 samples in

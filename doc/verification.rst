@@ -444,19 +444,27 @@ keep its trees.
      - pass
      - with the bit-true chain's zk_rs on the held-on-tag rule. All nine
        boundaries equal, 155 packets of layer A out of zk_rs from packet 11
-       of the first frame (4 with open bytes), 13.7 M clocks.
+       of the first frame (4 with open bytes), 13.7 M clocks. The
+       comparison, run again on the same output with the RTL's zk_vit
+       bytes at open positions replayed, is equal too.
    * - ``boundary_qpsk23_offsets``
-     - fail
-     - with the bit-true chain's zk_rs on the held-on-tag rule. Every
-       boundary up to zk_vit's output equal, zk_rs's output differs, see
-       Known issues. 13.7 M clocks to the comparison.
+     - pass (comparison run again)
+     - with the bit-true chain's zk_rs on the held-on-tag rule, 13.7 M
+       clocks. The run failed at zk_rs's output (3,140 of 3,196 items
+       differ from item 0), because the four sync bytes after the
+       frame-start byte come from open cells and the chain's 0x00 there
+       lost its lock where the RTL kept it. The comparison, run again on
+       the same output with the RTL's zk_vit bytes at open positions
+       replayed (doc/model.rst), finds all nine boundaries equal, 209
+       packets of layer A out of zk_rs. The whole test was not run again.
    * - ``boundary_mode2``
      - pass
      - with the bit-true chain's zk_rs on the held-on-tag rule. Every
        boundary equal, zk_rs's output of layers B (126 packets, 3 with
        open bytes) and C (29 packets) among them. Layer A's 896 bytes
        into zk_rs do not fill its delay line, so A has no packet to
-       compare. 26.9 M clocks.
+       compare. 26.9 M clocks. The comparison, run again on the same output
+       with the open zk_vit bytes replayed, is equal too.
    * - ``boundary_mode2``, ``hier_mode2_ti``
      - pass
      - previous release, with the TMCC switch output. Every boundary from
@@ -1311,20 +1319,6 @@ built yet.
        and follows one step of the grid at a change of receive choice as
        doc/ts.rst specifies. It cannot see a step of four samples or
        less.
-   * - zk_rs boundary on open bytes
-     - In ``boundary_qpsk23_offsets`` (``tests_long``, 13 segments QPSK
-       2/3 with 1.5 kHz and +20 ppm) every boundary up to zk_vit's output
-       equals the bit-true chain, but zk_rs's output of layer A differs
-       from its first item on (3,140 of 3,196 items, and 36,096 more from
-       the RTL). The chain expects packet 0 of the second frame first,
-       error-free, and the RTL sends packet 11 of the first frame,
-       uncorrectable (byte 1 0xF3 where the chain has 0x01). The sync
-       bytes of codewords 1 to 4 after the frame-start byte are decoded
-       from open cells. The chain has 0x00 there, so four bad sync bytes
-       send its zk_rs back to hunt, while the RTL had 0x26, 0x9B, 0x47 and
-       0x47 and kept the lock. Fed with the RTL's bytes at the 896 open
-       positions, the chain's zk_rs gives the RTL's 39,292 items exactly.
-       The boundary comparison does not replay those bytes yet.
    * - window moves
      - At start-up, path jobs whose time interpolation reaches pilots
        from before the window settled report a last path of 512 or 683

@@ -1,9 +1,9 @@
 #!/usr/bin/env python3
 """Compare the unit boundaries written by a zk_demod run (rtl_*.txt) with the
-bit-true chain run on the same samples with the RTL's loop words replayed
-(doc/model.rst, Bit-true chain). Prints one line per boundary and exits 1 on
-any difference, on an RTL item the model does not have, or on a boundary
-with nothing compared."""
+bit-true chain run on the same samples with the RTL's loop words, path
+reports and open zk_vit bytes replayed (doc/model.rst, Bit-true chain).
+Prints one line per boundary and exits 1 on any difference, on an RTL item
+the model does not have, or on a boundary with nothing compared."""
 
 import argparse
 import json
@@ -165,8 +165,11 @@ def main():
     print(f"boundary: {len(words)} words replayed, {len(reports)} path reports, "
           f"loop words from {words[:, 0].min()} to {words[:, 0].max()} (frequency), "
           f"{words[:, 1].min()} to {words[:, 1].max()} (ratio)", flush=True)
+    vit_bytes = [[], [], []]
+    for r in rows(work / "rtl_vit.txt"):
+        vit_bytes[int(r[0])].append(int(r[1]))
     chain.run(spec, model, cfo_words=words[:, 0], sfo_words=words[:, 1], path_reports=reports,
-              lock_hysteresis=args.hysteresis)
+              lock_hysteresis=args.hysteresis, vit_replay=vit_bytes)
 
     failed = False
     for b in compare(work, model):

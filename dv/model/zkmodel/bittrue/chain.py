@@ -214,7 +214,7 @@ class RsLayer:
 def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_QPSK,
                                                bt_demap.MOD_16QAM, bt_demap.MOD_64QAM),
         path_selection=True, cfo_words=0, sfo_words=0, path_reports=None,
-        lock_hysteresis=LOCK_HYSTERESIS_RESET, run_symbols=None):
+        lock_hysteresis=LOCK_HYSTERESIS_RESET, run_symbols=None, vit_replay=None):
     """Run the chain on a case (dict, name or path) and write the boundary
     files into the folder `out`. Returns the summary, the decoded bytes,
     codewords and TS frames. demap_built lists the modulations zk_demap may
@@ -222,7 +222,9 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_
     zk_sync, and path_reports, when given, replace zk_chest's own reports, so
     that a bench can replay what the RTL's loops did (doc/sync.rst, Loop
     filters). run_symbols, when given, keeps only that many symbols of the
-    case's samples, which are those of the whole case, noise included."""
+    case's samples, which are those of the whole case, noise included. vit_replay,
+    when given, holds per layer the bytes the RTL's zk_vit sent, and zk_rs
+    takes them in place of the chain's bytes that came from open cells."""
     if build != "large":
         raise ValueError("the chain is assembled for the large build only")
     spec = load_case(case)
@@ -428,8 +430,12 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_
         data, tags, defined = decoded[layer]
         unit = RsLayer(int(table["TABLE_ED_SEED"][0][1]))
         tag_frames = iter([s[5] for s in steps[layer] if s[2]])
-        for byte, tag, ok in zip(data, tags, defined):
+        replayed = vit_replay[layer] if vit_replay is not None else []
+        for k, (byte, tag, ok) in enumerate(zip(data, tags, defined)):
             frame = next(tag_frames) if tag.frame_start else None
+            # open bytes decide the lock at sync positions, so the RTL's are used
+            if not ok and k < len(replayed):
+                byte = replayed[k]
             unit.byte(byte, tag.frame_start, tag.epoch, not ok, frame)
         for n, word in enumerate(unit.codewords):
             for k, byte in enumerate(word["packet"]):
