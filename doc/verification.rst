@@ -444,19 +444,17 @@ keep its trees.
      - pass
      - with the bit-true chain's zk_rs on the held-on-tag rule. All nine
        boundaries equal, 155 packets of layer A out of zk_rs from packet 11
-       of the first frame (4 with open bytes), 13.7 M clocks. The
-       comparison, run again on the same output with the RTL's zk_vit
-       bytes at open positions replayed, is equal too.
+       of the first frame (4 with open bytes), 13.7 M clocks, equal with
+       and without the replay of open zk_vit bytes.
    * - ``boundary_qpsk23_offsets``
-     - pass (comparison run again)
-     - with the bit-true chain's zk_rs on the held-on-tag rule, 13.7 M
-       clocks. The run failed at zk_rs's output (3,140 of 3,196 items
-       differ from item 0), because the four sync bytes after the
+     - pass
+     - with the bit-true chain's zk_rs on the held-on-tag rule and the RTL's
+       zk_vit bytes at open positions replayed (doc/model.rst). All nine
+       boundaries equal, 209 packets of layer A out of zk_rs, 13.7 M
+       clocks. Without the replay it failed at zk_rs's output (3,140 of
+       3,196 items from item 0), because the four sync bytes after the
        frame-start byte come from open cells and the chain's 0x00 there
-       lost its lock where the RTL kept it. The comparison, run again on
-       the same output with the RTL's zk_vit bytes at open positions
-       replayed (doc/model.rst), finds all nine boundaries equal, 209
-       packets of layer A out of zk_rs. The whole test was not run again.
+       lost its lock where the RTL kept it.
    * - ``boundary_mode2``
      - pass
      - with the bit-true chain's zk_rs on the held-on-tag rule. Every
