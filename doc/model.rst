@@ -645,9 +645,17 @@ words stay at 0, because the loops are not closed in the chain. The path
 reports of the chain's own zk_chest place the window, each reaching zk_sync
 half a symbol after the window of its job ends. A bench can replace the words
 and the reports with those the RTL produced (``cfo_words``, ``sfo_words`` and
-``path_reports``). ``run_symbols`` limits the run to the first symbols of the
+``path_reports``). It can also give zk_rs the RTL's zk_vit bytes in place
+of the chain's bytes decoded from open cells (``vit_replay``).
+``run_symbols`` limits the run to the first symbols of the
 case's samples, which keep the noise of the whole case. The tables are those
 of ``apb.all_tables``.
+
+zk_rs follows the lock and frame rules of doc/rs.rst. Each layer's stream
+starts on its frame-start byte, which ends the hunt whatever its value and
+places the lock in held, so the first frame the chain receives is delivered
+from its packet 11 on, with a skip count of 11. A 0x47 found in hunt without
+the tag goes through verify.
 
 .. list-table::
    :header-rows: 1
@@ -714,8 +722,10 @@ The chain differs from the RTL, or cannot be made exact, in these places.
   strobe, the output delay and null packets sent for late ones are not
   modelled.
 * zk_tmcc is not in the chain, since the frame timing and set are forced.
-* zk_rs counts a frame start only once its delay line is full, so nothing
-  leaves zk_rs before the second frame boundary the chain receives.
+* Bytes decoded from open cells are not the RTL's, and on sync positions
+  they decide zk_rs's lock. The boundary tests therefore replay the RTL's
+  zk_vit bytes at open positions into the chain's zk_rs, and ``rs_in.txt``
+  keeps the chain's own bytes.
 
 ``dv/model/tests/test_bittrue_chain.py`` runs 450 symbols of
 ``mode1_qpsk12_awgn`` from symbol 184 at 30 dB C/N. It checks that every
@@ -723,10 +733,12 @@ file is written, that the presented samples are the input samples two
 samples late at zero words, that window starts are N + G (+ move) apart with
 the first one G/8 into the guard, the FFT output against a double-precision
 transform (above 40 dB), that no cell is open, also in the first symbols
-after the commit whose older pilots were never stored, that the
-decoded packets of frame 0 past the fill and every codeword of zk_rs equal
-the sent packets without errors, and that the TS of multiplex frame 1 equals
-the sent frame with the slot map's ``tuser``.
+after the commit whose older pilots were never stored, that the decoded
+packets of frame 0 past the fill equal the sent packets, that zk_rs delivers
+multiplex frame 0 from its packet 11 (skip count 11) and frames 1 and 2 from
+packet 0, with undefined codewords only at the start of frame 0 and every
+other codeword equal to the sent packet without errors, and that the TS of
+multiplex frame 1 equals the sent frame with the slot map's ``tuser``.
 ``dv/model/tests/test_bittrue_sync.py`` checks the NCO against a scalar
 reading of doc/sync.rst, the resampler's delay at ratio 0, its error on a
 cubic and the slip counts at +-100 and 37 ppm, the CORDIC angle, lock,

@@ -449,9 +449,28 @@ keep its trees.
        -4 at start-up and +12 after the handover, offset 8 as the bit-true
        chain's, 15.2 M clocks.
    * - ``boundary_qpsk12``
-     - fail
-     - the same tree. Every boundary from zk_sync to zk_vit equal, zk_rs's
-       output differs, see Known issues.
+     - pass
+     - with the bit-true chain's zk_rs on the held-on-tag rule. All nine
+       boundaries equal, 155 packets of layer A out of zk_rs from packet 11
+       of the first frame (4 with open bytes), 13.7 M clocks, equal with
+       and without the replay of open zk_vit bytes.
+   * - ``boundary_qpsk23_offsets``
+     - pass
+     - with the bit-true chain's zk_rs on the held-on-tag rule and the RTL's
+       zk_vit bytes at open positions replayed (doc/model.rst). All nine
+       boundaries equal, 209 packets of layer A out of zk_rs, 13.7 M
+       clocks. Without the replay it failed at zk_rs's output (3,140 of
+       3,196 items from item 0), because the four sync bytes after the
+       frame-start byte come from open cells and the chain's 0x00 there
+       lost its lock where the RTL kept it.
+   * - ``boundary_mode2``
+     - pass
+     - with the bit-true chain's zk_rs on the held-on-tag rule. Every
+       boundary equal, zk_rs's output of layers B (126 packets, 3 with
+       open bytes) and C (29 packets) among them. Layer A's 896 bytes
+       into zk_rs do not fill its delay line, so A has no packet to
+       compare. 26.9 M clocks. The comparison, run again on the same output
+       with the open zk_vit bytes replayed, is equal too.
    * - ``boundary_mode2``, ``hier_mode2_ti``
      - pass
      - previous release, with the TMCC switch output. Every boundary from
@@ -1348,8 +1367,8 @@ built yet.
        A layer still loses its first frame when four or more sync bytes
        after its frame-start byte are wrong, as when a DQPSK layer's
        erased first symbol holds 816 bytes or more (mode 3, 13 segments
-       at 7/8). Not tested. The bit-true model's zk_rs hunts on 0x47
-       only and delivers no part frame (doc/model.rst).
+       at 7/8). Not tested. The bit-true model's zk_rs takes the
+       frame-start byte in hunt in the same way (doc/model.rst).
    * - pilots never stored
      - zk_chest leaves out a pilot that it never stored and takes no
        delay-profile job until the three symbols before the arriving one
@@ -1388,14 +1407,6 @@ built yet.
        and follows one step of the grid at a change of receive choice as
        doc/ts.rst specifies. It cannot see a step of four samples or
        less.
-   * - zk_rs boundary
-     - ``boundary_qpsk12`` (``tests_long``) finds every boundary from
-       zk_sync to zk_vit equal to the bit-true chain, but zk_rs's output
-       differs in 2,590 of 2,632 items from the first packet on. The RTL's
-       zk_rs keeps a frame-start byte found in hunt, where the model hunts
-       on 0x47 only (doc/model.rst). The test was last run whole before
-       that rule, and it was not run on the tree before the zk_sync
-       change of profile width. Not diagnosed.
    * - window moves
      - At start-up, path jobs whose time interpolation reaches pilots
        from before the window settled report a last path of 512 or 683

@@ -117,6 +117,7 @@ class RsLayer:
         self.matches = 0
         self.misses = 0
         self.sync_count = 0
+        self.counted = False
         self.running = False
         self.branches = [[(0, True)] * (17 * (11 - j)) for j in range(11)]
         self.pointers = [0] * 11
@@ -125,12 +126,17 @@ class RsLayer:
     def byte(self, data, frame_start, epoch, undefined=False, frame=None):
         data = int(data)
         if self.state == "hunt":
-            if data != SYNC_BYTE:
+            # a frame-start byte is a sync position whatever its value
+            if frame_start:
+                self.state = "held"
+                self.misses = 0
+            elif data == SYNC_BYTE:
+                self.state = "verify"
+                self.matches = 1
+            else:
                 return
-            self.state = "verify"
             self.position = 0
-            self.matches = 1
-            self.sync_count = 1
+            self.sync_count = 0
         else:
             self.position = (self.position + 1) % P.RS_BYTES
             if self.position == 0:
@@ -141,6 +147,7 @@ class RsLayer:
                     self.matches += 1
                     if self.matches == VERIFY_MATCHES:
                         self.state = "held"
+                        self.misses = 0
                 else:
                     if bin(data ^ SYNC_BYTE).count("1") <= 1:
                         self.misses = 0
@@ -165,16 +172,20 @@ class RsLayer:
 
         # frames
         if p == 0:
-            full = self.sync_count >= FULL_SYNC
-            if frame_start and self.state == "held" and full:
-                self.running = True
+            if frame_start:
+                self.counted = True
                 self.epoch = epoch
                 self.frame = frame
                 self.frame_codeword = 0
-            elif self.running:
+            elif self.counted:
                 self.frame_codeword += 1
+            full = self.sync_count >= FULL_SYNC
+            first = self.counted and full and (frame_start or not self.running)
+            if first:
+                self.running = True
             self.word = [] if self.running else None
-            self.word_frame = frame_start and self.running and self.frame_codeword == 0
+            self.word_frame = first
+            self.word_skip = self.frame_codeword if first else 0
         if self.word is not None:
             self.word.append(out if isinstance(out, tuple) else (out, undefined))
             if len(self.word) == P.RS_BYTES:
@@ -195,6 +206,7 @@ class RsLayer:
         packet[0] = SYNC_BYTE
         self.codewords.append(dict(input=raw, packet=packet, error=error,
                                    corrected=int(count[0]), frame_start=self.word_frame,
+                                   skip=self.word_skip,
                                    epoch=self.epoch, frame=self.frame, undefined=undefined))
         self.word = None
 
@@ -202,7 +214,7 @@ class RsLayer:
 def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_QPSK,
                                                bt_demap.MOD_16QAM, bt_demap.MOD_64QAM),
         path_selection=True, cfo_words=0, sfo_words=0, path_reports=None,
-        lock_hysteresis=LOCK_HYSTERESIS_RESET, run_symbols=None):
+        lock_hysteresis=LOCK_HYSTERESIS_RESET, run_symbols=None, vit_replay=None):
     """Run the chain on a case (dict, name or path) and write the boundary
     files into the folder `out`. Returns the summary, the decoded bytes,
     codewords and TS frames. demap_built lists the modulations zk_demap may
@@ -210,7 +222,9 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_
     zk_sync, and path_reports, when given, replace zk_chest's own reports, so
     that a bench can replay what the RTL's loops did (doc/sync.rst, Loop
     filters). run_symbols, when given, keeps only that many symbols of the
-    case's samples, which are those of the whole case, noise included."""
+    case's samples, which are those of the whole case, noise included. vit_replay,
+    when given, holds per layer the bytes the RTL's zk_vit sent, and zk_rs
+    takes them in place of the chain's bytes that came from open cells."""
     if build != "large":
         raise ValueError("the chain is assembled for the large build only")
     spec = load_case(case)
@@ -416,8 +430,12 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_
         data, tags, defined = decoded[layer]
         unit = RsLayer(int(table["TABLE_ED_SEED"][0][1]))
         tag_frames = iter([s[5] for s in steps[layer] if s[2]])
-        for byte, tag, ok in zip(data, tags, defined):
+        replayed = vit_replay[layer] if vit_replay is not None else []
+        for k, (byte, tag, ok) in enumerate(zip(data, tags, defined)):
             frame = next(tag_frames) if tag.frame_start else None
+            # open bytes decide the lock at sync positions, so the RTL's are used
+            if not ok and k < len(replayed):
+                byte = replayed[k]
             unit.byte(byte, tag.frame_start, tag.epoch, not ok, frame)
         for n, word in enumerate(unit.codewords):
             for k, byte in enumerate(word["packet"]):
