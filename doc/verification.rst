@@ -1377,9 +1377,10 @@ built yet.
        modulation at a switch, its segments hold no stored pilots for three
        symbols while the others do, and the jobs of those symbols have
        absent columns there. Not tested. ``hier_partial_switch`` and
-       ``hier_partial_leave`` were not run again after this rule, which
-       takes the first whole-band job after leaving partial reception three
-       symbols later.
+       ``hier_partial_leave`` were run again after this rule, which takes
+       the first whole-band job after leaving partial reception three
+       symbols later, and pass with the same steps (-149 and +150
+       samples, 36.8 M clocks each).
    * - long tests not run
      - ``make test-long`` was not run in full on one tree.
        ``hier_mode3_ti`` has not passed. It stopped twice on the bench's
