@@ -1483,15 +1483,17 @@ built yet.
        large package rather than from the small file list.
    * - timing and layout
      - ``make pnr`` is set up and its checks are in
-       ``syn/pnr_report.py``, but no block has passed it. The zk_vit
-       layout was stopped in its first detailed-routing iteration (80 %,
-       1,707 violations left), so it has no checked figures. zk_ts of the small build failed in the
-       hold repair after clock tree synthesis (-88 ps on a macro address
-       pin, with 1,470 hold buffers at the flow's limit), because every
-       input of a small block needs a long buffer chain against the
-       propagated clock. zk_sync, zk_tdi and the other units were not
-       laid out. The gate-level check (``make gate``) covers zk_vit with
-       one bench test per build (doc/synthesis.rst).
+       ``syn/pnr_report.py``, but no block has passed it. zk_tmcc of the
+       large build routed with no DRC violation and meets setup, and fails
+       on hold by -2.6 ps at WC and -1.8 ps at BC, because hold is not
+       repaired after detailed routing; ``HOLD_SLACK_MARGIN`` is set for
+       the next run and not yet tried. The zk_vit layout was stopped in
+       its first detailed-routing iteration, and zk_ts of the small build
+       failed its hold repair, both with the earlier port delays from the
+       ideal clock. zk_sync, zk_tdi, zk_chest and the other units were not
+       laid out, and the large top was not synthesized again. The
+       gate-level check (``make gate``) covers zk_vit with one bench test
+       per build (doc/synthesis.rst).
    * - gate level
      - ``make gate`` runs one zk_vit bench test on its netlist per
        build, and every output is known and equal to the RTL's in

@@ -20,3 +20,7 @@ export PLACE_DENSITY ?= 0.60
 # because every unit leaves synthesis with over 400 ps of setup slack
 export TNS_END_PERCENT = 100
 export SKIP_LAST_GASP = 1
+
+# hold is repaired after clock tree synthesis and global routing only, so those
+# repairs leave a margin for the detailed route's parasitics
+export HOLD_SLACK_MARGIN = 20

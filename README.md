@@ -135,8 +135,9 @@ filter and equalizer were time-shared) meet it. zk_chest has 53,075 cells in
 the large build and 46,632 in the small one. The large top was last
 synthesized before path selection.
 `make pnr` runs one unit through the OpenROAD flow and checks its reports,
-but no block has passed it yet: the zk_vit layout was stopped in detailed
-routing after 2.5 hours on the shared machine, and the small build's zk_ts failed its hold repair.
+but no block has passed it yet: zk_tmcc routed with no DRC violation and
+960 ps of setup slack at WC, and misses hold by 2.6 ps at WC and 1.8 ps at BC
+after detailed routing (doc/synthesis.rst).
 `make gate` simulates the zk_vit netlist from X in Icarus, and every output is
 known after reset and matches the RTL on one bench test per build. The small
 build's zk_rs netlist fails the same check, because its RS verdict stays
