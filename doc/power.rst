@@ -204,15 +204,11 @@ edge in 20,000 clocks, counted from 2,148 clocks after the state is entered.
 Results
 -------
 
-The 64QAM and partial-reception rows come from ``make test-long
-BENCH=zk_demod:power_partial``, run to its end (25,684,377 clocks) on the RTL
-with the pending-work gates of DR-36. The QPSK 1/2 rows come from
-``power_partial_qpsk12`` on the same RTL, which stopped at its own check after
-53,285,662 clocks. Both ran before the averaged CSI reference of zk_chest
-added 38 flops on ``i_clk`` in each build. At 32 clocks per sample those add
-about 2.8 M flop-cycles per symbol to both cases, which by arithmetic would
-move the 64QAM ratio from 17.1 % to about 17.5 %. The test was not run again
-on this tree.
+The rows come from ``make test-long BENCH=zk_demod:power_partial`` (25,684,377
+clocks) and ``power_partial_qpsk12`` (26,642,841 clocks), both run to their
+end on this release's tree after zk_chest's time-shared arithmetic, its rule
+for pilots never stored and zk_sync's reference after a change of profile
+width, and before the resets added to the zk_rs decoder (no flop added).
 
 =======================================================  =============
 measurement                                              value
@@ -220,24 +216,27 @@ measurement                                              value
 idle after ``i_rst_n`` with DP_RESET set                 no gate enabled
 idle under DP_RESET, input stopped                       no gate enabled
 idle after DP_RESET, input stopped                       no gate enabled
-full decoding, 64QAM 7/8, flop-cycles per symbol         498,284,068
-full decoding, QPSK 1/2, flop-cycles per symbol          239,672,545
-partial reception, flop-cycles per symbol                85,001,828
-partial over 64QAM 7/8 full decoding (target 35 %)       17.1 %
-partial over QPSK 1/2 full decoding                      35.5 %
+full decoding, 64QAM 7/8, flop-cycles per symbol         584,318,946
+full decoding, QPSK 1/2, flop-cycles per symbol          325,746,507
+partial reception, flop-cycles per symbol                97,991,755
+partial over 64QAM 7/8 full decoding (target 35 %)       16.8 %
+partial over QPSK 1/2 full decoding                      30.1 %
 zk_tdi accesses per symbol, I = 4, 64QAM full decoding   6,188
 zk_tdi accesses per symbol, I = 4, partial reception     476
 zk_tdi accesses, partial over full (target 10 %)         7.7 %
 =======================================================  =============
 
-``power_partial_qpsk12`` fails its own 35 % check (35.5 %), because 13-segment
-QPSK 1/2 enables less than half the flop-cycles of 64QAM 7/8. In partial
-reception an average clock enables 1,153 flops. The sample-rate groups run
-only for the clocks a sample takes (the NCO 7 of 32 clocks, the correlator
-control 13 of 32, each correlator step and the zk_ts timer 1 of 32), and the
-largest shares there are the zk_sync track group (558 flops, 34.4 % of
-clocks), the Farrow pipeline (688, 21.9 %), the zk_fft engine (1,143, 14.1 %),
-zk_chest (10,346, 1.1 %) and zk_pilot (7,696, 0.7 %). In 64QAM 7/8 decoding
-an average clock enables 6,758 flops, most of them in zk_chest (11.1 % of
-clocks), zk_vit (83.1 %), zk_tdi (46.1 %), zk_fdi (47.9 %) and zk_demap
-(48.0 %). zk_pilot and zk_rs are enabled in 4.1 % and 3.8 % of clocks.
+``power_partial_qpsk12`` applies the same 35 % to the lighter 13-segment QPSK
+1/2 reference and passes with 30.1 %. In partial reception the sample-rate
+groups run only for the clocks a sample takes (the NCO 7 of 32 clocks, the
+correlator control 13 of 32, each correlator step and the zk_ts timer 1 of
+32), and the largest shares there are the zk_sync track group (558 flops,
+34.4 % of clocks), the Farrow pipeline (688, 21.9 %), the zk_fft engine (1,143,
+14.1 %), zk_chest (5,003, 2.4 %) and zk_pilot (7,696, 2.3 %). In 64QAM 7/8
+decoding most enabled flop-cycles are in zk_vit (83.0 % of clocks), zk_fdi
+(49.4 %), zk_demap (48.0 %), zk_tdi (46.1 %), zk_chest (24.4 %) and zk_pilot
+(17.4 %), and zk_rs is enabled in 3.8 % of clocks. zk_pilot's gate stays open
+through its output phase, which zk_chest paces at one carrier per eight
+clocks, so its 7,696 flops are clocked about four times as often as when
+zk_chest took a carrier per clock. Gating zk_pilot's registers that wait on
+zk_chest apart from the rest would recover most of that.

@@ -424,12 +424,12 @@ keep its trees.
        after start-up, 36.8 M clocks each.
    * - ``power_partial``
      - pass
-     - with the pending-work gates, before the averaged CSI reference. 17.1%
-       of the flop-cycles and 7.7% of the zk_tdi accesses, no gate enabled in
-       the idle states, 25.7 M clocks.
+     - after zk_chest's time-shared arithmetic and the zk_sync width rule.
+       16.8% of the flop-cycles and 7.7% of the zk_tdi accesses, no gate
+       enabled in the idle states, 25.7 M clocks.
    * - ``power_partial_qpsk12``
-     - fail
-     - the same tree, 35.5% against its own 35% check, 53.3 M clocks.
+     - pass
+     - the same tree, 30.1% against its own 35% check, 26.6 M clocks.
    * - ``path_echo813``
      - pass
      - previous release's starting RTL. Slots 0 to 99 of frame 1 equal (18
@@ -1427,10 +1427,12 @@ built yet.
        dB (5:3:2) static at C/N 20 dB, within 1 dB of the floating-point
        estimator as required, but low for 64QAM on such echoes.
    * - power controls
-     - ``power_partial`` passes on this tree with the pending-work gates
-       (DR-36): 17.1% of the flop-cycles and 7.7% of the zk_tdi accesses
-       of 13-segment 64QAM 7/8 decoding. ``power_partial_qpsk12`` fails
-       its own 35% check against the lighter QPSK 1/2 reference (35.5%).
+     - ``power_partial`` passes with 16.8% of the flop-cycles and 7.7% of
+       the zk_tdi accesses of 13-segment 64QAM 7/8 decoding, and
+       ``power_partial_qpsk12`` with 30.1% against the lighter QPSK 1/2
+       reference. zk_pilot's gate stays open while zk_chest paces its
+       output phase at one carrier per eight clocks, so its flops are
+       clocked in 17.4% of the clocks of 64QAM decoding (doc/power.rst).
        The zk_demap serializer phase (7 flops per layer) runs whenever
        zk_demap works on any layer, because it is smaller than a gate's
        own overhead. The power count is valid only with ``i_test_mode``

@@ -120,7 +120,7 @@ use compressed sample spacing.
 | DR-01 cell limit | at most 1% of LLRs changed by the +-127 limit (doc/demap.rst) | 0.06%, 0.31% and 0.03% at those three points | `make ber` |
 | Viterbi occupancy in the chain, 13 segments 64QAM 7/8 GI 1/32, nominal spacing | at most 65%, no overflow, TS equal to the model's | 58.62% over 2,676 blocks, no drop or overrun, frame 1 equal | `zk_demod` `throughput_64qam78` (`make test-long`) |
 | DR-01 in the chain | at most 1% of LLRs changed by the +-127 limit | at most 0.014% (16QAM 3/4 at 20 dB) and 0.001% (64QAM 7/8 at 26 dB), an upper bound from the top | `zk_demod` `main_16qam34`, `main_64qam78` |
-| partial-reception power, large build | at most 35% of the enabled flop-cycles and 10% of the zk_tdi accesses per symbol of 13-segment 64QAM 7/8 decoding | 17.1% (85.0 M against 498.3 M flop-cycles per symbol) and 7.7% (476 against 6,188 accesses at I = 4), no gate enabled in the idle states | `zk_demod` `power_partial` (`make test-long`) |
+| partial-reception power, large build | at most 35% of the enabled flop-cycles and 10% of the zk_tdi accesses per symbol of 13-segment 64QAM 7/8 decoding | 16.8% (98.0 M against 584.3 M flop-cycles per symbol) and 7.7% (476 against 6,188 accesses at I = 4), no gate enabled in the idle states; 30.1% against 13-segment QPSK 1/2 (`power_partial_qpsk12`) | `zk_demod` `power_partial` (`make test-long`) |
 
 Without path selection, the unshifted filter gives -0.34 dB on the 0/500
 profile and 3.59 dB on the 5:3:2 profile (`zk_chest` `fixed_11_500_static`,
@@ -147,5 +147,5 @@ The BER figures were measured on the bit-true model as it was before the
 leading-edge timing was added to its zk_sync and before the averaged CSI
 reference, and `make ber` was not run again since. The chain occupancy and
 the DR-01 bounds in the chain were measured on the RTL at the start of the
-previous release. The power figures come from this release's RTL with the
-pending-work gates.
+previous release. The power figures come from this release's RTL after the zk_chest and zk_sync
+changes.
