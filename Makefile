@@ -26,9 +26,11 @@ lint-unit:
 	$(VERILATOR_LINT) -f rtl/zk_demod_$(or $(BUILD),large).f -f rtl/sim_macros.f --top-module $(UNIT)
 	$(SLANG) -f rtl/zk_demod_$(or $(BUILD),large).f -f rtl/sim_macros.f --top $(UNIT)
 
+# the wall-clock limit only catches a hung simulator, because every test has its
+# own clock budget, so it allows for a loaded machine
 test:
 	@mkdir -p build
-	python3 dv/run_tests.py $(BENCH) | tee build/test-summary.txt; exit $${PIPESTATUS[0]}
+	python3 dv/run_tests.py --timeout 3600 $(BENCH) | tee build/test-summary.txt; exit $${PIPESTATUS[0]}
 
 # the CI tests and the long runs beside them
 test-long:
