@@ -502,9 +502,13 @@ keep its trees.
 
 The CI tests of ``zk_demod`` and ``zk_demod_small`` take 6 to 35 M clocks
 each and run in parallel with the other benches. On the 8-core machine,
-``.ci/run`` took 33 minutes for lint, elab, the flop-table check, the proofs
-of ``make formal-ci``, 389 tests and 40 mutants, while a layout and other
-simulations shared the machine. Each test group of the top bench runs from its own process,
+``.ci/run`` took 57 minutes for lint, elab, the flop-table check, the proofs
+of ``make formal-ci``, 402 tests and 40 mutants, on this release's tree
+before its zk_rs decoder resets and model changes, while a layout and other
+simulations shared the machine (load average 10 to 20). In that run
+``main_64qam78`` passed every comparison it reached but ran past the
+wall-clock limit of 1,500 s then in force, so ``make test`` now allows
+3,600 s; each test's clock budget remains its own limit. Each test group of the top bench runs from its own process,
 so its test tasks compile as separate C++ functions. In one process they
 formed one function of about 13 MB whose compile took about 15 minutes.
 
