@@ -1,151 +1,209 @@
-# zelkova-demod
+# zelkova-demod 1.0
 
 zelkova-demod is an ISDB-T channel demodulator IP for 6 MHz channels, written
-in SystemVerilog. It takes 12-bit baseband samples, decodes up to three
-hierarchical layers and delivers the MPEG-2 transport stream on AXI4-Stream,
-with APB4 control and one interrupt. It targets ASAP7 at 390.1 MHz in two
-builds: a large full-seg build (13 segments, three layers, 2k/4k/8k FFT) and a
-small one-segment build (center segment at one eighth of the rate).
+in SystemVerilog. This is release 1.0. The block takes 12-bit baseband samples
+from the tuner's decimator, decodes up to three hierarchical layers of DQPSK,
+QPSK, 16QAM or 64QAM at code rates 1/2 to 7/8 in modes 1, 2 and 3, and
+delivers the MPEG-2 transport stream on AXI4-Stream. It is controlled over
+APB4 and has one level interrupt. It has one clock, specified at 390.1 MHz,
+and targets ASAP7. The tables that the design does not fix, such as the
+carrier randomization, the pilot and TMCC positions, the time-interleave
+delays and the slot map, are loaded over APB at initialization. The 82 TMCC parity bits are passed to firmware undecoded, so
+in that one respect the block is a subset of a full demodulator.
 
 ```
- i_bb -> zk_sync -> zk_fft -> zk_pilot -> zk_chest -> zk_fdi -> zk_tdi
-            ^          ^ |       |   \        |
-            |          +-IFFT-+  |    +-> zk_tmcc (frame, parameters, epoch)
-            +-- CFO, SFO, offset, window --+
- zk_tdi -> zk_demap -> zk_vit -> zk_rs -> zk_ts -> o_ts (AXI4-Stream)
- APB4 <-> zk_regs (registers, interrupts, table bus to every unit)
+i_bb -> zk_sync -> zk_fft -> zk_pilot -> zk_chest -> zk_fdi -> zk_tdi
+            ^         ^ |       |  \         |
+            |         +-IFFT-+  |   +-> zk_tmcc (frame, parameters, epoch)
+            +-- CFO, SFO, offset, first path, impulse --+
+zk_tdi -> zk_demap -> zk_vit -> zk_rs -> zk_ts -> o_ts (AXI4-Stream)
+APB4 <-> zk_regs (registers, interrupts, table bus to every unit)
 ```
 
-## State of the design
+The buffers are single-port RAMs behind `zk_spram`, which tiles the ASAP7
+fakeram macros in synthesis. The datapath runs on gated clocks, one gate for
+each group of registers with its own pending-work term (doc/power.rst). The
+input `i_test_mode` opens every gate for a scan-inserted netlist and must be
+held low in operation. The ports and registers are specified in
+doc/interface.rst and the units in the other chapters of `doc/`, starting
+with doc/architecture.rst.
 
-All twelve units exist in RTL and are wired in the top module `zk_demod`,
-which passes lint and elaboration on both builds. Each unit has its own bench
-against the bit-true or reference model. On the large build, mode 1, GI 1/8,
-with parameters and frame timing forced by register, 13 segments of QPSK 1/2,
-QPSK 2/3 (with a carrier offset and +20 ppm), 16QAM 3/4 and 64QAM 7/8 decode
-end to end, and the TS at `o_ts` equals the model's from packet 11 of the
-first multiplex frame after decoding starts (`zk_demod` `main_qpsk12_first`)
-and in full from the second (`main_qpsk12`, `main_qpsk23_offsets`,
-`main_16qam34`, `main_64qam78`). Three layers of QPSK, 16QAM and 64QAM share
-the one zk_vit (`hier_three_layers_mixed`), and a +100 ppm sampling offset
-passes 86 window slips without a TS error (`hier_ppm100`). The small build
-decodes its center segment in modes 1, 2 and 3 and acquires with nothing
-forced but the receive choice (`zk_demod_small`). Longer top-level runs
-(`make test-long`) show path selection on echoes and a transmitter handover,
-every unit boundary equal to the bit-true chain in modes 1 and 2, acquisition
-with nothing forced at DQPSK alone and with a DQPSK layer beside a coherent
-one, loss of lock, a symbol overrun, three layers in partial and full
-reception, time interleaving at I = 2 and 4 with an impulse, a counted-drop
-stall, both resets under three-layer traffic, and the partial-reception power
-count, and a countdown switch of layer B's modulation and segment count
-while layer A streams without loss, also with the last countdown field erased
-(`hier_switch_b`, `hier_switch_b_erased`), and a change of receive choice
-during decoding in both directions (`hier_partial_switch`,
-`hier_partial_leave`). Those runs were made on the trees of the separate
-changes of this release, not on the final tree (doc/verification.rst). The
-block is not complete: no block has passed layout, and doc/verification.rst
-lists every known issue.
+## Builds
 
-| unit | what works today, in its own bench |
-|---|---|
-| zk_sync | Farrow resampler, NCO, GI search for every mode and GI on the large build, leading-edge timing for long guards, CFO, +-100 ppm tracking with window slips, window placement from the first path, impulse detector |
-| zk_fft | radix-4/2 engine with block floating point for 256 to 8,192 points, butterfly pruning to the center segment, N/4 and narrow N/32 IFFT jobs, overrun, no enable while idle |
-| zk_pilot | carrier classification, pilot removal, integer offset (+-32 carriers), SP phase, CPE, CFO and SFO estimates, TMCC and AC extraction, frame numbers |
-| zk_tmcc | DBPSK combining, sync word, frame lock, parameter sets with the broadcast's partial flag and the receive choice, countdown flywheel, register commits, epochs, planned switches kept apart from restarts, search held during a GI loss |
-| zk_chest | SP time interpolation, delay profile by IFFT job, path selection with the threshold register, frequency filter shifted to the surviving paths, first and last path to zk_sync, equalization with reciprocal normalization, CSI in 1.5 dB steps relative to a 32-symbol average of the pilot level, one cell scale for a coherent group of mixed modulation, MER |
-| zk_fdi | layer division, inverse inter- and intra-segment interleaving |
-| zk_tdi | per-carrier delay lines in banked RAM, restarts, bank sleep |
-| zk_demap | QPSK, 16QAM and 64QAM soft demapping (also on the scale of a mixed group), DQPSK differential detection, bit deinterleaving with loaded 64QAM delays, depuncturing for all rates |
-| zk_vit | shared K=7 decoder with per-layer contexts, a switched layer's old stream decoded to its end, a restarted layer's presented byte withdrawn |
-| zk_rs | sync lock (a frame-start byte found in hunt held at once), a restarted layer's held byte dropped, byte deinterleaving, first frame from the deinterleaver fill, energy-dispersal removal, RS(204,188), a switched layer's last codeword delivered |
-| zk_ts | packet pool in linked lists, slot-map recombination by frame number, null insertion, stall catch-up, bank switching |
-| zk_regs | APB4 registers, interrupts, table windows, shadow commit |
+The build is chosen by its file list, `rtl/zk_demod_large.f` or
+`rtl/zk_demod_small.f`. Both have the top module `zk_demod`.
 
-The datapath runs on gated clocks, one gate for each group of registers with
-its own pending-work term, and the testbench counts the enabled flop-cycles of
-every flop (doc/power.rst). The input `i_test_mode` opens every gate for a
-scan-inserted netlist and must be held low in operation (doc/interface.rst).
+| | large (full-seg) | small (one-segment) |
+|---|---|---|
+| segments | 13 | 1 (center segment) |
+| FFT sizes | 2,048 / 4,096 / 8,192 | 256 / 512 / 1,024 |
+| nominal clocks per sample | 48 | 384 |
+| layers | A, B, C | A |
+| time-deinterleaver cells | 1,048,576 (16 banks) | 131,072 (2 banks) |
+| Viterbi radix-2 butterflies | 4 | 1 |
+| TS packet pool | 192 places | 16 places |
 
-## Layout
+## Building and testing
 
-| folder | contents |
-|---|---|
-| `rtl/` | RTL, with the file lists `zk_demod_large.f` and `zk_demod_small.f` |
-| `dv/` | testbenches (`dv/tb`), the Python reference model (`dv/model`), test cases (`dv/tests/cases`), mutant table (`dv/mutants`), gate-level check (`dv/gate`), coverage report (`dv/coverage.py`) |
-| `doc/` | specification, starting with `doc/architecture.rst` and `doc/interface.rst` |
-| `formal/` | SymbiYosys proofs |
-| `syn/` | synthesis and layout scripts for the OpenROAD flow |
-| `sw/` | C register header |
-
-## Running the checks
-
-The tools are Verilator 5.052, slang, Icarus Verilog 13, the OpenROAD flow for
-ASAP7, Yosys 0.69 with `read_slang`,
-SymbiYosys, Verible and Python 3.11 with NumPy, SciPy and reedsolo. The test
+The tools are Verilator 5.052, slang, Yosys 0.69 with `read_slang`,
+SymbiYosys, Verible, Icarus Verilog 13, the OpenROAD flow for ASAP7 (found
+through `FLOW_HOME`) and Python 3.11 with NumPy, SciPy and reedsolo. The test
 command is
 
 ```
 make test
 ```
 
-`make lint`, `make elab`, `make mutants` and `make formal` run the other
-checks, and `.ci/run` installs the Python packages and runs lint, elab, the
-flop-table check, the proofs of `make formal-ci`, test and mutants.
-`make test-long` adds the top-level runs that are too long for CI, `make ber`
-and `make csi-fade` the BER measurements of the model, `make coverage` the
-coverage figures and `make test-xinit` the top tests from other initial
-states. doc/verification.rst
-describes the benches, the test plan and the known issues.
+`.ci/run` installs the Python packages and then runs `make lint`, `make elab`,
+`make power-flops`, `make formal-ci`, `make test` and `make mutants`. The
+other targets run outside CI.
 
-## Measured results
+| target | what it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the top of each build, with the waivers in `rtl/lint.vlt` |
+| `make elab` | Yosys reads each build and fails on a latch, combinational loop, undriven or multiply driven net |
+| `make power-flops` | compares the committed flop tables of the power count with the RTL |
+| `make test` | the benches under `dv/tb`, each with the tests of its `tests` file, and the model's self-tests (`make test BENCH=zk_rs` for one bench) |
+| `make test-long` | the CI tests and the top-level runs of the `tests_long` files |
+| `make test-xinit` | the CI top tests from two other seeds of the random initial state |
+| `make formal`, `make formal-ci` | the SymbiYosys proofs under `formal/`, or the subset run in CI |
+| `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each on a copy of the tree |
+| `make coverage` | line, branch and cover-point coverage over the CI tests |
+| `make ber`, `make csi-fade` | BER measurements on the model (hours of CPU) |
+| `make synth` | synthesis of each unit and the top for ASAP7, timed at the slow corner |
+| `make pnr UNIT=<unit>` | one unit through the OpenROAD flow and the checks of `syn/pnr_report.py` |
+| `make gate` | a zk_vit or zk_rs netlist replayed from X in Icarus against its RTL bench |
 
-Each figure comes from the bench named, run by `make test` (or
-`make test BENCH=<bench>`) unless the row names another target. Unit benches
-use compressed sample spacing.
+`make pnr` lays the design out unit by unit, from one config (`syn/pnr.mk`)
+and one SDC (`syn/pnr.sdc`) shared by the units. doc/verification.rst
+describes the benches, the test plan, the proofs, the mutants and the
+coverage.
 
-| target | requirement | measured | bench |
+| folder | contents |
+|---|---|
+| `rtl/` | RTL and the two file lists |
+| `dv/` | testbenches (`dv/tb`), the Python reference model (`dv/model`), test cases (`dv/tests/cases`), power count (`dv/power`), mutant table (`dv/mutants`), gate-level check (`dv/gate`), coverage report (`dv/coverage.py`) |
+| `doc/` | specification and verification, in reStructuredText |
+| `formal/` | SymbiYosys proofs |
+| `syn/` | synthesis and layout configs, constraints and report scripts |
+| `sw/` | C register header `zk_demod_regs.h` |
+
+## Features
+
+Each feature below is shown by the named top-level tests of the `zk_demod`
+or `zk_demod_small` bench where their result is a pass. The tests compare the
+TS at `o_ts` with the model's, packet by packet in transmit order with the
+nulls of the slot map.
+The large-build tests feed samples 24 clocks apart and the small-build tests
+48 clocks apart, closer than nominal, unless the row says otherwise.
+
+These run in `make test`, and dv/known_issues.txt lists none of them. In the
+last recorded `.ci/run`, on this release's tree before its last zk_rs
+changes, `main_64qam78` passed the comparisons it reached but ran past the
+wall-clock limit then in force, which has since been raised
+(doc/verification.rst).
+
+| feature | tests |
+|---|---|
+| register map, APB4 rules, interrupts, table loading from the model with read-back and refused writes | `apb_regs`, `apb_irq`, `tables`, `small_apb_regs`, and the wiring benches' `wiring`, `wiring_seed2`, `small_wiring` |
+| 13 segments in mode 1 GI 1/8 with parameters and frame timing forced, multiplex frame 1 compared whole, at QPSK 1/2, at QPSK 2/3 with a 1.5 kHz carrier offset and +20 ppm, at 16QAM 3/4 and at 64QAM 7/8 (32 clocks a sample) | `main_qpsk12`, `main_qpsk23_offsets`, `main_16qam34`, `main_64qam78` |
+| zk_demap and zk_vit equal to their bit-true models on the cells and steps they saw, and at most 1% of LLRs changed by the cell limit | `main_qpsk12`, `main_16qam34`, `main_64qam78` |
+| the first multiplex frame after decoding starts delivered from its first error-free packet, and the same with `i_test_mode` high and every gate open | `main_qpsk12_first`, `main_qpsk12_first_test_mode` |
+| three layers of QPSK 2/3, 16QAM 3/4 and 64QAM 7/8 sharing the one zk_vit, every block within the service bound of two blocks | `hier_three_layers_mixed` |
+| +100 ppm sampling offset, frame 1 compared whole across the window slips | `hier_ppm100` |
+| `i_rst_n` and `DP_RESET` in mid-traffic, with a sample and an access in the first cycle after each | `rst_traffic`, `dp_reset_traffic`, `small_rst_traffic` |
+| `DP_RESET` with the sink stalled mid-packet | `dp_reset_ts_stall`, `dp_reset_ts_stall_decoded` |
+| random `tready`, a four-slot stall with catch-up, and a 2 ms stall without loss | `ts_backpressure`, `ts_stall_2ms` |
+| small build, partial reception of the center segment in mode 2 GI 1/16, multiplex frame 1 compared whole | `small_main_mode2` |
+
+These run in `make test-long`. The long runs were made test by test, and
+none on the final tree of this release. The last column gives the tree of
+each result as doc/verification.rst records it.
+
+| feature | tests | result |
+|---|---|---|
+| acquisition with nothing forced, three layers | `hier_acquire` | pass, earlier release |
+| acquisition with nothing forced, 13 DQPSK segments, and a DQPSK center segment beside 12 coherent ones in partial reception | `acquire_dqpsk13`, `acquire_dqpsk_a` | pass, this release |
+| countdown switch of layer B's code rate and segment count while layer A streams without loss, also with the last countdown field erased | `hier_switch_b`, `hier_switch_b_erased` | pass, this release |
+| countdown switch of layer B's modulation and segment count | `hier_switch_b_mixed` | pass, this release |
+| switch into partial reception during decoding, and out of it | `hier_partial_switch`, `hier_partial_leave` | pass, this release |
+| the unit boundaries equal to the bit-true chain in mode 1 and mode 2 | `boundary_qpsk12`, `boundary_qpsk23_offsets`, `boundary_mode2` | pass, this release |
+| path selection on a transmitter handover | `path_handover` | pass, this release |
+| path selection on the 1:1 0/500 echo and on an 813-sample echo in mode 3 | `path_echo500`, `path_echo813` | pass, previous release |
+| partial-reception power count and idle gates, 32 clocks a sample | `power_partial`, `power_partial_qpsk12` | pass, this release |
+| zk_vit occupancy at nominal spacing | `throughput_64qam78` | pass, previous release |
+| time interleaving in mode 2 at I = 2, with bank sleep | `hier_mode2_ti` | pass, previous release |
+| a two-symbol impulse at I = 4 recovered error-free | `hier_impulse_i4` | pass, previous release |
+| symbol overrun and restart | `overrun` | pass, previous release |
+| `DP_RESET` and `i_rst_n` under three-layer traffic | `dp_reset_three_layers`, `rst_three_layers` | pass, previous and earlier release |
+| three QPSK layers in partial and in full reception | `hier_three_layers`, `hier_three_layers_full` | pass, earlier release |
+| loss of lock and re-acquisition | `lock_loss` | pass, earlier release |
+| a stall past the absorbed length, with counted drops | `ts_stall_drop` | pass, earlier release |
+| time interleaving in mode 3 at I = 1 | `hier_mode3_ti` | not passed |
+| small build in modes 1 and 3, and acquisition with nothing forced but `PARTIAL_RX` at a -20-carrier offset | `small_main_mode1`, `small_main_mode3`, `small_acquire_mode1` | no result recorded for this release |
+
+## Results
+
+Each figure names the make target that measured it. Unit benches use
+compressed sample spacing. Where the requirements give no figure, the target
+column names the design budget that the test checks.
+
+| figure | target | measured | make target |
 |---|---|---|---|
-| FFT SQNR against double precision | at least 55 dB | 66.2 to 67.1 dB over the whole band, 60.6 dB or more on pruned ranges, 62.8 dB or more for the IFFT | `zk_fft`, `zk_fft_small` |
-| FFT busy clocks per symbol, modes 1 / 2 / 3 | at most 20,275 / 40,550 / 81,101 | 13,786 / 27,478 / 63,069, pruned 10,177 / 21,973 / 46,524 | `zk_fft` `busy`, `busy_pruned` |
-| FFT with the delay-profile IFFT job | under 25,344 / 50,688 / 101,376 | 19,989 / 39,825 / 91,811 with the N/4 job, pruned 10,726 / 23,301 / 49,132 with the N/32 job | `zk_fft` `job`, `job_narrow` |
-| Viterbi occupancy, 13 segments 64QAM 7/8 GI 1/32 | at most 65% | 58.6% at the configuration's input rate | `zk_vit` `occupancy` |
-| zk_demap rate, 64QAM | one cell per 12 clocks | 9.97 clocks a cell, 11.96 with six delayed branches | `zk_demap` `throughput_64qam`, `throughput_64qam_six` |
-| SDR, 1:1 0/50, mode 1 GI 1/4, C/N 20 dB | within 1 dB of the floating-point estimator | 24.69 against 24.70 dB static, 19.12 against 19.12 dB at 39.5 Hz | `zk_chest` `sdr_11_50_static`, `sdr_11_50_doppler` |
-| SDR, 1:1 0/500 | the same | 11.68 against 11.68 dB static, 12.06 against 12.06 dB at 39.5 Hz | `zk_chest` `sdr_11_500_static`, `sdr_11_500_doppler` |
-| SDR, 5:3:2 0/250/500 | the same | 15.18 against 15.18 dB static, 20.27 against 20.27 dB at 39.5 Hz | `zk_chest` `sdr_532_static`, `sdr_532_doppler` |
-| 2 ms sink stall without loss | no loss at the worst configuration | no loss, with a 12-segment 64QAM 7/8 layer beside a 1-segment QPSK 1/2 layer and at 13 segments 64QAM 7/8; at the top, 301 packets in order across the stall (13 segments QPSK 1/2) | `zk_ts` `stall_2ms_mixed`, `stall_2ms`; `zk_demod` `ts_stall_2ms` |
-| zk_vit service bound at the top | a ready layer waits at most two blocks | at most one block of another layer begun after a complete block, over 2,052 blocks of three layers, measured before the CSI change | `zk_demod` `hier_three_layers_mixed` |
-| BER 2x10^-4 after Viterbi, mode 1 GI 1/8 AWGN | at most 0.5 dB above the double-precision model | met: bit-true crossings 4.89, 13.91 and 21.61 dB against double precision 4.76, 13.77 and 21.44 dB for QPSK 1/2, 16QAM 3/4 and 64QAM 7/8 (0.13, 0.14 and 0.17 dB), at least 500 errors at every bracket point; at the double-precision crossing + 0.5 dB (5.2, 14.2, 21.9 dB) 8.3x10^-5, 1.09x10^-4 and 9.3x10^-5 | `make ber` (model only, hours of CPU, not in CI) |
-| BER over a 10 dB flat fade of eight symbols, QPSK 1/2, mode 1, I = 4, C/N 4.9 dB | no figure in the requirements (review finding DR-33) | 4.0x10^-4 with the averaged CSI reference against 7.3x10^-4 with the per-symbol one, bit-true chain, one seed; in AWGN at the same C/N 2.24x10^-4 against 2.33x10^-4 | `make csi-fade` (model only, not in CI) |
-| DR-01 cell limit | at most 1% of LLRs changed by the +-127 limit (doc/demap.rst) | 0.06%, 0.31% and 0.03% at those three points | `make ber` |
-| Viterbi occupancy in the chain, 13 segments 64QAM 7/8 GI 1/32, nominal spacing | at most 65%, no overflow, TS equal to the model's | 58.62% over 2,676 blocks, no drop or overrun, frame 1 equal | `zk_demod` `throughput_64qam78` (`make test-long`) |
-| DR-01 in the chain | at most 1% of LLRs changed by the +-127 limit | at most 0.014% (16QAM 3/4 at 20 dB) and 0.001% (64QAM 7/8 at 26 dB), an upper bound from the top | `zk_demod` `main_16qam34`, `main_64qam78` |
-| partial-reception power, large build | at most 35% of the enabled flop-cycles and 10% of the zk_tdi accesses per symbol of 13-segment 64QAM 7/8 decoding | 16.8% (98.0 M against 584.3 M flop-cycles per symbol) and 7.7% (476 against 6,188 accesses at I = 4), no gate enabled in the idle states; 30.1% against 13-segment QPSK 1/2 (`power_partial_qpsk12`) | `zk_demod` `power_partial` (`make test-long`) |
+| BER 2x10^-4 after Viterbi, AWGN, mode 1 GI 1/8 | at most 0.5 dB above the double-precision model | bit-true crossings 4.89, 13.91 and 21.61 dB against 4.76, 13.77 and 21.44 dB for QPSK 1/2, 16QAM 3/4 and 64QAM 7/8 (0.13, 0.14 and 0.17 dB), at least 500 errors at each bracket point | `make ber` |
+| SDR, 1:1 0/50, mode 1 GI 1/4, C/N 20 dB | within 1 dB of the floating-point model of the same estimator | 24.69 against 24.70 dB static, 19.12 against 19.12 dB at 39.5 Hz Doppler | `make test` (`zk_chest` `sdr_11_50_*`) |
+| SDR, 1:1 0/500 | the same | 11.68 against 11.68 dB static, 12.06 against 12.06 dB at 39.5 Hz | `make test` (`zk_chest` `sdr_11_500_*`) |
+| SDR, 5:3:2 0/250/500 | the same | 15.18 against 15.18 dB static, 20.27 against 20.27 dB at 39.5 Hz | `make test` (`zk_chest` `sdr_532_*`) |
+| zk_vit occupancy, 13 segments 64QAM 7/8 GI 1/32 | at most 65%, no TS buffer overflow | 58.60% at the configuration's input rate | `make test` (`zk_vit` `occupancy`) |
+| the same in the chain at nominal spacing | at most 65%, no TS buffer overflow | 58.62% over 2,676 blocks, no drop or overrun (previous release) | `make test-long` (`throughput_64qam78`) |
+| partial-reception power, large build | at most 35% of the enabled flop-cycles and 10% of the zk_tdi accesses of full 13-segment 64QAM decoding | 16.8% (98.0 M against 584.3 M flop-cycles per symbol) and 7.7% (476 against 6,188 accesses at I = 4), no gate enabled in the idle states | `make test-long` (`power_partial`) |
+| FFT SQNR against double precision | at least 55 dB | 66.2 to 67.0 dB over the whole band, 60.6 dB or more on pruned ranges, 62.8 dB or more for IFFT jobs | `make test` (`zk_fft`, `zk_fft_small`) |
+| FFT busy clocks per symbol, modes 1 / 2 / 3 | design budget of 20% of a GI 1/32 symbol, 20,275 / 40,550 / 81,101 | 13,786 / 27,478 / 63,069, pruned 10,177 / 21,973 / 46,524 | `make test` (`zk_fft` `busy`, `busy_pruned`) |
+| FFT with the delay-profile IFFT job | design budget of 25%, 25,344 / 50,688 / 101,376 | 19,989 / 39,825 / 91,811 with the N/4 job, pruned 10,726 / 23,301 / 49,132 with the narrow job | `make test` (`zk_fft` `job`, `job_narrow`) |
+| zk_demap clocks per 64QAM cell | design budget of 12 | 9.97, and 11.96 with six delayed branches | `make test` (`zk_demap` `throughput_64qam`, `throughput_64qam_six`) |
+| 2 ms sink stall | design review case DR-09, no loss at the worst configuration | no loss in zk_ts at the worst configuration and at 13 segments 64QAM 7/8 | `make test` (`zk_ts` `stall_2ms_mixed`, `stall_2ms`) |
+| LLRs changed by the +-127 cell limit at the BER target points | design limit of 1% (doc/demap.rst) | 0.06%, 0.31% and 0.03% | `make ber` |
+| BER over a 10 dB flat fade of eight symbols, QPSK 1/2, I = 4, C/N 4.9 dB | none | 4.0x10^-4 with the averaged CSI reference against 7.3x10^-4 with the per-symbol one, one seed | `make csi-fade` |
+| synthesis at the slow corner | one clock of 390.1 MHz (2,563 ps) on both builds | the units of both builds and the small top meet it before placement (least slack 476 ps, zk_sync), the large top met it with 777 ps on a tree before path selection | `make synth` |
+| layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not met. zk_tmcc (large) routed with no DRC violation and 960 ps of setup slack at WC, and misses hold by 2.6 ps at WC and 1.8 ps at BC. zk_vit was stopped in detailed routing, the small zk_ts failed its hold repair, and no other unit was laid out | `make pnr` |
+| gate-level simulation | the netlist passes one top-level test and leaves reset from X with every control output known | not met. The zk_vit netlists of both builds pass one bench test each, the small zk_rs netlist fails, and no top-level test has run on a netlist | `make gate` |
+| coverage | 90% of lines and of branches, and the test plan's cover points | not met. The measured units are at 93.9% of lines (zk_rs) or more and 92.4% of branches (zk_chest) or more with all their cover points hit, but 7 of the 17 `zk_demod` CI tests have no data, so the target fails | `make coverage` |
+| CI run time | about half an hour | 57 minutes on the shared 8-core machine at a load of 10 to 20 | `.ci/run` |
 
-Without path selection, the unshifted filter gives -0.34 dB on the 0/500
-profile and 3.59 dB on the 5:3:2 profile (`zk_chest` `fixed_11_500_static`,
-`fixed_532_static`), which is why the filter follows the delay profile.
+The BER figures were measured on the bit-true model before the leading-edge
+timing was added to its zk_sync and before the averaged CSI reference, and
+`make ber` has not been run since. At the double-precision crossing plus 0.5
+dB (5.2, 14.2 and 21.9 dB) the bit-true chain gave 8.3x10^-5, 1.09x10^-4 and
+9.3x10^-5. The coverage figures were taken before zk_chest's filter and
+equalizer were time-shared. Without path selection the unshifted filter gives
+-0.34 dB of SDR on the 0/500 profile and 3.59 dB on the 5:3:2 profile
+(`zk_chest` `fixed_11_500_static`, `fixed_532_static`).
 
-`make synth` synthesizes each unit and the top for ASAP7 and times them at
-the slow corner before placement. Every unit of the large build meets
-2,563 ps with the clock gates (zk_sync has the least slack, 476 ps), and
-every unit passes the memory check. Every unit of the small build and the
-small top (368,652 cells, 624 ps of slack, synthesized before zk_chest's
-filter and equalizer were time-shared) meet it. zk_chest has 53,075 cells in
-the large build and 46,632 in the small one. The large top was last
-synthesized before path selection.
-`make pnr` runs one unit through the OpenROAD flow and checks its reports,
-but no block has passed it yet: zk_tmcc routed with no DRC violation and
-960 ps of setup slack at WC, and misses hold by 2.6 ps at WC and 1.8 ps at BC
-after detailed routing (doc/synthesis.rst).
-`make gate` simulates the zk_vit netlist from X in Icarus, and every output is
-known after reset and matches the RTL on one bench test per build. The small
-build's zk_rs netlist fails the same check, because its RS verdict stays
-unknown (doc/synthesis.rst).
+## Known issues
 
-The BER figures were measured on the bit-true model as it was before the
-leading-edge timing was added to its zk_sync and before the averaged CSI
-reference, and `make ber` was not run again since. The chain occupancy and
-the DR-01 bounds in the chain were measured on the RTL at the start of the
-previous release. The power figures come from this release's RTL after the zk_chest and zk_sync
-changes.
+doc/verification.rst lists the known issues with their reasons. The ones that
+matter when the block is integrated are these.
+
+| item | in short |
+|---|---|
+| mode 3 time interleaving | `hier_mode3_ti` has not passed, so time interleaving in mode 3 is not shown at the top (dv/known_issues.txt) |
+| long runs | no long run was made on the final tree, several come from earlier releases, and the small build's long runs have no result recorded for this release |
+| layout and timing | no block has passed `make pnr`, and the large top was last synthesized before path selection |
+| gate level | the small zk_rs netlist leaves packet bytes unknown because three packet-ring pointer bits stay X through reset in the netlist, the large zk_rs replay was not run, and no top-level test has run on a netlist |
+| coverage | `make coverage` fails on the missing `zk_demod` data, and arms whose body is a `return` count 0 in Verilator |
+| BER | measured on an older bit-true model, one set of seeds per crossing, and not for a layer of a mixed coherent group |
+| CSI | CSI clamps at 15 on 25% of QPSK cells at the BER point, and after a lasting 12 dB level step the averaged reference takes 78 symbols to come within 1 dB |
+| mixed coherent groups | `MER_A` to `MER_C` read far below the true MER, and a streaming layer's cells inside zk_tdi keep the old scale after another layer's change for up to the interleaving delay (not tested) |
+| low input level | 12 dB below normal input costs 5.6 dB of SDR against the double-precision estimator |
+| long echoes | SDR on the 0/500 and 5:3:2 profiles meets its target but is low for 64QAM |
+| first frame after a start | a layer loses its first frame when four or more sync bytes after its frame-start byte are wrong (not tested) |
+| change of receive choice | a `PARTIAL_RX` commit written after symbol 0 of the new frame leaves that symbol pruned (doc/interface.rst forbids that timing), and leaving partial reception with a DQPSK center segment is not run at the top |
+| DQPSK to coherent switch | the delay-profile jobs of the first three symbols after such a switch have absent columns (not tested) |
+| window moves | at start-up the window can move twice where once would do, and a first path more than about 43 samples from G/8 can be read as its alias |
+| lock hysteresis | `LOCK_HYSTERESIS` = 1 would lose lock with one path at G = 256, and the reset value of 4 holds |
+| FFT pruning | pruned outputs follow the pruning rule of doc/fft.rst rather than the unpruned transform, and the ten bins around DC reached 55.8 dB in a model probe |
+| power | zk_pilot's gate stays open while zk_chest paces its output, and the power count is valid only with `i_test_mode` low |
+| small build | the top tests run samples 48 clocks apart rather than 384 and without time interleaving, and a set without a partial-reception segment gives no configuration error |
+| top-level test plan | the CI top tests run mode 1 (mode 2 on the small build) with I = 0, countdown switches at the top run at I = 0, the impulse runs on QPSK layers only, and TMCC frame-lock loss and a wrong current set for two frames are tested in the zk_tmcc bench only |
+| table values | several table contents of the model (TMCC and AC positions and randomization in modes 2 and 3, pilot PRBS seeds per segment) are the model's own construction (doc/model.rst), and the energy-dispersal PRBS is not clocked during sync bytes, which the reference documents at hand do not settle |
+| formal | all proofs but one run with the clock gates open, and the zk_ts pool and zk_tdi proofs are left out of CI for their run time |
