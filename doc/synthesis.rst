@@ -26,7 +26,8 @@ flops.
 
 The flow refuses any inferred memory over ``SYNTH_MEMORY_MAX_BITS``. Yosys
 turns the FFT twiddle table into a read-only memory of 2,048 x 29 bits, which
-maps to logic, so the limit is raised to 65,536 bits in ``syn/config.mk``.
+maps to logic, so the limit is raised in ``syn/config.mk``, and it was raised
+again for zk_chest's filter taps (Results).
 ``syn/summary.py`` then fails any unit whose netlist still holds a writable
 memory over 4,096 bits, which would be a RAM that bypassed ``zk_spram``.
 
@@ -343,6 +344,9 @@ setting                     value       reason
 ``GDS_ALLOW_EMPTY``         ``fake.*``  the fakeram macros have no layout
 ==========================  ==========  ==============================================
 
+zk_tmcc of the large build is given 25 %, because at 40 % its core is lower
+than its ``fakeram7_2048x39`` macros, as for zk_ts of the small build (Results).
+
 The constraints differ from those of ``make synth`` in three ways. The clock
 has 50 ps of uncertainty for setup and hold, which stands for source jitter
 and the skew between this block's clock tree and a neighbour's. The minimum
@@ -635,5 +639,4 @@ unit's netlist and no top-level test was simulated at gate level, and timing
 was not annotated.
 
 The large top was not synthesized again on this tree, so the zk_demod row of
-the large build is the older one. Its run follows the small top's and was not
-finished when this was written.
+the large build is the older one.
