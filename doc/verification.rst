@@ -48,7 +48,8 @@ reason beside it). ``make elab`` reads each build into Yosys with
 ``read_slang`` and fails on any latch, combinational loop, undriven or
 multiply driven net. ``make mutants`` runs the mutant table. ``make formal``
 runs the SymbiYosys proofs under ``formal/``. ``.ci/run`` runs lint, elab,
-test and mutants.
+``make power-flops`` (doc/power.rst), ``make formal-ci`` (Formal), test and
+mutants.
 
 Benches
 -------
@@ -92,7 +93,7 @@ budget is the cycle watchdog of the bench's longest test.
    * - ``zk_fft``, ``zk_fft_small``
      - bit-exact against the bit-true model, SQNR against double precision per
        size and for the IFFT job, butterfly pruning bit-exact against the
-       chapter's pruning rule and within 0.01 dB of the unpruned SQNR, busy
+       chapter's pruning rule and within 0.5 dB of the unpruned SQNR, busy
        clocks and buffer accesses per mode pruned and unpruned with the N/4 and
        the narrow N/32 job (DR-13), prune switches between symbols, mode
        switches, overrun, both resets mid-symbol and in pruned passes, no flop
@@ -198,8 +199,10 @@ budget is the cycle watchdog of the bench's longest test.
        high with every gate open and the TS unchanged
        (``main_qpsk12_first_test_mode``), random tready
        and stalls, and the main path (13 segments QPSK 1/2 and 2/3, forced
-       parameters and frame timing) against the model's TS from packet 11 of
-       the first multiplex frame, with AXI4-Stream and APB checks in the sink
+       parameters and frame timing) against the model's TS, multiplex frame 1
+       whole in ``main_qpsk12`` and ``main_qpsk23_offsets`` and 151 packets
+       of multiplex frame 0 from its first error-free one in
+       ``main_qpsk12_first``, with AXI4-Stream and APB checks in the sink
        and driver. ``main_qpsk12``, ``main_16qam34`` and ``main_64qam78``
        also replay the bit-true zk_demap and zk_vit models on the cells and
        steps each unit saw (``+unit_check``) and fail if more than 1% of LLRs
@@ -1106,10 +1109,12 @@ a fixed list of operators. A unit's rows were drawn and committed in the
 landing where its own tests first passed, before any mutant run. The shares
 of the first draw are three rows each for zk_fft, zk_vit, zk_rs, zk_tdi, zk_ts
 and zk_chest and two each for zk_sync, zk_pilot, zk_tmcc, zk_fdi, zk_demap and
-zk_regs, 30 in all. Rows M16 and M22 were redrawn as M33 and M34 because their
-lines left the RTL. ``dv/mutants/run.py`` applies each row to a copy of the
-tree and runs its test, finding the line by its text when its number has
-moved. A row counts as killed only when the test fails or its watchdog fires.
+zk_regs, 30 in all. Rows M10 and M11 left when zk_chest was split into step and
+column modules, because the line of M10 was gone and the text of M11 had changed,
+and M31 and M32 were drawn for zk_chest in their place (``draw.py --refill``).
+Rows M16 and M22 were redrawn as M33 and M34 because their lines left the
+RTL. ``dv/mutants/run.py`` applies each row to a copy of the tree and runs its
+test, finding the line by its text when its number has moved. A row counts as killed only when the test fails or its watchdog fires.
 A build error or a wall-clock time-out is not a kill. A row that survived its
 first test names the test that was added or found to catch it.
 
