@@ -120,7 +120,8 @@ not exist yet says so, and the test is in the test plan
        where the RTL matches the bit-true model, with a clock budget per test.
      - Viterbi occupancy is measured by ``zk_vit`` ``occupancy`` and SDR by
        the six ``zk_chest`` ``sdr_*`` tests. BER is measured by ``make ber``
-       outside CI. The power target is not measured yet.
+       outside CI, and the power targets by ``zk_demod`` ``power_partial`` in
+       ``tests_long`` (doc/power.rst).
    * - DR-11 partial power
      - Output pruning alone leaves about 72% of FFT work and zk_sync always
        runs, so the 35% partial-reception target fails.
@@ -128,8 +129,10 @@ not exist yet says so, and the test is in the test plan
      - Flop-cycles are budgeted per unit, the GI search is gated after lock,
        and the IFFT covers the center segment only in partial reception.
      - ``zk_fft`` ``busy_pruned`` and ``job_narrow`` (butterfly pruning and
-       the N/32 job). The GI-search gating and the chain-level power
-       measurement are not built (doc/verification.rst).
+       the N/32 job). The zk_sync search group has its own clock gate, which
+       stops after GI lock (doc/sync.rst). The chain-level count is
+       ``zk_demod`` ``power_partial`` in ``tests_long``, which passes
+       (doc/power.rst).
    * - DR-12 RAM port contracts
      - One-per-clock rates were impossible on single-port RAMs, and a ring
        overflow error could not coexist with valid/ready.
@@ -156,12 +159,11 @@ not exist yet says so, and the test is in the test plan
      - high
      - TMCC detection starts after the integer offset. SP lock is required
        only while a received segment is coherent (doc/acquisition.rst).
-     - Unit level only. zk_tmcc takes TMCC items before SP lock
-       (``zk_tmcc`` bench) and zk_pilot extracts them with the segment
-       layout unknown (``zk_pilot`` ``mode1_unknown``). The chain tests
-       ``zk_demod`` ``acquire_dqpsk13`` and ``acquire_dqpsk_a`` in
-       ``tests_long`` hold every lock without cycling but deliver no packet
-       yet (doc/verification.rst, Known issues).
+     - zk_tmcc takes TMCC items before SP lock (``zk_tmcc`` bench) and
+       zk_pilot extracts them with the segment layout unknown (``zk_pilot``
+       ``mode1_unknown``). The chain tests ``zk_demod`` ``acquire_dqpsk13``
+       and ``acquire_dqpsk_a`` in ``tests_long`` hold every lock without
+       cycling and pass with 300 slots compared (doc/verification.rst).
    * - DR-15 window move feedback
      - Derotation hides a window move from the delay profile, so a profile
        read as relative to the present window asked for the same move again
@@ -254,7 +256,11 @@ not exist yet says so, and the test is in the test plan
        so zk_rs takes a frame-start byte in hunt as a sync byte and confirms
        the lock on two exact 0x47 bytes (``zk_rs`` ``first_frame_erased``,
        ``zk_demod`` ``main_16qam34``, ``main_64qam78``, ``path_echo500``).
-       At DQPSK the first frame is still lost (doc/verification.rst).
+       At DQPSK zk_rs keeps the first frame while at most three sync bytes
+       after its frame-start byte are wrong (``zk_rs`` ``first_frame_syncs``,
+       ``zk_demod`` ``acquire_dqpsk13`` and ``acquire_dqpsk_a``). With four
+       or more the frame is still lost, which is not tested
+       (doc/verification.rst, Known issues).
    * - DR-24 cell scale per received segment
      - zk_chest scaled each carrier by the constellation of its received
        segment's layer, but inter-segment interleaving spreads every coherent
