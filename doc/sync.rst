@@ -568,8 +568,12 @@ level step          a lasting 12 dB step is flagged, and no window starting more
                     blocks plus one symbol after it is flagged
 ==================  ==============================================================================
 
-The results below come from ``python3 dv/run_tests.py zk_sync zk_sync_small``
-(52 tests), run on a shared machine, so no run time is given.
+The benches hold 28 tests (``zk_sync``) and 25 (``zk_sync_small``). The
+results below come from ``python3 dv/run_tests.py zk_sync zk_sync_small`` on
+the tree that added ``width_change`` and ``small_width_change``, run on a
+shared machine, so no run time is given. The large bench's ``reset`` test
+came from a separate change merged with it and was not part of that run, so
+the figures below do not include it.
 
 ===========  ===================================================================================
 build        result
