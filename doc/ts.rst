@@ -486,6 +486,9 @@ rst                  ``i_rst_n`` alone mid-traffic, table write in the first
                      cycle after it
 dp_reset_traffic     dp_reset with the DP reset while a packet streams in
 rst_traffic          rst with the reset while a packet streams in
+idle_enables         no flop enable, RAM chip enable or clock-gate enable in
+                     2,000 idle clocks after reset and table loading, then
+                     the layers of two_layers
 ===================  ===========================================================
 
 ``gen.py`` also holds the small-build tests (``small_*``), which the
