@@ -343,6 +343,8 @@ test                      case
 ``reset_byte_first``      reset between two bytes of three layers, a byte in the first clock
                           after it, the seed reloaded after that byte
 ``backpressure``          three layers with the output ready 12% of clocks
+``discard``               bytes with the tag's valid low or of no layer mixed into three
+                          layers (about 8% of offers, at least 100), none of them delivered
 ``throughput``            rate, one layer
 ``throughput3``           rate, three layers
 ========================  ==============================================================
