@@ -314,7 +314,8 @@ full_reset          ``i_rst_n`` mid-symbol with a cell offered through it and in
                     cycle after it, the stream continued on the cleared table, then a reload
 random              random modes, layer sizes, codes, partial flag, restarts, invalid input
                     cells and flow control
-small_*             full_m1, restart, overflow, dp_reset and random at the small-build sizes
+small_*             full_m1, restart, overflow, dp_reset, full_reset and random at the small-build
+                    sizes
 ==================  ===========================================================================
 
 Every configuration of I per mode (0, 4, 8 and 16 in mode 1, 0, 2, 4 and 8 in
