@@ -503,6 +503,8 @@ mode1_mixed             one differential and twelve 64QAM segments
 mode1_unknown           no parameter set, both layouts sent on ``o_tm``
 mode1_offset_p6         offset +6 carriers found, removed, then locked
 mode1_offset_m20        offset -20 carriers found, removed, then locked
+mode1_offset_p30        offset +30 carriers, near the top of the -32 to +32
+                        search, found, removed, then locked
 mode1_pruned            pruned range with a 20-carrier margin
 mode1_impulse           impulse flag on one symbol
 mode2_mixed             mode 2, three differential segments
