@@ -200,7 +200,7 @@ budget is the cycle watchdog of the bench's longest test.
        (``main_qpsk12_first_test_mode``), random tready
        and stalls, and the main path (13 segments QPSK 1/2 and 2/3, forced
        parameters and frame timing) against the model's TS, multiplex frame 1
-       whole in ``main_qpsk12`` and ``main_qpsk23_offsets`` and 151 packets
+       whole in ``main_qpsk12`` and ``main_qpsk23_offsets`` and 150 packets
        of multiplex frame 0 from its first error-free one in
        ``main_qpsk12_first``, with AXI4-Stream and APB checks in the sink
        and driver. ``main_qpsk12``, ``main_16qam34`` and ``main_64qam78``
