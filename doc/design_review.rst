@@ -383,7 +383,7 @@ not exist yet says so, and the test is in the test plan
        gate (doc/interface.rst).
      - ``zk_cg`` ``test_enable``, and ``zk_demod``
        ``main_qpsk12_first_test_mode``, which counts every gate open on every
-       clock and compares the same 151 packets as ``main_qpsk12_first``.
+       clock and compares the same 150 packets as ``main_qpsk12_first``.
    * - DR-36 gate hold margins
      - zk_pilot, zk_tmcc and zk_rs kept their gates open 512 to 1,024 clocks
        after the last activity as a margin, and per-layer registers of
