@@ -333,7 +333,7 @@ counting starts again for the new stream. The forced tests also compare
    * - ``hier_mode3_ti``
      - mode 3 GI 1/32: A QPSK 2/3 and C QPSK 1/2 at I = 1, B QPSK 7/8 at
        I = 0. The first 400 packets of frame 1, bank sleep.
-     - 97 M
+     - 93 M
      - ``make test-long``
    * - ``hier_impulse_i4``
      - mode 1 I = 4, A QPSK 1/2 and B QPSK 2/3 on 12 segments, a 20 dB
@@ -495,13 +495,13 @@ keep its trees.
      - pass
      - on the trees of earlier releases
    * - ``hier_mode3_ti``
-     - fail (bench), not run again
-     - this tree. Stopped on the bench's expected list twice, at 7.25 M and
-       at 47.8 M clocks (about symbol 425). Every packet compared up to
-       there was equal, including layer B's multiplex frame -1 from its
-       packet 11. The generator was corrected after each stop (Known
-       issues, ``dv/known_issues.txt``), and the full run of about 97 M
-       clocks was not repeated.
+     - pass
+     - this release's tree, after the bench's expected list gained frame -1
+       and the start rule of a layer at I = 1. Expected packets 80 to 8847
+       equal, from layer B's multiplex frame -1 through the first 400
+       packets of frame 1, with 337 late nulls while the layers fill and no
+       errored packet, every zk_vit block within two blocks of the other
+       layers, bank sleep as expected, 93.1 M clocks.
 
 The CI tests of ``zk_demod`` and ``zk_demod_small`` take 6 to 35 M clocks
 each and run in parallel with the other benches. On the 8-core machine,
@@ -1392,9 +1392,6 @@ built yet.
        samples, 36.8 M clocks each).
    * - long tests not run
      - ``make test-long`` was not run in full on one tree.
-       ``hier_mode3_ti`` has not passed. It stopped twice on the bench's
-       expected list, which was corrected, and was not run again, so time
-       interleaving in mode 3 is not shown at the top.
        Most long runs predate this release's merged tree (the table
        above).
    * - top-level test plan

@@ -139,7 +139,7 @@ each result as doc/verification.rst records it.
 | three QPSK layers in partial and in full reception | `hier_three_layers`, `hier_three_layers_full` | pass, earlier release |
 | loss of lock and re-acquisition | `lock_loss` | pass, earlier release |
 | a stall past the absorbed length, with counted drops | `ts_stall_drop` | pass, earlier release |
-| time interleaving in mode 3 at I = 1 | `hier_mode3_ti` | not passed |
+| time interleaving in mode 3 at I = 1, with bank sleep | `hier_mode3_ti` | pass, this release |
 | small build in modes 1 and 3, and acquisition with nothing forced but `PARTIAL_RX` at a -20-carrier offset | `small_main_mode1`, `small_main_mode3`, `small_acquire_mode1` | no result recorded for this release |
 
 ## Results
@@ -186,7 +186,6 @@ matter when the block is integrated are these.
 
 | item | in short |
 |---|---|
-| mode 3 time interleaving | `hier_mode3_ti` has not passed, so time interleaving in mode 3 is not shown at the top (dv/known_issues.txt) |
 | long runs | no long run was made on the final tree, several come from earlier releases, and the small build's long runs have no result recorded for this release |
 | layout and timing | no block has passed `make pnr`, and the large top was last synthesized before path selection |
 | gate level | the small zk_rs netlist leaves packet bytes unknown because three packet-ring pointer bits stay X through reset in the netlist, the large zk_rs replay was not run, and no top-level test has run on a netlist |
