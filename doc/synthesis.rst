@@ -340,7 +340,7 @@ setting                     value       reason
 ``CORNERS``                 WC BC       slow and fast corner in every timing step
 ``TNS_END_PERCENT``         100         every failing endpoint is repaired
 ``SKIP_LAST_GASP``          1           saves run time, every unit has setup slack
-``HOLD_SLACK_MARGIN``       20 ps       hold repair ends before detailed routing
+``HOLD_SLACK_MARGIN``       8 ps        hold repair ends before detailed routing
 ``GDS_ALLOW_EMPTY``         ``fake.*``  the fakeram macros have no layout
 ==========================  ==========  ==============================================
 
@@ -400,8 +400,16 @@ on hold: -2.6 ps at WC (an input port, ``i_force[40]``, to
 ``u_params.received_r``), with a TNS of -10.4 and -26.9 ps. Hold was met after
 clock tree synthesis (+0.03 ps, 470 buffers, mostly on the fakeram data pins)
 and is not repaired after detailed routing, so the routed wires took the last
-picoseconds. ``HOLD_SLACK_MARGIN`` was added to ``syn/pnr.mk`` for the next
-run and has not been tried yet.
+picoseconds.
+
+The second attempt ran on a copy of the tree of this release with
+``HOLD_SLACK_MARGIN`` at 20 ps and stopped in clock tree synthesis. The hold
+repair inserted 3,314 buffers, reached the flow's buffer limit and ended with
+the error RSZ-0060, while the worst hold endpoint, the data input
+``wd_in[1]`` of the ``u_detect.u_previous`` macro, stayed at -6.0 ps (TNS
+-23.5 ps) from the first buffer to the last. After two attempts zk_tmcc is
+listed with the first attempt's figures. The margin is now 8 ps, untried on
+zk_tmcc.
 
 The zk_vit layout ran with the flow, config and constraints of ``make pnr
 UNIT=zk_vit`` from a copy of this release's tree, with its work directory
@@ -433,7 +441,7 @@ are the flow's own, after global routing, over both corners together, and
      - 32,819
      - 25.7 %
      - 0
-     - fails on hold
+     - fails on hold (first of two attempts)
    * - zk_vit
      - large
      - 30,606 after global routing

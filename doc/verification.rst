@@ -1494,8 +1494,9 @@ built yet.
        ``syn/pnr_report.py``, but no block has passed it. zk_tmcc of the
        large build routed with no DRC violation and meets setup, and fails
        on hold by -2.6 ps at WC and -1.8 ps at BC, because hold is not
-       repaired after detailed routing; ``HOLD_SLACK_MARGIN`` is set for
-       the next run and not yet tried. The zk_vit layout was stopped in
+       repaired after detailed routing. Its second attempt, with a hold
+       margin of 20 ps, stopped in clock tree synthesis at the flow's
+       buffer limit, so zk_tmcc is listed with the first attempt's figures. The zk_vit layout was stopped in
        its first detailed-routing iteration, and zk_ts of the small build
        failed its hold repair, both with the earlier port delays from the
        ideal clock. zk_sync, zk_tdi, zk_chest and the other units were not

@@ -22,5 +22,6 @@ export TNS_END_PERCENT = 100
 export SKIP_LAST_GASP = 1
 
 # hold is repaired after clock tree synthesis and global routing only, so those
-# repairs leave a margin for the detailed route's parasitics
-export HOLD_SLACK_MARGIN = 20
+# repairs leave a margin for the detailed route's parasitics. At 20 ps the repair
+# of zk_tmcc ran into the buffer limit (3,314 buffers) at clock tree synthesis.
+export HOLD_SLACK_MARGIN = 8

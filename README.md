@@ -165,7 +165,7 @@ column names the design budget that the test checks.
 | LLRs changed by the +-127 cell limit at the BER target points | design limit of 1% (doc/demap.rst) | 0.06%, 0.31% and 0.03% | `make ber` |
 | BER over a 10 dB flat fade of eight symbols, QPSK 1/2, I = 4, C/N 4.9 dB | none | 4.0x10^-4 with the averaged CSI reference against 7.3x10^-4 with the per-symbol one, one seed | `make csi-fade` |
 | synthesis at the slow corner | one clock of 390.1 MHz (2,563 ps) on both builds | the units of both builds and the small top meet it before placement (least slack 476 ps, zk_sync), the large top met it with 777 ps on a tree before path selection | `make synth` |
-| layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not met. zk_tmcc (large) routed with no DRC violation and 960 ps of setup slack at WC, and misses hold by 2.6 ps at WC and 1.8 ps at BC. zk_vit was stopped in detailed routing, the small zk_ts failed its hold repair, and no other unit was laid out | `make pnr` |
+| layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not met. zk_tmcc (large) routed with no DRC violation and 960 ps of setup slack at WC, and misses hold by 2.6 ps at WC and 1.8 ps at BC in the first of its two attempts (the second stopped at the hold repair's buffer limit). zk_vit was stopped in detailed routing, the small zk_ts failed its hold repair, and no other unit was laid out | `make pnr` |
 | gate-level simulation | the netlist passes one top-level test and leaves reset from X with every control output known | not met. The zk_vit netlists of both builds pass one bench test each, the small zk_rs netlist fails, and no top-level test has run on a netlist | `make gate` |
 | coverage | 90% of lines and of branches, and the test plan's cover points | not met. The measured units are at 93.9% of lines (zk_rs) or more and 92.4% of branches (zk_chest) or more with all their cover points hit, but 7 of the 17 `zk_demod` CI tests have no data, so the target fails | `make coverage` |
 | CI run time | about half an hour | 57 minutes on the shared 8-core machine at a load of 10 to 20 | `.ci/run` |
