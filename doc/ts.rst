@@ -430,10 +430,10 @@ The ``zk_ts`` bench (``python3 dv/run_tests.py zk_ts``, large build) drives
 packet streams from a slot-level model of the multiplex in
 ``dv/tb/zk_ts/gen.py``. The model places each layer's packets evenly in the
 frame, lets every packet arrive a fixed lead ahead of its slot, and writes the
-expected output slot by slot from the rules above. All tests run in mode 1 at
-GI 1/32 (1,056 slots) with one sample strobe per clock, 48 times the nominal
+expected output slot by slot from the rules above. Every test runs in mode 1
+with one sample strobe per clock, 48 times the nominal
 rate, so a slot lasts 408 clocks and a stall is stated in slots (2 ms is 39.8
-slots, rounded up to 40). The model numbers the received frames from 3, so the
+slots, rounded up to 40). All but ``gi_quarter`` run at GI 1/32 (1,056 slots). The model numbers the received frames from 3, so the
 2-bit frame number wraps in every test. Every test drives a random ``i_ts_tready`` and
 checks each packet's 188 bytes, ``tuser`` and ``tlast``, the order against
 the model, that no slot leaves before it falls due and that the output keeps
@@ -486,6 +486,12 @@ rst                  ``i_rst_n`` alone mid-traffic, table write in the first
                      cycle after it
 dp_reset_traffic     dp_reset with the DP reset while a packet streams in
 rst_traffic          rst with the reset while a packet streams in
+gi_quarter           two_layers at GI 1/4, 1,280 slots per frame
+delay_zero           output delay 0, slot 0 due at the received frame start,
+                     layer A's 12 slots from slot 8 on
+dp_reset_place0      dp_reset stalled on the packet in place 0 of the pool
+                     after every place was taken once, exact output from the
+                     restart
 ===================  ===========================================================
 
 ``gen.py`` also holds the small-build tests (``small_*``), which the

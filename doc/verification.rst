@@ -985,29 +985,15 @@ zk_ts
    * - place
      - lines, branches
      - reason
-   * - ``ts/zk_ts_queue.sv`` 174
-     - 0, 1
-     - The packet kept through a DP reset sits in the first or last place of
-       the pool. In the benches it sits in another place. A unit test can
-       reach it, but none has been written.
    * - ``ts/zk_ts_sender.sv`` 87-90
      - 4, 4
      - Return arm.
-   * - ``ts/zk_ts_timer.sv`` 39
-     - 1, 1
-     - Slot count of GI 1/4. The unit tests run GI 1/32 and the top tests of
-       this run GI 1/8 and 1/16. A unit test can reach it, but none has been
-       written.
    * - ``ts/zk_ts_timer.sv`` 43
      - 1, 1
      - Default arm.
    * - ``ts/zk_ts_timer.sv`` 46-49
      - 4, 4
      - Return arm.
-   * - ``ts/zk_ts_timer.sv`` 103
-     - 0, 1
-     - Output delay 0 symbols. Every bench programs a delay. A unit test can
-       reach it, but none has been written.
 
 zk_vit
 ^^^^^^

@@ -97,6 +97,15 @@ TESTS = {
                              reset=("dp", 1, 300, 180)),
     "rst_traffic": dict(layers={0: (12, 1), 1: (12 * 63, None)}, delay=4, frames=5, tready=80,
                         reset=("rst", 1, 201, 180)),
+    # 1,280 slots per frame
+    "gi_quarter": dict(layers={0: (12, 1), 1: (12 * 63, None)}, delay=3, frames=3, tready=80, gi=0),
+    # output frames start with the received ones, so layer A's slots begin at slot 8 to leave
+    # its one-symbol lead inside the frame
+    "delay_zero": dict(layers={0: (12, 1)}, delay=0, frames=3, tready=80, offset={0: 8}),
+    # the DP reset stalls layer A's packet 192, which is in place 0 again after the pool's
+    # 192 places were each taken once
+    "dp_reset_place0": dict(layers={0: (13 * 63, None)}, delay=2, frames=5, tready=80,
+                            reset=("dp", 0, "packet", 192), kept_place=0),
 }
 
 
@@ -132,7 +141,7 @@ def main():
 
     slot_samples, fft, period = BUILDS["small" if args.test.startswith("small_") else "large"]
     assert slot_samples * period == SLOT_CLOCKS
-    mode, gi = 0, 3
+    mode, gi = 0, cfg.get("gi", 3)
     slots = BASE_SLOTS[gi] << mode
     symbol_samples = (fft << mode) * (GI_DIV[gi] + 1) // GI_DIV[gi]
     symbol = symbol_samples * period
@@ -154,7 +163,9 @@ def main():
         return min(at, boundary(n + 1) + delay * symbol)
 
     counts = {layer: spec[0] for layer, spec in cfg["layers"].items()}
-    maps = [place(counts, slots, {}), place(counts, slots, {layer: 1 + 2 * layer for layer in counts})]
+    offset = cfg.get("offset", {})
+    maps = [place(counts, slots, offset),
+            place(counts, slots, {layer: offset.get(layer, 0) + 1 + 2 * layer for layer in counts})]
     assert maps[0] != maps[1]
 
     # epochs, sources and bank marks
@@ -167,6 +178,13 @@ def main():
     restart_frame = None
     if reset:
         kind, reset_frame, reset_slot = reset[:3]
+        if reset_slot == "packet":
+            # the slot of one packet of the first layer, a count from the start of the run
+            layer = min(counts)
+            positions = [slot for slot, entry in enumerate(maps[0]) if entry == layer]
+            assert not cfg.get("epochs") and reset[3] // len(positions) == reset_frame
+            reset_slot = positions[reset[3] % len(positions)]
+            reset = reset[:2] + (reset_slot,)
         reset_time = due(reset_frame, reset_slot) + (reset[3] if len(reset) > 3 else 100)
         restart_frame = reset_frame + 2
 
@@ -321,6 +339,7 @@ def main():
         load = cfg.get("load_bank1")
         put("load_bank1", -1 if load is None else (0 if load[0] == "start" else due(0, 100)))
         put("mark_at", due(0, 200))
+        put("kept_place", cfg.get("kept_place", -1))
         for n, kind, bank in events:
             put("event_line", first_line[n])
             put("event_switch", kind == "switch")

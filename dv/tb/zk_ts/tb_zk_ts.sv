@@ -91,6 +91,7 @@ module tb_zk_ts;
   int cfg_ready1;
   int cfg_load_bank1;
   int cfg_mark_at;
+  int cfg_kept_place;
   int cfg_reset_kind;
   int cfg_reset_at;
   int cfg_restart_at;
@@ -175,6 +176,7 @@ module tb_zk_ts;
         "ready1": cfg_ready1 = value;
         "load_bank1": cfg_load_bank1 = value;
         "mark_at": cfg_mark_at = value;
+        "kept_place": cfg_kept_place = value;
         "event_line": event_line[events] = value;
         "event_switch": event_switch[events] = value;
         "event_bank": begin
@@ -654,6 +656,18 @@ module tb_zk_ts;
     pace_exempt = 1'b0;
     $display("DP reset: packet in flight completed, output idle until the restart");
   endtask
+
+  // place of the packet kept through the DP reset, where the test names one
+  logic dp_rst_n_r = 1'b1;
+  always @(posedge clk) begin
+    dp_rst_n_r <= dp_rst_n;
+    if (rst_n && dp_rst_n_r && !dp_rst_n && cfg_kept_place >= 0) begin
+      if (!u_dut.u_queue.keep_any || int'(u_dut.u_queue.keep_place) != cfg_kept_place)
+        $fatal(1, "DP reset keeps place %0d (kept %0d), expected place %0d",
+               u_dut.u_queue.keep_place, u_dut.u_queue.keep_any, cfg_kept_place);
+      $display("DP reset keeps place %0d", cfg_kept_place);
+    end
+  end
 
   task automatic rst_scenario();
     bit err;
