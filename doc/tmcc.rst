@@ -445,6 +445,14 @@ gi_loss                ``i_gi_lock`` low from index 100 of a locked frame to
                        lost at the fall, no confirm on the sync word seen
                        while low, lock again from later sync words, set in
                        use and epoch kept
+commit_unforced        a commit with nothing forced after the set was acquired,
+                       the set still known, so a wrong current set two frames
+                       later switches as a mismatch
+fields_erased          system 2, alarm 1 and a new next set sent from frame 4,
+                       impulses at indices 20 and 80 of frame 5 erase the system
+                       and next-set fields, so the alarm is taken in frame 5
+                       and the system and next set in frame 6, with the alarm
+                       and system compared after every symbol
 =====================  ==========================================================
 
 The ``zk_tmcc_small`` bench (``python3 dv/run_tests.py zk_tmcc_small``) runs
@@ -454,7 +462,7 @@ passes. Only ``gi_loss`` drives
 ``i_gi_lock`` low. The benches do not cover a false sync candidate
 beside a lock, a sync search at tolerances other than 2 (``sync_tie`` raises the tolerance only
 while locked), a loss of lock by hysteresis above 1, the system and alarm
-outputs of ``o_info``, ``i_tm_valid`` held against a slow ready beyond random
+outputs of ``o_info`` outside ``fields_erased``, ``i_tm_valid`` held against a slow ready beyond random
 gaps, or the layout of mixed and unknown segments (every item has one code).
 Note that an erased countdown field is stored as 0000, so in the
 ``last_frame_erased`` test the erased 0000 frame would also arm a flywheel

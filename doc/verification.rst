@@ -962,18 +962,6 @@ zk_tmcc
      - TMCC position counter held at its full count, for a symbol whose items
        never end with ``last``. Every bench ends each symbol's items with
        ``last``.
-   * - ``tmcc/zk_tmcc_frame.sv`` 327, 345
-     - 0, 2
-     - Erased TMCC bits in the system identification or the next-parameters
-       field. The benches erase bits in the other fields only. A unit test can
-       reach it, but none has been written.
-   * - ``tmcc/zk_tmcc_params.sv`` 361
-     - 0, 1
-     - A commit with parameters neither forced now nor before. In the benches
-       every commit forces them or follows a forced set.
-   * - ``tmcc/zk_tmcc_params.sv`` 419, 450
-     - 0, 2
-     - The same erased fields when their candidates are taken.
 
 zk_ts
 ^^^^^

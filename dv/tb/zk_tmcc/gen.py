@@ -72,12 +72,12 @@ def set_bits(pset):
     return out
 
 
-def frame_bits(polarity, current, nxt, countdown, alarm=0):
+def frame_bits(polarity, current, nxt, countdown, alarm=0, system=0):
     bits = [0] * FRAME
     word = SYNC_W0 ^ (0xFFFF if polarity else 0)
     for i in range(16):
         bits[1 + i] = (word >> (15 - i)) & 1
-    info = [0, 0] + [(countdown >> (3 - i)) & 1 for i in range(4)] + [alarm]
+    info = [system >> 1, system & 1] + [(countdown >> (3 - i)) & 1 for i in range(4)] + [alarm]
     info += set_bits(current) + set_bits(nxt) + [1] * 15
     bits[20:122] = info
     bits[122:204] = [int(b) for b in model_tmcc.parity_bits(np.array(info, np.uint8))]
@@ -183,6 +183,8 @@ class Model:
         self.pilot_force = None
         self.pilot_load = None
         self.seq = 0
+        self.alarm = 0
+        self.system = 0
         self.clear_readings()
 
     def clear_readings(self):
@@ -197,6 +199,8 @@ class Model:
         self.disagree = False
         self.trusted = False
         self.armed = False
+        self.alarm_candidate = None
+        self.system_candidate = None
 
     def frame_valid(self):
         return self.state == "lock" or self.forced_frame
@@ -326,6 +330,12 @@ class Model:
             if self.next_candidate is not None and nxt == self.next_candidate:
                 self.next, self.next_marks, self.next_known = nxt, next_marks, True
             self.next_candidate = nxt
+        for name in ("alarm", "system"):
+            reading = bits[26] if name == "alarm" else (bits[20] << 1) | bits[21]
+            if name not in self.erased:
+                if getattr(self, name + "_candidate") == reading:
+                    setattr(self, name, reading)
+                setattr(self, name + "_candidate", reading)
         if "current" not in self.erased and not self.forced:
             if current == self.in_use:
                 self.current_candidate = None
@@ -482,6 +492,22 @@ def schedule(test):
         frames[4]["sync_flip"] = 0x00FF
         frames[5]["sync_flip"] = 0x00FF
         opts["tuning"] = {(3, 100): (8, 1), (5, 16): (2, 4)}
+    elif test == "commit_unforced":
+        # a commit with nothing forced keeps the acquired set known, so the wrong current set
+        # from frame 8 on is a mismatch
+        frames = [dict(cur=SET_1, nxt=SET_1, cd=15) for _ in range(12)]
+        for k in range(8, 12):
+            frames[k]["cur"] = SET_3
+        opts["commits"] = {
+            (6, 40): dict(frame_en=0, frame_symbol=0, params_en=0, params=SET_1, partial_rx=0),
+        }
+    elif test == "fields_erased":
+        # system 2, alarm 1 and set 2 as the next set are sent from frame 4 on, and the system
+        # and next-set fields of frame 5 are erased, so each is taken from frames 4 and 6
+        frames = [dict(cur=SET_1, nxt=SET_1, cd=15) for _ in range(4)]
+        frames += [dict(cur=SET_1, nxt=SET_2, cd=15, alarm=1, system=2) for _ in range(5)]
+        opts["impulses"] = {(5, 20), (5, 80)}
+        opts["fields"] = True
     else:
         raise SystemExit(f"unknown test {test}")
     return frames, opts
@@ -509,8 +535,11 @@ def main():
     places = []
     gap_bit = 0
     gap_ac = None
+    fields = {}
+    field_history = {}
     for number, frame in enumerate(frames):
-        bits = frame_bits(number % 2, frame["cur"], frame["nxt"], frame["cd"])
+        bits = frame_bits(number % 2, frame["cur"], frame["nxt"], frame["cd"],
+                          frame.get("alarm", 0), frame.get("system", 0))
         if "cd_wire" in frame:
             for i in range(4):
                 bits[22 + i] = (frame["cd_wire"] >> (3 - i)) & 1
@@ -556,6 +585,10 @@ def main():
                 expect.append(f"A {position} {len(ac_bits)} "
                               f"{sum(b << i for i, b in enumerate(ac_bits)):x}")
             expect.append(f"E {position} {model.expect()}")
+            if opts.get("fields"):
+                fields[position] = f"F {position} {model.alarm} {model.system}"
+                field_history[(number, index)] = (model.alarm, model.system,
+                                                  model.next == norm(frames[-1]["nxt"]))
             history.append((number, index, model.state == "lock", model.epoch,
                             list(model.source), list(model.counts)))
             places.append((number, index))
@@ -597,7 +630,19 @@ def main():
         history = [(number, index, bool(row[0]), row[2], [row[5] & 1, row[5] >> 1], row[9:18])
                    for (number, index), row in zip(places, rows)]
     check_intent(args.test.removeprefix("small_"), history)
-    (out / "expect.txt").write_text("\n".join(expect) + "\nX\n")
+    if args.test == "fields_erased":
+        taken = {name: min(place for place, value in field_history.items() if value[k] == want)
+                 for k, (name, want) in enumerate((("alarm", 1), ("system", 2), ("next", True)))}
+        # the alarm, never erased, is taken from frames 4 and 5
+        assert taken["alarm"] == (5, 121) and taken["system"] == taken["next"] == (6, 121), taken
+    # the alarm and system lines go before the symbol's state line
+    lines_out = []
+    for line in expect:
+        position = int(line.split()[1])
+        if line.startswith("E") and position in fields:
+            lines_out.append(fields[position])
+        lines_out.append(line)
+    (out / "expect.txt").write_text("\n".join(lines_out) + "\nX\n")
 
 
 MODEL_EXPECTED = ("countdown_trust", "countdown_unknown", "sync_tie", "rst_mid")
@@ -623,6 +668,10 @@ def check_intent(test, history):
         assert final[3] == 2 and final[5][1] == 1 and final[5][5] == 2
     if test == "commit_switch":
         assert final[4] == [1, 1] and final[3] == 2
+    if test == "commit_unforced":
+        epochs = {(h[0], h[1]): (h[3], h[4]) for h in history}
+        assert epochs[(6, 203)] == (2, [1, 0]), "commit not at the frame end"
+        assert final[3] == 3 and final[4] == [1, 0] and final[5][1] == 1, final
     if test == "reserved_code":
         assert final[5][2] == 1
     if test == "gi_loss":

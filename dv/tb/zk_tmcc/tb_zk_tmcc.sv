@@ -219,11 +219,13 @@ module tb_zk_tmcc;
   int expect_file;
   int checked = 0;
   int ac_checked = 0;
+  int fields_checked = 0;
 
   task automatic check_symbol(input int position);
     string kind;
     int got_position;
     int lock, valid, exp_epoch, source, countdown;
+    int alarm, system;
     int counts[9];
     int exp_raw_count;
     logic [63:0] pub0, pub1, current, next_set;
@@ -241,6 +243,14 @@ module tb_zk_tmcc;
         end
         if (ac_symbol_seen != pilot_index) $fatal(1, "symbol %0d: AC symbol index", position);
         ac_checked++;
+      end else if (kind == "F") begin
+        void'($fscanf(expect_file, "%d %d %d", got_position, alarm, system));
+        if (got_position != position) $fatal(1, "expect file out of step at %0d", position);
+        if (info.alarm !== 1'(alarm) || info.system !== 2'(system)) begin
+          $fatal(1, "symbol %0d: alarm %0b system %0d, expected %0d %0d", position, info.alarm,
+                 info.system, alarm, system);
+        end
+        fields_checked++;
       end else if (kind == "E") begin
         void'($fscanf(
             expect_file,
@@ -445,6 +455,7 @@ module tb_zk_tmcc;
     if (checked == 0 || ac_checked == 0) $fatal(1, "nothing checked");
     $display("checked %0d symbols and %0d AC captures, %0d switches, %0d raw frames", checked,
              ac_checked, switches, raw_count);
+    if (fields_checked > 0) $display("checked alarm and system after %0d symbols", fields_checked);
     $display("TEST PASSED");
     $finish;
   end
