@@ -1000,11 +1000,6 @@ zk_vit
      - 0, 1
      - A stream's end written in the same cycle as a traceback releases steps.
        Not met in the benches.
-   * - ``vit/zk_vit_trace.sv`` 64-65
-     - 2, 1
-     - A layer restart during that layer's traceback. The restart tests
-       restart layers between tracebacks. A unit test can reach it, but none
-       has been written.
    * - ``vit/zk_vit_trace.sv`` 71
      - 1, 1
      - Default arm.

@@ -306,6 +306,8 @@ test                   checks
 ``restart_held``       the same, each mid-traffic restart meeting a held step of its layer
 ``restart_sync``       the same, each mid-traffic restart meeting a presented 0x47 of its
                        layer, which must not leave
+``restart_trace``      each mid-traffic restart held until a traceback of its layer reads
+                       survivors, the traceback abandoned and the next stream exact
 ``switch``             per layer, a stream ended by a switch sent 300 steps before its
                        end and decoded to its last byte (one ending 503 steps into a
                        block, one ending 5 steps past a block whose tail is cut to 5),

@@ -251,6 +251,8 @@ TESTS = {
                          erase=0.0, restart=True, restart_wait=15000, **HIGH),
     "restart_sync": dict(layers=[("2/3", 4 * 1024 + 500, []), ("5/6", 5 * 1024 + 64, [700])],
                          erase=0.0, restart=True, restart_wait=15000, sync_bytes=True, **HIGH),
+    "restart_trace": dict(layers=[("1/2", 3 * 1024 + 500, [100]), ("3/4", 6 * 1024 + 64, [2000])],
+                          erase=0.0, restart=True, **HIGH),
     "occupancy": dict(layers=[("7/8", 14 * 1024 + 64, [])], erase=0.0, sequential=True, **HIGH),
     "bitexact_model": dict(layers=[("7/8", 5 * 1024 + 500, [1200]), ("2/3", 4 * 1024 + 64, [3000]),
                                    ("1/2", 3 * 1024 + 900, [])],

@@ -225,6 +225,8 @@ module tb_zk_vit;
   int held_restarts;
   bit restart_sync;
   int sync_restarts;
+  bit restart_trace;
+  int trace_restarts;
   int held_bytes;
   int full_cycles;
   int stall_cycles;
@@ -265,6 +267,8 @@ module tb_zk_vit;
     held_restarts = 0;
     restart_sync = $test$plusargs("restart_sync");
     sync_restarts = 0;
+    restart_trace = $test$plusargs("restart_trace");
+    trace_restarts = 0;
     held_bytes = 0;
     sync_hit = 1'b0;
     sync_skip = 1'b0;
@@ -380,10 +384,16 @@ module tb_zk_vit;
         restart_due = (command == CMD_RESTART_NOW && !word[15] && restart_wait == 0)
             || (command == CMD_RESTART_QUIET && segment_done(layer));
         sync_hit = 1'b0;
-        if (restart_due && restart_sync && command == CMD_RESTART_NOW && !sync_skip) begin
-          // the restart waits for a 0x47 of its layer presented on the output, and meets it held
-          if (byte_valid && int'(byte_tag.layer) == layer && byte_data == 8'h47) begin
+        if (restart_due && (restart_sync || restart_trace) && command == CMD_RESTART_NOW &&
+            !sync_skip) begin
+          // the restart waits for a 0x47 of its layer presented on the output, and meets it
+          // held, or until a traceback of its layer is reading survivors
+          if (restart_sync && byte_valid && int'(byte_tag.layer) == layer &&
+              byte_data == 8'h47) begin
             sync_hit = 1'b1;
+          end else if (restart_trace && !dut.trace_idle && int'(dut.trace_layer) == layer &&
+                       int'(dut.u_trace.state_r) == 2) begin
+            trace_restarts++;
           end else if (segment_done(layer) || ++sync_wait > 200000) begin
             sync_skip = 1'b1;
           end else begin
@@ -488,6 +498,10 @@ module tb_zk_vit;
     if (restart_sync) begin
       $display("%0d restarts met a presented 0x47 of their layer", sync_restarts);
       if (sync_restarts == 0) $fatal(1, "no restart met a presented 0x47");
+    end
+    if (restart_trace) begin
+      $display("%0d restarts met a traceback of their layer", trace_restarts);
+      if (trace_restarts == 0) $fatal(1, "no restart met a traceback");
     end
     $display("%0d presented bytes withdrawn by a restart", held_bytes);
     if (occupancy_max != 0) report_occupancy();
