@@ -334,6 +334,9 @@ test                      case
 ``restart``               restart of one layer in mid-traffic
 ``restart_held``          a restart 40 bytes before a frame start, with a 0x47 of the old
                           stream accepted in the clock of the pulse, the frame delivered
+``restart_wrap``          a restart at parity byte 195 of a codeword whose bytes 1 to 187
+                          fill the second half of the ring, so the freed places wrap
+                          back past the ring's end
 ``switch``                a stream of one layer ended by a switch at a frame end, the
                           pulse 500 bytes ahead, its last codeword delivered, then a new
                           stream from a 0x00 frame-start byte, packets 11 onwards

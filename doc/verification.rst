@@ -887,11 +887,6 @@ zk_rs
      - 0, 1
      - Negative exponent of ``gf_alpha``, which is called with constant
        operands 0 and above only. Unreachable by design.
-   * - ``rs/zk_rs_pktbuf.sv`` 240
-     - 0, 1
-     - Abandoned codeword whose ring pointer wraps past the end. The restart
-       tests abandon no codeword at the wrap. A unit test can reach it, but
-       none has been written.
 
 zk_sync
 ^^^^^^^

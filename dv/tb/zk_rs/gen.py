@@ -23,6 +23,7 @@ FILL = BRANCHES - 1
 LOCK_IN = 3
 LOCK_OUT = 4
 SEED = 0b100101010000000
+WRAP_POS = 195  # a parity byte, so bytes 1 to 187 of the codeword are stored
 
 RSC = reedsolo.RSCodec(16, nsize=255, fcr=0, prim=0x11D, generator=2)
 
@@ -37,6 +38,9 @@ TESTS = {
     "restart": dict(layers=3, packets=90, restart=True),
     # the restart meets a 0x47 of the old stream taken into the input register in its cycle
     "restart_held": dict(layers=3, packets=90, restart=True, held=True),
+    # the restart comes in the parity bytes of a codeword in the second half of the ring, whose
+    # stored bytes run to the ring's end, so the freed places wrap back past it
+    "restart_wrap": dict(layers=3, packets=90, restart=True, wrap=True),
     "fill": dict(layers=2, packets=80, fill_edge=True),
     # decoding starts on a frame boundary: packets 11 onwards of the first frame leave
     "first_frame": dict(layers=2, packets=80, first_frame=True),
@@ -391,6 +395,10 @@ def attempt(name, opts, rng):
         assert starts, "no frame start after the middle of the stream"
         held_at = (target, starts[0] - 40)
         restart_at = {}
+    wrap_target = None
+    if opts.get("wrap"):
+        wrap_target = next(iter(restart_at))
+        restart_at = {}
     dp_reset_at = total // 2 if opts.get("dp_reset") else None
     seed_pending = False
     table_at = {total // 3, (2 * total) // 3} if opts.get("table") else set()
@@ -409,6 +417,13 @@ def attempt(name, opts, rng):
                     lines.append(f"R {target}")
                     receivers[target].reset()
                     del restart_at[target]
+            if wrap_target is not None and sent >= total // 2:
+                # an odd number of codewords stored so far puts this one at places 187 to 373
+                receiver = receivers[wrap_target]
+                if receiver.cw_run and receiver.pos == WRAP_POS and len(receiver.expected) % 2:
+                    lines.append(f"R {wrap_target}")
+                    receiver.reset()
+                    wrap_target = None
             if held_at == (index, cursor[index]):
                 lines.append(f"H {index}")
                 receivers[index].reset()
@@ -455,6 +470,7 @@ def attempt(name, opts, rng):
                 total += len(following.channel)
                 following = None
                 break
+    assert wrap_target is None, "no restart in the parity of a codeword at the ring's end"
     if opts.get("lock_loss"):
         losses = getattr(receivers[0], "lock_losses", 0)
         assert losses == 1, f"layer 0 lost its lock {losses} times"
