@@ -516,16 +516,31 @@ mode1_rst_traffic       the same with ``i_rst_n``, tables loaded again
                         before ``i_dp_rst_n`` is released
 mode1_gi_loss           ``i_gi_lock`` low for four clocks after symbol 13,
                         both locks cleared and found again
+mode1_lock_hysteresis   transmitted index one ahead of the forced one for
+                        six symbols, SP lock lost through its hysteresis
+                        with the offset lock held and found again, then an
+                        offset of +3 that drops the offset lock through its
+                        hysteresis until it is reported and removed
+mode1_abandon           the first half of a symbol cut short by the next
+                        ``symbol_start``
+mode1_three_layers      three layers, B with the segment count 15 (no
+                        segments), so C follows A
+mode1_frame_load        two ``i_frame_load`` pulses while running, whose sums
+                        Y + ((sq - X) mod 256) are 408 and 204, both
+                        giving index 0
+mode1_write_release     a table write taken in DP reset and waiting for its
+                        RAM when ``i_dp_rst_n`` rises, refused and the entry
+                        unchanged, then table reads while the datapath reads
+                        the same RAMs, some kept waiting for the port
 small_mode3_offset_p6   small build, mode 3, offset +6 from the center
                         segment and a 40-carrier margin
 small_mode1_mixed       small build, differential center segment
 small_mode2_coherent    small build, no margin
 ======================  ====================================================
 
-Every test passes (``python3 dv/run_tests.py zk_pilot zk_pilot_small``). The
-benches do not cover a frame load from zk_tmcc (``i_frame_load``), an
-abandoned symbol, a mode change between symbols, or hysteresis counts other
-than 4.
+Every test passes (``python3 dv/run_tests.py zk_pilot zk_pilot_small``) but
+``mode1_abandon``, a known issue of doc/verification.rst. The benches do not
+cover a mode change between symbols or hysteresis counts other than 4.
 
 Known limits
 ------------

@@ -822,46 +822,28 @@ zk_pilot
    * - ``pilot/zk_pilot.sv`` 267-269, 275-276
      - 4, 4
      - A symbol abandoned by a new ``symbol_start`` during its input. The
-       bench sends whole symbols only. A unit test can reach it, but none has
-       been written.
+       ``zk_pilot`` test ``mode1_abandon`` drives it and fails (Known issues),
+       so it leaves no coverage data. A run of the test with the bench's stop
+       on mismatches replaced by ``$finish`` reached every one of these lines
+       and branches.
    * - ``pilot/zk_pilot.sv`` 318
      - 1, 1
      - Default arm.
-   * - ``pilot/zk_pilot_decide.sv`` 169, 228
-     - 0, 2
-     - Offset or SP lock lost through the hysteresis count. The bench's locks
-       fall only through the GI loss and the resets. A unit test can reach it,
-       but none has been written.
-   * - ``pilot/zk_pilot_decide.sv`` 185-186, 323-324
-     - 4, 2
-     - Frame position loaded from zk_tmcc (``i_frame_load``) out of reset. No
-       test of this run loads one while the unit runs.
    * - ``pilot/zk_pilot_estimate.sv`` 114-116
      - 2, 2
      - Return arm (saturation).
    * - ``pilot/zk_pilot_in.sv`` 117-119
      - 2, 2
      - Return arm (saturation).
-   * - ``pilot/zk_pilot_kind.sv`` 32
-     - 0, 1
-     - Segment count 15, read as no segments. No bench programs it.
-   * - ``pilot/zk_pilot_kind.sv`` 48-50
-     - 3, 1
-     - Segments of layer C. The unit bench programs at most two layers and
-       ``hier_three_layers_mixed``, the top test with three, was not in this
-       run.
    * - ``pilot/zk_pilot_out.sv`` 115-117
      - 2, 2
      - Return arm (saturation).
-   * - ``pilot/zk_pilot_tables.sv`` 182-185
-     - 4, 1
-     - A table write refused because the datapath started while it waited for
-       the RAM port. Not driven. A unit test can reach it, but none has been
-       written.
-   * - ``pilot/zk_pilot_tables.sv`` 187, 206
-     - 0, 2
-     - Table access kept waiting for the RAM port. In the benches the port is
-       granted at once.
+   * - ``pilot/zk_pilot_tables.sv`` 206
+     - 0, 1
+     - Write-back of a ``TABLE_PILOT_REF`` write kept waiting for the RAM
+       port. Writes are served only with ``i_dp_rst_n`` low, when the
+       datapath reads no table, so it is unreachable by design. Line 187, a
+       read kept waiting, is reached by ``mode1_write_release``.
    * - ``pilot/zk_pilot_tables.sv`` 212
      - 1, 1
      - Default arm.
@@ -1476,6 +1458,21 @@ built yet.
        all-X Icarus run of the RTL passes. The large zk_rs replay was not
        run. No top-level test has run on a synthesized
        netlist.
+   * - abandoned symbol
+     - ``zk_pilot:mode1_abandon`` fails. In mode 1 with 13 QPSK segments and
+       free frame timing, the first 702 carriers of symbol 4 are sent again
+       with ``symbol_start`` before symbol 5, which cuts them short. The
+       chapter, the generator's model and the bit-true model give symbol 5
+       no usable predecessor, because the previous symbol was not received
+       completely, so its CPE theta is 0. The RTL rotates the carriers of
+       symbol 5 by a further -11.65 degrees (each of the ten compared before
+       the bench stopped, and a TMCC item differs too), about the phase
+       accumulated over the symbols before (0.04 rad per symbol), as if
+       symbol 5 were measured against symbol 4. The first mismatch is at
+       output carrier 7,025 (symbol index 6, carrier 0): expected
+       (-1,377, 2,627), seen (-818, 2,851). Which side is changed was not
+       decided. The test stops on the mismatches and so leaves no coverage
+       data, and ``make coverage`` reports it as missing.
    * - coverage
      - ``make coverage`` fails, because 7 of the 17
        CI tests of ``zk_demod`` were not run with coverage for lack of

@@ -65,6 +65,29 @@ TESTS = {
     # GI lock low for a few clocks between symbols 13 and 14, both locks found again
     "mode1_gi_loss": dict(seed=13, mode=1, nsym=30, layers=[("qpsk", 13)], offset=0, moves={},
                           frame=200, cpe=(0.3, 0.03), gi_loss=14),
+    # the transmitted index one ahead from symbol 12 to 17, so the SP phase leaves the forced
+    # index and SP lock falls through its hysteresis, then an offset of +3 from symbol 24 that
+    # drops the offset lock through its own until the offset is reported and removed
+    "mode1_lock_hysteresis": dict(seed=16, mode=1, nsym=64, layers=[("qpsk", 13)], offset=0,
+                                  moves={}, frame=120, cpe=(0.2, 0.03), sp_jump=12,
+                                  offset_step=(24, 3)),
+    # the first half of symbol 5's predecessor sent again and cut short by symbol 5, both locks
+    # found afterwards
+    "mode1_abandon": dict(seed=18, mode=1, nsym=16, layers=[("qpsk", 13)], offset=0, moves={},
+                          frame=None, cpe=(-0.5, 0.04), abandon=5),
+    # three layers, B with the segment count 15, which holds no segment, so C follows A
+    "mode1_three_layers": dict(seed=19, mode=1, nsym=14, layers=[("dqpsk", 1), ("16qam", 15),
+                                                                 ("qpsk", 12)],
+                               offset=0, moves={6: 2}, frame=198, cpe=(0.6, -0.02)),
+    # frame positions loaded while running: the first names sequence number 40 as index 188,
+    # which puts symbol 4 at 188 + 220 - 408 = 0, the second gives symbol 8 index 201 + 3 - 204
+    # = 0, both frame starts with the SP phase kept
+    "mode1_frame_load": dict(seed=20, mode=1, nsym=13, layers=[("qpsk", 13)], offset=0,
+                             moves={}, frame=100, cpe=(0.3, 0.02),
+                             loads={4: (40, 188), 8: (5, 201)}),
+    # a table write waiting for its RAM when the datapath leaves reset, refused
+    "mode1_write_release": dict(seed=17, mode=1, nsym=6, layers=[("qpsk", 13)], offset=0,
+                                moves={}, frame=30, cpe=(0.4, 0.02)),
     "mode1_dp_reset": dict(seed=11, mode=1, nsym=8, layers=[("qpsk", 13)], offset=0, moves={},
                            frame=None, cpe=(0.1, 0.02), dp_reset=4),
     # each reset while a symbol's cells flow, once the outputs before it have left
@@ -185,7 +208,7 @@ def segment_info(layers):
     bounds = []
     total = 0
     for mod, count in layers:
-        total += count
+        total += 0 if count == 15 else count
         bounds.append((total, mod))
     for s in range(13):
         layer, mod = 3, "none"
@@ -227,6 +250,7 @@ class Pilot:
         self.symbol = 0
         self.info = segment_info([])
         self.force = None
+        self.load = None
 
     def gi_loss(self):
         self.prev = None
@@ -239,6 +263,29 @@ class Pilot:
         self.sp_agree = 0
         self.sp_fail = 0
         self.sp_prev = None
+
+    def abandon(self, c0, values, move, impulse):
+        """A symbol cut short by the next symbol_start."""
+        g = self.g
+        self.M = (self.M + move) % g.N
+        r = ((c0 - 13 * g.S // 2) * self.M) % g.N
+        usable = self.prev is not None and self.prev["c0"] == c0
+        prev_impulse = self.prev["impulse"] if self.prev else False
+        if usable and not impulse and not prev_impulse and self.settle == 0:
+            if self.count == 0:
+                self.metric = [0] * 65
+            for idx, z in enumerate(values):
+                c = c0 + idx
+                yr, yi = rotate(z, twiddle(r << (13 - g.n)))
+                r = (r + self.M) % g.N
+                xr, xi = self.prev["y"][idx]
+                m = abs((yr * xr + yi * xi) >> 16) - abs((yi * xr - yr * xi) >> 16)
+                for i in range(65):
+                    x = c - (i - 32)
+                    if 0 <= x < g.K and g.union[x]:
+                        self.metric[i] += m
+        # the bank holds the partial symbol, so the next one has no usable predecessor
+        self.prev = None
 
     def run(self, c0, values, move, impulse, exp):
         g = self.g
@@ -324,8 +371,12 @@ class Pilot:
         if self.force is not None:
             base = self.force
             self.force = None
+        elif self.frame_valid and self.load is not None:
+            load_seq, load_index = self.load
+            base = (load_index + ((self.seq - load_seq) % 256)) % FRAME
         else:
             base = 0 if self.symbol == FRAME - 1 else self.symbol + 1
+        self.load = None
         # SP phase
         prev_known = self.sp_prev is not None and usable
         if not usable:
@@ -487,10 +538,25 @@ def main():
             model.reset()
             if frame_valid:
                 model.force = cfg["frame"]
+        if sym == cfg.get("abandon"):
+            # the first half of a symbol, ended by the next symbol_start
+            half = [(sat16(round(v.real * amplitude)), sat16(round(v.imag * amplitude)))
+                    for v in prev_y[c0:c0 + (c1 - c0) // 2]]
+            for idx, (re, im) in enumerate(half):
+                inputs.append(f"{c0 + idx} {re} {im} {int(idx == 0)} 0 0 0")
+            model.abandon(c0, half, 0, False)
+        if sym in cfg.get("loads", {}):
+            # a frame position from zk_tmcc once the symbols before have left
+            x, y = cfg["loads"][sym]
+            inputs.append(f"-5 {len(fd)} {len(tm)} {x} 0 {y} 0")
+            model.load = (x, y)
         if sym == cfg.get("gi_loss"):
             inputs.append(f"-2 {len(fd)} {len(tm)} 0 0 0 0")
             model.gi_loss()
-        frame_symbol = (first + sym) % FRAME
+        if sym == cfg.get("offset_step", (None,))[0]:
+            offset = cfg["offset_step"][1]
+        skipped = int("sp_jump" in cfg and 0 <= sym - cfg["sp_jump"] < 6)
+        frame_symbol = (first + sym + skipped) % FRAME
         x, chain = transmit(g, rng, tx_layers, frame_symbol, chain)
         if correct_at is not None and sym >= correct_at:
             offset = 0
@@ -504,6 +570,7 @@ def main():
         f = np.arange(g.K) - 13 * g.S // 2
         y = shifted * np.exp(1j * phase) * np.exp(2j * np.pi * f * model_m / g.N)
         y += (rng.normal(size=g.K) + 1j * rng.normal(size=g.K)) * 0.02
+        prev_y = y
         values = [(sat16(round(v.real * amplitude)), sat16(round(v.imag * amplitude)))
                   for v in y[c0:c1 + 1]]
         impulse = sym in cfg.get("impulse", [])
@@ -534,7 +601,19 @@ def main():
     coherent = any(m != "dqpsk" for m, _ in tx_layers)
     if coherent and cfg["nsym"] >= 11 and dp_reset is None and not cfg.get("impulse") \
             and cfg["offset"] == 0 and not locks[-1][1]:
-        raise SystemExit("SP lock not reached")
+        raise SystemExit(f"SP lock not reached: {locks}")
+
+    if "loads" in cfg:
+        indices = [e["symbol"] for e in fd if e["start"]]
+        assert all(indices[sym] == 0 for sym in cfg["loads"]), f"loaded indices {indices}"
+
+    if "sp_jump" in cfg:
+        jump, (step, _) = cfg["sp_jump"], cfg["offset_step"]
+        assert locks[jump - 1] == (1, 1), f"not locked before the skipped symbol: {locks}"
+        assert (1, 0) in locks[jump:step] and locks[step - 1] == (1, 1), \
+            f"SP lock not lost and found again with the offset lock held: {locks}"
+        assert (0, 0) in locks[step:] and correct_at is not None and locks[-1] == (1, 1), \
+            f"offset lock not lost, reported and found again: {locks}"
 
     if "gi_loss" in cfg:
         loss = cfg["gi_loss"]

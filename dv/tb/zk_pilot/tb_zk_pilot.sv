@@ -25,6 +25,8 @@ module tb_zk_pilot;
   zk_tbus_rsp_t tbus_rsp;
 
   logic frame_force;
+  logic frame_load = 1'b0;
+  logic [7:0] frame_seq = '0;
   logic gi_lock = 1'b1;
   logic fd_in_valid;
   logic fd_in_ready;
@@ -60,9 +62,9 @@ module tb_zk_pilot;
       .i_param_sets  (param_sets),
       .i_epoch       ('0),
       .i_frame_valid (frame_valid_cfg != 0),
-      .i_frame_load  (1'b0),
+      .i_frame_load  (frame_load),
       .i_frame_force (frame_force),
-      .i_frame_seq   ('0),
+      .i_frame_seq   (frame_seq),
       .i_frame_symbol(8'(force_symbol)),
       .i_hyst_offset (4'd4),
       .i_hyst_sp     (4'd4),
@@ -286,7 +288,25 @@ module tb_zk_pilot;
   int dp_reset_tm_count = -1;
 
   task automatic release_datapath();
+    logic [31:0] rdata;
     @(posedge clk);
+    if ($test$plusargs("write_at_release")) begin
+      // the write is taken while the datapath is in reset and meets the release waiting for
+      // its RAM, so it must be refused
+      tbus_req.valid <= 1'b1;
+      tbus_req.write <= 1'b1;
+      tbus_req.table_id <= TABLE_PILOT_POS;
+      tbus_req.index <= 16'(first_pos_index);
+      tbus_req.wdata <= first_pos_word ^ 32'h1;
+      @(posedge clk);
+      dp_rst_n <= 1'b1;
+      do @(posedge clk); while (!tbus_rsp.ack);
+      if (tbus_rsp.err !== 1'b1) fail("write across the datapath release was accepted");
+      tbus_req.valid <= 1'b0;
+      table_access(1'b0, TABLE_PILOT_POS, first_pos_index, '0, 1'b0, rdata);
+      if (rdata !== first_pos_word) fail("PILOT_POS changed by the write across the release");
+      $display("table write across the datapath release refused");
+    end
     dp_rst_n <= 1'b1;
     if (frame_valid_cfg != 0) begin
       @(posedge clk);
@@ -333,7 +353,7 @@ module tb_zk_pilot;
 
     // a reset-in-traffic marker closes the symbol whose cells it cuts short
     for (int i = 0; i < rows.size(); i++) begin
-      if (rows[i].carrier <= -3) begin
+      if (rows[i].carrier == -3 || rows[i].carrier == -4) begin
         int first = i - 1;
         while (first > 0 && !(rows[first].carrier >= 0 && rows[first].start != 0)) first--;
         window[first] = i;
@@ -351,6 +371,18 @@ module tb_zk_pilot;
         gi_lock <= 1'b0;
         repeat (4) @(posedge clk);
         gi_lock <= 1'b1;
+        continue;
+      end
+      if (row.carrier == -5) begin
+        // frame position loaded between symbols: sequence number and index
+        fd_in_valid <= 1'b0;
+        wait (fd_seen == row.re && tm_seen == row.im);
+        @(posedge clk);
+        frame_load <= 1'b1;
+        frame_seq <= 8'(row.start);
+        force_symbol = row.exp;
+        @(posedge clk);
+        frame_load <= 1'b0;
         continue;
       end
       if (row.carrier == -1) begin
@@ -393,6 +425,13 @@ module tb_zk_pilot;
     end
     fd_in_valid <= 1'b0;
   endtask
+
+  // table reads held back by the datapath's own reads
+  int traffic_reads = 0;
+  int port_waits = 0;
+  always @(posedge clk) begin
+    if (int'(dut.u_tables.state_r) == 1 && !dut.u_tables.granted) port_waits++;
+  end
 
   // output ready
   always_ff @(posedge clk) begin
@@ -524,7 +563,24 @@ module tb_zk_pilot;
       begin
         wait (fd_seen == fd_expect.size() && tm_seen == tm_expect.size());
       end
+      if ($test$plusargs("read_in_traffic")) begin
+        // reads while the datapath reads the same RAMs, each waiting for the port at times
+        wait (fd_in_valid);
+        while (fd_seen < fd_expect.size() - 2000) begin
+          table_access(1'b0, TABLE_PILOT_POS, first_pos_index, '0, 1'b0, rdata);
+          if (rdata !== first_pos_word) fail("PILOT_POS read in traffic");
+          table_access(1'b0, TABLE_PILOT_REF, ref_check_index, '0, 1'b0, rdata);
+          if (rdata !== ref_check_bit) fail("PILOT_REF read in traffic");
+          traffic_reads += 2;
+          repeat ($urandom_range(40)) @(posedge clk);
+        end
+      end
     join
+    if ($test$plusargs("read_in_traffic")) begin
+      $display("%0d table reads in traffic, %0d clocks waiting for the RAM port", traffic_reads,
+               port_waits);
+      if (traffic_reads == 0 || port_waits == 0) fail("no table read waited for its RAM port");
+    end
     repeat (200) @(posedge clk);
     for (int kind = 0; kind < 3; kind++) begin
       if (events_seen[kind] != event_expect[kind].size()) begin

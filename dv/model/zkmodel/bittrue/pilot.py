@@ -440,6 +440,12 @@ def check_bench(folder, log2_min):
             return
         c0, move, impulse, exp = (symbol_rows[0][0], symbol_rows[0][6], symbol_rows[0][4],
                                   symbol_rows[0][5])
+        g = model.geometry(mode)
+        c1 = g.K - 1 if c0 == 0 else 13 * g.S - 1 - c0
+        if len(symbol_rows) < c1 - c0 + 1:
+            model.abandon(mode, c0, [(r[1], r[2]) for r in symbol_rows], move, impulse)
+            symbol_rows.clear()
+            return
         result = model.symbol(mode, c0, [(r[1], r[2]) for r in symbol_rows], move, impulse, exp)
         fd.extend(result["fd"])
         tm.extend(result["tm"])
@@ -451,6 +457,11 @@ def check_bench(folder, log2_min):
         if row[0] == -2:
             flush()
             model.gi_loss()
+            continue
+        if row[0] == -5:
+            # a frame load between symbols: sequence number and index
+            flush()
+            model.load(row[3], row[5])
             continue
         if row[0] < 0:
             # datapath reset during the input phase of the rows gathered so far
