@@ -750,11 +750,12 @@ zk_chest
      - 0, 4
      - Clamp of the decided level to the outermost point. The benches' cells
        stay inside the constellation.
-   * - ``chest/zk_chest_mer.sv`` 241, 243
-     - 2, 2
-     - MER register saturation for an error power of 0 or a value above
-       0xFFFF. Every bench adds noise. A unit test can reach it, but none has
-       been written.
+   * - ``chest/zk_chest_mer.sv`` 243
+     - 1, 1
+     - MER register saturation for a value above 0xFFFF, which is
+       unreachable by design: C is at most 6,500 and Lg is never negative, so
+       the value is at most 19,576. Line 241, an error sum of 0, is reached
+       by ``mer_exact``.
    * - ``chest/zk_chest_profile.sv`` 414, 416
      - 0, 2
      - Return arm (saturation).

@@ -58,6 +58,9 @@ def test(seed, nsym, cn_db, paths, layers, tol, doppler=0.0, exps="flat", impuls
 
 
 TESTS = {
+    # one flat path and no noise, every cell on its grid point, so the error sum is 0 and the
+    # MER register reads 65535
+    "mer_exact": test(49, 14, None, [(0, 1.0)], [("qpsk", 13)], 6),
     "static_high": test(1, 14, 45.0, [(0, 1.0), (12, 0.5)], [("64qam", 5), ("16qam", 4), ("qpsk", 4)], 6),
     "exponent": test(2, 14, 45.0, [(0, 1.0), (20, 0.4)], [("64qam", 13)], 6, exps="vary"),
     "fade": test(3, 12, 45.0, [(0, 1.0), (30, 0.98)], [("16qam", 7), ("qpsk", 6)], 12),
@@ -289,7 +292,7 @@ def main():
         gain_db[start:] = level_db
         exp_offset[start:] = exp_step
     exps = exps + exp_offset
-    sigma = math.sqrt(10 ** (-cfg["cn_db"] / 10) / 2)
+    sigma = 0.0 if cfg["cn_db"] is None else math.sqrt(10 ** (-cfg["cn_db"] / 10) / 2)
 
     # kinds per symbol
     kinds = np.zeros((nsym, K), int)
