@@ -721,8 +721,11 @@ reason. The reasons that recur are named as follows.
 * Constant function: a function called only to build a constant table at
   elaboration, which never runs in simulation.
 
-Where a unit test could reach a hole, the table says so. No such test has
-been written yet.
+The figures above predate the unit tests written later for holes that a unit
+test could reach. Each such test was run alone with ``python3
+dv/run_tests.py --coverage`` and its ``coverage.dat`` read for the lines and
+branches of its hole, and the rows of the holes it reached were removed or
+narrowed.
 
 zk_chest
 ^^^^^^^^
@@ -1480,8 +1483,9 @@ built yet.
        time and have no data (Coverage). ``rtl/pkg`` is reported as not
        measured, because Verilator places no point in it. Verilator counts
        0 on every if or case arm whose body is a ``return`` (196 points),
-       so whether those arms are reached is not known. The holes that a
-       unit test could reach are listed, but have no test yet.
+       so whether those arms are reached is not known. The unit tests
+       written for the holes that a unit test could reach were run under
+       coverage one at a time, not in a whole ``make coverage``.
        ``make test-xinit`` has run 18 of the 20 CI top tests with both
        seeds, not on the final tree (Coverage).
    * - formal with open gates
