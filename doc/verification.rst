@@ -724,8 +724,11 @@ reason. The reasons that recur are named as follows.
 * Constant function: a function called only to build a constant table at
   elaboration, which never runs in simulation.
 
-Where a unit test could reach a hole, the table says so. No such test has
-been written yet.
+The figures above predate the unit tests written later for holes that a unit
+test could reach. Each such test was run alone with ``python3
+dv/run_tests.py --coverage`` and its ``coverage.dat`` read for the lines and
+branches of its hole, and the rows of the holes it reached were removed or
+narrowed.
 
 zk_chest
 ^^^^^^^^
@@ -753,11 +756,12 @@ zk_chest
      - 0, 4
      - Clamp of the decided level to the outermost point. The benches' cells
        stay inside the constellation.
-   * - ``chest/zk_chest_mer.sv`` 241, 243
-     - 2, 2
-     - MER register saturation for an error power of 0 or a value above
-       0xFFFF. Every bench adds noise. A unit test can reach it, but none has
-       been written.
+   * - ``chest/zk_chest_mer.sv`` 243
+     - 1, 1
+     - MER register saturation for a value above 0xFFFF, which is
+       unreachable by design: C is at most 6,500 and Lg is never negative, so
+       the value is at most 19,576. Line 241, an error sum of 0, is reached
+       by ``mer_exact``.
    * - ``chest/zk_chest_profile.sv`` 414, 416
      - 0, 2
      - Return arm (saturation).
@@ -825,46 +829,28 @@ zk_pilot
    * - ``pilot/zk_pilot.sv`` 267-269, 275-276
      - 4, 4
      - A symbol abandoned by a new ``symbol_start`` during its input. The
-       bench sends whole symbols only. A unit test can reach it, but none has
-       been written.
+       ``zk_pilot`` test ``mode1_abandon`` drives it and fails (Known issues),
+       so it leaves no coverage data. A run of the test with the bench's stop
+       on mismatches replaced by ``$finish`` reached every one of these lines
+       and branches.
    * - ``pilot/zk_pilot.sv`` 318
      - 1, 1
      - Default arm.
-   * - ``pilot/zk_pilot_decide.sv`` 169, 228
-     - 0, 2
-     - Offset or SP lock lost through the hysteresis count. The bench's locks
-       fall only through the GI loss and the resets. A unit test can reach it,
-       but none has been written.
-   * - ``pilot/zk_pilot_decide.sv`` 185-186, 323-324
-     - 4, 2
-     - Frame position loaded from zk_tmcc (``i_frame_load``) out of reset. No
-       test of this run loads one while the unit runs.
    * - ``pilot/zk_pilot_estimate.sv`` 114-116
      - 2, 2
      - Return arm (saturation).
    * - ``pilot/zk_pilot_in.sv`` 117-119
      - 2, 2
      - Return arm (saturation).
-   * - ``pilot/zk_pilot_kind.sv`` 32
-     - 0, 1
-     - Segment count 15, read as no segments. No bench programs it.
-   * - ``pilot/zk_pilot_kind.sv`` 48-50
-     - 3, 1
-     - Segments of layer C. The unit bench programs at most two layers and
-       ``hier_three_layers_mixed``, the top test with three, was not in this
-       run.
    * - ``pilot/zk_pilot_out.sv`` 115-117
      - 2, 2
      - Return arm (saturation).
-   * - ``pilot/zk_pilot_tables.sv`` 182-185
-     - 4, 1
-     - A table write refused because the datapath started while it waited for
-       the RAM port. Not driven. A unit test can reach it, but none has been
-       written.
-   * - ``pilot/zk_pilot_tables.sv`` 187, 206
-     - 0, 2
-     - Table access kept waiting for the RAM port. In the benches the port is
-       granted at once.
+   * - ``pilot/zk_pilot_tables.sv`` 206
+     - 0, 1
+     - Write-back of a ``TABLE_PILOT_REF`` write kept waiting for the RAM
+       port. Writes are served only with ``i_dp_rst_n`` low, when the
+       datapath reads no table, so it is unreachable by design. Line 187, a
+       read kept waiting, is reached by ``mode1_write_release``.
    * - ``pilot/zk_pilot_tables.sv`` 212
      - 1, 1
      - Default arm.
@@ -890,11 +876,6 @@ zk_rs
      - 0, 1
      - Negative exponent of ``gf_alpha``, which is called with constant
        operands 0 and above only. Unreachable by design.
-   * - ``rs/zk_rs_pktbuf.sv`` 240
-     - 0, 1
-     - Abandoned codeword whose ring pointer wraps past the end. The restart
-       tests abandon no codeword at the wrap. A unit test can reach it, but
-       none has been written.
 
 zk_sync
 ^^^^^^^
@@ -965,18 +946,6 @@ zk_tmcc
      - TMCC position counter held at its full count, for a symbol whose items
        never end with ``last``. Every bench ends each symbol's items with
        ``last``.
-   * - ``tmcc/zk_tmcc_frame.sv`` 327, 345
-     - 0, 2
-     - Erased TMCC bits in the system identification or the next-parameters
-       field. The benches erase bits in the other fields only. A unit test can
-       reach it, but none has been written.
-   * - ``tmcc/zk_tmcc_params.sv`` 361
-     - 0, 1
-     - A commit with parameters neither forced now nor before. In the benches
-       every commit forces them or follows a forced set.
-   * - ``tmcc/zk_tmcc_params.sv`` 419, 450
-     - 0, 2
-     - The same erased fields when their candidates are taken.
 
 zk_ts
 ^^^^^
@@ -988,29 +957,15 @@ zk_ts
    * - place
      - lines, branches
      - reason
-   * - ``ts/zk_ts_queue.sv`` 174
-     - 0, 1
-     - The packet kept through a DP reset sits in the first or last place of
-       the pool. In the benches it sits in another place. A unit test can
-       reach it, but none has been written.
    * - ``ts/zk_ts_sender.sv`` 87-90
      - 4, 4
      - Return arm.
-   * - ``ts/zk_ts_timer.sv`` 39
-     - 1, 1
-     - Slot count of GI 1/4. The unit tests run GI 1/32 and the top tests of
-       this run GI 1/8 and 1/16. A unit test can reach it, but none has been
-       written.
    * - ``ts/zk_ts_timer.sv`` 43
      - 1, 1
      - Default arm.
    * - ``ts/zk_ts_timer.sv`` 46-49
      - 4, 4
      - Return arm.
-   * - ``ts/zk_ts_timer.sv`` 103
-     - 0, 1
-     - Output delay 0 symbols. Every bench programs a delay. A unit test can
-       reach it, but none has been written.
 
 zk_vit
 ^^^^^^
@@ -1029,11 +984,6 @@ zk_vit
      - 0, 1
      - A stream's end written in the same cycle as a traceback releases steps.
        Not met in the benches.
-   * - ``vit/zk_vit_trace.sv`` 64-65
-     - 2, 1
-     - A layer restart during that layer's traceback. The restart tests
-       restart layers between tracebacks. A unit test can reach it, but none
-       has been written.
    * - ``vit/zk_vit_trace.sv`` 71
      - 1, 1
      - Default arm.
@@ -1515,14 +1465,30 @@ built yet.
        all-X Icarus run of the RTL passes. The large zk_rs replay was not
        run. No top-level test has run on a synthesized
        netlist.
+   * - abandoned symbol
+     - ``zk_pilot:mode1_abandon`` fails. In mode 1 with 13 QPSK segments and
+       free frame timing, the first 702 carriers of symbol 4 are sent again
+       with ``symbol_start`` before symbol 5, which cuts them short. The
+       chapter, the generator's model and the bit-true model give symbol 5
+       no usable predecessor, because the previous symbol was not received
+       completely, so its CPE theta is 0. The RTL rotates the carriers of
+       symbol 5 by a further -11.65 degrees (each of the ten compared before
+       the bench stopped, and a TMCC item differs too), about the phase
+       accumulated over the symbols before (0.04 rad per symbol), as if
+       symbol 5 were measured against symbol 4. The first mismatch is at
+       output carrier 7,025 (symbol index 6, carrier 0): expected
+       (-1,377, 2,627), seen (-818, 2,851). Which side is changed was not
+       decided. The test stops on the mismatches and so leaves no coverage
+       data, and ``make coverage`` reports it as missing.
    * - coverage
      - ``make coverage`` fails, because 7 of the 17
        CI tests of ``zk_demod`` were not run with coverage for lack of
        time and have no data (Coverage). ``rtl/pkg`` is reported as not
        measured, because Verilator places no point in it. Verilator counts
        0 on every if or case arm whose body is a ``return`` (196 points),
-       so whether those arms are reached is not known. The holes that a
-       unit test could reach are listed, but have no test yet.
+       so whether those arms are reached is not known. The unit tests
+       written for the holes that a unit test could reach were run under
+       coverage one at a time, not in a whole ``make coverage``.
        ``make test-xinit`` has run 18 of the 20 CI top tests with both
        seeds, not on the final tree (Coverage).
    * - formal with open gates
