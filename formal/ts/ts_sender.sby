@@ -1,6 +1,8 @@
 [tasks]
 prove
 sanity
+dp_sanity
+dp_stall
 
 [options]
 prove: mode prove
@@ -8,6 +10,12 @@ prove: depth 4
 sanity: mode bmc
 sanity: depth 20
 sanity: expect fail
+dp_sanity: mode bmc
+dp_sanity: depth 24
+dp_sanity: expect fail
+dp_stall: mode bmc
+dp_stall: depth 24
+dp_stall: expect fail
 
 [engines]
 smtbmc yices
@@ -15,6 +23,8 @@ smtbmc yices
 [script]
 prove: read_slang -D SYNTHESIS -D FORMAL zk_build_formal_pkg.sv zk_pkg.sv zk_ts_sender.sv ts_sender_harness.sv --top ts_sender_harness
 sanity: read_slang -D SYNTHESIS -D FORMAL -D TS_FORMAL_SANITY zk_build_formal_pkg.sv zk_pkg.sv zk_ts_sender.sv ts_sender_harness.sv --top ts_sender_harness
+dp_sanity: read_slang -D SYNTHESIS -D FORMAL -D TS_FORMAL_DP_SANITY zk_build_formal_pkg.sv zk_pkg.sv zk_ts_sender.sv ts_sender_harness.sv --top ts_sender_harness
+dp_stall: read_slang -D SYNTHESIS -D FORMAL -D TS_FORMAL_DP_STALL zk_build_formal_pkg.sv zk_pkg.sv zk_ts_sender.sv ts_sender_harness.sv --top ts_sender_harness
 prep -top ts_sender_harness
 
 [files]

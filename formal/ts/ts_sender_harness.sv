@@ -3,7 +3,7 @@ module ts_sender_harness
 (
     input logic i_clk,
 
-    // free slot timing, slot map, arrivals, head flags and sink
+    // free slot timing, slot map, arrivals, head flags, sink and datapath reset
     input logic             i_slot_pending,
     input logic             i_frame_due,
     input zk_frame_t        i_frame,
@@ -19,7 +19,8 @@ module ts_sender_harness
     input logic             i_bank_active,
     input logic      [ 1:0] i_switch_source,
     input logic             i_epoch_valid,
-    input zk_epoch_t        i_epoch
+    input zk_epoch_t        i_epoch,
+    input logic             i_dp_rst_n
 );
 
   localparam int LAYERS = 3;
@@ -29,12 +30,14 @@ module ts_sender_harness
 
   logic [1:0] step = 2'd0;
   logic rst_n;
+  logic dp_rst_n;
 
   always_ff @(posedge i_clk) begin
     if (step != 2'd3) step <= step + 2'd1;
   end
 
   assign rst_n = (step >= 2'd2);
+  assign dp_rst_n = rst_n && i_dp_rst_n;
 
   logic [12:0] slots_r;
 
@@ -73,7 +76,7 @@ module ts_sender_harness
   zk_ts_sender u_dut (
       .i_clk            (i_clk),
       .i_rst_n          (rst_n),
-      .i_dp_rst_n       (rst_n),
+      .i_dp_rst_n       (dp_rst_n),
       .i_slot_pending   (i_slot_pending),
       .o_slot_take      (slot_take),
       .i_frame_due      (i_frame_due),
@@ -113,7 +116,9 @@ module ts_sender_harness
 
   // Queue of each layer as zk_ts_queue presents it (formal/ts/ts_queue.sby): whole packets in
   // order, the head's flags held until it leaves, which is at its last word read or at a purge.
-  // Every word read names its packet and its place in the packet.
+  // A datapath reset discards every packet but an exempt head, and a discarded head, which may
+  // have been read from, never lends its number to a later packet. Every word read names its
+  // packet and its place in the packet.
   logic [HELD_W-1:0] held_r[LAYERS];
   logic [SEQ_W-1:0] head_seq_r[LAYERS];
   logic [6:0] head_words_r[LAYERS];
@@ -121,11 +126,16 @@ module ts_sender_harness
   zk_skip_t head_skip_r[LAYERS];
   logic head_error_r[LAYERS];
   logic [15:0] read_word_r[LAYERS];
+  logic [SEQ_W-1:0] read_seq_r;
+  logic [LAYERS-1:0] read_last;
   logic [LAYERS-1:0] leave;
+  logic [LAYERS-1:0] kept;
 
   always_comb begin
     for (int l = 0; l < LAYERS; l++) begin
-      leave[l] = purge[l] || (rd_issue[l] && head_words_r[l] == 7'(PACKET_WORDS - 1));
+      read_last[l] = rd_issue[l] && head_words_r[l] == 7'(PACKET_WORDS - 1);
+      leave[l] = purge[l] || read_last[l];
+      kept[l] = exempt[l] && !read_last[l];
       head_valid[l] = (held_r[l] != '0);
       head_frame[l] = head_frame_r[l];
       head_skip[l] = head_skip_r[l];
@@ -140,16 +150,26 @@ module ts_sender_harness
         held_r[l] <= '0;
         head_seq_r[l] <= '0;
         head_words_r[l] <= '0;
+      end else if (!dp_rst_n) begin
+        held_r[l] <= HELD_W'(kept[l]);
+        if (kept[l]) begin
+          if (rd_issue[l]) head_words_r[l] <= head_words_r[l] + 1'b1;
+        end else begin
+          head_seq_r[l]   <= head_seq_r[l] + SEQ_W'(held_r[l]);
+          head_words_r[l] <= '0;
+        end
       end else begin
         held_r[l] <= held_r[l] + HELD_W'(i_arrive[l] && held_r[l] != '1) - HELD_W'(leave[l]);
         if (rd_issue[l]) begin
-          read_word_r[l]  <= {2'(l), SEQ_W'(head_seq_r[l]), head_words_r[l][6:0], 1'b0};
           head_words_r[l] <= head_words_r[l] + 1'b1;
         end
         if (leave[l]) begin
           head_seq_r[l]   <= head_seq_r[l] + 1'b1;
           head_words_r[l] <= '0;
         end
+      end
+      if (rst_n && rd_issue[l]) begin
+        read_word_r[l] <= {2'(l), SEQ_W'(head_seq_r[l]), head_words_r[l][6:0], 1'b0};
       end
 
       // a new head shows its own flags
@@ -161,8 +181,15 @@ module ts_sender_harness
     end
   end
 
-  // output packets: byte count, layer, and the packets each layer has accounted for, sent or
-  // counted late
+  // number of the packet read last, which the sender still sends after its place has left
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < LAYERS; l++) begin
+      if (rd_issue[l]) read_seq_r <= head_seq_r[l];
+    end
+  end
+
+  // output packets: byte count, layer, and the packets each layer has accounted for, sent,
+  // counted late or discarded by a datapath reset
   logic [7:0] out_byte_r;
   logic [2:0] out_user_r;
   logic [SEQ_W-1:0] out_seq_r;
@@ -170,10 +197,21 @@ module ts_sender_harness
   logic out_take;
   logic [2:0] user;
   logic [1:0] out_layer;
+  logic on_port;
+  logic [LAYERS-1:0] discard;
 
   assign out_take = tvalid && i_ts_tready;
   assign user = (out_byte_r == '0) ? tuser : out_user_r;
   assign out_layer = user[1:0];
+  assign on_port = tvalid || (out_byte_r != '0);
+
+`ifdef TS_FORMAL_DP_SANITY
+  // deliberately wrong: a datapath reset also discards the packet on the port, so this build
+  // must fail
+  assign discard = '1;
+`else
+  assign discard = ~kept;
+`endif
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -190,12 +228,42 @@ module ts_sender_harness
         end
       end
       for (int l = 0; l < LAYERS; l++) begin
-        if (late[l] || (out_take && out_byte_r == '0 && tuser[1:0] == 2'(l))) begin
+        if (!dp_rst_n && discard[l]) begin
+          accounted_r[l] <= head_seq_r[l] + SEQ_W'(held_r[l]);
+        end else if (late[l] || (out_take && out_byte_r == '0 && tuser[1:0] == 2'(l))) begin
           accounted_r[l] <= accounted_r[l] + 1'b1;
         end
       end
     end
   end
+
+  // the clock before, for the stream rules and the datapath reset
+  logic stall_r;
+  logic [11:0] stall_beat_r;
+  logic dp_rst_n_r;
+  logic bank_active_r;
+  logic fresh_r;
+  logic first_shown;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      stall_r <= 1'b0;
+      dp_rst_n_r <= 1'b0;
+      fresh_r <= 1'b1;
+    end else begin
+      stall_r <= tvalid && !i_ts_tready;
+      dp_rst_n_r <= dp_rst_n;
+      if (!dp_rst_n) begin
+        fresh_r <= 1'b1;
+      end else if (map_read) begin
+        fresh_r <= 1'b0;
+      end
+    end
+    stall_beat_r  <= {tdata, tlast, tuser};
+    bank_active_r <= i_bank_active;
+  end
+
+  assign first_shown = tvalid && out_byte_r == '0 && !stall_r;
 
   // what each byte of a layer's packet must be
   logic [15:0] word;
@@ -215,6 +283,11 @@ module ts_sender_harness
   };
   assign expected = out_byte_r[0] ? word[7:0] : word[15:8];
 
+  // null packet of PID 0x1FFF
+  function automatic logic [7:0] null_byte(input logic [7:0] index);
+    return (index == 8'd0) ? 8'h47 : (index == 8'd1) ? 8'h1F : (index == 8'd3) ? 8'h10 : 8'hFF;
+  endfunction
+
   // the packet in flight, its words and the read buffer, stated for the induction
   logic active;
   logic null_packet;
@@ -224,7 +297,7 @@ module ts_sender_harness
   logic [6:0] popped;
   logic [SEQ_W-1:0] seq;
   logic taken;
-  logic [1:0] in_flight;
+  logic [2:0] in_flight;
   logic [7:0] last_index;
 
   function automatic logic [15:0] packet_word(
@@ -238,22 +311,29 @@ module ts_sender_harness
   assign loaded = u_dut.byte_r;
   assign issued = 7'(PACKET_WORDS) - u_dut.words_left_r;
   assign popped = loaded[7:1];
-  assign seq = head_seq_r[layer] - SEQ_W'(u_dut.words_left_r == '0);
+  assign seq = (u_dut.words_left_r == '0) ? read_seq_r : head_seq_r[layer];
   assign taken = (loaded != '0) && (out_byte_r != '0);
-  assign in_flight = 2'(u_dut.fifo_count_r) + 2'(u_dut.read_pending_r);
+  assign in_flight = 3'(u_dut.fifo_count_r) + 3'(u_dut.read_pending_r);
   assign last_index = 8'(TS_PACKET_BYTES - 1);
 
   always_ff @(posedge i_clk) begin
     if (rst_n) begin
-      // one packet at a time, counters in range
+      // one packet at a time, counters in range, and a packet kept past a datapath reset
+      // finished before the next slot
       assert (loaded <= last_index + 1'b1 && u_dut.words_left_r <= 7'(PACKET_WORDS));
-      if (active) assert (loaded <= last_index && u_dut.state_r == 3'd5);
+      if (active) assert (loaded <= last_index);
+      if (active) assert (u_dut.state_r == 3'd5 || (u_dut.state_r == 3'd0 && u_dut.send_started_r));
+      if (active && loaded == '0) assert (!u_dut.send_started_r);
+      if (active && loaded != '0) assert (u_dut.send_started_r);
+      if (!active || null_packet) assert (!u_dut.read_pending_r && u_dut.fifo_count_r == '0);
+      if (!active) assert (u_dut.words_left_r == '0);
 
       // bytes taken against bytes loaded, and the register's tuser
       if (active && !tvalid) assert (out_byte_r == loaded);
       if (active && tvalid && loaded != '0) assert (out_byte_r == loaded - 1'b1);
       if (active && tvalid && loaded == '0) assert (out_byte_r == last_index);
-      if (!active && tvalid) assert (out_byte_r == last_index && loaded == last_index + 1'b1);
+      if (!active && tvalid) assert (out_byte_r == last_index);
+      if (!active && tvalid && u_dut.state_r == 3'd5) assert (loaded == last_index + 1'b1);
       if (!active && !tvalid) assert (out_byte_r == '0);
       if (active && loaded != '0 && tvalid) assert (tuser == {u_dut.send_error_r, layer});
       if (active && taken) assert (out_user_r == {u_dut.send_error_r, layer});
@@ -264,8 +344,10 @@ module ts_sender_harness
       if (active && !null_packet) begin
         assert (u_dut.byte_low_r == loaded[0]);
         assert (issued == popped + 7'(in_flight));
-        assert (in_flight <= 2'd2);
+        assert (in_flight <= 3'd2);
         assert (head_words_r[layer] == ((u_dut.words_left_r == '0) ? 7'd0 : issued));
+        if (issued != '0 && u_dut.words_left_r != '0) assert (read_seq_r == head_seq_r[layer]);
+        if (u_dut.words_left_r != '0 && issued != '0) assert (held_r[layer] != '0);
         if (u_dut.fifo_count_r != '0) assert (u_dut.fifo_head_r == packet_word(layer, seq, popped));
         if (u_dut.fifo_count_r == 2'd2) begin
           assert (u_dut.fifo_tail_r == packet_word(layer, seq, popped + 1'b1));
@@ -278,14 +360,26 @@ module ts_sender_harness
         end
         if (taken) assert (out_seq_r == seq);
       end
+      if (active && null_packet && tvalid && loaded != '0) begin
+        assert (tdata == null_byte(loaded - 1'b1));
+      end
       if (tvalid && out_byte_r == last_index && out_user_r[1:0] != 2'd3) begin
         assert (tdata == {7'(PACKET_WORDS - 1), 1'b0});
       end
 
-      // every layer's packets are accounted for, sent or counted late
+      // slot state between a datapath reset and its first map read
+      if (fresh_r) begin
+        assert (u_dut.slot_r == '0 && u_dut.state_r <= 3'd2);
+        if (u_dut.state_r != 3'd2) assert (!u_dut.bank_epoch_valid_r);
+        if (u_dut.state_r != 3'd2) assert (!u_dut.bank_switch_r && !u_dut.bank_error_r);
+        if (u_dut.state_r == 3'd2) assert (u_dut.map_bank_r == bank_active_r);
+      end
+
+      // every layer's packets are accounted for, sent, counted late or discarded
       for (int l = 0; l < LAYERS; l++) begin
         if (active && !null_packet && layer == 2'(l)) begin
-          assert (accounted_r[l] == seq + SEQ_W'(taken));
+          if (u_dut.words_left_r != '0) assert (accounted_r[l] == head_seq_r[l] + SEQ_W'(taken));
+          if (u_dut.words_left_r == '0) assert (accounted_r[l] == head_seq_r[l] && taken);
           assert (!late[l]);
         end else begin
           assert (accounted_r[l] == head_seq_r[l] - SEQ_W'(late[l]));
@@ -295,19 +389,48 @@ module ts_sender_harness
     end
   end
 
+`ifdef TS_FORMAL_DP_STALL
+  // claims that no beat is stalled across a datapath reset, so this build must fail
+  localparam bit NEVER_STALL_RESET = 1'b1;
+`else
+  localparam bit NEVER_STALL_RESET = 1'b0;
+`endif
+
   always_ff @(posedge i_clk) begin
     if (rst_n) begin
       if (tvalid) assert (tlast == (out_byte_r == 8'(TS_PACKET_BYTES - 1)));
       if (tvalid && out_byte_r != '0) assert (tuser == out_user_r);
 
       // a layer's packet is its queue's next one, whole and in order, so none is sent twice
-      // and none is lost but those counted late
+      // and none is lost but those counted late or discarded by a datapath reset
       if (tvalid && out_layer != 2'd3) assert (tdata == expected);
+      if (tvalid && out_layer == 2'd3) assert (tdata == null_byte(out_byte_r));
+
+      // only stored packets are read, and only a packet on the port is exempt
+      for (int l = 0; l < LAYERS; l++) begin
+        if (rd_issue[l]) assert (head_valid[l]);
+        if (exempt[l]) assert (on_port && out_layer == 2'(l));
+      end
 
       // late only for a packet left over from an earlier frame
       for (int l = 0; l < LAYERS; l++) begin
-        if (purge[l]) assert (head_valid[l]);
+        if (purge[l] && dp_rst_n) assert (head_valid[l]);
       end
+
+      // a beat offered stays, unchanged, until taken, and a packet once on the port goes on
+      // at one byte per clock while the sink is ready
+      if (stall_r) assert (tvalid && {tdata, tlast, tuser} == stall_beat_r);
+      if (out_byte_r != '0) assert (tvalid);
+
+      // no packet starts on the port in a clock after the datapath reset was low, and the
+      // slot state starts again at slot 0 of a frame that keeps the active bank
+      if (first_shown) assert (dp_rst_n_r);
+      if (!dp_rst_n_r) assert (!running && late == '0 && !bank_switch && !bank_error);
+      if (map_read && fresh_r) begin
+        assert (map_slot == '0 && map_bank == bank_active_r && !bank_switch && !bank_error);
+      end
+
+      if (NEVER_STALL_RESET) assert (!(stall_r && !dp_rst_n_r));
     end
   end
 
