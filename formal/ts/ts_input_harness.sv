@@ -13,11 +13,13 @@ module ts_input_harness
     input logic                  i_read_layer,
     input logic                  i_read_word,
     input logic                  i_purge,
+    input logic                  i_started,
     input logic      [      1:0] i_clear,
     input logic                  i_sample_strobe,
     input logic                  i_frame_start,
     input zk_tbus_req_t          i_tbus_req,
-    input logic                  i_ts_tready
+    input logic                  i_ts_tready,
+    input logic                  i_gate_miss
 );
 
   localparam int LAYERS = zk_build_pkg::LAYERS;
@@ -232,6 +234,7 @@ module ts_input_harness
       .i_read_layer(i_read_layer),
       .i_read_word (i_read_word),
       .i_purge     (i_purge),
+      .i_started   (i_started),
       .i_head_valid(head_valid),
       .i_taken_seq (taken_seq),
       .o_rd_issue  (rd_issue),
@@ -367,7 +370,8 @@ module ts_input_harness
 
 
   // Each must-fail build claims that one thing is unreachable, an overflow drop or a packet
-  // stored into a place a read has released, and checks nothing else.
+  // stored into a place a read has released, or expects every word read one packet ahead, and
+  // checks nothing else.
 `ifdef TS_FORMAL_DROP
   localparam bit NEVER_DROP = 1'b1;
 `else
@@ -378,7 +382,13 @@ module ts_input_harness
 `else
   localparam bit NEVER_REUSE = 1'b0;
 `endif
-  localparam bit CHECK_ALL = !NEVER_DROP && !NEVER_REUSE;
+`ifdef TS_FORMAL_WORDS_AHEAD
+  localparam bit WORDS_AHEAD = 1'b1;
+`else
+  localparam bit WORDS_AHEAD = 1'b0;
+`endif
+  localparam bit READ_ALL = NEVER_REUSE || WORDS_AHEAD;
+  localparam bit CHECK_ALL = !NEVER_DROP && !NEVER_REUSE && !WORDS_AHEAD;
 
   logic released_r;
 
@@ -391,12 +401,12 @@ module ts_input_harness
   end
 
   // The claims hold on one steady stream of layer A packets, so the search is short: the drop
-  // with nothing read, the reuse with the reader taking every word it can.
+  // with nothing read, the reuse and the words with the reader taking every word it can.
   always_comb begin
     if (!CHECK_ALL) begin
       assume (i_dp_rst_n && i_valid && i_layer == LAYER_A && i_clear == '0);
       assume (i_read_layer == 1'b0 && !i_purge);
-      assume (i_start_read == NEVER_REUSE && i_read_word == NEVER_REUSE);
+      assume (i_start_read == READ_ALL && i_read_word == READ_ALL);
     end
     if (rst_n) begin
       if (NEVER_DROP) assert (drop[LAYERS-1:0] == '0);
@@ -444,6 +454,7 @@ module ts_input_harness
       if (!dp_last_r) begin
         assert (gen_byte_r == '0 && pending_r == '0);
         assert (model_used_r == COUNT_W'(reading) && resync == reading);
+        if (reading) assert (u_reader.started_r && issued != '0);
       end
 
       // source and pairing
@@ -606,5 +617,100 @@ module ts_input_harness
       end
     end
   end
+
+`ifdef TS_FORMAL_WORDS
+  // Every word read is the next word of the packet the reader takes, which covers the read
+  // addresses and the RAM's contents. Each place the lists hold keeps the words written so far
+  // of the packet its flags name, on the layer whose list holds it.
+  localparam logic [SEQ_W-1:0] AHEAD = SEQ_W'(WORDS_AHEAD);
+
+  logic read_check_r;
+  logic [15:0] read_expect_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      read_check_r <= 1'b0;
+    end else begin
+      read_check_r <= read_issue;
+    end
+    read_expect_r <= packet_word(issued, {1'b0, read_layer}, 1'b0,
+                                 expect_seq[read_layer] + AHEAD);
+  end
+
+  logic [LAYERS-1:0][PLACES-1:0] held_by;
+  logic [PLACES-1:0] held;
+  logic [PLACES-1:0][1:0] holder;
+  logic [PLACES-1:0] filling;
+  logic [PLACES-1:0] empty;
+
+  always_comb begin
+    for (int p = 0; p < PLACES; p++) begin
+      held[p] = 1'b0;
+      holder[p] = '0;
+      for (int l = 0; l < LAYERS; l++) begin
+        held_by[l][p] = (u_dut.u_queue.used_r[l] != '0 &&
+                         u_dut.u_queue.head_r[l] == PLACE_W'(p)) ||
+            (u_dut.u_queue.used_r[l] == 2'd2 && u_dut.u_queue.tail_r[l] == PLACE_W'(p));
+        if (held_by[l][p]) begin
+          held[p] = 1'b1;
+          holder[p] = 2'(l);
+        end
+      end
+      filling[p] = (pending_r != '0) && (pend_place_r[0] == PLACE_W'(p));
+      empty[p] = (pending_r == 2'd2) && (pend_place_r[1] == PLACE_W'(p));
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (read_check_r) assert (u_dut.u_queue.rd_data == read_expect_r);
+    end
+    if (rst_n && CHECK_ALL) begin
+
+      for (int l = 0; l < LAYERS; l++) begin
+        if (u_dut.u_queue.used_r[l] != '0 && !u_dut.u_queue.head_moved_r[l]) begin
+          assert (u_dut.u_queue.head_base_r[l] ==
+                  ADDR_W'(u_dut.u_queue.head_r[l]) * ADDR_W'(PACKET_WORDS));
+        end
+      end
+      if (reading) assert (!u_dut.u_queue.head_moved_r[read_layer]);
+      assert ((held_by[0] & held_by[1]) == '0);
+      for (int k = 0; k < 2; k++) begin
+        if (pending_r > 2'(k)) begin
+          assert (u_dut.u_queue.flags_r[pend_place_r[k]] == packet_flags(pend_seq_r[k]));
+          assert (held[pend_place_r[k]] && holder[pend_place_r[k]] == 2'(pend_layer_r[k]));
+        end
+      end
+
+      for (int p = 0; p < PLACES; p++) begin
+        for (int w = 0; w < PACKET_WORDS; w++) begin
+          if (held[p] && !empty[p] && (!filling[p] || 7'(w) < written_r)) begin
+            assert (u_dut.u_queue.u_ram.g_array.mem_r[ADDR_W'(p * PACKET_WORDS + w)] ==
+                    packet_word(7'(w), holder[p], 1'b0, u_dut.u_queue.flags_r[p][5:3]));
+          end
+        end
+      end
+    end
+  end
+`endif
+
+`ifdef TS_FORMAL_GATE_MISS
+  // Deliberately wrong: the queue's gate, its latch cut from the design, may also stay shut
+  // while a stored packet is being written, so this build must fail. Both models are latches
+  // open while the clock is low, so the gated clock gains no edge.
+  logic gate_model;
+  logic miss_model;
+
+  always_latch begin
+    if (!i_clk) begin
+      gate_model = u_dut.u_queue_gate.u_cg.i_enable || u_dut.u_queue_gate.u_cg.i_test_enable;
+      miss_model = i_gate_miss && pending_r != '0;
+    end
+  end
+
+  always_comb begin
+    assume (u_dut.u_queue_gate.u_cg.enable_latch == (gate_model && !miss_model));
+  end
+`endif
 
 endmodule

@@ -13,6 +13,7 @@ module ts_pool_reader #(
     input logic i_read_layer,
     input logic i_read_word,
     input logic i_purge,
+    input logic i_started,
 
     input logic [LAYERS-1:0]            i_head_valid,
     input logic [LAYERS-1:0][SEQ_W-1:0] i_taken_seq,
@@ -38,10 +39,12 @@ module ts_pool_reader #(
 
   localparam logic [WORD_INDEX_W-1:0] LAST_WORD = WORD_INDEX_W'(PACKET_WORDS - 1);
 
-  // Reads or discards one layer's head at a time, as the sender takes the queues, and a packet
-  // once read from is exempt from the datapath reset. Each layer expects its packets in the
+  // Reads or discards one layer's head at a time, as the sender takes the queues. A packet read
+  // from is exempt from the datapath reset once i_started has been high during its reading,
+  // as a packet is once its first byte is on the port. Each layer expects its packets in the
   // order they were taken, numbered from the count given in i_taken_seq.
   logic reading_r;
+  logic started_r;
   logic read_layer_r;
   logic [WORD_INDEX_W-1:0] issued_r;
   logic [SEQ_W-1:0] expect_seq_r[LAYERS];
@@ -53,7 +56,7 @@ module ts_pool_reader #(
   logic read_issue;
   logic read_done;
 
-  assign keep = reading_r && (issued_r != '0);
+  assign keep = reading_r && (issued_r != '0) && (started_r || i_started);
   assign start_read = i_dp_rst_n && !reading_r && i_head_valid[i_read_layer] && i_start_read;
   assign purge_any = i_dp_rst_n && !reading_r && i_head_valid[i_read_layer] && i_purge &&
       !i_start_read;
@@ -72,6 +75,7 @@ module ts_pool_reader #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       reading_r <= 1'b0;
+      started_r <= 1'b0;
       read_layer_r <= 1'b0;
       issued_r <= '0;
       expect_seq_r[0] <= '0;
@@ -79,8 +83,12 @@ module ts_pool_reader #(
       resync_r <= 1'b0;
       resync_seq_r <= '0;
     end else begin
+      if (reading_r && i_started) begin
+        started_r <= 1'b1;
+      end
       if (start_read) begin
         reading_r <= 1'b1;
+        started_r <= 1'b0;
         read_layer_r <= i_read_layer;
         issued_r <= '0;
       end

@@ -126,6 +126,7 @@ module ts_queue_harness (
       .i_read_layer(i_read_layer),
       .i_read_word (i_read_word),
       .i_purge     (i_purge),
+      .i_started   (1'b1),
       .i_head_valid(head_valid),
       .i_taken_seq (taken_seq),
       .o_rd_issue  (rd_issue),
