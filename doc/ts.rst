@@ -526,46 +526,87 @@ With the linked lists of the pool, the ``lists`` task took 12 minutes and the
 ``words`` task 24 minutes of process time on a shared machine.
 
 The proof ``formal/ts/ts_sender.sby`` covers zk_ts_sender with three layers.
-The slot timer, the slot map, the bank state and the sink's ready are free.
-Each layer's queue is modelled as zk_ts_queue presents it and ``ts_queue.sby``
-proves it: whole packets in order, free head flags held until the head leaves
-at its last word read or at a purge, and free arrivals. Every word read
-carries its layer, its packet's number and its index in the packet. The
-harness counts, per layer, the packets accounted for, either sent (first byte
-taken) or counted by an ``o_late`` pulse.
+The slot timer, the slot map, the bank state, the sink's ready and
+``i_dp_rst_n`` are free. Each layer's queue is modelled as zk_ts_queue
+presents it and ``ts_queue.sby`` proves it: whole packets in order, free head
+flags held until the head leaves at its last word read or at a purge, and
+free arrivals. A DP reset discards every packet of the model except an exempt
+head, as the pool does. Every word read carries its layer, its packet's number
+and its index in the packet. The harness counts, per layer, the packets
+accounted for: sent (first byte taken), counted by an ``o_late`` pulse, or
+discarded by a DP reset. A discarded head may have been read from, so its
+number is never given to a later packet, and a word of it sent later would
+fail the check.
 
-==========  ==================================================================  =======================
-task        property                                                            depth
-==========  ==================================================================  =======================
-``prove``   every packet on ``o_ts`` has 188 bytes, ``tlast`` on the last and   unbounded (k-induction,
-            one ``tuser``; a layer's packet carries exactly the words 0 to 93   smtbmc with yices,
-            of one head packet of that layer, and that packet is the layer's    depth 4)
-            next one after those sent or counted by ``o_late``; a purge only
-            hits a present head
-``sanity``  as ``prove``, each layer's packets expected one ahead               fails at step 11
-==========  ==================================================================  =======================
+.. list-table::
+   :header-rows: 1
+   :widths: 14 62 24
+
+   * - task
+     - property
+     - depth
+   * - ``prove``
+     - Every packet on ``o_ts`` has 188 bytes, ``tlast`` on the last and one
+       ``tuser``, and a null packet carries the null bytes. A layer's packet
+       carries exactly the words 0 to 93 of one head packet of that layer,
+       and that packet is the layer's next one after those sent, counted by
+       ``o_late`` or discarded by a DP reset. Only a present packet is read,
+       only the packet on the port is exempt, and a purge only hits a present
+       head. A beat stalled by the sink stays on the port unchanged, and from
+       a packet's first byte taken to its last ``o_ts_tvalid`` stays high. No
+       first byte is presented in the clock after DP reset was low. In that
+       clock ``o_running``, ``o_late``, ``o_bank_switch`` and
+       ``o_bank_error`` are low, and the first map read after a DP reset is
+       of slot 0 in the bank that was active, with no switch or error.
+     - unbounded (k-induction, smtbmc with yices, depth 4)
+   * - ``sanity``
+     - must fail: each layer's packets expected one ahead
+     - fails at step 11 (bmc, 20 steps)
+   * - ``dp_sanity``
+     - must fail: a DP reset also discards the packet whose first byte is
+       on the port
+     - fails at step 12 (bmc, 24 steps)
+   * - ``dp_stall``
+     - must fail: no beat is stalled across a DP reset
+     - fails at step 10 (bmc, 24 steps)
 
 So no packet of a layer is sent twice, reordered, mixed with another or lost,
-except a purged one, which is counted. The ``prove`` task took 4 s of process
-time in ``make formal``. The k-induction states the sender's
-byte, word and read-buffer relations as further assertions, which are proved
-with it. ``i_dp_rst_n`` stays high, so a packet kept on the port across a
-datapath reset is not covered. Together with the ``lists`` task of
-``ts_queue.sby`` this shows the order from the pool to ``o_ts``.
+except a purged one, which is counted, and those that a DP reset discards
+before their first byte is on the port. A packet whose first byte is on the
+port when DP reset falls finishes with its own words and ``tuser``, one byte
+per clock while the sink is ready, and the port then stays idle until DP
+reset rises. The k-induction states the sender's byte, word and read-buffer
+relations as further assertions, which are proved with it. Together with the
+``lists`` task of ``ts_queue.sby`` this shows the order from the pool to
+``o_ts``.
 
 The proof ``formal/ts/ts_input.sby`` covers the input side of the whole zk_ts
 at two layers and two places, with the sender, slot timer and slot map cut
-and a reader shaped like the sender in their place. Every packet offered is
-stored with its own layer and flags when a place is free and its layer is
-built, and dropped otherwise. A place released in the same clock is not free.
-Each drop pulses ``o_drop`` once and raises the drop count of
+and a reader shaped like the sender in their place. The reader may read from
+a packet without keeping it, as the sender does before the packet's first
+byte is on the port, and a DP reset then discards that packet. Every packet
+offered is stored with its own layer and flags when a place is free and its
+layer is built, and dropped otherwise. A place released in the same clock is
+not free. Each drop pulses ``o_drop`` once and raises the drop count of
 ``zk_regs_counters`` by exactly one until it saturates, and every word of a
 stored packet is written once, in order, in its own place. The ``prove`` task
 holds without a bound (k-induction, depth 4), and the ``gated`` task proves
 the same with the clock gate's own latch model in place of an open gate
-(depth 8 of the global clock). The end-to-end property of the whole unit
-rests on the three proofs and the bench, and the sender proof keeps the
-datapath reset inactive. The framing and accounting rules also stand as concurrent assertions at
+(depth 8 of the global clock). The ``pool_gated`` task adds the read path
+with the gate model: every word read is the next word of the packet the
+reader takes, and every place a list holds keeps the words written so far of
+the packet its flags name. It holds without a bound (k-induction, depth 8 of
+the global clock) with the queue's gate and its hold clock in place, and
+``pool_miss`` must fail, a gate that may stay shut while a packet is written.
+``words_ahead`` must fail too, every word read expected from the packet one
+ahead, which shows that the word check is reached.
+``formal/ts/ts_pool_hold.sby`` proves the ``pool_gated`` properties with the
+hold count of the queue's gate free, so none of them needs the hold clock.
+The end-to-end property of the whole unit rests on the three proofs and the
+bench. The framing and accounting rules also stand as concurrent assertions at
 the end of ``zk_ts_sender`` (``a_packet_length`` to ``a_late_counted``), which
-the ``zk_ts`` bench runs. The packet numbers exist only in the harness, so in
+the ``zk_ts`` bench runs, and the stream rules as ``a_tvalid_held`` and
+``a_tdata_stable``. The DP reset rules of the sender proof and the word check
+of ``pool_gated`` have no concurrent assertion in the RTL (doc/verification.rst,
+Known issues). The packet numbers exist only in the harness, so in
 simulation the order of the packets is the bench's own comparison.

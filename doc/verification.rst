@@ -1130,23 +1130,32 @@ Formal
 
 ``make formal`` runs each ``.sby`` file under ``formal/`` and fails at the
 end on any failed, undecided or broken task. The proofs run with the clock
-gates open (``formal/common/zk_cg_open.sv``), except the ``gated`` task of
-``formal/ts/ts_input.sby``. That task reads the simulation model of zk_cg (a
+gates open (``formal/common/zk_cg_open.sv``), except the ``gated`` and
+``pool_gated`` tasks of ``formal/ts/ts_input.sby`` and
+``formal/ts/ts_pool_hold.sby``. Those read the simulation model of zk_cg (a
 latch open while the clock is low, and an AND) through
-``formal/common/zk_cg_real.sv`` and runs with ``multiclock on``, so a gated
+``formal/common/zk_cg_real.sv`` and run with ``multiclock on``, so a gated
 group that misses a clock it needs fails the proof. Elsewhere gating is
-checked in simulation only. Each property is also a concurrent assertion at
-the end of its unit, so the unit benches check it in simulation. Tasks marked
-"must fail" check the harness: each must reach its cover-like failure, or the
-proof would be vacuous.
+checked in simulation only. A property is also a concurrent assertion at the
+end of its unit, so the unit benches check it in simulation, except those
+listed under Known issues. Tasks marked "must fail" check the harness: each
+must reach its cover-like failure, or the proof would be vacuous.
+
+Times are the process time of each task in one run of ``make formal-ci``
+held to two cores (``taskset -c 4,5``) on the shared machine, where sby runs
+the tasks of a file side by side, so they include waiting for the other
+task. The ``ts_queue.sby`` and ``ts_pool_hold.sby`` times come from runs of
+those files outside ``make formal``, ``ts_queue.sby`` on two cores and
+``ts_pool_hold.sby`` on one. ``tdi.sby`` was not run with this tree.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 55 20
+   :widths: 22 50 16 12
 
    * - proof
      - property
      - depth
+     - time
    * - ``formal/vit/vit.sby`` ``layers``
      - a short zk_vit build (three layers, blocks of 8 + 16 + 8 steps, a ring
        of 64) never mixes layer contexts: the ACS reads LLRs only from its
@@ -1155,19 +1164,23 @@ proof would be vacuous.
        buffered byte leaves with the layer of the job that wrote it, under
        free inputs, stalls, restarts, switches and DP resets
      - unbounded (abc pdr)
+     - 44 s
    * - ``formal/vit/vit.sby`` ``owners``
      - with the rings' outputs free, a survivor word is read only by the
        traceback of the job that wrote it, and nothing of a stream ended by a
        restart leaves the buffer
      - unbounded (k-induction, depth 4)
+     - 11 s
    * - ``formal/vit/vit.sby`` ``wait``
      - a layer with a complete block waits for at most two blocks of other
        layers
      - unbounded (k-induction, depth 4)
+     - 12 s
    * - ``formal/vit/vit.sby`` ``reach``, ``tight``, ``sanity``
      - must fail: a drained byte (step 86), two other blocks first (step 81),
        an LLR read of the watched layer (step 14)
      - 120, 200 and 45 steps (abc bmc3)
+     - 13, 13 and 13 s
    * - ``formal/tmcc/tmcc_switch.sby`` ``prove``
      - zk_tmcc_params with free inputs: the set of the newest epoch is the
        set in use and changes only with the epoch, in one clock, the old
@@ -1177,50 +1190,94 @@ proof would be vacuous.
        and with a commit pending, which then waits. One assumption: no frame
        boundary falls inside a field parse.
      - unbounded (abc pdr)
+     - 15 s
    * - ``formal/tmcc/tmcc_switch.sby`` ``reach``
      - must fail: the DR-17 switch with a commit pending is reachable
      - unbounded (abc pdr)
+     - 37 s
    * - ``formal/ts/ts_sender.sby`` ``prove``
-     - zk_ts_sender with three layers, free timer, slot map and sink, and the
-       queues as zk_ts_queue presents them: every packet has 188 bytes and
-       one tuser, and a layer's packet is exactly its next head packet,
-       whole, so none is sent twice, reordered or lost except those counted
-       by ``o_late``. DP reset is held inactive.
+     - zk_ts_sender with three layers, free timer, slot map, sink and DP
+       reset, and the queues as zk_ts_queue presents them, a DP reset
+       discarding all but an exempt head: every packet has 188 bytes and one
+       tuser, and a layer's packet is exactly its next head packet, whole, so
+       none is sent twice, reordered or lost except those counted by
+       ``o_late`` and those a DP reset discards before their first byte is on
+       the port. Only a present packet is read and only the packet on the
+       port is exempt. A stalled beat stays unchanged, ``o_ts_tvalid`` stays
+       high from a packet's first byte taken to its last, and no first byte
+       is presented in the clock after DP reset was low. After a DP reset the
+       first map read is of slot 0 in the active bank, with no switch, error
+       or late pulse.
      - unbounded (k-induction, depth 4)
-   * - ``formal/ts/ts_sender.sby`` ``sanity``
-     - must fail: packets expected one ahead (step 11)
-     - 20 steps
+     - 11 s
+   * - ``formal/ts/ts_sender.sby`` ``sanity``, ``dp_sanity``, ``dp_stall``
+     - must fail: packets expected one ahead (step 11), a DP reset that also
+       discards the packet on the port (step 12), no beat stalled across a DP
+       reset (step 10)
+     - 20, 24 and 24 steps
+     - 29, 44 and 16 s
    * - ``formal/ts/ts_input.sby`` ``prove``
      - zk_ts at two layers sharing a pool of two places, with the sender,
        slot timer and slot map cut and a reader shaped like the sender in
        their place, under a free source of whole packets and a free reader,
-       count clears and DP reset. Every packet offered is stored, with its layer and flags,
-       exactly when a place is free and its layer is built, and is dropped
-       otherwise. A drop pulses ``o_drop`` once for its layer in the next
-       clock and moves the drop count of ``zk_regs_counters`` by exactly one
-       until it saturates. The 94 words of a stored packet are written once
-       each, in order, into its own place, and nothing of a dropped packet is
-       written. Each layer's packets become present whole and leave the
-       pool, read or discarded, in the order they were stored.
+       count clears and DP reset. The reader may read from a packet without
+       keeping it across a DP reset, as the sender does before the packet's
+       first byte is on the port. Every packet offered is stored, with its
+       layer and flags, exactly when a place is free and its layer is built,
+       and is dropped otherwise. A drop pulses ``o_drop`` once for its layer
+       in the next clock and moves the drop count of ``zk_regs_counters`` by
+       exactly one until it saturates. The 94 words of a stored packet are
+       written once each, in order, into its own place, and nothing of a
+       dropped packet is written. Each layer's packets become present whole
+       and leave the pool, read or discarded, in the order they were stored.
      - unbounded (k-induction, smtbmc with yices, depth 4)
+     - 27 s
    * - ``formal/ts/ts_input.sby`` ``gated``
      - as ``prove``, with the gate model in the main and queue gates of
        zk_ts and in the gate of the drop count (the timer's gate is cut with
        the timer)
      - unbounded (k-induction, depth 8 steps of the global clock)
+     - 34 s
+   * - ``formal/ts/ts_input.sby`` ``pool_gated``
+     - as ``gated``, and every word read is the next word of the packet the
+       reader takes, with the read addresses and the RAM's contents (each
+       place a list holds keeps the words written so far of the packet its
+       flags name), so the queue with its gate, hold clock included, reads
+       and writes every packet whole
+     - unbounded (k-induction, depth 8 steps of the global clock)
+     - 250 s
+   * - ``formal/ts/ts_input.sby`` ``pool_miss``
+     - must fail: the queue's gate may stay shut while a packet is written
+       (step 7)
+     - 40 steps of the global clock
+     - 51 s
+   * - ``formal/ts/ts_input.sby`` ``words_ahead``
+     - must fail: with open gates, on one steady stream of layer A packets
+       read at once, every word read expected from the packet one ahead
+       (step 193)
+     - 260 steps (abc bmc3)
+     - 82 s
    * - ``formal/ts/ts_input.sby`` ``drop``, ``reuse``
      - must fail, each on a steady stream of layer A packets: an overflow
        drop (step 379), and a packet stored into a place a read has released
        (step 472)
      - 400 and 500 steps (abc bmc3)
+     - 42 and 59 s
+   * - ``formal/ts/ts_pool_hold.sby`` ``free_hold``
+     - as ``pool_gated``, with the hold count of the queue's gate free, so
+       the gate may give or leave out the clock after each move
+     - unbounded (k-induction, depth 8 steps of the global clock)
+     - 142 s
    * - ``formal/ts/ts_queue.sby`` ``lists``
      - the zk_ts packet pool, at two layers and three places, keeps every
        layer's packets in order and its head and full flags right under a
        free writer, reader and DP reset
      - unbounded (abc pdr)
+     - 1,294 s
    * - ``formal/ts/ts_queue.sby`` ``words``
      - the same, and every data word read is the right next word
      - 20 steps
+     - 425 s
    * - ``formal/tdi/tdi.sby`` ``steady``
      - every cell of a reduced zk_tdi (largest delay 12 symbols) comes out
        exactly its delay later, no two carriers share an address, with no
@@ -1228,18 +1285,22 @@ proof would be vacuous.
        watched cell is checked at every delay up to 8 symbols for input
        symbols 0 to 3. Delays 9 to 12 are outside the task.
      - 136 steps
+     - not run
    * - ``formal/tdi/tdi.sby`` ``stall``
      - the same with free valid/ready and delays up to 4. Depth 56 reaches
        output symbols 0 and 1 only, so no delayed cell leaves within the
        bound, and the task checks the valid flags and undelayed cells.
      - 56 steps
+     - not run
    * - ``formal/fft/order.sby``
      - zk_fft's pruned pass order visits and writes exactly the blocks and
        outputs that reach the carrier range, for 16- and 32-point transforms
      - 36 steps
+     - 24 s
    * - ``formal/mutants/``
      - equivalence of mutant rows that no input can expose
      - see each file
+     - 92 s and 213 s (``m07.sby`` ``prove`` and ``sanity``)
 
 The input proof (``formal/ts/ts_input.sby``) follows each packet from
 ``i_pkt_valid`` into the pool and out of it. In place of the cut sender, the
@@ -1247,36 +1308,40 @@ reader of ``ts_queue.sby`` (``formal/ts/ts_pool_reader.sv``) reads or
 discards one layer's head at a time, as ``ts_sender.sby`` takes the queues.
 Together with ``ts_queue.sby`` (the lists at three places) and
 ``ts_sender.sby`` (the pool to ``o_ts``), this shows that zk_ts loses or
-duplicates no packet, except
-those dropped on overflow and counted and those discarded late and counted by
-``o_late``. Each step rests on its own proof, and no single proof runs the
-whole unit. The input and pool proofs take DP reset, while the sender proof
-holds it inactive. The input proof shows safety only, so an input that stalls
-for good would not fail it, and the RAM read path (read addresses and data)
-is outside it.
+duplicates no packet, except those dropped on overflow and counted, those
+discarded late and counted by ``o_late``, and those a DP reset discards
+before their first byte is on the port. Each step rests on its own proof, and
+no single proof runs the whole unit. Every one of the three takes DP reset.
+The input proof shows safety only, so an input that stalls for good would not
+fail it. The ``ts_queue.sby`` reader keeps every packet it has read from
+across a DP reset, while the ``ts_input.sby`` reader may also let a DP reset
+discard one, as the sender does before the packet's first byte is on the
+port.
 
 Two deliberate test faults, each applied to a copy of ``zk_ts.sv``, checked
-the ``gated`` task. With ``drop_r`` taken out of the activity of the main
-gate, ``gated`` failed at step 7 while ``prove`` passed on the same copy. With
-the hold clock of the queue's gate removed (``HOLD`` 0), ``gated`` passed, so
-what that hold protects is not covered by the proof. The drop, pairing and
-write rules also stand as concurrent assertions at the end of ``zk_ts``
-(``a_drop_only_full`` to ``a_pend_held``). The packet numbers of the harness
-have no counterpart in the RTL, so in simulation the order and contents of
-the packets are the bench's own comparison. The step of one in the drop count
-has no concurrent assertion in ``zk_regs_counters``.
+the ``gated`` task before the read path was added. With ``drop_r`` taken out
+of the activity of the main gate, ``gated`` failed at step 7 while ``prove``
+passed on the same copy. With the hold clock of the queue's gate removed
+(``HOLD`` 0), ``gated`` passed. The ``pool_gated`` task now runs the queue's
+gate with its hold clock, and ``ts_pool_hold.sby`` leaves the hold count free
+(which includes a count that stays 0) and passes, so none of the proved
+properties of the pool, including DP reset with a packet kept or dropped,
+needs the hold clock. The drop, pairing and write rules also stand as
+concurrent assertions at the end of ``zk_ts`` (``a_drop_only_full`` to
+``a_pend_held``). The packet numbers of the harness have no counterpart in
+the RTL, so in simulation the order and contents of the packets are the
+bench's own comparison. The step of one in the drop count has no concurrent
+assertion in ``zk_regs_counters``.
 
 ``make formal`` took 3,930 s on the shared machine, most of it in
 ``ts_queue.sby`` (42 minutes for ``lists``), before ``ts_input.sby`` was
-added. ``make formal PROOFS=formal/ts/ts_input.sby`` took 24 s, with 6 s
-(``prove``), 9 s (``gated``), 15 s (``drop``) and 22 s (``reuse``) of process
-time in tasks that sby runs side by side. Since the reader of
-``ts_queue.sby`` moved into ``ts_pool_reader.sv``, its ``lists`` task took 22
-minutes (12 minutes of process time) and its ``words`` task 20 minutes (10
-minutes), run side by side with sby outside ``make formal``. CI runs ``make formal-ci``, the zk_vit,
-zk_tmcc, zk_ts sender, zk_ts input, zk_fft order and mutant proofs, and leaves
-the zk_ts pool and zk_tdi proofs to ``make formal`` for that reason. With the
-input proof, ``make formal-ci`` took 5.5 minutes.
+added, and has not been run whole since. CI runs ``make formal-ci``, the
+zk_vit, zk_tmcc, zk_ts sender, zk_ts input, zk_fft order and mutant proofs.
+It leaves the zk_ts pool and zk_tdi proofs to ``make formal`` for that
+reason, and ``ts_pool_hold.sby`` because it would take CI past ten minutes.
+With ``pool_gated``, ``words_ahead`` and the DP reset of the sender proof,
+``make formal-ci`` took 8 minutes 59 s held to two cores on the shared
+machine, the run that gave the times above.
 
 Known issues
 ------------
@@ -1523,8 +1588,19 @@ built yet.
        ``make test-xinit`` has run 18 of the 20 CI top tests with both
        seeds, not on the final tree (Coverage).
    * - formal with open gates
-     - Every proof but the ``gated`` task of ``ts_input.sby`` runs with
-       the clock gates open, so a gating fault outside the input side of
-       zk_ts is found in simulation only, and the hold clock of the zk_ts
-       queue's gate is not covered by any proof. The zk_ts pool and zk_tdi
+     - Every proof but the ``gated`` and ``pool_gated`` tasks of
+       ``ts_input.sby`` and ``ts_pool_hold.sby`` runs with the clock gates
+       open. Those cover the input side and the pool of zk_ts with their
+       gates, the queue gate's hold clock included, but the sender, slot
+       timer and slot map are cut there, so a gating fault in them or in any
+       other unit is found in simulation only. The zk_ts pool and zk_tdi
        proofs are not run in CI because they take most of an hour.
+   * - zk_ts proof properties without concurrent assertions
+     - The DP reset and stream rules that ``ts_sender.sby`` proves (no first
+       byte presented after a clock of DP reset, ``o_ts_tvalid`` high from a
+       packet's first byte taken to its last, reads only of a present packet,
+       exempt only for the packet on the port, slot 0 and no bank switch
+       first after a DP reset) and the word check of ``pool_gated`` are
+       written in the harnesses only. zk_ts_sender and zk_ts_queue carry no
+       concurrent assertion of them, because rtl/ was frozen when they were
+       added, so the Verilator benches do not check them.
