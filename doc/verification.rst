@@ -1337,8 +1337,9 @@ assertion in ``zk_regs_counters``.
 ``ts_queue.sby`` (42 minutes for ``lists``), before ``ts_input.sby`` was
 added, and has not been run whole since. CI runs ``make formal-ci``, the
 zk_vit, zk_tmcc, zk_ts sender, zk_ts input, zk_fft order and mutant proofs.
-It leaves the zk_ts pool and zk_tdi proofs to ``make formal`` for that
-reason, and ``ts_pool_hold.sby`` because it would take CI past ten minutes.
+It leaves to ``make formal`` the zk_ts pool and zk_tdi proofs, which take
+most of an hour, and ``ts_pool_hold.sby``, which would take CI past ten
+minutes.
 With ``pool_gated``, ``words_ahead`` and the DP reset of the sender proof,
 ``make formal-ci`` took 8 minutes 59 s held to two cores on the shared
 machine, the run that gave the times above.
