@@ -994,7 +994,8 @@ initial state (``+verilator+seed`` 1001 and 2002, with
 ``+verilator+rand+reset+2``), with the stimulus and checks of the CI run.
 By default ``XINIT_TESTS`` names both top benches, so the target runs all 20
 CI top tests, and ``XINIT_TESTS="zk_demod:<test> ..."`` runs some of them.
-It has been run in parts, and every test run passed with both seeds.
+It has been run in parts, every CI top test with both seeds, and every run
+passed.
 
 .. list-table::
    :header-rows: 1
@@ -1027,6 +1028,12 @@ It has been run in parts, and every test run passed with both seeds.
    * - ``main_16qam34``
      - 24,942,841
      - before the last zk_chest and zk_sync changes, 11 minutes
+   * - ``hier_ppm100``
+     - 23,570,651
+     - this release's tree before the zk_pilot abandon fix, 16 minutes
+   * - ``ts_stall_2ms``
+     - 7,499,189
+     - the same tree, 5 minutes
 
 Before the last zk_chest and zk_sync changes of this release the target ran as ``make test-xinit JOBS=2
 XINIT_TESTS="zk_demod:main_qpsk12 zk_demod:main_qpsk23_offsets
@@ -1043,7 +1050,10 @@ their bit-true models, ``main_16qam34`` the same, ``main_qpsk23_offsets``
 multiplex frame 1 whole, ``hier_three_layers_mixed`` expected packets 34 to
 2,303, and ``main_qpsk12_first_test_mode`` packets 82 to 231 of multiplex
 frame 0 with every clock gate open. ``hier_ppm100`` and ``ts_stall_2ms``
-were not run with other seeds.
+ran later with ``python3 dv/run_tests.py --reset-seed 1001 --reset-seed 2002
+--jobs 2`` and the target's limit, with both seeds side by side.
+``hier_ppm100`` compared expected packets 77 to 2,175 with each seed, and
+``ts_stall_2ms`` every slot from the 780,200-clock stall on, as in CI.
 The long test ``hier_switch_b`` passed with ``+verilator+seed`` 1001 and its
 own stimulus (67.5 M clocks) after the zk_chest fix for pilots never stored,
 and 2002 was not run for it. No test of this target ran on the final tree.
@@ -1555,8 +1565,9 @@ built yet.
        so whether those arms are reached is not known. The unit tests
        written for the holes that a unit test could reach were run under
        coverage one at a time, not in a whole ``make coverage``.
-       ``make test-xinit`` has run 18 of the 20 CI top tests with both
-       seeds, not on the final tree (Coverage).
+       ``make test-xinit`` has run every CI top test with both seeds, in
+       parts, 18 of them before the last zk_chest and zk_sync changes
+       (Coverage).
    * - formal with open gates
      - Every proof but the ``gated`` and ``pool_gated`` tasks of
        ``ts_input.sby`` and ``ts_pool_hold.sby`` runs with the clock gates
