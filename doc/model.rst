@@ -483,6 +483,7 @@ DR-01 figure           meaning
 at +-127               share of cell axis values (I and Q) at the 8-bit limit
 cell RMS               RMS of the axis values
 CSI                    most common CSI and its share
+CSI 15                 share of cells at CSI 15, where the CSI clamps
 LLR 0, LLR +-7         shares of the LLRs of every coded bit
 changed by the limit   share of LLRs that differ from those of the same cells computed
                        without the +-127 limit, at the same CSI
@@ -494,6 +495,12 @@ model sources that made it (``zkmodel`` for the double-precision receiver,
 ``zkmodel`` and ``zkmodel/bittrue`` for the chain), and only results whose
 fingerprint matches the sources as they are enter the summary. Results are
 kept in ``build/ber/runs.jsonl`` and summarized in ``build/ber/ber.txt``.
+
+Each bit-true run also records how often the zk_sync model lost GI lock, and
+the summary lists every bit-true run whose BER is above 10^-2. The chain
+forces the frame timing once, at its first window, and does not follow a loss
+of lock, so the rest of such a run decodes at a BER near 0.5. The run is
+counted in full.
 
 Self-tests
 ----------

@@ -18,7 +18,11 @@ import pathlib
 import sys
 import tempfile
 
-import numpy as np
+# one BLAS thread per worker, set before NumPy loads OpenBLAS, which reads it
+# only then
+os.environ.setdefault("OMP_NUM_THREADS", "1")
+
+import numpy as np  # noqa: E402
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
@@ -58,6 +62,8 @@ BITTRUE_SYMBOLS = 1400
 # runs stop there at this many bits
 BRACKET = 8.0
 MAX_BITS = 8e6
+# a bit-true run above this BER is listed as a failed decode
+FAILED = 1e-2
 
 # cells of this many symbols are kept for the range figures
 RANGE_SYMBOLS = 24
@@ -267,6 +273,7 @@ def bittrue_errors(out, spec, cfg, sent, first_frame, per_symbol, dp_lo, dp_hi):
     out["bt_bits"] = int(hi - lo)
     out["bt_errors"] = int(np.count_nonzero(bt[lo - bt_shift:hi - bt_shift] != sent[lo:hi]))
     out["ranges"] = ranges(kept.cells, cfg.layers[0].modulation)
+    out["sync_losses"] = len(result["summary"]["sync_losses"])
     return lo, hi
 
 
@@ -355,7 +362,7 @@ def range_lines(runs):
     are figures, not a check."""
     lines = ["bit-true cell and LLR range at the target point",
              "configuration  C/N dB   cells  at +-127  cell RMS  CSI (most common)  "
-             "LLR 0    LLR +-7  changed by the limit"]
+             "CSI 15  LLR 0    LLR +-7  changed by the limit"]
     for name in CONFIGS:
         cn = target_point(runs, name)
         picked = [r["ranges"] for r in runs if r["config"] == name and r["cn_db"] == cn
@@ -371,8 +378,8 @@ def range_lines(runs):
         changed = sum(r["clip_changed"] for r in picked)
         lines.append(f"{name:<14} {cn:6.2f}  {cells:>7}  {at_limit / (2 * cells):8.2%}  "
                      f"{rms:8.1f}  {int(np.argmax(csi)):>2} ({csi.max() / cells:.0%})           "
-                     f"{llr[7] / llr.sum():6.1%}  {(llr[0] + llr[14]) / llr.sum():6.1%}  "
-                     f"{changed / llr.sum():6.2%}")
+                     f"{csi[15] / cells:6.1%}  {llr[7] / llr.sum():6.1%}  "
+                     f"{(llr[0] + llr[14]) / llr.sum():6.1%}  {changed / llr.sum():6.2%}")
     return lines
 
 
@@ -398,6 +405,14 @@ def report(runs):
                 lines.append(f"    {cn:6.2f} dB  {bits:>10} bits  {errors:>7} errors  "
                              f"BER {errors / bits:.2e}")
     lines += range_lines(runs)
+    # the chain is forced once, so after a loss of GI lock the rest of the run decodes as noise
+    for r in runs:
+        if r.get("bt_bits") and current(r, "bittrue") and r["bt_errors"] > FAILED * r["bt_bits"]:
+            losses = r.get("sync_losses")
+            lines.append(f"{r['config']} {r['cn_db']} dB seed {r['seed']}: bit-true BER "
+                         f"{r['bt_errors'] / r['bt_bits']:.2e}, "
+                         + ("zk_sync losses not recorded" if losses is None
+                            else f"{losses} zk_sync losses"))
     for name in CONFIGS:
         cn = target_point(runs, name)
         bits, errors = totals(runs, name, "bittrue").get(cn, [0, 0])
@@ -443,7 +458,6 @@ def main():
     store = out / "runs.jsonl"
     runs = load(store)
     names = args.config or list(CONFIGS)
-    os.environ.setdefault("OMP_NUM_THREADS", "1")
 
     for _ in range(args.rounds):
         jobs = []
