@@ -29,9 +29,10 @@ not exist yet says so, and the test is in the test plan
      - ``zk_chest`` bench: ``static_high`` and ``fade`` place 16QAM and 64QAM
        cells on the fixed grid. ``zk_demod`` ``main_16qam34`` and
        ``main_64qam78`` decode 13 segments at 20 and 26 dB. ``make ber``
-       meets the BER target and measures the share of LLRs changed by the
-       cell limit against the 1% of doc/demap.rst. The noiseless two-path
-       64QAM chain test is not run.
+       measures the share of LLRs changed by the cell limit against the 1%
+       of doc/demap.rst, and the BER target, which QPSK 1/2 misses through
+       losses of GI lock (doc/verification.rst, Known issues). The
+       noiseless two-path 64QAM chain test is not run.
    * - DR-02 first path
      - With the 0/500-sample 1:1 profile at GI 1/4 the GI correlation is flat,
        so the window sat about 250 samples late and the first path leaked into

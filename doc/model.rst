@@ -502,6 +502,81 @@ forces the frame timing once, at its first window, and does not follow a loss
 of lock, so the rest of such a run decodes at a BER near 0.5. The run is
 counted in full.
 
+The results of ``make ber`` on this tree are below (model fingerprints
+d5aae0afa09c and 0a4a8c033b5e). The requirement is a bit-true crossing of
+BER 2x10^-4 at most 0.5 dB above the double-precision one. The unshifted
+``sinc8`` estimator gave the same errors as the path-selected one in every
+run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 12 36 26
+
+   * - configuration
+     - receiver
+     - crossing
+     - points around it (C/N, bit errors)
+     - BER at the target point
+   * - QPSK 1/2
+     - double precision
+     - 4.77 dB
+     - 4.6 dB (507), 4.8 dB (531)
+     -
+   * - QPSK 1/2
+     - bit-true
+     - none
+     - 4.8 dB (529,227), 5.0 dB (648,997), 5.2 dB (512,938)
+     - 0.35 at 5.2 dB, target missed
+   * - 16QAM 3/4
+     - double precision
+     - 13.76 dB
+     - 13.75 dB (926), 13.8 dB (739)
+     -
+   * - 16QAM 3/4
+     - bit-true
+     - 13.95 dB, 0.18 dB above
+     - 13.8 dB (1,236), 14.2 dB (979)
+     - 1.11x10^-4 at 14.2 dB (979 in 8,790,912 bits)
+   * - 64QAM 7/8
+     - double precision
+     - 21.44 dB
+     - 21.0 dB (2,978), 21.5 dB (1,885)
+     -
+   * - 64QAM 7/8
+     - bit-true
+     - 21.64 dB, 0.20 dB above
+     - 21.5 dB (2,232), 21.9 dB (778)
+     - 1.01x10^-4 at 21.9 dB (778 in 7,692,048 bits)
+
+Three of the four bit-true QPSK 1/2 runs (4.8, 5.0 and 5.2 dB) lost GI lock
+and decoded as noise from there (doc/verification.rst, Known issues), so the
+QPSK 1/2 bit-true BER has no crossing. The fourth (5.0 dB) made 196 errors in
+1,465,152 bits.
+
+Viterbi errors come in events, so the error counts overstate the number of
+independent outcomes. One 600-symbol double-precision run per configuration,
+with seeds that ``make ber`` does not use, gave 5.1, 6.2 and 13.7 bit errors
+per event for QPSK 1/2 at 4.8 dB, 16QAM 3/4 at 13.8 dB and 64QAM 7/8 at
+21.5 dB (events split at gaps of more than 32 error-free bits). The bracket
+point with the fewest events (778 errors at 21.9 dB, about 57 events) thus
+has a relative error of about 13% in its BER. Each crossing above is therefore good to
+about 0.05 dB, which is small against the 0.3 dB by which 16QAM 3/4 and
+64QAM 7/8 stay inside the margin.
+
+DR-01 figures at the target points are below. doc/demap.rst allows 1% of the
+LLRs to be changed by the limit.
+
+=============  =======  ========  =========  ========  ======  ======  =======  ==========
+configuration  C/N      cells     at +-127   cell RMS  CSI 15  LLR 0   LLR +-7  changed
+=============  =======  ========  =========  ========  ======  ======  =======  ==========
+QPSK 1/2       5.2 dB   29,952    0.27%      39.2      26.0%   5.6%    8.5%     0.09%
+16QAM 3/4      14.2 dB  59,904    2.56%      73.2      12.4%   2.1%    32.9%    0.32%
+64QAM 7/8      21.9 dB  29,952    0.85%      73.7      0.3%    0.8%    46.5%    0.03%
+=============  =======  ========  =========  ========  ======  ======  =======  ==========
+
+The QPSK cells come from the first 24 symbols of epoch 1 of the 5.2 dB run,
+before its loss of lock.
+
 Self-tests
 ----------
 

@@ -1291,27 +1291,43 @@ built yet.
    * - item
      - reason
    * - BER measurement
-     - The target is met (README), measured by ``make ber`` on the
-       bit-true model before the leading-edge timing was added to its
-       zk_sync and before the averaged CSI reference (DR-33) changed its
-       zk_chest, and ``make ber`` was not run again since. ``make
-       csi-fade`` measured the bit-true BER of QPSK 1/2 in AWGN at 4.9
-       dB with both CSI rules on the same bits and noise: 2.24x10^-4
-       (330 errors) with the averaged reference against 2.33x10^-4 (344
-       errors) with the per-symbol one, one seed. Each crossing rests on
-       one set of seeds. The double-precision receiver uses zk_chest's
-       shifted eight-column filter, so the 0.5 dB margin covers the
-       fixed-point loss only. The BER of a layer in a mixed coherent
-       group was not measured.
+     - ``make ber`` on this tree misses the BER target for QPSK 1/2 and
+       meets it for 16QAM 3/4 (0.18 dB) and 64QAM 7/8 (0.20 dB), see
+       doc/model.rst and README. Three of the four bit-true QPSK 1/2
+       runs (4.8, 5.0 and 5.2 dB) lost GI lock (next row), so the
+       bit-true BER is 0.36, 0.22 and 0.35 there and has no crossing,
+       against a double-precision crossing of 4.77 dB. Every bracket
+       point holds at least 500 bit errors, which at 5 to 14 bits per
+       Viterbi error event are 57 events or more. Each crossing rests on
+       one set of seeds. ``make csi-fade`` measured the bit-true BER of
+       QPSK 1/2 in AWGN at 4.9 dB with both CSI rules on the same bits
+       and noise: 2.24x10^-4 (330 errors) with the averaged reference
+       against 2.33x10^-4 (344 errors) with the per-symbol one, one seed,
+       before the zk_sync rule for a change of delay-profile width and the
+       zk_chest rule for pilots never stored entered the model. The
+       double-precision receiver uses zk_chest's shifted eight-column
+       filter, so the 0.5 dB margin covers the fixed-point loss only. The
+       BER of a layer in a mixed coherent group was not measured.
+   * - GI lock at low C/N
+     - In ``make ber`` the zk_sync model, at the reset value 4 of
+       ``LOCK_HYSTERESIS``, lost GI lock once in each of three of the
+       four QPSK 1/2 runs in AWGN at 4.8 to 5.2 dB (mode 1, GI 1/8), 350
+       to 570 symbols after lock. No 16QAM or 64QAM run lost lock. The
+       chain is forced once and does not follow the loss, so the rest of
+       each run decoded as noise. The 5.2 dB run repeated outside ``make
+       ber`` with ``LOCK_HYSTERESIS`` 15 kept lock and made 106 errors in
+       1,474,911 bits (7.2x10^-5). The cause was not examined further and
+       no RTL run was made on these samples, so it is not known whether
+       the RTL loses lock there too.
    * - DR-01 range
-     - At the BER target points 0.21%, 2.44% and 0.78% of QPSK, 16QAM
-       and 64QAM cell axis values sit at +-127, and 0.06%, 0.31% and
+     - At the BER target points 0.27%, 2.56% and 0.85% of QPSK, 16QAM
+       and 64QAM cell axis values sit at +-127, and 0.09%, 0.32% and
        0.03% of the LLRs differ from those of the same cells without the
        limit (``make ber``). doc/demap.rst allows 1%.
    * - CSI clamp and reference
-     - CSI clamps at 15 on 25% of QPSK cells at 5.2 dB, 10% of 16QAM
-       cells at 14.2 dB and 0.4% of 64QAM cells at 21.9 dB (measured
-       with the per-symbol reference). Its BER cost was not measured.
+     - CSI clamps at 15 on 26.0% of QPSK cells at 5.2 dB, 12.4% of 16QAM
+       cells at 14.2 dB and 0.3% of 64QAM cells at 21.9 dB (``make
+       ber``, averaged reference). Its BER cost was not measured.
        Pilot noise raises the CSI reference by log2(1 + 9/(16 C/N))
        bits. The reference is a 32-symbol average of the pilot level
        (DR-33), so a lasting input-level change that the block exponent

@@ -115,9 +115,11 @@ use compressed sample spacing.
 | SDR, 5:3:2 0/250/500 | the same | 15.18 against 15.18 dB static, 20.27 against 20.27 dB at 39.5 Hz | `zk_chest` `sdr_532_static`, `sdr_532_doppler` |
 | 2 ms sink stall without loss | no loss at the worst configuration | no loss, with a 12-segment 64QAM 7/8 layer beside a 1-segment QPSK 1/2 layer and at 13 segments 64QAM 7/8; at the top, 301 packets in order across the stall (13 segments QPSK 1/2) | `zk_ts` `stall_2ms_mixed`, `stall_2ms`; `zk_demod` `ts_stall_2ms` |
 | zk_vit service bound at the top | a ready layer waits at most two blocks | at most one block of another layer begun after a complete block, over 2,052 blocks of three layers, measured before the CSI change | `zk_demod` `hier_three_layers_mixed` |
-| BER 2x10^-4 after Viterbi, mode 1 GI 1/8 AWGN | at most 0.5 dB above the double-precision model | met: bit-true crossings 4.89, 13.91 and 21.61 dB against double precision 4.76, 13.77 and 21.44 dB for QPSK 1/2, 16QAM 3/4 and 64QAM 7/8 (0.13, 0.14 and 0.17 dB), at least 500 errors at every bracket point; at the double-precision crossing + 0.5 dB (5.2, 14.2, 21.9 dB) 8.3x10^-5, 1.09x10^-4 and 9.3x10^-5 | `make ber` (model only, hours of CPU, not in CI) |
+| BER 2x10^-4 after Viterbi, QPSK 1/2, mode 1 GI 1/8 AWGN | at most 0.5 dB above the double-precision model | missed: three of four bit-true runs lost GI lock in the zk_sync model and decoded as noise from there, so the bit-true BER (0.36, 0.22 and 0.35 at 4.8, 5.0 and 5.2 dB, over 500,000 errors each) has no crossing, against the double-precision crossing of 4.77 dB (507 and 531 errors at 4.6 and 4.8 dB), doc/verification.rst, Known issues | `make ber` (model only, hours of CPU, not in CI) |
+| BER 2x10^-4 after Viterbi, 16QAM 3/4, mode 1 GI 1/8 AWGN | at most 0.5 dB above the double-precision model | met: bit-true crossing 13.95 dB against 13.76 dB (0.18 dB), bracket errors 1,236 and 979 bit-true, 926 and 739 double precision; 1.11x10^-4 at the target point 14.2 dB | `make ber` |
+| BER 2x10^-4 after Viterbi, 64QAM 7/8, mode 1 GI 1/8 AWGN | at most 0.5 dB above the double-precision model | met: bit-true crossing 21.64 dB against 21.44 dB (0.20 dB), bracket errors 2,232 and 778 bit-true, 2,978 and 1,885 double precision; 1.01x10^-4 at the target point 21.9 dB | `make ber` |
 | BER over a 10 dB flat fade of eight symbols, QPSK 1/2, mode 1, I = 4, C/N 4.9 dB | no figure in the requirements (review finding DR-33) | 4.0x10^-4 with the averaged CSI reference against 7.3x10^-4 with the per-symbol one, bit-true chain, one seed; in AWGN at the same C/N 2.24x10^-4 against 2.33x10^-4 | `make csi-fade` (model only, not in CI) |
-| DR-01 cell limit | at most 1% of LLRs changed by the +-127 limit (doc/demap.rst) | 0.06%, 0.31% and 0.03% at those three points | `make ber` |
+| DR-01 cell limit | at most 1% of LLRs changed by the +-127 limit (doc/demap.rst) | 0.09%, 0.32% and 0.03% at the target points 5.2, 14.2 and 21.9 dB | `make ber` |
 | Viterbi occupancy in the chain, 13 segments 64QAM 7/8 GI 1/32, nominal spacing | at most 65%, no overflow, TS equal to the model's | 58.62% over 2,676 blocks, no drop or overrun, frame 1 equal | `zk_demod` `throughput_64qam78` (`make test-long`) |
 | DR-01 in the chain | at most 1% of LLRs changed by the +-127 limit | at most 0.014% (16QAM 3/4 at 20 dB) and 0.001% (64QAM 7/8 at 26 dB), an upper bound from the top | `zk_demod` `main_16qam34`, `main_64qam78` |
 | partial-reception power, large build | at most 35% of the enabled flop-cycles and 10% of the zk_tdi accesses per symbol of 13-segment 64QAM 7/8 decoding | 16.8% (98.0 M against 584.3 M flop-cycles per symbol) and 7.7% (476 against 6,188 accesses at I = 4), no gate enabled in the idle states; 30.1% against 13-segment QPSK 1/2 (`power_partial_qpsk12`) | `zk_demod` `power_partial` (`make test-long`) |
@@ -143,9 +145,10 @@ known after reset and matches the RTL on one bench test per build. The small
 build's zk_rs netlist fails the same check, because its RS verdict stays
 unknown (doc/synthesis.rst).
 
-The BER figures were measured on the bit-true model as it was before the
-leading-edge timing was added to its zk_sync and before the averaged CSI
-reference, and `make ber` was not run again since. The chain occupancy and
+The BER figures come from `make ber` on this tree's model, with the
+leading-edge timing in its zk_sync and the averaged CSI reference
+(doc/model.rst). QPSK 1/2 misses the BER target there, because the zk_sync
+model lost GI lock in AWGN in three of its four bit-true runs. The chain occupancy and
 the DR-01 bounds in the chain were measured on the RTL at the start of the
 previous release. The power figures come from this release's RTL after the zk_chest and zk_sync
 changes.
