@@ -1314,9 +1314,11 @@ built yet.
        four QPSK 1/2 runs in AWGN at 4.8 to 5.2 dB (mode 1, GI 1/8), 350
        to 570 symbols after lock. No 16QAM or 64QAM run lost lock. The
        chain is forced once and does not follow the loss, so the rest of
-       each run decoded as noise. The 5.2 dB run repeated outside ``make
-       ber`` with ``LOCK_HYSTERESIS`` 15 kept lock and made 106 errors in
-       1,474,911 bits (7.2x10^-5). The cause was not examined further and
+       each run decoded as noise. Outside ``make ber``, the 5.2 dB run
+       repeated with ``LOCK_HYSTERESIS`` 15 kept lock and made 106 errors
+       in 1,474,911 bits (7.2x10^-5), and two 500-symbol QPSK 1/2 runs at
+       4.8 and 5.0 dB with the reset value lost lock once at 5.0 dB
+       (8,579 errors in 341,952 bits). The cause was not examined further and
        no RTL run was made on these samples, so it is not known whether
        the RTL loses lock there too.
    * - DR-01 range

@@ -411,8 +411,8 @@ def report(runs):
             losses = r.get("sync_losses")
             lines.append(f"{r['config']} {r['cn_db']} dB seed {r['seed']}: bit-true BER "
                          f"{r['bt_errors'] / r['bt_bits']:.2e}, "
-                         + ("zk_sync losses not recorded" if losses is None
-                            else f"{losses} zk_sync losses"))
+                         + ("zk_sync losses of lock not recorded" if losses is None
+                            else f"zk_sync losses of lock {losses}"))
     for name in CONFIGS:
         cn = target_point(runs, name)
         bits, errors = totals(runs, name, "bittrue").get(cn, [0, 0])
