@@ -150,7 +150,9 @@ column names the design budget that the test checks.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| BER 2x10^-4 after Viterbi, AWGN, mode 1 GI 1/8 | at most 0.5 dB above the double-precision model | bit-true crossings 4.89, 13.91 and 21.61 dB against 4.76, 13.77 and 21.44 dB for QPSK 1/2, 16QAM 3/4 and 64QAM 7/8 (0.13, 0.14 and 0.17 dB), at least 500 errors at each bracket point | `make ber` |
+| BER 2x10^-4 after Viterbi, QPSK 1/2, mode 1 GI 1/8, AWGN | at most 0.5 dB above the double-precision model | missed. Three of the four bit-true runs lost GI lock in the zk_sync model and decoded as noise from there (BER 0.36, 0.22 and 0.35 at 4.8, 5.0 and 5.2 dB), so the bit-true BER has no crossing, against the double-precision crossing of 4.77 dB (507 and 531 errors either side) | `make ber` |
+| the same, 16QAM 3/4 | the same | met. Bit-true crossing 13.95 dB against 13.76 dB (0.18 dB), 1,236 and 979 errors either side (926 and 739 in double precision) | `make ber` |
+| the same, 64QAM 7/8 | the same | met. Bit-true crossing 21.64 dB against 21.44 dB (0.20 dB), 2,232 and 778 errors either side (2,978 and 1,885 in double precision) | `make ber` |
 | SDR, 1:1 0/50, mode 1 GI 1/4, C/N 20 dB | within 1 dB of the floating-point model of the same estimator | 24.69 against 24.70 dB static, 19.12 against 19.12 dB at 39.5 Hz Doppler | `make test` (`zk_chest` `sdr_11_50_*`) |
 | SDR, 1:1 0/500 | the same | 11.68 against 11.68 dB static, 12.06 against 12.06 dB at 39.5 Hz | `make test` (`zk_chest` `sdr_11_500_*`) |
 | SDR, 5:3:2 0/250/500 | the same | 15.18 against 15.18 dB static, 20.27 against 20.27 dB at 39.5 Hz | `make test` (`zk_chest` `sdr_532_*`) |
@@ -162,7 +164,7 @@ column names the design budget that the test checks.
 | FFT with the delay-profile IFFT job | design budget of 25%, 25,344 / 50,688 / 101,376 | 19,989 / 39,825 / 91,811 with the N/4 job, pruned 10,726 / 23,301 / 49,132 with the narrow job | `make test` (`zk_fft` `job`, `job_narrow`) |
 | zk_demap clocks per 64QAM cell | design budget of 12 | 9.97, and 11.96 with six delayed branches | `make test` (`zk_demap` `throughput_64qam`, `throughput_64qam_six`) |
 | 2 ms sink stall | design review case DR-09, no loss at the worst configuration | no loss in zk_ts at the worst configuration and at 13 segments 64QAM 7/8 | `make test` (`zk_ts` `stall_2ms_mixed`, `stall_2ms`) |
-| LLRs changed by the +-127 cell limit at the BER target points | design limit of 1% (doc/demap.rst) | 0.06%, 0.31% and 0.03% | `make ber` |
+| LLRs changed by the +-127 cell limit at the BER target points | design limit of 1% (doc/demap.rst) | 0.09%, 0.32% and 0.03% | `make ber` |
 | BER over a 10 dB flat fade of eight symbols, QPSK 1/2, I = 4, C/N 4.9 dB | none | 4.0x10^-4 with the averaged CSI reference against 7.3x10^-4 with the per-symbol one, one seed | `make csi-fade` |
 | synthesis at the slow corner | one clock of 390.1 MHz (2,563 ps) on both builds | the units of both builds and the small top meet it before placement (least slack 476 ps, zk_sync), the large top met it with 777 ps on a tree before path selection | `make synth` |
 | layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not met. zk_tmcc (large) routed with no DRC violation and 960 ps of setup slack at WC, and misses hold by 2.6 ps at WC and 1.8 ps at BC in the first of its two attempts (the second stopped at the hold repair's buffer limit). zk_vit was stopped in detailed routing, the small zk_ts failed its hold repair, and no other unit was laid out | `make pnr` |
@@ -170,11 +172,14 @@ column names the design budget that the test checks.
 | coverage | 90% of lines and of branches, and the test plan's cover points | not met. The measured units are at 93.9% of lines (zk_rs) or more and 92.4% of branches (zk_chest) or more with all their cover points hit, but 7 of the 17 `zk_demod` CI tests have no data, so the target fails | `make coverage` |
 | CI run time | about half an hour | 57 minutes on the shared 8-core machine at a load of 10 to 20 | `.ci/run` |
 
-The BER figures were measured on the bit-true model before the leading-edge
-timing was added to its zk_sync and before the averaged CSI reference, and
-`make ber` has not been run since. At the double-precision crossing plus 0.5
-dB (5.2, 14.2 and 21.9 dB) the bit-true chain gave 8.3x10^-5, 1.09x10^-4 and
-9.3x10^-5. The coverage figures were taken before zk_chest's filter and
+The BER figures come from `make ber` on this release's model, with the
+leading-edge timing in its zk_sync and the averaged CSI reference
+(doc/model.rst). QPSK 1/2 misses the target because the zk_sync model lost GI
+lock in AWGN at the default `LOCK_HYSTERESIS` of 4 in three of its four
+bit-true runs, and the chain does not reacquire. With `LOCK_HYSTERESIS` at 15
+the 5.2 dB run kept lock and gave 7.2x10^-5, as a diagnostic only. Whether the
+RTL loses lock on the same samples was not run.
+The coverage figures were taken before zk_chest's filter and
 equalizer were time-shared. Without path selection the unshifted filter gives
 -0.34 dB of SDR on the 0/500 profile and 3.59 dB on the 5:3:2 profile
 (`zk_chest` `fixed_11_500_static`, `fixed_532_static`).
@@ -190,7 +195,7 @@ matter when the block is integrated are these.
 | layout and timing | no block has passed `make pnr`, and the large top was last synthesized before path selection |
 | gate level | the small zk_rs netlist leaves packet bytes unknown because three packet-ring pointer bits stay X through reset in the netlist, the large zk_rs replay was not run, and no top-level test has run on a netlist |
 | coverage | `make coverage` fails on the missing `zk_demod` data, and arms whose body is a `return` count 0 in Verilator |
-| BER | measured on an older bit-true model, one set of seeds per crossing, and not for a layer of a mixed coherent group |
+| BER and GI lock | QPSK 1/2 misses the BER target in the bit-true model, because zk_sync's model loses GI lock near 5 dB C/N at the default `LOCK_HYSTERESIS` and the chain does not reacquire. Each crossing rests on one set of seeds, and a layer of a mixed coherent group was not measured |
 | CSI | CSI clamps at 15 on 25% of QPSK cells at the BER point, and after a lasting 12 dB level step the averaged reference takes 78 symbols to come within 1 dB |
 | mixed coherent groups | `MER_A` to `MER_C` read far below the true MER, and a streaming layer's cells inside zk_tdi keep the old scale after another layer's change for up to the interleaving delay (not tested) |
 | low input level | 12 dB below normal input costs 5.6 dB of SDR against the double-precision estimator |
