@@ -14,7 +14,7 @@ Each unit bench computes its expected values in its generator
 designer, the bench also recomputes every expected value with the bit-true
 model and stops before simulation on any difference. This holds for zk_fft,
 zk_vit, zk_pilot, zk_tmcc, zk_demap and zk_fdi. zk_chest's generator is
-compared with the bit-true model by ``test_bittrue_chest`` on eleven of its
+compared with the bit-true model by ``test_bittrue_chest`` on fourteen of its
 tests. zk_tdi and zk_ts check their outputs inside the testbench against
 models in SystemVerilog and Python written from their chapters by the units'
 designers, and zk_tdi's chapter has a separate model in
@@ -127,10 +127,12 @@ budget is the cycle watchdog of the bench's longest test.
        the switch out of it, where the pilots outside the pruned range were
        never stored (``leave_pruned``),
        coherent groups of mixed modulation with the data carriers spread by
-       inter-segment interleaving (``spread_layers``, ``mixed_groups``), both
-       resets. The
+       inter-segment interleaving (``spread_layers``, ``mixed_groups``), a
+       layer changing between DQPSK and 64QAM at an epoch while another
+       stays coherent (``dqpsk_to_coherent``, ``dqpsk_to_coherent_wide``,
+       ``coherent_to_dqpsk``), both resets. The
        generator's expected jobs, reports and cells were compared job by job
-       with the separate bit-true model (``test_bittrue_chest``) on eleven tests
+       with the separate bit-true model (``test_bittrue_chest``) on fourteen tests
      - 1.2 M
    * - ``zk_fdi``
      - every output cell and tag for one, two and three layers, partial
@@ -1385,11 +1387,37 @@ built yet.
        whole symbols only. When a layer changes from DQPSK to a coherent
        modulation at a switch, its segments hold no stored pilots for three
        symbols while the others do, and the jobs of those symbols have
-       absent columns there. Not tested. ``hier_partial_switch`` and
+       absent columns there. ``zk_chest:dqpsk_to_coherent`` (A on 4
+       segments from DQPSK to 64QAM at symbol 9, B on 9 segments of 64QAM)
+       passes: every cell of the symbols around the switch, including the
+       three DQPSK output symbols before it and the three 64QAM ones after
+       it that interpolate A's columns from the new pilots alone, equals
+       the model, and the reports stay at 0 to 12 samples.
+       ``zk_chest:dqpsk_to_coherent_wide`` (A on 12 segments, B on 1) fails.
+       Its jobs of symbols 9 to 11 hold a quarter, a half and three
+       quarters of A's columns and report last paths of 524, 524 and 512 samples for a
+       0/12-sample channel, q becomes 12, and cell 9889 of output symbol 7
+       is (127, 76) against the transmitted (80, 16). The RTL equals the
+       model there, because the rule as written takes these jobs, so the
+       sentence of doc/chest.rst that the rule keeps out jobs with absent
+       columns does not hold. ``hier_partial_switch`` and
        ``hier_partial_leave`` were run again after this rule, which takes
        the first whole-band job after leaving partial reception three
        symbols later, and pass with the same steps (-149 and +150
        samples, 36.8 M clocks each).
+   * - absent columns in the filter
+     - ``zk_chest:coherent_to_dqpsk`` fails. When a segment is coherent in
+       output symbol d but not in d + 3 (layer A on 4 segments from 64QAM
+       to DQPSK at symbol 9), its columns are absent for d = 6 to 8, and
+       doc/chest.rst takes H from the present columns only. The model gives
+       1,146 of A's 1,152 cells of those symbols as (0, 0) with CSI 0, the
+       separate bit-true model agrees, and the RTL gives cell 7872 (symbol
+       6, segment 3, first cell) as (76, 23) with CSI 9. ``zk_chest_column``
+       shifts the last present column's T into the window in place of an
+       absent column, and the variant 2 and 3 taps read that slot. At the
+       top such cells carry confident wrong LLRs for the last three symbols
+       of the changed layer before its restart, and the same happens to a
+       segment that moves from a coherent layer to a DQPSK one.
    * - long tests not run
      - ``make test-long`` was not run in full on one tree.
        ``hier_mode3_ti`` has not passed. It stopped twice on the bench's

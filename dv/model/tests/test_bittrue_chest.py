@@ -15,7 +15,7 @@ ROOT = Path(__file__).resolve().parents[3]
 BENCH_GEN = ROOT / "dv" / "tb" / "zk_chest" / "gen.py"
 CROSS_TESTS = ["impulse", "dqpsk", "exponent", "pruned_dqpsk"]
 PATH_TESTS = ["echo_mode3", "path_cross", "threshold", "echo_pruned", "sdr_11_500_static", "level_step",
-              "leave_pruned"]
+              "leave_pruned", "dqpsk_to_coherent", "dqpsk_to_coherent_wide", "coherent_to_dqpsk"]
 
 SINC_ROWS = {1: [-85, 268, -710, 3366, 1628, -510, 190, -51],
              2: [-51, 190, -510, 1628, 3366, -710, 268, -85]}
@@ -357,6 +357,7 @@ def cross_check(ck, name):
     if not ck.check(plan[0] == "0", f"{name}: test with a reset is not cross-checked"):
         return
     params = [int(v) for v in (folder / "params.txt").read_text().split()]
+    params_next = [int(v) for v in (folder / "params_next.txt").read_text().split()]
     mode = params[3] + 1
     lines = (folder / "input.txt").read_text().split("\n")
     count = int(lines[0])
@@ -375,8 +376,9 @@ def cross_check(ck, name):
     # the fixed-filter tests are compared without path selection
     path = name in PATH_TESTS
     group = (params[8], params[5:8])
-    model = chest.Chest(mode, {0: params[:3], 1: params[:3]}, gi=params[4] if path else 0,
-                        path_selection=path, groups={0: group, 1: group})
+    group_next = (params_next[8], params_next[5:8])
+    model = chest.Chest(mode, {0: params[:3], 1: params_next[:3]}, gi=params[4] if path else 0,
+                        path_selection=path, groups={0: group, 1: group_next})
     thresholds = [int(v) for v in (folder / "threshold.txt").read_text().split()] if path else []
     got = []
     for n, (carriers, e) in enumerate(zip(symbols, exps)):

@@ -49,9 +49,10 @@ THRESHOLD_7DB = 13045
 
 def test(seed, nsym, cn_db, paths, layers, tol, doppler=0.0, exps="flat", impulse=(), mode=1,
          guard=None, reset=None, seg_gain=None, profile=None, ramp=None, thresholds=None, gi=3, offset=0, fixed=False,
-         levels=None, switch=None):
+         levels=None, switch=None, mod_switch=None):
     return dict(seed=seed, nsym=nsym, cn_db=cn_db, paths=paths, doppler=doppler, layers=layers,
                 exps=exps, impulse=list(impulse), tol=tol, mode=mode, guard=guard, reset=reset, switch=switch,
+                mod_switch=mod_switch,
                 seg_gain=seg_gain, profile=profile, ramp=ramp,
                 thresholds=thresholds or [(0, THRESHOLD_13DB)], gi=gi, offset=offset, fixed=fixed,
                 levels=levels or [(0, 0.0, 0)])
@@ -137,6 +138,21 @@ TESTS = {
     # columns with neither pilot stored are absent
     "leave_pruned": test(48, 28, 45.0, [(0, 1.0), (12, 0.5)], [("qpsk", 13)], 6, guard=30,
                          switch=(14, None)),
+    # layer A changes from DQPSK to 64QAM at the epoch of symbol 9 while B stays coherent: the
+    # three output symbols before it take jobs with A's columns absent, and the three after it
+    # interpolate A's columns from the pilots of the new epoch alone
+    "dqpsk_to_coherent": test(49, 18, 45.0, [(0, 1.0), (12, 0.5)], [("dqpsk", 4), ("64qam", 9)], 6,
+                              mod_switch=(9, 0, "64qam")),
+    # the same change with A on twelve segments and B on one: the jobs of symbols 9 to 11 hold a
+    # quarter to three quarters of A's columns, whose gaps alias the paths by a quarter of the job,
+    # and the false last path shifts the filter of the next output symbols
+    "dqpsk_to_coherent_wide": test(51, 18, 45.0, [(0, 1.0), (12, 0.5)], [("dqpsk", 12), ("64qam", 1)],
+                                   6, mod_switch=(9, 0, "64qam")),
+    # layer A changes from 64QAM to DQPSK at the epoch of symbol 9: A's columns are absent for
+    # the last three 64QAM output symbols, so their estimate holds only what the present columns
+    # give
+    "coherent_to_dqpsk": test(50, 18, 45.0, [(0, 1.0), (12, 0.5)], [("64qam", 4), ("64qam", 9)], 6,
+                              mod_switch=(9, 0, "dqpsk")),
     "small_m1": test(21, 50, 45.0, [(0, 1.0), (12, 0.5)], [("16qam", 1), ("qpsk", 12)], 6, guard=63),
     "small_m2": test(22, 50, 45.0, [(0, 1.0), (24, 0.5)], [("64qam", 1), ("qpsk", 12)], 6, guard=20,
                      mode=2, exps="vary"),
@@ -237,10 +253,19 @@ def main():
     mu = cfg["mode"] - 1
     S, NC, N_FFT = 108 << mu, 96 << mu, 2048 << mu
     K = 13 * S + 1
-    seg_layer, seg_mod = layout(cfg["layers"])
+    seg_layer, seg_mod0 = layout(cfg["layers"])
     carrier = np.arange(K)
     segment = np.array([ORDER[min(c // S, 12)] for c in carrier])
-    coherent_car = np.array([seg_mod[s] != "dqpsk" for s in segment])
+    # modulation of each segment per symbol, one layer changing at the epoch of mod_switch
+    layers_next = list(cfg["layers"])
+    epoch = np.zeros(nsym, int)
+    if cfg["mod_switch"] is not None:
+        switch_symbol, switch_layer, switch_mod = cfg["mod_switch"]
+        layers_next[switch_layer] = (switch_mod, layers_next[switch_layer][1])
+        epoch[switch_symbol:] = 1
+    seg_mod_epoch = [seg_mod0, layout(layers_next)[1]]
+    seg_mod_of = [seg_mod_epoch[e] for e in epoch]
+    coherent_car = np.array([[seg_mod_of[n][s] != "dqpsk" for s in segment] for n in range(nsym)])
     # carrier range per symbol; a switch (symbol, guard) prunes from that symbol on
     ranges = []
     for n in range(nsym):
@@ -294,6 +319,7 @@ def main():
     # kinds per symbol
     kinds = np.zeros((nsym, K), int)
     for n in range(nsym):
+        seg_mod = seg_mod_of[n]
         for pos, seg in enumerate(ORDER):
             base = pos * S
             if seg_mod[seg] == "dqpsk":
@@ -312,24 +338,29 @@ def main():
     # (doc/fdi.rst, without the rotation and randomization inside a segment), and a group of
     # several modulations shares the 64QAM cell scale
     partial = cfg["guard"] is not None or cfg["switch"] is not None
-    group = [s for s in range(13) if seg_mod[s] != "dqpsk" and not (partial and s == 0)]
-    mixed = len({seg_mod[s] for s in group}) > 1
 
-    def scale_mod(seg):
-        return "64qam" if mixed and seg in group else seg_mod[seg]
+    def group_of(n):
+        seg_mod = seg_mod_of[n]
+        group = [s for s in range(13) if seg_mod[s] != "dqpsk" and not (partial and s == 0)]
+        return group, len({seg_mod[s] for s in group}) > 1
 
-    def data_mod(seg, rank):
+    def scale_mod(n, seg):
+        group, mixed = group_of(n)
+        return "64qam" if mixed and seg in group else seg_mod_of[n][seg]
+
+    def data_mod(n, seg, rank):
+        group, _ = group_of(n)
         if seg not in group:
-            return seg_mod[seg]
+            return seg_mod_of[n][seg]
         q = group.index(seg) * NC + rank
-        return seg_mod[group[q % len(group)]]
+        return seg_mod_of[n][group[q % len(group)]]
 
     x = np.zeros((nsym, K), complex)
     grid_pts = np.zeros((nsym, K), complex)
     for n in range(nsym):
         rank = {}
         for c in range(K):
-            mod = seg_mod[segment[c]]
+            mod = seg_mod_of[n][segment[c]]
             if kinds[n, c] in (KIND_SP, KIND_CP):
                 x[n, c] = 4 / 3
             elif kinds[n, c] == KIND_DATA:
@@ -338,13 +369,13 @@ def main():
                 if mod == "dqpsk":
                     x[n, c] = np.exp(1j * np.pi / 4 * rng.integers(8))
                 else:
-                    mod = data_mod(segment[c], r)
+                    mod = data_mod(n, segment[c], r)
                     lmax = GRID[mod][1]
                     li = 2 * rng.integers(0, (lmax + 1) // 2 * 2) - lmax
                     lq = 2 * rng.integers(0, (lmax + 1) // 2 * 2) - lmax
                     x[n, c] = complex(li, lq) / NORM[mod]
                     # the point on the cell grid, K x / (8 / 3) with K = KQ / 64
-                    point = x[n, c] * 3 * KQ[scale_mod(segment[c])] / 512
+                    point = x[n, c] * 3 * KQ[scale_mod(n, segment[c])] / 512
                     grid_pts[n, c] = complex(round(point.real), round(point.imag))
             else:
                 x[n, c] = 4 / 3 * (1 if rng.integers(2) else -1)
@@ -389,11 +420,11 @@ def main():
             for c in range(c0, c1 + 1):
                 seg = segment[c]
                 f.write(f"{v_re[n, c]} {v_im[n, c]} {c} {int(c == c0)} {int(n == 0 and c == c0)} {n} "
-                        f"{seg} {kinds[n, c]} {seg_layer[seg]} 0 {int(impulse[n])} 1 {exps[n]}\n")
-    params = " ".join(str(MOD_CODE[m]) for m, _ in cfg["layers"])
-    params += " 7" * (3 - len(cfg["layers"]))
+                        f"{seg} {kinds[n, c]} {seg_layer[seg]} {epoch[n]} {int(impulse[n])} 1 {exps[n]}\n")
     counts = " ".join(str(n) for _, n in cfg["layers"]) + " 0" * (3 - len(cfg["layers"]))
-    (out / "params.txt").write_text(f"{params} {cfg['mode'] - 1} {cfg['gi']} {counts} {int(partial)}\n")
+    for name, layers in (("params.txt", cfg["layers"]), ("params_next.txt", layers_next)):
+        params = " ".join(str(MOD_CODE[m]) for m, _ in layers) + " 7" * (3 - len(layers))
+        (out / name).write_text(f"{params} {cfg['mode'] - 1} {cfg['gi']} {counts} {int(partial)}\n")
     threshold = np.zeros(nsym, int)
     for start, value in cfg["thresholds"]:
         threshold[start:] = value
@@ -409,7 +440,7 @@ def main():
     col_car = 3 * np.arange(ncol)
     col_ok = (col_car < K)
     col_car = np.minimum(col_car, K - 1)
-    col_present = col_ok & coherent_car[col_car] & in_range[:, col_car]
+    col_present = col_ok & coherent_car[:, col_car] & in_range[:, col_car]
     int_taps = {(var, p): rom.taps(var, p) for var in range(4) for p in range(3)}
     shifted = {(q, var, p): rom.shifted_taps(var, p, q) for q in range(rom.SHIFTS)
                for var in range(4) for p in range(3)}
@@ -523,7 +554,7 @@ def main():
     pilot_power = np.zeros(nsym, np.int64)
     pilot_count = np.zeros(nsym, np.int64)
     for n in range(nsym):
-        obs = in_range[n] & coherent_car & ((kinds[n] == KIND_SP) | (kinds[n] == KIND_CP)) & \
+        obs = in_range[n] & coherent_car[n] & ((kinds[n] == KIND_SP) | (kinds[n] == KIND_CP)) & \
             (carrier % 12 == 3 * (n % 4))
         pilot_power[n] = int(np.sum(y_re[n, obs] ** 2 + y_im[n, obs] ** 2))
         pilot_count[n] = int(np.sum(obs))
@@ -550,7 +581,7 @@ def main():
     # log2 of the mean true channel power of each symbol's coherent data carriers at its input level
     channel_log2 = np.zeros(nsym)
     for n in range(nsym):
-        sel = in_range[n] & coherent_car & (kinds[n] == KIND_DATA)
+        sel = in_range[n] & coherent_car[n] & (kinds[n] == KIND_DATA)
         if np.any(sel):
             channel_log2[n] = math.log2(float(np.mean(np.abs(h[n, sel]) ** 2))) + \
                 gain_db[n] / (10 * math.log10(2))
@@ -623,7 +654,7 @@ def main():
                     continue
                 r = rank.get(seg, 0)
                 rank[seg] = r + 1
-                mod = seg_mod[seg] if seg_mod[seg] == "dqpsk" else scale_mod(seg)
+                mod = seg_mod_of[d][seg] if seg_mod_of[d][seg] == "dqpsk" else scale_mod(d, seg)
                 ht = h[d, c] * unit
                 fade = int(abs(h[d, c]) ** 2 < 2 ** -9)
                 cell = (0, 0, 0)

@@ -180,6 +180,19 @@ module tb_zk_chest;
     $fclose(fd);
   endtask
 
+  // modulations, mode, GI, segment counts and partial flag of one parameter set
+  task automatic read_params(input string name, output int mods[3], output int mode_index,
+                             output int gi_index, output int counts[3], output int partial);
+    int fd;
+    int code;
+    fd = $fopen(name, "r");
+    if (fd == 0) $fatal(1, "%s missing", name);
+    code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d", mods[0], mods[1], mods[2], mode_index, gi_index,
+                   counts[0], counts[1], counts[2], partial);
+    if (code != 9) $fatal(1, "%s unparsed", name);
+    $fclose(fd);
+  endtask
+
   task automatic load_files();
     int fd;
     int code;
@@ -188,12 +201,7 @@ module tb_zk_chest;
     int partial;
     int mode_index;
     int gi_index;
-    fd = $fopen("params.txt", "r");
-    if (fd == 0) $fatal(1, "params.txt missing");
-    code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d", mods[0], mods[1], mods[2], mode_index, gi_index,
-                   counts[0], counts[1], counts[2], partial);
-    if (code != 9) $fatal(1, "params.txt unparsed");
-    $fclose(fd);
+    read_params("params.txt", mods, mode_index, gi_index, counts, partial);
     mode = zk_mode_e'(mode_index);
     gi = zk_gi_e'(gi_index);
     for (int e = 0; e < 2; e++) begin
@@ -203,6 +211,11 @@ module tb_zk_chest;
         param_sets[e].layer[layer].modulation = zk_mod_e'(mods[layer]);
         param_sets[e].layer[layer].segments = 4'(counts[layer]);
       end
+    end
+    // the set of epoch 1, which differs where a test switches a layer's modulation
+    read_params("params_next.txt", mods, mode_index, gi_index, counts, partial);
+    for (int layer = 0; layer < 3; layer++) begin
+      param_sets[1].layer[layer].modulation = zk_mod_e'(mods[layer]);
     end
     fd = $fopen("plan.txt", "r");
     if (fd == 0) $fatal(1, "plan.txt missing");
