@@ -130,7 +130,8 @@ budget is the cycle watchdog of the bench's longest test.
        inter-segment interleaving (``spread_layers``, ``mixed_groups``), a
        layer changing between DQPSK and 64QAM at an epoch while another
        stays coherent (``dqpsk_to_coherent``, ``dqpsk_to_coherent_wide``,
-       ``coherent_to_dqpsk``), both resets. The
+       ``coherent_to_dqpsk``), ``o_busy`` after a symbol's first carrier
+       with the next one held back (``busy_start``), both resets. The
        generator's expected jobs, reports and cells were compared job by job
        with the separate bit-true model (``test_bittrue_chest``) on fourteen tests
      - 1.2 M
@@ -1418,6 +1419,16 @@ built yet.
        top such cells carry confident wrong LLRs for the last three symbols
        of the changed layer before its restart, and the same happens to a
        segment that moves from a coherent layer to a DQPSK one.
+   * - zk_chest clock gate
+     - ``zk_chest:busy_start`` fails. The activity of the unit's gate does
+       not count the carrier held in the input register, so a symbol's
+       first carrier taken by an idle unit, with the next carrier not yet
+       offered, stops the unit's clock in the idle state. The bench holds
+       the next carrier back for 20 clocks and finds ``o_busy`` low two
+       clocks after the first carrier of symbol 0 was taken. With
+       ``i_test_mode`` high, which opens every gate, the test passes. The
+       symbol starts when zk_pilot offers its next carrier, so no carrier
+       is lost, and zk_pilot normally offers it at once.
    * - long tests not run
      - ``make test-long`` was not run in full on one tree.
        ``hier_mode3_ti`` has not passed. It stopped twice on the bench's

@@ -153,6 +153,8 @@ TESTS = {
     # give
     "coherent_to_dqpsk": test(50, 18, 45.0, [(0, 1.0), (12, 0.5)], [("64qam", 4), ("64qam", 9)], 6,
                               mod_switch=(9, 0, "dqpsk")),
+    # static_high over ten symbols, run with o_busy checked after every symbol start
+    "busy_start": test(1, 10, 45.0, [(0, 1.0), (12, 0.5)], [("64qam", 5), ("16qam", 4), ("qpsk", 4)], 6),
     "small_m1": test(21, 50, 45.0, [(0, 1.0), (12, 0.5)], [("16qam", 1), ("qpsk", 12)], 6, guard=63),
     "small_m2": test(22, 50, 45.0, [(0, 1.0), (24, 0.5)], [("64qam", 1), ("qpsk", 12)], 6, guard=20,
                      mode=2, exps="vary"),

@@ -353,6 +353,27 @@ module tb_zk_chest;
     end
   end
 
+  // with +busy_check, o_busy must be high from the second clock after a symbol's first carrier
+  // is taken, because the symbol is then in the unit, whether or not the next carrier is offered.
+  // +start_gap holds the next carrier back for that many clocks after every first carrier.
+  int busy_check;
+  int start_gap;
+  int gap_left;
+  logic [1:0] start_taken_r;
+  always_ff @(posedge clk) begin
+    if (!bench_rst_n || in_reset) gap_left <= 0;
+    else if (fd_valid && fd_ready && fd_tag.symbol_start) gap_left <= start_gap;
+    else if (gap_left != 0) gap_left <= gap_left - 1;
+  end
+  always_ff @(posedge clk) begin
+    start_taken_r <= {start_taken_r[0], rst_n && dp_rst_n && fd_valid && fd_ready &&
+                      fd_tag.symbol_start};
+    if (busy_check != 0 && bench_rst_n && rst_n && dp_rst_n && start_taken_r[1] && !busy) begin
+      $fatal(1, "o_busy low two clocks after the first carrier of symbol %0d was taken",
+             in_field[in_pos - 1][3]);
+    end
+  end
+
   // driver with random valid
   task automatic offer(input int index);
     fd_valid <= 1'b1;
@@ -383,7 +404,8 @@ module tb_zk_chest;
       if (!fd_valid || fd_ready) begin
         automatic int next = in_pos + ((fd_valid && fd_ready) ? 1 : 0);
         if (next < in_count && !(wait_idle != 0 && !reset_done && next >= reset_at) &&
-            !(job_open && in_field[next][1] != 0) && ($urandom_range(
+            !(job_open && in_field[next][1] != 0) && gap_left == 0 &&
+            !(start_gap != 0 && fd_valid && fd_ready && fd_tag.symbol_start) && ($urandom_range(
                 99
             ) < valid_pct))
           offer(next);
@@ -687,6 +709,8 @@ module tb_zk_chest;
     mode_scramble = $test$plusargs("mode_scramble");
     csi_scale = !$test$plusargs("no_csi_scale");
     sdr_target = $test$plusargs("sdr_target");
+    busy_check = $test$plusargs("busy_check");
+    if (!$value$plusargs("start_gap=%d", start_gap)) start_gap = 0;
     load_files();
     for (int j = 0; j < job_count; j++) capture_symbol[job_symbol[j]] = 1'b1;
     bench_rst_n = 1'b0;
