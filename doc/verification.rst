@@ -131,7 +131,8 @@ budget is the cycle watchdog of the bench's longest test.
        layer changing between DQPSK and 64QAM at an epoch while another
        stays coherent (``dqpsk_to_coherent``, ``dqpsk_to_coherent_wide``,
        ``coherent_to_dqpsk``), ``o_busy`` after a symbol's first carrier
-       with the next one held back (``busy_start``), both resets. The
+       with the next one held back (``busy_start``), both resets, and
+       ``i_dp_rst_n`` while a job is sent (``reset_send``). The
        generator's expected jobs, reports and cells were compared job by job
        with the separate bit-true model (``test_bittrue_chest``) on fourteen tests
      - 1.2 M
@@ -1429,6 +1430,16 @@ built yet.
        ``i_test_mode`` high, which opens every gate, the test passes. The
        symbol starts when zk_pilot offers its next carrier, so no carrier
        is lost, and zk_pilot normally offers it at once.
+   * - zk_chest outputs in reset
+     - ``zk_chest:reset_send`` fails. doc/chest.rst requires
+       ``o_job_valid`` and ``o_path_valid`` low while a reset is low, but
+       both come from flops that the synchronous reset clears only at the
+       end of its first clock, where ``o_cell_valid`` and ``o_fd_ready`` are
+       gated with the reset. With ``i_dp_rst_n`` asserted once 100 points of
+       the job of symbol 10 were taken, ``o_job_valid`` is high in the first
+       clock of the reset. zk_fft holds ``o_job_ready`` low in the same
+       reset, so no point is taken at the top. With that check reported
+       instead of fatal the rest of the test passes.
    * - long tests not run
      - ``make test-long`` was not run in full on one tree.
        ``hier_mode3_ti`` has not passed. It stopped twice on the bench's

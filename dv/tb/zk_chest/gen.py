@@ -111,6 +111,9 @@ TESTS = {
                         guard=30),
     "reset_job": test(41, 22, 35.0, [(0, 1.0), (300, 0.8)], [("qpsk", 13)], None,
                       reset=("dp", 10.95)),
+    # the same with i_dp_rst_n while the job of symbol 10 is sent (+reset_job_point)
+    "reset_send": test(41, 22, 35.0, [(0, 1.0), (300, 0.8)], [("qpsk", 13)], None,
+                       reset=("dp_send", 10.5)),
     # input level 12 dB above and below the usual one at a fixed block exponent
     "level_up": test(42, 14, 45.0, [(0, 1.0), (12, 0.3)], [("16qam", 7), ("qpsk", 6)], 6,
                      levels=[(0, 12.0, 0)]),
@@ -712,6 +715,10 @@ def main():
         wide += wide1
         # a job taken at or after the symbol of the reset is dropped by it
         cut_symbol = cfg["reset"][1] if cfg["reset"][0] == "dp_idle" else int(cfg["reset"][1])
+        # a reset while the job of its symbol is sent drops that job, which stays in the list so
+        # that the bench checks its points up to the reset
+        if cfg["reset"][0] == "dp_send":
+            cut_symbol += 1
         jobs = [j for j in jobs0 if j["symbol"] < cut_symbol] + jobs1
     else:
         rows1, mer1, fades1, jobs = [], mer0, fades0, jobs0

@@ -331,8 +331,8 @@ module tb_zk_chest;
         in_reset   <= 1'b0;
         reset_done <= 1'b1;
       end
-    end else if (reset_kind != 0 && !reset_done && in_pos >= reset_at && (wait_idle == 0 || !busy))
-    begin
+    end else if (reset_kind != 0 && !reset_done && (reset_job_point < 0 ? in_pos >= reset_at &&
+                 (wait_idle == 0 || !busy) : send_reset_due)) begin
       in_reset <= 1'b1;
     end
   end
@@ -347,6 +347,8 @@ module tb_zk_chest;
     if (bench_rst_n && in_reset) begin
       if (fd_ready) $fatal(1, "o_fd_ready high in reset");
       if (cell_valid) $fatal(1, "o_cell_valid high in reset");
+      if (job_valid) $fatal(1, "o_job_valid high in reset");
+      if (path_valid) $fatal(1, "o_path_valid high in reset");
     end
     if (bench_rst_n && after_reset && !in_reset && !(fd_valid && fd_ready)) begin
       $fatal(1, "carrier offered in the first cycle after reset was not taken");
@@ -449,9 +451,20 @@ module tb_zk_chest;
   int result_point;
   int job_phase;
   int jobs_reported;
+  // with +reset_job_point=K the planned reset falls once K points of the job of the symbol before
+  // the restart symbol were taken, and that job is dropped
+  int reset_job_point;
+  int dropped_reports = 0;
+  logic send_reset_due;
+  assign send_reset_due = job_index < job_count && job_phase == 0 && job_point == reset_job_point &&
+      job_symbol[job_index] == in_field[restart_index][3] - 1;
+
   always_ff @(posedge clk) begin
     if (!bench_rst_n || !rst_n || !dp_rst_n) begin
-      if (bench_rst_n && (job_point != 0 || job_phase != 0)) begin
+      if (bench_rst_n && reset_job_point >= 0 && (job_point != 0 || job_phase != 0)) begin
+        job_index <= job_index + 1;
+        dropped_reports <= dropped_reports + job_reported[job_index];
+      end else if (bench_rst_n && (job_point != 0 || job_phase != 0)) begin
         $fatal(1, "reset while job %0d was past its capture", job_index);
       end
       job_point <= 0;
@@ -711,6 +724,7 @@ module tb_zk_chest;
     sdr_target = $test$plusargs("sdr_target");
     busy_check = $test$plusargs("busy_check");
     if (!$value$plusargs("start_gap=%d", start_gap)) start_gap = 0;
+    if (!$value$plusargs("reset_job_point=%d", reset_job_point)) reset_job_point = -1;
     load_files();
     for (int j = 0; j < job_count; j++) capture_symbol[job_symbol[j]] = 1'b1;
     bench_rst_n = 1'b0;
@@ -731,16 +745,21 @@ module tb_zk_chest;
     if (cell_valid) $fatal(1, "cells beyond the expected %0d", out_total);
     if (job_index != job_count) $fatal(1, "%0d of %0d jobs done", job_index, job_count);
     begin
-      automatic int want = 0;
+      automatic int want = -dropped_reports;
       for (int j = 0; j < job_count; j++) want += job_reported[j];
       if (jobs_reported != want) $fatal(1, "%0d path reports, %0d expected", jobs_reported, want);
     end
     $display("jobs %0d, path reports %0d, each equal to the model's first and last path",
              job_count, jobs_reported);
     if (reset_kind != 0) begin
-      $display("reset %s after %0d carriers, %0d of %0d cells before it, %0d after",
-               reset_kind == 1 ? "i_rst_n" : "i_dp_rst_n", reset_at, cells_before_reset,
-               count_before, count_after);
+      if (reset_job_point >= 0) begin
+        $display("reset i_dp_rst_n after %0d points of a job, %0d of %0d cells before it, %0d after",
+                 reset_job_point, cells_before_reset, count_before, count_after);
+      end else begin
+        $display("reset %s after %0d carriers, %0d of %0d cells before it, %0d after",
+                 reset_kind == 1 ? "i_rst_n" : "i_dp_rst_n", reset_at, cells_before_reset,
+                 count_before, count_after);
+      end
     end
     $display(
         "cells %0d, bit-true %0d (differential %0d), points checked %0d, worst distance %0d LSB",
