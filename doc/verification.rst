@@ -1419,7 +1419,26 @@ built yet.
        absent column, and the variant 2 and 3 taps read that slot. At the
        top such cells carry confident wrong LLRs for the last three symbols
        of the changed layer before its restart, and the same happens to a
-       segment that moves from a coherent layer to a DQPSK one.
+       segment that moves from a coherent layer to a DQPSK one. The
+       chapter's own result is weak there too: the other 6 cells, at the
+       lower edge of A's region, take variant 2 with column j0 absent, so
+       H is -L/4096 times the column below, and both models give them the
+       opposite sign of the transmitted point with CSI 3 and 7.
+   * - zk_chest reference on the free clock
+     - The pilot sum and count, the CSI reference pipeline (``ref_*``) and
+       ``csi_base_r`` in ``rtl/chest/zk_chest.sv`` (about 155 flops) are
+       clocked by ``i_clk``, not by the unit's gated clock, so they are
+       clocked in every cycle while the unit is idle, and ``ref_busy_r``,
+       ``ref_average_r`` and ``ref_seen_r`` have no enable.
+       ``dv/power/flops.py`` counts a flop on ``i_clk`` as enabled in every
+       clock, but doc/power.rst does not list these among the flops on
+       ``i_clk``, and whether the committed flop table was generated after
+       they moved there was not checked. In simulation a flop on the gated clock
+       that reads one of them sees its value after the edge. The only
+       such read, ``csi_base_r`` into the equalizer, never falls in the
+       clock in which ``csi_base_r`` changes, so no result depends on it.
+       Found by reading the code, no test.
+   * - long tests not run
    * - zk_chest clock gate
      - ``zk_chest:busy_start`` fails. The activity of the unit's gate does
        not count the carrier held in the input register, so a symbol's
