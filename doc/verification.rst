@@ -1438,7 +1438,6 @@ built yet.
        such read, ``csi_base_r`` into the equalizer, never falls in the
        clock in which ``csi_base_r`` changes, so no result depends on it.
        Found by reading the code, no test.
-   * - long tests not run
    * - zk_chest clock gate
      - ``zk_chest:busy_start`` fails. The activity of the unit's gate does
        not count the carrier held in the input register, so a symbol's
