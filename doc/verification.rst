@@ -14,7 +14,7 @@ Each unit bench computes its expected values in its generator
 designer, the bench also recomputes every expected value with the bit-true
 model and stops before simulation on any difference. This holds for zk_fft,
 zk_vit, zk_pilot, zk_tmcc, zk_demap and zk_fdi. zk_chest's generator is
-compared with the bit-true model by ``test_bittrue_chest`` on eleven of its
+compared with the bit-true model by ``test_bittrue_chest`` on fourteen of its
 tests. zk_tdi and zk_ts check their outputs inside the testbench against
 models in SystemVerilog and Python written from their chapters by the units'
 designers, and zk_tdi's chapter has a separate model in
@@ -127,10 +127,14 @@ budget is the cycle watchdog of the bench's longest test.
        the switch out of it, where the pilots outside the pruned range were
        never stored (``leave_pruned``),
        coherent groups of mixed modulation with the data carriers spread by
-       inter-segment interleaving (``spread_layers``, ``mixed_groups``), both
-       resets. The
+       inter-segment interleaving (``spread_layers``, ``mixed_groups``), a
+       layer changing between DQPSK and 64QAM at an epoch while another
+       stays coherent (``dqpsk_to_coherent``, ``dqpsk_to_coherent_wide``,
+       ``coherent_to_dqpsk``), ``o_busy`` after a symbol's first carrier
+       with the next one held back (``busy_start``), both resets, and
+       ``i_dp_rst_n`` while a job is sent (``reset_send``). The
        generator's expected jobs, reports and cells were compared job by job
-       with the separate bit-true model (``test_bittrue_chest``) on eleven tests
+       with the separate bit-true model (``test_bittrue_chest``) on fourteen tests
      - 1.2 M
    * - ``zk_fdi``
      - every output cell and tag for one, two and three layers, partial
@@ -1429,11 +1433,75 @@ built yet.
        whole symbols only. When a layer changes from DQPSK to a coherent
        modulation at a switch, its segments hold no stored pilots for three
        symbols while the others do, and the jobs of those symbols have
-       absent columns there. Not tested. ``hier_partial_switch`` and
+       absent columns there. ``zk_chest:dqpsk_to_coherent`` (A on 4
+       segments from DQPSK to 64QAM at symbol 9, B on 9 segments of 64QAM)
+       passes: every cell of the symbols around the switch, including the
+       three DQPSK output symbols before it and the three 64QAM ones after
+       it that interpolate A's columns from the new pilots alone, equals
+       the model, and the reports stay at 0 to 12 samples.
+       ``zk_chest:dqpsk_to_coherent_wide`` (A on 12 segments, B on 1) fails.
+       Its jobs of symbols 9 to 11 hold a quarter, a half and three
+       quarters of A's columns and report last paths of 524, 524 and 512 samples for a
+       0/12-sample channel, q becomes 12, and cell 9889 of output symbol 7
+       is (127, 76) against the transmitted (80, 16). The RTL equals the
+       model there, because the rule as written takes these jobs, so the
+       sentence of doc/chest.rst that the rule keeps out jobs with absent
+       columns does not hold. ``hier_partial_switch`` and
        ``hier_partial_leave`` were run again after this rule, which takes
        the first whole-band job after leaving partial reception three
        symbols later, and pass with the same steps (-149 and +150
        samples, 36.8 M clocks each).
+   * - absent columns in the filter
+     - ``zk_chest:coherent_to_dqpsk`` fails. When a segment is coherent in
+       output symbol d but not in d + 3 (layer A on 4 segments from 64QAM
+       to DQPSK at symbol 9), its columns are absent for d = 6 to 8, and
+       doc/chest.rst takes H from the present columns only. The model gives
+       1,146 of A's 1,152 cells of those symbols as (0, 0) with CSI 0, the
+       separate bit-true model agrees, and the RTL gives cell 7872 (symbol
+       6, segment 3, first cell) as (76, 23) with CSI 9. ``zk_chest_column``
+       shifts the last present column's T into the window in place of an
+       absent column, and the variant 2 and 3 taps read that slot. At the
+       top such cells carry confident wrong LLRs for the last three symbols
+       of the changed layer before its restart, and the same happens to a
+       segment that moves from a coherent layer to a DQPSK one. The
+       chapter's own result is weak there too: the other 6 cells, at the
+       lower edge of A's region, take variant 2 with column j0 absent, so
+       H is -L/4096 times the column below, and both models give them the
+       opposite sign of the transmitted point with CSI 3 and 7.
+   * - zk_chest reference on the free clock
+     - The pilot sum and count, the CSI reference pipeline (``ref_*``) and
+       ``csi_base_r`` in ``rtl/chest/zk_chest.sv`` (about 155 flops) are
+       clocked by ``i_clk``, not by the unit's gated clock, so they are
+       clocked in every cycle while the unit is idle, and ``ref_busy_r``,
+       ``ref_average_r`` and ``ref_seen_r`` have no enable.
+       ``dv/power/flops.py`` counts a flop on ``i_clk`` as enabled in every
+       clock, but doc/power.rst does not list these among the flops on
+       ``i_clk``, and whether the committed flop table was generated after
+       they moved there was not checked. In simulation a flop on the gated clock
+       that reads one of them sees its value after the edge. The only
+       such read, ``csi_base_r`` into the equalizer, never falls in the
+       clock in which ``csi_base_r`` changes, so no result depends on it.
+       Found by reading the code, no test.
+   * - zk_chest clock gate
+     - ``zk_chest:busy_start`` fails. The activity of the unit's gate does
+       not count the carrier held in the input register, so a symbol's
+       first carrier taken by an idle unit, with the next carrier not yet
+       offered, stops the unit's clock in the idle state. The bench holds
+       the next carrier back for 20 clocks and finds ``o_busy`` low two
+       clocks after the first carrier of symbol 0 was taken. With
+       ``i_test_mode`` high, which opens every gate, the test passes. The
+       symbol starts when zk_pilot offers its next carrier, so no carrier
+       is lost, and zk_pilot normally offers it at once.
+   * - zk_chest outputs in reset
+     - ``zk_chest:reset_send`` fails. doc/chest.rst requires
+       ``o_job_valid`` and ``o_path_valid`` low while a reset is low, but
+       both come from flops that the synchronous reset clears only at the
+       end of its first clock, where ``o_cell_valid`` and ``o_fd_ready`` are
+       gated with the reset. With ``i_dp_rst_n`` asserted once 100 points of
+       the job of symbol 10 were taken, ``o_job_valid`` is high in the first
+       clock of the reset. zk_fft holds ``o_job_ready`` low in the same
+       reset, so no point is taken at the top. With that check reported
+       instead of fatal the rest of the test passes.
    * - long tests not run
      - ``make test-long`` was not run in full on one tree.
        Most long runs predate this release's merged tree (the table

@@ -180,6 +180,19 @@ module tb_zk_chest;
     $fclose(fd);
   endtask
 
+  // modulations, mode, GI, segment counts and partial flag of one parameter set
+  task automatic read_params(input string name, output int mods[3], output int mode_index,
+                             output int gi_index, output int counts[3], output int partial);
+    int fd;
+    int code;
+    fd = $fopen(name, "r");
+    if (fd == 0) $fatal(1, "%s missing", name);
+    code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d", mods[0], mods[1], mods[2], mode_index, gi_index,
+                   counts[0], counts[1], counts[2], partial);
+    if (code != 9) $fatal(1, "%s unparsed", name);
+    $fclose(fd);
+  endtask
+
   task automatic load_files();
     int fd;
     int code;
@@ -188,12 +201,7 @@ module tb_zk_chest;
     int partial;
     int mode_index;
     int gi_index;
-    fd = $fopen("params.txt", "r");
-    if (fd == 0) $fatal(1, "params.txt missing");
-    code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d", mods[0], mods[1], mods[2], mode_index, gi_index,
-                   counts[0], counts[1], counts[2], partial);
-    if (code != 9) $fatal(1, "params.txt unparsed");
-    $fclose(fd);
+    read_params("params.txt", mods, mode_index, gi_index, counts, partial);
     mode = zk_mode_e'(mode_index);
     gi = zk_gi_e'(gi_index);
     for (int e = 0; e < 2; e++) begin
@@ -203,6 +211,11 @@ module tb_zk_chest;
         param_sets[e].layer[layer].modulation = zk_mod_e'(mods[layer]);
         param_sets[e].layer[layer].segments = 4'(counts[layer]);
       end
+    end
+    // the set of epoch 1, which differs where a test switches a layer's modulation
+    read_params("params_next.txt", mods, mode_index, gi_index, counts, partial);
+    for (int layer = 0; layer < 3; layer++) begin
+      param_sets[1].layer[layer].modulation = zk_mod_e'(mods[layer]);
     end
     fd = $fopen("plan.txt", "r");
     if (fd == 0) $fatal(1, "plan.txt missing");
@@ -318,8 +331,8 @@ module tb_zk_chest;
         in_reset   <= 1'b0;
         reset_done <= 1'b1;
       end
-    end else if (reset_kind != 0 && !reset_done && in_pos >= reset_at && (wait_idle == 0 || !busy))
-    begin
+    end else if (reset_kind != 0 && !reset_done && (reset_job_point < 0 ? in_pos >= reset_at &&
+                 (wait_idle == 0 || !busy) : send_reset_due)) begin
       in_reset <= 1'b1;
     end
   end
@@ -334,9 +347,32 @@ module tb_zk_chest;
     if (bench_rst_n && in_reset) begin
       if (fd_ready) $fatal(1, "o_fd_ready high in reset");
       if (cell_valid) $fatal(1, "o_cell_valid high in reset");
+      if (job_valid) $fatal(1, "o_job_valid high in reset");
+      if (path_valid) $fatal(1, "o_path_valid high in reset");
     end
     if (bench_rst_n && after_reset && !in_reset && !(fd_valid && fd_ready)) begin
       $fatal(1, "carrier offered in the first cycle after reset was not taken");
+    end
+  end
+
+  // with +busy_check, o_busy must be high from the second clock after a symbol's first carrier
+  // is taken, because the symbol is then in the unit, whether or not the next carrier is offered.
+  // +start_gap holds the next carrier back for that many clocks after every first carrier.
+  int busy_check;
+  int start_gap;
+  int gap_left;
+  logic [1:0] start_taken_r;
+  always_ff @(posedge clk) begin
+    if (!bench_rst_n || in_reset) gap_left <= 0;
+    else if (fd_valid && fd_ready && fd_tag.symbol_start) gap_left <= start_gap;
+    else if (gap_left != 0) gap_left <= gap_left - 1;
+  end
+  always_ff @(posedge clk) begin
+    start_taken_r <= {start_taken_r[0], rst_n && dp_rst_n && fd_valid && fd_ready &&
+                      fd_tag.symbol_start};
+    if (busy_check != 0 && bench_rst_n && rst_n && dp_rst_n && start_taken_r[1] && !busy) begin
+      $fatal(1, "o_busy low two clocks after the first carrier of symbol %0d was taken",
+             in_field[in_pos - 1][3]);
     end
   end
 
@@ -370,7 +406,8 @@ module tb_zk_chest;
       if (!fd_valid || fd_ready) begin
         automatic int next = in_pos + ((fd_valid && fd_ready) ? 1 : 0);
         if (next < in_count && !(wait_idle != 0 && !reset_done && next >= reset_at) &&
-            !(job_open && in_field[next][1] != 0) && ($urandom_range(
+            !(job_open && in_field[next][1] != 0) && gap_left == 0 &&
+            !(start_gap != 0 && fd_valid && fd_ready && fd_tag.symbol_start) && ($urandom_range(
                 99
             ) < valid_pct))
           offer(next);
@@ -414,9 +451,20 @@ module tb_zk_chest;
   int result_point;
   int job_phase;
   int jobs_reported;
+  // with +reset_job_point=K the planned reset falls once K points of the job of the symbol before
+  // the restart symbol were taken, and that job is dropped
+  int reset_job_point;
+  int dropped_reports = 0;
+  logic send_reset_due;
+  assign send_reset_due = job_index < job_count && job_phase == 0 && job_point == reset_job_point &&
+      job_symbol[job_index] == in_field[restart_index][3] - 1;
+
   always_ff @(posedge clk) begin
     if (!bench_rst_n || !rst_n || !dp_rst_n) begin
-      if (bench_rst_n && (job_point != 0 || job_phase != 0)) begin
+      if (bench_rst_n && reset_job_point >= 0 && (job_point != 0 || job_phase != 0)) begin
+        job_index <= job_index + 1;
+        dropped_reports <= dropped_reports + job_reported[job_index];
+      end else if (bench_rst_n && (job_point != 0 || job_phase != 0)) begin
         $fatal(1, "reset while job %0d was past its capture", job_index);
       end
       job_point <= 0;
@@ -674,6 +722,9 @@ module tb_zk_chest;
     mode_scramble = $test$plusargs("mode_scramble");
     csi_scale = !$test$plusargs("no_csi_scale");
     sdr_target = $test$plusargs("sdr_target");
+    busy_check = $test$plusargs("busy_check");
+    if (!$value$plusargs("start_gap=%d", start_gap)) start_gap = 0;
+    if (!$value$plusargs("reset_job_point=%d", reset_job_point)) reset_job_point = -1;
     load_files();
     for (int j = 0; j < job_count; j++) capture_symbol[job_symbol[j]] = 1'b1;
     bench_rst_n = 1'b0;
@@ -694,16 +745,21 @@ module tb_zk_chest;
     if (cell_valid) $fatal(1, "cells beyond the expected %0d", out_total);
     if (job_index != job_count) $fatal(1, "%0d of %0d jobs done", job_index, job_count);
     begin
-      automatic int want = 0;
+      automatic int want = -dropped_reports;
       for (int j = 0; j < job_count; j++) want += job_reported[j];
       if (jobs_reported != want) $fatal(1, "%0d path reports, %0d expected", jobs_reported, want);
     end
     $display("jobs %0d, path reports %0d, each equal to the model's first and last path",
              job_count, jobs_reported);
     if (reset_kind != 0) begin
-      $display("reset %s after %0d carriers, %0d of %0d cells before it, %0d after",
-               reset_kind == 1 ? "i_rst_n" : "i_dp_rst_n", reset_at, cells_before_reset,
-               count_before, count_after);
+      if (reset_job_point >= 0) begin
+        $display("reset i_dp_rst_n after %0d points of a job, %0d of %0d cells before it, %0d after",
+                 reset_job_point, cells_before_reset, count_before, count_after);
+      end else begin
+        $display("reset %s after %0d carriers, %0d of %0d cells before it, %0d after",
+                 reset_kind == 1 ? "i_rst_n" : "i_dp_rst_n", reset_at, cells_before_reset,
+                 count_before, count_after);
+      end
     end
     $display(
         "cells %0d, bit-true %0d (differential %0d), points checked %0d, worst distance %0d LSB",
