@@ -580,7 +580,8 @@ module zk_pilot
       .o_sfo        (o_sfo)
   );
 
-  // bank swap and history
+  // Bank swap and history. The symbol after an abandoned one has no usable predecessor,
+  // even though the other bank still holds the last complete symbol.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       prev_ok_r <= 1'b0;
@@ -591,7 +592,7 @@ module zk_pilot
       prev_mode_r <= mode_r;
       prev_c0_r <= c0_r;
       prev_impulse_r <= impulse_r;
-    end else if (!i_gi_lock) begin
+    end else if (!i_gi_lock || (state_r == P_ABORT)) begin
       prev_ok_r <= 1'b0;
     end
   end
