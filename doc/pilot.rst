@@ -118,7 +118,9 @@ A symbol arrives as carriers c0 to c1 in increasing order, one per transfer.
 c0 is the ``carrier`` of the transfer with ``symbol_start`` and c1 is K - 1
 when c0 = 0 and 13 S - 1 - c0 otherwise (doc/fft.rst). A transfer with
 ``symbol_start`` that arrives before c1 ends the symbol early. Its carriers
-are discarded and the new symbol starts. Note that the window move of the
+are discarded and the new symbol starts. The new symbol has no usable
+predecessor, although the other bank still holds the last complete symbol,
+so its CPE is 0 and it measures nothing. Note that the window move of the
 abandoned symbol has already been added to M, and that its products stay in
 the offset accumulators when it fell inside a group of four.
 
@@ -540,9 +542,9 @@ small_mode1_mixed       small build, differential center segment
 small_mode2_coherent    small build, no margin
 ======================  ====================================================
 
-Every test passes (``python3 dv/run_tests.py zk_pilot zk_pilot_small``) but
-``mode1_abandon``, a known issue of doc/verification.rst. The benches do not
-cover a mode change between symbols or hysteresis counts other than 4.
+Every test passes (``python3 dv/run_tests.py zk_pilot zk_pilot_small``). The
+benches do not cover a mode change between symbols or hysteresis counts other
+than 4.
 
 Known limits
 ------------

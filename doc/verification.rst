@@ -103,7 +103,8 @@ budget is the cycle watchdog of the bench's longest test.
      - every carrier, tag, TMCC item, offset, CFO and SFO report and lock
        against the chapter, integer offsets of +6, -20 and +30 (DR-03), SP
        phase, CPE, window-move derotation, impulse, pruning, both resets
-       while a symbol's cells flow
+       while a symbol's cells flow, a symbol cut short by the next
+       ``symbol_start``
      - 3 M
    * - ``zk_tmcc``, ``zk_tmcc_small``
      - acquisition, countdown switch at the wrap, the last frame's field erased
@@ -685,6 +686,12 @@ coverage on, they would take another 1.5 to 4 hours of one job.
      - 265 / 269 (98.5%)
      - 13 / 13
 
+The zk_pilot row was measured while ``mode1_abandon`` still failed. After
+its fix, ``python3 dv/run_tests.py --coverage zk_pilot zk_pilot_small`` and
+``dv/coverage.py build/cov`` gave zk_pilot 402 / 410 lines (98.0%) and
+465 / 477 branches (97.5%) from those two benches alone, with the lines and
+branches of the abandoned symbol reached.
+
 Every measured unit is at or above 90% of its lines and of its branches, and
 every cover point of every unit is hit. ``make coverage`` still fails on this
 tree, only because of the 7 ``zk_demod`` CI tests that have no data.
@@ -826,13 +833,6 @@ zk_pilot
    * - place
      - lines, branches
      - reason
-   * - ``pilot/zk_pilot.sv`` 267-269, 275-276
-     - 4, 4
-     - A symbol abandoned by a new ``symbol_start`` during its input. The
-       ``zk_pilot`` test ``mode1_abandon`` drives it and fails (Known issues),
-       so it leaves no coverage data. A run of the test with the bench's stop
-       on mismatches replaced by ``$finish`` reached every one of these lines
-       and branches.
    * - ``pilot/zk_pilot.sv`` 318
      - 1, 1
      - Default arm.
@@ -1531,21 +1531,6 @@ built yet.
        all-X Icarus run of the RTL passes. The large zk_rs replay was not
        run. No top-level test has run on a synthesized
        netlist.
-   * - abandoned symbol
-     - ``zk_pilot:mode1_abandon`` fails. In mode 1 with 13 QPSK segments and
-       free frame timing, the first 702 carriers of symbol 4 are sent again
-       with ``symbol_start`` before symbol 5, which cuts them short. The
-       chapter, the generator's model and the bit-true model give symbol 5
-       no usable predecessor, because the previous symbol was not received
-       completely, so its CPE theta is 0. The RTL rotates the carriers of
-       symbol 5 by a further -11.65 degrees (each of the ten compared before
-       the bench stopped, and a TMCC item differs too), about the phase
-       accumulated over the symbols before (0.04 rad per symbol), as if
-       symbol 5 were measured against symbol 4. The first mismatch is at
-       output carrier 7,025 (symbol index 6, carrier 0): expected
-       (-1,377, 2,627), seen (-818, 2,851). Which side is changed was not
-       decided. The test stops on the mismatches and so leaves no coverage
-       data, and ``make coverage`` reports it as missing.
    * - coverage
      - ``make coverage`` fails, because 7 of the 17
        CI tests of ``zk_demod`` were not run with coverage for lack of
