@@ -23,8 +23,8 @@ EXCLUDED = {
 UNMEASURED = {
     "pkg": "types, constants and eight functions (seg_carriers, seg_data_carriers, fft_log2, "
            "coherent_group_mixed, layer_word, word_layer, strobe_merge, strobe_mask); Verilator "
-           "placed no line or branch point in these files, so the functions are exercised only "
-           "through the lines that call them and have no figure of their own",
+           "placed no counter in these files, at most a return arm without one, so the functions "
+           "are exercised only through the lines that call them and have no figure of their own",
 }
 
 # implicit else arms left out, by file and the text of the if line
@@ -66,6 +66,19 @@ COVER_POINTS = [
 
 LINE = re.compile(r"C '(.*)' (\d+)")
 
+# counter set-up and increments in the C++ of a coverage build
+INSERT = re.compile(r'__vlCoverInsert\((vlSelf|vlSymsp)->__Vcoverage \+ (\d+), first, (?:true|false), '
+                    r'"([^"]*)", (\d+), (\d+), "[^"]*", "v_(\w+)/[^"]*", "([^"]*)", "([^"]*)"')
+INCREMENT = re.compile(r'(vlSelf|vlSymsp)->__Vcoverage\[(\d+)\]')
+SELF_CLASS = re.compile(r'\((V\w+)\* vlSelf\b')
+RETURN = re.compile(r'\breturn\b')
+
+RETURN_ARM = ("return arm, its counter follows the return and was removed from the model, "
+              "so its reach is not known")
+NO_COUNTER = "no counter in any model, Verilator removed the code as unreachable in every build"
+AFTER_RETURN = ("after a return arm in the same function, counted by the function's own counter "
+                "on every call, so its reach is not known")
+
 
 def fields(key):
     return dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
@@ -86,6 +99,67 @@ def parse(path, user_only=False):
         key = tuple(record.get(name, "") for name in ("t", "f", "l", "n", "o", "S", "h", "bin"))
         points[key] += int(match.group(2))
     return points
+
+
+def placement(bench_dir):
+    """Points of one build keyed as in parse, each true when the model increments at
+    least one of its counters. Verilator adds an arm's increment after the arm's
+    statements, so after a return it is dead code and is removed, and the point stays
+    in the data at 0."""
+    files = sorted((bench_dir / "obj").glob("*.cpp"))
+    placed = {}
+    copies = collections.defaultdict(list)
+    local = set()
+    shared = set()
+    for cpp in files:
+        owner = None
+        pending = None
+        for text in cpp.read_text(errors="replace").splitlines():
+            found = SELF_CLASS.findall(text)
+            if found:
+                owner = found[-1]
+            if "__vlCoverInsert(" in text:
+                match = INSERT.search(text)
+                if not match:
+                    if "__Vcoverage +" in text:
+                        raise SystemExit(f"{cpp}: cannot parse counter set-up: {text.strip()[:120]}")
+                    continue
+                array, index, path, line, column, kind, comment, spec = match.groups()
+                key = (kind, path, line, column, comment, spec)
+                # a module's point has a local counter and a shared one, a class's the
+                # shared one only
+                if array == "vlSelf":
+                    pending = (owner, int(index), key)
+                elif pending is not None and pending[2] == key:
+                    copies[key].append((pending[0], pending[1], int(index)))
+                    pending = None
+                else:
+                    copies[key].append((None, None, int(index)))
+                continue
+            for array, index in INCREMENT.findall(text):
+                if array == "vlSymsp":
+                    shared.add(int(index))
+                elif owner is None:
+                    raise SystemExit(f"{cpp}: counter increment outside a model function: {text.strip()[:120]}")
+                else:
+                    local.add((owner, int(index)))
+    for key, entries in copies.items():
+        placed[key] = any((owner, index) in local or counter in shared
+                          for owner, index, counter in entries)
+    return placed
+
+
+def source_lines(path):
+    return (ROOT / path).read_text().splitlines()
+
+
+def has_return(path, first, last):
+    text = source_lines(path)
+    return any(RETURN.search(line.split("//")[0]) for line in text[first - 1:last])
+
+
+def opens_routine(path, line):
+    return re.search(r"\b(function|task)\b", source_lines(path)[line - 1].split("//")[0]) is not None
 
 
 def excluded_else(path, line):
@@ -152,9 +226,18 @@ def main():
                     str(merged)], check=True, stdout=subprocess.DEVNULL)
     points = parse(merged)
 
+    # a point counts only where the model of some build with data increments it
+    placed = {}
+    for bench_dir in sorted({data.parent.parent for data in found}):
+        build_placed = placement(bench_dir)
+        if not build_placed:
+            print(f"coverage: no counters found in the model of {bench_dir.name}")
+            return 1
+        for key, state in build_placed.items():
+            placed[key] = placed.get(key, False) or state
+
     # rtl points, summed over instances and tests
-    lines = collections.defaultdict(collections.Counter)
-    arms = collections.defaultdict(collections.Counter)
+    rtl_points = collections.Counter()
     user = collections.Counter()
     for (kind, path, line, column, comment, spec, hier, bin_name), count in points.items():
         if kind in ("user", "covergroup"):
@@ -169,13 +252,75 @@ def main():
         unit = unit_of(path.as_posix())
         if unit is None or unit in EXCLUDED:
             continue
+        rtl_points[(kind, path.as_posix(), line, column, comment, spec)] += count
+
+    # points without a counter in any model, and those of them that hold a return
+    no_counter = set()
+    returns = set()
+    for key, count in rtl_points.items():
+        kind, path, line, column, comment, spec = key
+        if key not in placed:
+            print(f"coverage: point {path}:{line}:{column} {comment} is in no model")
+            return 1
+        if placed[key]:
+            continue
+        if count:
+            print(f"coverage: point {path}:{line}:{column} {comment} counted {count} without a counter")
+            return 1
+        no_counter.add(key)
+        if comment in ARMS and has_return(path, int(line), max(lines_of(spec, line))):
+            returns.add(key)
+    return_lines = collections.defaultdict(list)
+    for kind, path, line, column, comment, spec in returns:
+        return_lines[path].append(int(line))
+
+    # a routine's counter follows its return label, so it counts every call and says
+    # nothing of its lines after an early return
+    lines = collections.defaultdict(collections.Counter)
+    arms = collections.defaultdict(collections.Counter)
+    measured = set()
+    counted = set()
+    dead = set()
+    unknown = {}
+    for key, count in rtl_points.items():
+        kind, path, line, column, comment, spec = key
+        unit = unit_of(path)
+        numbers = lines_of(spec, line)
+        cut = None
+        if kind == "line" and comment == "block" and opens_routine(path, int(line)):
+            later = [arm for arm in return_lines[path] if int(line) < arm <= max(numbers)]
+            cut = min(later) if later else None
         if kind == "line":
-            for number in lines_of(spec, line):
-                lines[unit][(path.as_posix(), number)] += count
+            for number in numbers:
+                lines[unit][(path, number)] += 0
+                if key in returns:
+                    unknown.setdefault((path, number), RETURN_ARM)
+                elif cut is not None and number > cut:
+                    unknown.setdefault((path, number), AFTER_RETURN)
+                else:
+                    lines[unit][(path, number)] += count
+                    measured.add((path, number))
         if comment in ARMS:
-            if comment == "else" and kind == "branch" and excluded_else(path, int(line)):
+            if comment == "else" and kind == "branch" and excluded_else(pathlib.Path(path), int(line)):
                 continue
-            arms[unit][(path.as_posix(), int(line), int(column), comment)] += count
+            arm = (path, int(line), int(column), comment)
+            arms[unit][arm] += count
+            if key in returns:
+                unknown.setdefault(arm, RETURN_ARM)
+            else:
+                measured.add(arm)
+        target = [(path, number) for number in numbers] if kind == "line" else []
+        if comment in ARMS:
+            target.append((path, int(line), int(column), comment))
+        for item in target:
+            if key in no_counter and key not in returns:
+                dead.add(item)
+            elif key not in no_counter:
+                counted.add(item)
+    for item in measured:
+        unknown.pop(item, None)
+    for item in dead - counted - set(unknown):
+        unknown[item] = NO_COUNTER
 
     # cover properties and bins per unit, from the tests of the unit's own benches; the
     # large and small benches of a unit share their testbench, so a point counts once
@@ -189,6 +334,7 @@ def main():
             unit_user[unit][key[6]] += count
 
     failed = bool(missing)
+    not_measured = []
     holes = out / "uncovered.txt"
     units = {unit_of(path.relative_to(ROOT).as_posix()) for path in (ROOT / "rtl").rglob("*.sv")}
     units -= set(EXCLUDED)
@@ -198,8 +344,11 @@ def main():
             covered = unit_user[unit]
             cover_hit = sum(1 for count in covered.values() if count)
             cover = f"{cover_hit:6d}/{len(covered):<6d}"
-            if unit not in lines and unit not in arms:
+            open_lines = [key for key in lines[unit] if unknown.get(key) in (RETURN_ARM, AFTER_RETURN)]
+            open_arms = [key for key in arms[unit] if unknown.get(key) == RETURN_ARM]
+            if len(open_lines) == len(lines[unit]) and len(open_arms) == len(arms[unit]):
                 if unit in UNMEASURED:
+                    not_measured.append(unit)
                     print(f"{unit:8s} {'not measured':>19s} {'not measured':>19s} {cover}")
                 else:
                     failed = True
@@ -211,21 +360,27 @@ def main():
             arm_total = len(arms[unit])
             low = (100.0 * line_hit < TARGET * line_total) or (100.0 * arm_hit < TARGET * arm_total)
             failed |= low or cover_hit < len(covered)
+            note = "  below 90%" if low else ""
+            if open_lines or open_arms:
+                note += f"  not measured {len(open_lines)} lines {len(open_arms)} branches"
             print(f"{unit:8s} {line_hit:6d}/{line_total:<6d} {percent(line_hit, line_total)} "
-                  f"{arm_hit:6d}/{arm_total:<6d} {percent(arm_hit, arm_total)} {cover}"
-                  f"{'  below 90%' if low else ''}")
-            for path, number in sorted(key for key, count in lines[unit].items() if not count):
-                fh.write(f"{unit} {path}:{number} line\n")
-            for path, number, column, comment in sorted(key for key, count in arms[unit].items()
-                                                        if not count):
-                fh.write(f"{unit} {path}:{number}:{column} {comment}\n")
+                  f"{arm_hit:6d}/{arm_total:<6d} {percent(arm_hit, arm_total)} {cover}{note}")
+            for key in sorted(key for key, count in lines[unit].items() if not count):
+                path, number = key
+                note = f", {unknown[key]}" if key in unknown else ""
+                fh.write(f"{unit} {path}:{number} line{note}\n")
+            for key in sorted(key for key, count in arms[unit].items() if not count):
+                path, number, column, comment = key
+                note = f", {unknown[key]}" if key in unknown else ""
+                fh.write(f"{unit} {path}:{number}:{column} {comment}{note}\n")
             for name in sorted(key for key, count in covered.items() if not count):
                 fh.write(f"{unit} cover {name}\n")
     for name, reason in EXCLUDED.items():
         print(f"excluded rtl/{name}: {reason}")
     for name, reason in UNMEASURED.items():
-        state = "not measured" if name not in lines and name not in arms else "measured"
+        state = "not measured" if name in not_measured else "measured"
         print(f"{state} rtl/{name}: {reason}")
+    print(f"not measured, counted as not hit: {RETURN_ARM}; lines {AFTER_RETURN}")
     for (path, text), reason in EXCLUDED_ELSE.items():
         print(f"excluded else of {path} '{text}': {reason}")
     print(f"uncovered lines, branches and cover points: "
@@ -253,11 +408,10 @@ def main():
 
     for data in missing:
         print(f"no coverage data: {data.relative_to(out)}")
-    unmeasured = [name for name in UNMEASURED if name not in lines and name not in arms]
     if failed:
         print("coverage: FAIL")
-    elif unmeasured:
-        print(f"coverage: PASS on the measured units, not measured: {', '.join(unmeasured)}")
+    elif not_measured:
+        print(f"coverage: PASS on the measured units, not measured: {', '.join(not_measured)}")
     else:
         print("coverage: PASS")
     return 1 if failed else 0
