@@ -274,6 +274,23 @@ def main():
     for kind, path, line, column, comment, spec in returns:
         return_lines[path].append(int(line))
 
+    # a case arm that ends in a return ran when a counter on a later line of its body
+    # counted, such as that of a ?: or an if before the return; an if arm's condition
+    # can hold counters of its own, so its arms are not read this way
+    inside = collections.defaultdict(list)
+    for (kind, path, line, column, comment, spec), count in rtl_points.items():
+        if count:
+            inside[path].append((int(line), count))
+    reached = {}
+    for key in returns:
+        kind, path, line, column, comment, spec = key
+        if comment != "case":
+            continue
+        first, last = int(line), max(lines_of(spec, line))
+        counts = [count for number, count in inside[path] if first < number <= last]
+        if counts:
+            reached[key] = max(counts)
+
     # a routine's counter follows its return label, so it counts every call and says
     # nothing of its lines after an early return
     lines = collections.defaultdict(collections.Counter)
@@ -287,13 +304,15 @@ def main():
         unit = unit_of(path)
         numbers = lines_of(spec, line)
         cut = None
-        if kind == "line" and comment == "block" and opens_routine(path, int(line)):
+        if key in reached or (kind == "line" and comment == "block" and opens_routine(path, int(line))):
             later = [arm for arm in return_lines[path] if int(line) < arm <= max(numbers)]
             cut = min(later) if later else None
+        if key in reached:
+            count = reached[key]
         if kind == "line":
             for number in numbers:
                 lines[unit][(path, number)] += 0
-                if key in returns:
+                if key in returns and key not in reached:
                     unknown.setdefault((path, number), RETURN_ARM)
                 elif cut is not None and number > cut:
                     unknown.setdefault((path, number), AFTER_RETURN)
@@ -305,7 +324,7 @@ def main():
                 continue
             arm = (path, int(line), int(column), comment)
             arms[unit][arm] += count
-            if key in returns:
+            if key in returns and key not in reached:
                 unknown.setdefault(arm, RETURN_ARM)
             else:
                 measured.add(arm)
