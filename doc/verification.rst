@@ -530,6 +530,24 @@ benches of a unit share one testbench, so each of its points counts once over
 both. Every uncovered line, branch and cover point is written to
 ``build/cov/uncovered.txt``.
 
+Verilator adds the counter of an if or case arm after the arm's statements.
+In an arm that ends in a ``return`` the counter follows the return, so
+Verilator removes it as unreachable code, and the arm stays in the data at 0
+whether it ran or not. The counter of a function follows the label that its
+returns jump to, so it counts every call, and the lines after an early return
+are credited on every call too. ``dv/coverage.py`` reads the C++ of every
+build that left data to find which counters its model increments. Arms that
+end in a return and have no counter in any build, and the lines of a function
+after the first of them, are reported as not measured with this reason and
+count as not hit. A case arm of this kind whose body holds a counter that
+counted (a ``?:`` or an if before the return) ran, and counts as hit. The arms
+of an if are not read this way, because its condition can hold counters of
+its own. Other points with no counter in any build (the default of a
+case that lists every value, an arm under a constant parameter, a function
+called only at elaboration) were removed by Verilator as unreachable, and
+``uncovered.txt`` says so beside them. A point counted without a counter, or
+found in no build's model, stops the report with an error.
+
 The target is 90% of the lines and 90% of the branches of every unit, every
 cover point of a unit hit, and every cover point of the test plan hit. It
 fails when one of these is missed, when a unit has no data or when a test
@@ -545,9 +563,9 @@ report:
   It holds types, constants and eight functions (``seg_carriers``,
   ``seg_data_carriers``, ``fft_log2``, ``coherent_group_mixed``,
   ``layer_word``, ``word_layer``, ``strobe_merge``, ``strobe_mask``), and
-  Verilator placed no line or branch point in its files. The functions are
-  exercised only through the lines that call them and have no figure of
-  their own.
+  Verilator placed no counter in its files, and the data hold no point of
+  them. The functions are exercised only through the lines that call them
+  and have no figure of their own.
 
 Under ``--coverage`` the ``--jobs`` count bounds compile jobs and
 simulations together. The benches are built one at a time, top benches
@@ -560,59 +578,17 @@ took about 6 of the 11 minutes of a ``zk_demod_small`` coverage build with
 three jobs. The build time with the new settings was not compared with the
 old ones on an equal load.
 
-The figures below come from the parts of ``make coverage`` run with
-``python3 dv/run_tests.py --coverage`` and then ``dv/coverage.py build/cov``,
-not from one ``make coverage`` command. They were run on the tree before
-zk_chest's filter and equalizer were time-shared (doc/chest.rst), so the
-zk_chest figures and holes are those of the older unit, and coverage was not
-measured again after that change. The machine (8 cores) was
-shared with a layout and the builds and simulations of other work, at a load
-average of 12 to 30, and never more than three jobs of this run ran at once.
-Every unit bench ran all of its CI tests, and so did ``zk_demod_small``,
-``zk_demod_wiring`` and ``zk_demod_wiring_small``. ``zk_demod`` ran 10 of its
-17 CI tests (``apb_regs``, ``apb_irq``, ``tables``, ``rst_traffic``,
-``dp_reset_traffic``, ``dp_reset_ts_stall``, ``dp_reset_ts_stall_decoded``,
-``ts_backpressure``, ``main_qpsk12_first`` and
-``main_qpsk12_first_test_mode``). Its other 7 (``main_qpsk12``,
-``main_qpsk23_offsets``, ``ts_stall_2ms``, ``main_16qam34``, ``main_64qam78``,
-``hier_three_layers_mixed`` and ``hier_ppm100``) were not run for lack of
-time, so the report lists them as having no data and the target fails on that
-alone.
-
-.. list-table::
-   :header-rows: 1
-
-   * - part
-     - jobs
-     - wall time
-   * - zk_fdi, zk_pilot, zk_rs, zk_sync, zk_tdi and zk_ts, 133 tests
-     - 2
-     - 32 min
-   * - the other 18 unit benches, and zk_tdi again after a fix of its new
-       test, 244 tests
-     - 2
-     - 50 min
-   * - ``zk_demod_small``, build and 3 tests
-     - 1
-     - 37 min (build 22 min, ``small_main_mode2`` 13 min)
-   * - ``zk_demod_wiring`` and ``zk_demod_wiring_small``, builds and 3 tests
-     - 2
-     - 6 min (builds 3 min each)
-   * - ``zk_demod``, build and 4 tests
-     - 1
-     - 29 min (build 23 min)
-   * - ``zk_demod``, 4 more tests
-     - 1
-     - 14 min
-   * - ``zk_demod``, 2 more tests
-     - 2
-     - 5 min
-
-The parts overlapped in time. Run one after another they would take about 2
-hours 53 minutes. A whole ``make coverage`` was not run, and its time on this
-machine was not measured. The 7 tests left out hold 187 M clocks of budget. At
-the 14,000 to 32,000 clocks a second that the top benches reached here with
-coverage on, they would take another 1.5 to 4 hours of one job.
+The figures below come from one run of ``make coverage JOBS=3`` on this
+tree, which built the 28 benches and ran the 384 CI tests of every bench,
+the 17 of ``zk_demod`` among them. Every test passed and left its data, and
+the report ended with ``coverage: PASS on the measured units, not measured:
+pkg``. The run took 1 hour 49 minutes of wall time. Its tests took 4.0 hours
+of job time and its builds 29 minutes, ``zk_demod_small`` the longest at 7
+minutes. The machine (8 cores) was shared with a layout and the builds and
+simulations of other work, at a load average of 10 to 29. ``main_64qam78``
+ran at a lowered priority (nice 10, set from outside the run) and took 85
+minutes, most of the wall time. The other top tests took up to 20 minutes
+each, the model's generation of the test included.
 
 .. list-table::
    :header-rows: 1
@@ -622,8 +598,8 @@ coverage on, they would take another 1.5 to 4 hours of one job.
      - branches
      - cover points
    * - zk_chest
-     - 344 / 365 (94.2%)
-     - 447 / 484 (92.4%)
+     - 373 / 390 (95.6%)
+     - 490 / 522 (93.9%)
      - 2 / 2
    * - common (``rtl/common``)
      - 18 / 18
@@ -638,12 +614,12 @@ coverage on, they would take another 1.5 to 4 hours of one job.
      - 159 / 161 (98.8%)
      - 2 / 2
    * - zk_fft
-     - 1,278 / 1,284 (99.5%)
+     - 1,277 / 1,284 (99.5%)
      - 1,270 / 1,280 (99.2%)
      - 2 / 2
    * - zk_pilot
      - 387 / 410 (94.4%)
-     - 456 / 477 (95.6%)
+     - 458 / 477 (96.0%)
      - 2 / 2
    * - ``rtl/pkg``
      - not measured
@@ -654,12 +630,12 @@ coverage on, they would take another 1.5 to 4 hours of one job.
      - 129 / 129
      - 2 / 2
    * - zk_rs
-     - 341 / 363 (93.9%)
-     - 259 / 262 (98.9%)
+     - 352 / 374 (94.1%)
+     - 266 / 269 (98.9%)
      - 12 / 12
    * - zk_sync
-     - 218 / 227 (96.0%)
-     - 352 / 365 (96.4%)
+     - 219 / 231 (94.8%)
+     - 358 / 371 (96.5%)
      - 21 / 21
    * - zk_tdi
      - 185 / 193 (95.9%)
@@ -674,29 +650,58 @@ coverage on, they would take another 1.5 to 4 hours of one job.
      - 15 / 15
      - 4 / 4
    * - zk_ts
-     - 357 / 367 (97.3%)
-     - 280 / 292 (95.9%)
+     - 359 / 369 (97.3%)
+     - 296 / 308 (96.1%)
      - 8 / 8
    * - zk_vit
-     - 236 / 240 (98.3%)
-     - 265 / 269 (98.5%)
+     - 239 / 243 (98.4%)
+     - 268 / 272 (98.5%)
      - 13 / 13
 
 Every measured unit is at or above 90% of its lines and of its branches, and
-every cover point of every unit is hit. ``make coverage`` still fails on this
-tree, only because of the 7 ``zk_demod`` CI tests that have no data.
+every cover point of every unit is hit. Arms that end in a return and the
+lines after them, 48 lines and 51 branches of zk_chest, zk_fft, zk_pilot,
+zk_sync, zk_tdi and zk_ts, are not measured and count as not hit in these
+figures.
 
 The plan's cover points are hit: every mode and GI, each code rate with
 erasures in zk_vit and in zk_demap, 0 to 8 and 9 or more RS symbol errors,
 each interleaving length per mode, a stall past the absorbed length, DP reset
 with the sink stalled mid-packet and each slot-map bank outcome. Each reset
 alone in mid-traffic with an access in the first cycle after it is hit in
-every testbench that holds ``zk_reset_cover``. In the zk_fdi, zk_pilot, zk_rs,
-zk_sync, zk_tdi and zk_ts benches it is hit by ``full_reset_mid``,
-``mode1_dp_reset_traffic`` and ``mode1_rst_traffic``, ``reset_byte_first``,
-``reset``, ``full_reset``, and ``dp_reset_traffic`` and ``rst_traffic``. Each
-of these tests checks the unit's output after the reset against the bench's
-own expected values. The zk_fdi bench counts a table request as traffic as
+every testbench that holds ``zk_reset_cover``. In the unit benches it was hit
+in this run by the tests below (the small benches' tests of the same names
+as well). ``full_reset_mid``, ``mode1_dp_reset_traffic``,
+``mode1_rst_traffic``, ``reset_byte_first``, ``reset``, ``full_reset``,
+``dp_reset_traffic`` and ``rst_traffic`` check the unit's output after the
+reset against the bench's own expected values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bench
+     - ``i_rst_n``
+     - DP reset
+   * - zk_fdi
+     - ``full_reset``, ``full_reset_mid``
+     - ``dp_reset``
+   * - zk_pilot
+     - ``mode1_rst_traffic``
+     - ``mode1_dp_reset``, ``mode1_dp_reset_traffic``
+   * - zk_rs
+     - ``reset_byte_first``
+     - ``dp_reset``
+   * - zk_sync
+     - ``reset``
+     - ``dp_reset``
+   * - zk_tdi
+     - ``full_reset``
+     - ``dp_reset``
+   * - zk_ts
+     - ``rst_traffic``
+     - ``dp_reset_traffic``
+
+The zk_fdi bench counts a table request as traffic as
 well as a cell, because after ``i_rst_n`` the bench holds the datapath reset
 until the tables are written, so the first access is a table request. The
 wiring bench hits the point for DP_RESET with a release written just before an
@@ -710,19 +715,17 @@ reason. The reasons that recur are named as follows.
 
 * Default arm: the default of a case whose register or input holds only the
   listed values. It is unreachable by design.
-* Return arm: an if or case arm whose body is a ``return``. Verilator
-  reports 0 for every such arm in the RTL (196 points in this run, none
-  counted), even where every call takes one of them (the mode arms of
-  ``frame_slots`` in ``zk_ts_timer``, whose GI arms in the same function are
-  counted). Whether these arms are reached is therefore not known from this
-  run. They count as uncovered in the figures above.
+* Return arm: an if or case arm whose body ends in a ``return``, which has no
+  counter in the model (Coverage). It is not measured and counts as not hit.
+  The lines of the function after the first such arm are not measured either
+  and are listed with it.
 * Saturation: an arm that clamps a value to its range. Whether any input can
   reach the clamp was not worked out.
 * Constant function: a function called only to build a constant table at
-  elaboration, which never runs in simulation.
+  elaboration, which never runs in simulation. Verilator gives it no counter.
 
-Where a unit test could reach a hole, the table says so. No such test has
-been written yet.
+Where a unit test could reach a hole, the table says so. No such test is on
+this tree.
 
 zk_chest
 ^^^^^^^^
@@ -734,42 +737,47 @@ zk_chest
    * - place
      - lines, branches
      - reason
-   * - ``chest/zk_chest_column.sv`` 75-77, 119-123
-     - 5, 8
+   * - ``chest/zk_chest_column.sv`` 79-82
+     - 1, 3
      - Return arm.
-   * - ``chest/zk_chest_equalize.sv`` 112-113, 256-257, 277-278
-     - 0, 6
+   * - ``chest/zk_chest_column.sv`` 123-127
+     - 5, 5
+     - Return arm.
+   * - ``chest/zk_chest_equalize.sv`` 158-160, 297-299, 325-327
+     - 3, 6
      - Return arm (saturation).
-   * - ``chest/zk_chest_equalize.sv`` 271-272
-     - 0, 2
-     - Return arm.
-   * - ``chest/zk_chest_mer.sv`` 32-33, 36, 38-39, 42, 44-46, 48-50
-     - 12, 6
+   * - ``chest/zk_chest_equalize.sv`` 319-321
+     - 1, 2
      - Return arm.
    * - ``chest/zk_chest_mer.sv`` 34-35, 40-41
      - 0, 4
-     - Clamp of the decided level to the outermost point. The benches' cells
-       stay inside the constellation.
+     - Clamp of the decided level to the outermost point. The 8-bit cell
+       keeps the level within +-7 for 64QAM and +-3 for 16QAM, so the clamp
+       is unreachable by design.
+   * - ``chest/zk_chest_mer.sv`` 49
+     - 0, 1
+     - Negative cell in the default arm of the modulation case, which holds
+       the three codes that the type does not name. That arm ran twice, in
+       ``sdr_11_50_static``, both times on a cell of 0 or more.
    * - ``chest/zk_chest_mer.sv`` 241, 243
      - 2, 2
      - MER register saturation for an error power of 0 or a value above
-       0xFFFF. Every bench adds noise. A unit test can reach it, but none has
-       been written.
-   * - ``chest/zk_chest_profile.sv`` 414, 416
-     - 0, 2
+       0xFFFF. Every bench adds noise. A unit test can reach it.
+   * - ``chest/zk_chest_profile.sv`` 414-417
+     - 1, 2
      - Return arm (saturation).
    * - ``chest/zk_chest_profile.sv`` 456
      - 1, 1
      - Default arm.
    * - ``chest/zk_chest_step.sv`` 100
      - 0, 1
-     - Input register emptied while the input is not ready. The stage never
-       takes a cell in that state in the benches.
-   * - ``chest/zk_chest_step.sv`` 179
+     - Input register emptied while the input is not ready. ``in_take``
+       itself makes ``o_fd_ready`` true, so the arm is unreachable by design.
+   * - ``chest/zk_chest_step.sv`` 181
      - 1, 1
      - Default arm.
-   * - ``chest/zk_chest_step.sv`` 308-309, 316-317
-     - 0, 4
+   * - ``chest/zk_chest_step.sv`` 375-377, 383-385
+     - 2, 4
      - Return arm (saturation).
 
 zk_fdi
@@ -799,8 +807,8 @@ zk_fft
    * - place
      - lines, branches
      - reason
-   * - ``fft/zk_fft_butterfly.sv`` 203-205
-     - 2, 2
+   * - ``fft/zk_fft_butterfly.sv`` 203-205, 208
+     - 3, 2
      - Return arm (saturation).
    * - ``fft/zk_fft_engine.sv`` 125-127
      - 1, 5
@@ -822,42 +830,36 @@ zk_pilot
    * - ``pilot/zk_pilot.sv`` 267-269, 275-276
      - 4, 4
      - A symbol abandoned by a new ``symbol_start`` during its input. The
-       bench sends whole symbols only. A unit test can reach it, but none has
-       been written.
+       bench sends whole symbols only. A unit test can reach it.
    * - ``pilot/zk_pilot.sv`` 318
      - 1, 1
      - Default arm.
-   * - ``pilot/zk_pilot_decide.sv`` 169, 228
-     - 0, 2
-     - Offset or SP lock lost through the hysteresis count. The bench's locks
-       fall only through the GI loss and the resets. A unit test can reach it,
-       but none has been written.
+   * - ``pilot/zk_pilot_decide.sv`` 169
+     - 0, 1
+     - Offset lock lost through the hysteresis count. No test gives enough
+       failed offset measurements in a row while locked. A unit test can
+       reach it.
    * - ``pilot/zk_pilot_decide.sv`` 185-186, 323-324
      - 4, 2
-     - Frame position loaded from zk_tmcc (``i_frame_load``) out of reset. No
-       test of this run loads one while the unit runs.
-   * - ``pilot/zk_pilot_estimate.sv`` 114-116
-     - 2, 2
+     - Frame position loaded from zk_tmcc (``i_frame_load``). The unit bench
+       ties the input low, and no CI top test loads a frame position. The
+       other arms of the load count only from the random state before reset.
+   * - ``pilot/zk_pilot_estimate.sv`` 114-116, 119
+     - 3, 2
      - Return arm (saturation).
-   * - ``pilot/zk_pilot_in.sv`` 117-119
-     - 2, 2
+   * - ``pilot/zk_pilot_in.sv`` 117-119, 122
+     - 3, 2
      - Return arm (saturation).
    * - ``pilot/zk_pilot_kind.sv`` 32
      - 0, 1
      - Segment count 15, read as no segments. No bench programs it.
-   * - ``pilot/zk_pilot_kind.sv`` 48-50
-     - 3, 1
-     - Segments of layer C. The unit bench programs at most two layers and
-       ``hier_three_layers_mixed``, the top test with three, was not in this
-       run.
-   * - ``pilot/zk_pilot_out.sv`` 115-117
-     - 2, 2
+   * - ``pilot/zk_pilot_out.sv`` 115-117, 120
+     - 3, 2
      - Return arm (saturation).
    * - ``pilot/zk_pilot_tables.sv`` 182-185
      - 4, 1
      - A table write refused because the datapath started while it waited for
-       the RAM port. Not driven. A unit test can reach it, but none has been
-       written.
+       the RAM port. Not driven. A unit test can reach it.
    * - ``pilot/zk_pilot_tables.sv`` 187, 206
      - 0, 2
      - Table access kept waiting for the RAM port. In the benches the port is
@@ -890,8 +892,7 @@ zk_rs
    * - ``rs/zk_rs_pktbuf.sv`` 240
      - 0, 1
      - Abandoned codeword whose ring pointer wraps past the end. The restart
-       tests abandon no codeword at the wrap. A unit test can reach it, but
-       none has been written.
+       tests abandon no codeword at the wrap. A unit test can reach it.
 
 zk_sync
 ^^^^^^^
@@ -903,20 +904,20 @@ zk_sync
    * - place
      - lines, branches
      - reason
-   * - ``sync/zk_sync_corr.sv`` 180
-     - 0, 1
+   * - ``sync/zk_sync_corr.sv`` 180, 183
+     - 1, 1
      - Return arm (saturation).
    * - ``sync/zk_sync_corr.sv`` 321-324
      - 0, 4
      - Saturation.
-   * - ``sync/zk_sync_farrow.sv`` 76-78
-     - 2, 2
+   * - ``sync/zk_sync_farrow.sv`` 76-78, 81
+     - 3, 2
      - Return arm (saturation).
    * - ``sync/zk_sync_farrow.sv`` 128-129
      - 2, 1
      - Default arm.
-   * - ``sync/zk_sync_loops.sv`` 46-48
-     - 2, 2
+   * - ``sync/zk_sync_loops.sv`` 46-48, 51
+     - 3, 2
      - Return arm (saturation).
    * - ``sync/zk_sync_search.sv`` 204, 513-514
      - 3, 2
@@ -966,7 +967,7 @@ zk_tmcc
      - 0, 2
      - Erased TMCC bits in the system identification or the next-parameters
        field. The benches erase bits in the other fields only. A unit test can
-       reach it, but none has been written.
+       reach it.
    * - ``tmcc/zk_tmcc_params.sv`` 361
      - 0, 1
      - A commit with parameters neither forced now nor before. In the benches
@@ -987,17 +988,16 @@ zk_ts
      - reason
    * - ``ts/zk_ts_queue.sv`` 174
      - 0, 1
-     - The packet kept through a DP reset sits in the first or last place of
-       the pool. In the benches it sits in another place. A unit test can
-       reach it, but none has been written.
+     - The packet kept through a DP reset sits in the first place of the
+       pool. In the benches it sits in another place. A unit test can reach
+       it.
    * - ``ts/zk_ts_sender.sv`` 87-90
      - 4, 4
      - Return arm.
    * - ``ts/zk_ts_timer.sv`` 39
      - 1, 1
-     - Slot count of GI 1/4. The unit tests run GI 1/32 and the top tests of
-       this run GI 1/8 and 1/16. A unit test can reach it, but none has been
-       written.
+     - Slot count of GI 1/4. The unit tests run GI 1/32 and the top tests GI
+       1/8 and 1/16. A unit test can reach it.
    * - ``ts/zk_ts_timer.sv`` 43
      - 1, 1
      - Default arm.
@@ -1007,7 +1007,7 @@ zk_ts
    * - ``ts/zk_ts_timer.sv`` 103
      - 0, 1
      - Output delay 0 symbols. Every bench programs a delay. A unit test can
-       reach it, but none has been written.
+       reach it.
 
 zk_vit
 ^^^^^^
@@ -1029,8 +1029,7 @@ zk_vit
    * - ``vit/zk_vit_trace.sv`` 64-65
      - 2, 1
      - A layer restart during that layer's traceback. The restart tests
-       restart layers between tracebacks. A unit test can reach it, but none
-       has been written.
+       restart layers between tracebacks. A unit test can reach it.
    * - ``vit/zk_vit_trace.sv`` 71
      - 1, 1
      - Default arm.
@@ -1513,13 +1512,16 @@ built yet.
        run. No top-level test has run on a synthesized
        netlist.
    * - coverage
-     - ``make coverage`` fails, because 7 of the 17
-       CI tests of ``zk_demod`` were not run with coverage for lack of
-       time and have no data (Coverage). ``rtl/pkg`` is reported as not
-       measured, because Verilator places no point in it. Verilator counts
-       0 on every if or case arm whose body is a ``return`` (196 points),
-       so whether those arms are reached is not known. The holes that a
-       unit test could reach are listed, but have no test yet.
+     - ``make coverage`` passes on the measured units on this tree, with
+       every CI test run and ``rtl/pkg`` not measured, because Verilator
+       places no counter in it. Verilator puts an arm's counter after the
+       arm's statements, so an arm that ends in a ``return`` has none, and a
+       function's own counter counts the lines after an early return on
+       every call. These 48 lines and 51 branches are reported as not
+       measured and count as not hit. Assigning each function's result in
+       its arms and returning once at the end would measure them, but
+       ``rtl/`` is frozen for this release. The holes that a unit test
+       could reach are listed, but have no test on this tree.
        ``make test-xinit`` has run 18 of the 20 CI top tests with both
        seeds, not on the final tree (Coverage).
    * - formal with open gates
