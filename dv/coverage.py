@@ -102,8 +102,8 @@ def parse(path, user_only=False):
 
 
 def placement(bench_dir):
-    """Points of one build keyed as in parse, each true when the model increments at
-    least one of its counters. Verilator adds an arm's increment after the arm's
+    """Points of one build, keyed by type, file, line, column, comment and line list
+    as in parse, each true when the model increments at least one of its counters. Verilator adds an arm's increment after the arm's
     statements, so after a return it is dead code and is removed, and the point stays
     in the data at 0."""
     files = sorted((bench_dir / "obj").glob("*.cpp"))
