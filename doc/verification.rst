@@ -1452,22 +1452,24 @@ built yet.
        symbols later, and pass with the same steps (-149 and +150
        samples, 36.8 M clocks each).
    * - absent columns in the filter
-     - ``zk_chest:coherent_to_dqpsk`` fails. When a segment is coherent in
-       output symbol d but not in d + 3 (layer A on 4 segments from 64QAM
-       to DQPSK at symbol 9), its columns are absent for d = 6 to 8, and
-       doc/chest.rst takes H from the present columns only. The model gives
-       1,146 of A's 1,152 cells of those symbols as (0, 0) with CSI 0, the
-       separate bit-true model agrees, and the RTL gives cell 7872 (symbol
-       6, segment 3, first cell) as (76, 23) with CSI 9. ``zk_chest_column``
-       shifts the last present column's T into the window in place of an
-       absent column, and the variant 2 and 3 taps read that slot. At the
-       top such cells carry confident wrong LLRs for the last three symbols
-       of the changed layer before its restart, and the same happens to a
-       segment that moves from a coherent layer to a DQPSK one. The
-       chapter's own result is weak there too: the other 6 cells, at the
-       lower edge of A's region, take variant 2 with column j0 absent, so
-       H is -L/4096 times the column below, and both models give them the
-       opposite sign of the transmitted point with CSI 3 and 7.
+     - ``zk_chest:coherent_to_dqpsk`` fails its point check. When a segment
+       is coherent in output symbol d but not in d + 3 (layer A on 4
+       segments from 64QAM to DQPSK at symbol 9), its columns are absent
+       for d = 6 to 8, and doc/chest.rst takes H from the present columns
+       only. The RTL, the generator's model and the separate bit-true model
+       give 1,146 of A's 1,152 cells of those symbols as (0, 0) with CSI 0,
+       and the point check wants cell 7872 (symbol 6, segment 3, first cell)
+       near its transmitted point (80, 16). With the point check off every
+       cell, job and report equals the model, and the check of the CSI
+       scale then fails (mean CSI 12.73 near the mean channel power),
+       because those cells count among the cells near the mean. The
+       chapter's rule, not the RTL, is at fault. At the top such cells are
+       erasures for the last three symbols of the changed layer before its
+       restart, and the same happens to a segment that moves from a
+       coherent layer to a DQPSK one. The other 6 cells, at the lower edge
+       of A's region, take variant 2 with column j0 absent, so H is
+       -L/4096 times the column below, and both models and the RTL give
+       them the opposite sign of the transmitted point with CSI 3 and 7.
    * - zk_chest reference on the free clock
      - The pilot sum and count, the CSI reference pipeline (``ref_*``) and
        ``csi_base_r`` in ``rtl/chest/zk_chest.sv`` (about 155 flops) are

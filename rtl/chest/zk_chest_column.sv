@@ -156,7 +156,8 @@ module zk_chest_column
     present_nxt = i_token.first ? '0 : present_r;
     if (i_token.has_col) begin
       for (int tap = 0; tap < TAPS - 1; tap++) window_nxt[tap] = window_r[tap+1];
-      window_nxt[TAPS-1] = column_t_r;
+      // column_t_r keeps the last present column, so an absent one enters as zero
+      window_nxt[TAPS-1] = i_token.present ? column_t_r : '0;
       present_nxt = {i_token.present, present_nxt[TAPS-1:1]};
     end
   end

@@ -203,7 +203,7 @@ matter when the block is integrated are these.
 | first frame after a start | a layer loses its first frame when four or more sync bytes after its frame-start byte are wrong (not tested) |
 | change of receive choice | a `PARTIAL_RX` commit written after symbol 0 of the new frame leaves that symbol pruned (doc/interface.rst forbids that timing), and leaving partial reception with a DQPSK center segment is not run at the top |
 | DQPSK to coherent switch | the delay-profile jobs of the first three symbols after such a switch have absent columns. With the switched layer on 4 of 13 segments the cells equal the model (`zk_chest` `dqpsk_to_coherent`), and on 12 the jobs report false last paths near 512 samples that shift the filter (`dqpsk_to_coherent_wide` fails) |
-| coherent to DQPSK switch | for the last three coherent symbols of a segment that turns DQPSK (or leaves a coherent layer), zk_chest's filter reads a stale column where doc/chest.rst leaves an absent one out, so those cells carry wrong values with CSI up to 9 instead of CSI 0 (`zk_chest` `coherent_to_dqpsk` fails) |
+| coherent to DQPSK switch | for the last three coherent symbols of a segment that turns DQPSK (or leaves a coherent layer), doc/chest.rst leaves the absent columns out of the filter, so most of those cells are 0 with CSI 0 and a few at the segment's edge carry wrong values with CSI up to 7. The RTL equals the model, and `zk_chest` `coherent_to_dqpsk` fails its point check |
 | window moves | at start-up the window can move twice where once would do, and a first path more than about 43 samples from G/8 can be read as its alias |
 | lock hysteresis | `LOCK_HYSTERESIS` = 1 would lose lock with one path at G = 256, and the reset value of 4 holds |
 | FFT pruning | pruned outputs follow the pruning rule of doc/fft.rst rather than the unpruned transform, and the ten bins around DC reached 55.8 dB in a model probe |
