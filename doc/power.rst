@@ -94,8 +94,9 @@ zk_tmcc                       1,672   0      a TMCC or AC item, a commit, the in
                                              GI lock, the parsing, a switch and its events, a commit waiting
                                              without frame timing, readings due to be cleared, a table
                                              request
-zk_chest                      10,346  0      an input carrier, the step and equalizer tokens, the output
-                                             FIFO, the profile, the MER pipeline, a cell, job or path output
+zk_chest                      10,346  0      an input carrier or one held in the input register, the step
+                                             and equalizer tokens, the output FIFO, the profile, the MER
+                                             pipeline, a cell, job or path output
 zk_fdi                        1,661   0      an input cell, the input register, a full half, the readout,
                                              an output cell, a table request
 zk_tdi                        1,969   0      an input cell, the input register, the issue gap, the
@@ -208,7 +209,8 @@ The rows come from ``make test-long BENCH=zk_demod:power_partial`` (25,684,377
 clocks) and ``power_partial_qpsk12`` (26,642,841 clocks), both run to their
 end on this release's tree after zk_chest's time-shared arithmetic, its rule
 for pilots never stored and zk_sync's reference after a change of profile
-width, and before the resets added to the zk_rs decoder (no flop added).
+width, and before the resets added to the zk_rs decoder (no flop added) and
+the held input carrier added to zk_chest's gate activity.
 
 =======================================================  =============
 measurement                                              value

@@ -1484,16 +1484,6 @@ built yet.
        such read, ``csi_base_r`` into the equalizer, never falls in the
        clock in which ``csi_base_r`` changes, so no result depends on it.
        Found by reading the code, no test.
-   * - zk_chest clock gate
-     - ``zk_chest:busy_start`` fails. The activity of the unit's gate does
-       not count the carrier held in the input register, so a symbol's
-       first carrier taken by an idle unit, with the next carrier not yet
-       offered, stops the unit's clock in the idle state. The bench holds
-       the next carrier back for 20 clocks and finds ``o_busy`` low two
-       clocks after the first carrier of symbol 0 was taken. With
-       ``i_test_mode`` high, which opens every gate, the test passes. The
-       symbol starts when zk_pilot offers its next carrier, so no carrier
-       is lost, and zk_pilot normally offers it at once.
    * - zk_chest outputs in reset
      - ``zk_chest:reset_send`` fails. doc/chest.rst requires
        ``o_job_valid`` and ``o_path_valid`` low while a reset is low, but

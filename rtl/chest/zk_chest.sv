@@ -67,13 +67,15 @@ module zk_chest
   logic dp_rst_n;
   assign dp_rst_n = i_rst_n && i_dp_rst_n;
 
-  // unit clock, while a carrier or a profile sample arrives, a token is in the
-  // step pipeline or the equalizer, the MER pipeline runs or an output is offered
+  // unit clock, while a carrier or a profile sample arrives, a carrier waits in the input
+  // register, a token is in the step pipeline or the equalizer, the MER pipeline runs or an
+  // output is offered
   logic clk;
   logic activity;
   logic mer_busy;
+  logic in_valid;
 
-  assign activity = i_fd_valid || o_busy || mer_busy || o_cell_valid || o_job_valid
+  assign activity = i_fd_valid || in_valid || o_busy || mer_busy || o_cell_valid || o_job_valid
       || i_prof_valid || o_path_valid;
 
   zk_idle_cg u_gate (
@@ -154,6 +156,7 @@ module zk_chest
       .o_col_addr      (col_addr),
       .o_col_wdata     (col_wdata),
       .o_capture_mode_shift(capture_mode_shift),
+      .o_in_valid      (in_valid),
       .o_busy          (step_busy)
   );
 

@@ -47,6 +47,7 @@ module zk_chest_step
     output logic [ 2*P_W-1:0] o_col_wdata,
 
     output logic [1:0] o_capture_mode_shift,
+    output logic       o_in_valid,
     output logic       o_busy
 );
 
@@ -454,6 +455,7 @@ module zk_chest_step
     assign o_col_we[bank] = step && pilot_write && (slot_r[2] == 1'(unsigned'(bank)));
   end
 
+  assign o_in_valid = in_valid_r;
   assign o_busy = (state_r != ST_IDLE);
 
 `ifndef SYNTHESIS
