@@ -1484,16 +1484,6 @@ built yet.
        such read, ``csi_base_r`` into the equalizer, never falls in the
        clock in which ``csi_base_r`` changes, so no result depends on it.
        Found by reading the code, no test.
-   * - zk_chest outputs in reset
-     - ``zk_chest:reset_send`` fails. doc/chest.rst requires
-       ``o_job_valid`` and ``o_path_valid`` low while a reset is low, but
-       both come from flops that the synchronous reset clears only at the
-       end of its first clock, where ``o_cell_valid`` and ``o_fd_ready`` are
-       gated with the reset. With ``i_dp_rst_n`` asserted once 100 points of
-       the job of symbol 10 were taken, ``o_job_valid`` is high in the first
-       clock of the reset. zk_fft holds ``o_job_ready`` low in the same
-       reset, so no point is taken at the top. With that check reported
-       instead of fatal the rest of the test passes.
    * - long tests not run
      - ``make test-long`` was not run in full on one tree.
        Most long runs predate this release's merged tree (the table

@@ -144,12 +144,14 @@ module zk_chest_profile
   zk_cplx_t buf_data_r[2];
   logic buf_push;
   logic buf_pop;
+  logic job_valid;
   logic send_more;
   logic send_done;
   zk_cplx_t read_point;
 
   assign send_more = (state_r == PROF_SEND) && (send_k_r != size_r);
-  assign buf_pop = o_job_valid && i_job_ready;
+  assign job_valid = (buf_count_r != '0);
+  assign buf_pop = job_valid && i_job_ready;
   assign send_read = send_more && ((3'(buf_count_r) + 3'(read_pending_r) - 3'(buf_pop)) < 3'd2);
   assign buf_push = read_pending_r;
   assign read_point = read_zero_r ? '0 : zk_cplx_t'(ram_rdata);
@@ -177,7 +179,9 @@ module zk_chest_profile
     if (buf_push) buf_data_r[buf_wr_r] <= read_point;
   end
 
-  assign o_job_valid  = (buf_count_r != '0);
+  // the job and path valids are low in every reset clock, because the synchronous reset clears
+  // their flops only at the end of the first
+  assign o_job_valid  = i_rst_n && job_valid;
   assign o_job_data   = buf_data_r[buf_rd_r];
   assign o_job_narrow = narrow_r;
 
@@ -417,17 +421,20 @@ module zk_chest_profile
     return PATH_POS_W'(value);
   endfunction
 
+  logic path_valid_r;
   logic [SHIFT_W-1:0] shift_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_path_valid <= 1'b0;
+      path_valid_r <= 1'b0;
       shift_r <= '0;
     end else begin
-      o_path_valid <= (state_r == PROF_REPORT);
+      path_valid_r <= (state_r == PROF_REPORT);
       if (state_r == PROF_REPORT) shift_r <= shift_new_r;
     end
   end
+
+  assign o_path_valid = i_rst_n && path_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (state_r == PROF_REPORT) begin
