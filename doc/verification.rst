@@ -499,6 +499,13 @@ keep its trees.
        ``hier_acquire``, ``ts_stall_drop``, ``rst_three_layers``
      - pass
      - on the trees of earlier releases
+   * - ``small_main_mode1``, ``small_main_mode3``, ``small_acquire_mode1``
+     - pass
+     - this release's tree before the zk_pilot and zk_chest fixes. The
+       scoreboard's slots 0 to 1,151 equal in mode 1 (6.9 M clocks) and 0 to
+       4,223 in mode 3 (23.9 M clocks), and slots 2,209 to 3,360 after
+       acquisition with nothing forced but ``PARTIAL_RX`` (12.6 M clocks),
+       no errored packet.
    * - ``hier_mode3_ti``
      - pass
      - this release's tree, after the bench's expected list gained frame -1

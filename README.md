@@ -140,7 +140,7 @@ each result as doc/verification.rst records it.
 | loss of lock and re-acquisition | `lock_loss` | pass, earlier release |
 | a stall past the absorbed length, with counted drops | `ts_stall_drop` | pass, earlier release |
 | time interleaving in mode 3 at I = 1, with bank sleep | `hier_mode3_ti` | pass, this release |
-| small build in modes 1 and 3, and acquisition with nothing forced but `PARTIAL_RX` at a -20-carrier offset | `small_main_mode1`, `small_main_mode3`, `small_acquire_mode1` | no result recorded for this release |
+| small build in modes 1 and 3, and acquisition with nothing forced but `PARTIAL_RX` at a -20-carrier offset | `small_main_mode1`, `small_main_mode3`, `small_acquire_mode1` | pass, this release before its zk_pilot and zk_chest fixes |
 
 ## Results
 
@@ -190,7 +190,7 @@ matter when the block is integrated are these.
 
 | item | in short |
 |---|---|
-| long runs | no long run was made on the final tree, several come from earlier releases, and the small build's long runs have no result recorded for this release |
+| long runs | no long run was made on the final tree, several come from earlier releases |
 | layout and timing | no block has passed `make pnr`, and the large top was last synthesized before path selection |
 | gate level | the small zk_rs netlist leaves packet bytes unknown because three packet-ring pointer bits stay X through reset in the netlist, the large zk_rs replay was not run, and no top-level test has run on a netlist |
 | coverage | measured before this release's zk_pilot and zk_chest fixes, with the hole tests run one at a time; arms whose body is a `return` have no Verilator counter and count as not hit |
