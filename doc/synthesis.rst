@@ -345,7 +345,8 @@ setting                     value       reason
 ==========================  ==========  ==============================================
 
 zk_tmcc of the large build is given 25 %, because at 40 % its core is lower
-than its ``fakeram7_2048x39`` macros, as for zk_ts of the small build (Results).
+than its ``fakeram7_2048x39`` macros, as for zk_ts of the small build (Results). zk_regs of the large build has a hold margin of
+20 ps (Results).
 
 The constraints differ from those of ``make synth`` in three ways. The clock
 has 50 ps of uncertainty for setup and hold, which stands for source jitter
@@ -411,6 +412,17 @@ the error RSZ-0060, while the worst hold endpoint, the data input
 listed with the first attempt's figures. The margin is now 8 ps, untried on
 zk_tmcc.
 
+zk_regs of the large build, with no macros, was laid out with ``make pnr
+UNIT=zk_regs`` and the 8 ps margin on a copy of this release's tree before the
+zk_pilot and zk_chest fixes, which do not touch it, in about an hour on 4
+threads of the shared machine. It routed with no DRC violation and meets
+setup with 862 ps at WC, and the global-route repair found no hold endpoint
+below the margin. After detailed routing ``syn/pnr_report.py`` fails it on
+hold at BC by -2.3 ps, on the path from ``u_ac_capture.o_captured`` to
+``irq_status_r[6]``, which starts on the gated ``ac_capture`` clock and ends
+on the ungated one, so the routed clock wires took about 10 ps of that
+margin. Its second attempt runs with a margin of 20 ps.
+
 The zk_vit layout ran with the flow, config and constraints of ``make pnr
 UNIT=zk_vit`` from a copy of this release's tree, with its work directory
 outside the worktree. It was stopped in the first iteration of detailed
@@ -442,6 +454,16 @@ are the flow's own, after global routing, over both corners together, and
      - 25.7 %
      - 0
      - fails on hold (first of two attempts)
+   * - zk_regs
+     - large
+     - 11,327
+     - 0
+     - 862
+     - -2.3 (WC 6.1)
+     - 3,326
+     - 43.3 %
+     - 0
+     - fails on hold (first attempt)
    * - zk_vit
      - large
      - 30,606 after global routing

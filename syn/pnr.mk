@@ -24,4 +24,8 @@ export SKIP_LAST_GASP = 1
 # hold is repaired after clock tree synthesis and global routing only, so those
 # repairs leave a margin for the detailed route's parasitics. At 20 ps the repair
 # of zk_tmcc ran into the buffer limit (3,314 buffers) at clock tree synthesis.
-export HOLD_SLACK_MARGIN = 8
+# zk_regs lost 10 ps of hold slack in detailed routing on a gated-clock path at 8 ps
+ifeq ($(DESIGN_NICKNAME),zk_regs_large)
+export HOLD_SLACK_MARGIN ?= 20
+endif
+export HOLD_SLACK_MARGIN ?= 8
