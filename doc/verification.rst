@@ -49,7 +49,9 @@ reason beside it). ``make elab`` reads each build into Yosys with
 multiply driven net. ``make mutants`` runs the mutant table. ``make formal``
 runs the SymbiYosys proofs under ``formal/``. ``.ci/run`` runs lint, elab,
 ``make power-flops`` (doc/power.rst), ``make formal-ci`` (Formal), test and
-mutants.
+mutants. ``make coverage`` and its floor are not part of
+``.ci/run``, because one whole run took 1 hour 49 minutes (Coverage), far
+beyond the time a CI run is allowed.
 
 Benches
 -------
@@ -594,7 +596,8 @@ three jobs. The build time with the new settings was not compared with the
 old ones on an equal load.
 
 The figures below come from one run of ``make coverage JOBS=3`` on this
-tree, which built the 28 benches and ran the 384 CI tests of every bench,
+release's tree before the zk_pilot fix for an abandoned symbol, the zk_chest
+fixes and the hole tests (Uncovered lines and branches), which built the 28 benches and ran the 384 CI tests of every bench,
 the 17 of ``zk_demod`` among them. Every test passed and left its data, and
 the report ended with ``coverage: PASS on the measured units, not measured:
 pkg``. The run took 1 hour 49 minutes of wall time. Its tests took 4.0 hours
