@@ -399,325 +399,6 @@ and is not repaired after detailed routing, so the routed wires took the last
 picoseconds. ``HOLD_SLACK_MARGIN`` was added to ``syn/pnr.mk`` for the next
 run and has not been tried yet.
 
-Gate-level simulation), and the zk_chest row with ``make
-synth UNITS=zk_chest`` after its filter and equalizer were put on shared
-multipliers (doc/chest.rst), and the zk_rs row with ``make synth
-UNITS=zk_rs`` after the resets of its decoder registers. Each unit's ``zk_cg`` instances map to ``ICGx1_ASAP7_75t_R``
-(18 in zk_sync, 6 in zk_vit). Area is the Yosys cell area including the
-macros. Every unit meets 2,563 ps at WC before placement and passes the
-memory check. The zk_demod row is older, from the tree before path selection,
-and the top was not synthesized again.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - cells
-     - area (um2)
-     - macros
-     - WC slack (ps)
-     - largest stage (ps / fanout)
-     - worst path
-   * - zk_chest
-     - 53,075
-     - 56,983
-     - 15
-     - 647
-     - 76 / 10
-     - ``i_path_threshold`` to ``u_profile.limit_low_r``
-   * - zk_pilot
-     - 78,731
-     - 40,260
-     - 9
-     - 809
-     - 70 / 10
-     - ``u_in.y_r`` to ``u_in.power_re_r``
-   * - zk_rs
-     - 77,503
-     - 20,680
-     - 3
-     - 1,308
-     - 66 / 5
-     - ``u_deint.in_tag_r`` to ``o_byte_ready``
-   * - zk_sync
-     - 42,839
-     - 22,074
-     - 5
-     - 476
-     - 66 / 4
-     - ``i_gi_threshold`` to ``u_search.threshold_r``
-   * - zk_tdi
-     - 36,272
-     - 1,304,936
-     - 388
-     - 1,141
-     - 234 / 1
-     - ``word_new_r`` to ``word_new_r``
-   * - zk_vit
-     - 23,759
-     - 36,800
-     - 10
-     - 1,244
-     - 78 / 1
-     - ``i_llr_tag`` to ``g_layer[2].u_ring.count_r``
-   * - zk_fft
-     - 24,210
-     - 43,236
-     - 12
-     - 1,010
-     - 63 / 3
-     - ``u_engine.u_twiddle.o_im`` to ``u_engine.u_butterfly.ri_r``
-   * - zk_demap
-     - 41,414
-     - 15,553
-     - 3
-     - 1,114
-     - 72 / 9
-     - ``i_cell_tag`` to ``in_last_r``
-   * - zk_tmcc
-     - 13,282
-     - 8,558
-     - 2
-     - 1,223
-     - 73 / 4
-     - ``u_detect.s3_previous_r`` to ``u_detect.s4_real_r``
-   * - zk_regs
-     - 10,121
-     - 1,340
-     - 0
-     - 1,486
-     - 68 / 8
-     - ``i_apb_psel`` to ``u_counters.o_count``
-   * - zk_fdi
-     - 7,930
-     - 24,598
-     - 7
-     - 1,427
-     - 61 / 4
-     - ``i_mode`` to ``half_meta_r``
-   * - zk_ts
-     - 31,928
-     - 37,442
-     - 10
-     - 1,053
-     - 94 / 5
-     - ``i_frame_start`` to ``u_timer.backlog_r``
-
-   * - zk_demod
-     - 427,288
-     - 1,597,681
-     - 460
-     - 777
-     - 73 / 2
-     - ``u_sync.u_cordic.step_r`` to ``u_sync.u_cordic.x_r``
-
-zk_tdi is synthesized with its full store of 16 banks. Its row was measured
-again with ``make synth UNITS=zk_tdi`` after the cell bank addressing was
-changed, and has no failing endpoint. Before the change every failing endpoint
-was an address pin of a cell macro, because one read or write address select,
-decoded from ``delay_r``, drove all 384 macros (a slack of -10,116 ps). Every
-bank now has its own word address and enable registers, loaded one cycle ahead
-of the access, so each address flop drives only the 24 macros of its bank. The
-worst path is now the merge of the write word. Its start, ``word_new_r``,
-drives the write data pins of 128 macros plus its own feedback (a fanout of
-129), and 1,131 ps of the 1,403 ps arrival is that flop's clock-to-output into
-the unbuffered net. The largest stage column misses it, because ``syn/sta.tcl``
-does not count the start flop's own stage. The small build (``BUILD=small
-make synth UNITS=zk_tdi``), also run again after the change, leaves 1,451 ps of
-slack, with ``i_mode`` to ``access_count_r`` as its worst path.
-
-The zk_demod row comes from an earlier tree, after the zk_tdi bank
-addressing and the zk_ts linked lists but before path selection, and took
-about 42 minutes.
-
-zk_ts passes the memory check because the largest writable arrays left for
-Yosys are the pool's links (``u_queue.link_r``, 2,048 bits as mapped) and
-packet flags (``u_queue.flags_r``, 1,792 bits), both built from flops below
-the 4,096-bit limit. zk_chest's shifted filter taps form a constant table of
-43,008 bits, which maps to logic. ``SYNTH_MEMORY_MAX_BITS`` is 131,072 in
-``syn/config.mk``, set when that table held 86,016 bits, and ``syn/summary.py``
-still holds every writable memory to 4,096 bits.
-
-zk_sync reports one unconstrained endpoint (``u_search.tolerance_r[1]``),
-which is reached from the reset alone.
-
-Small build
------------
-
-Every unit of the small build was synthesized again by ``BUILD=small make
-synth`` on this release's tree with the clock gates. Every
-one meets 2,563 ps at WC before placement and passes the memory check. The
-zk_chest row was measured later with ``BUILD=small make synth UNITS=zk_chest``,
-after its filter and equalizer were put on shared multipliers, and the zk_vit
-row with ``BUILD=small make synth UNITS=zk_vit`` and the zk_rs row with
-``BUILD=small make synth UNITS=zk_rs`` after the resets of Gate-level
-simulation. All three meet 2,563 ps with no failing endpoint and pass
-the memory check.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - cells
-     - area (um2)
-     - macros
-     - WC slack (ps)
-     - worst path
-   * - zk_pilot
-     - 78,135
-     - 26,780
-     - 5
-     - 920
-     - ``u_estimate.u_cordic.step_r`` to ``u_estimate.u_cordic.x_r``
-   * - zk_chest
-     - 46,632
-     - 20,331
-     - 7
-     - 594
-     - ``i_path_threshold`` to ``u_profile.limit_low_r``
-   * - zk_sync
-     - 43,073
-     - 12,378
-     - 3
-     - 492
-     - ``i_gi_threshold`` to ``u_search.threshold_r``
-   * - zk_rs
-     - 38,301
-     - 8,498
-     - 1
-     - 1,459
-     - ``u_deint.layer_pos_r`` to ``o_byte_ready``
-   * - zk_tdi
-     - 9,073
-     - 168,830
-     - 50
-     - 1,429
-     - ``i_mode`` to ``u_table.o_factor_sum``
-   * - zk_vit
-     - 20,508
-     - 22,997
-     - 6
-     - 1,316
-     - ``i_restart`` to ``g_layer[0].u_ring.count_r``
-   * - zk_fft
-     - 22,698
-     - 12,891
-     - 3
-     - 921
-     - ``u_engine.u_twiddle.o_re`` to ``u_engine.u_butterfly.rr_r``
-   * - zk_tmcc
-     - 11,602
-     - 2,298
-     - 2
-     - 1,315
-     - ``u_detect.s3_value_r`` to ``u_detect.s4_imag_r``
-   * - zk_demap
-     - 23,634
-     - 6,415
-     - 1
-     - 1,127
-     - ``i_tbus_req`` to ``u_table.o_qam64_layout``
-   * - zk_regs
-     - 6,281
-     - 835
-     - 0
-     - 1,522
-     - ``i_apb_psel`` to ``u_tmcc_capture.o_data``
-   * - zk_fdi
-     - 7,335
-     - 11,107
-     - 3
-     - 1,466
-     - ``i_mode`` to ``half_config_r``
-   * - zk_ts
-     - 4,057
-     - 7,235
-     - 2
-     - 1,322
-     - ``i_output_delay`` to ``u_timer.backlog_r``
-
-   * - zk_demod
-     - 368,652
-     - 307,937
-     - 83
-     - 624
-     - ``u_chest.u_equalize.n_r`` to ``u_chest.u_equalize.rounded_im_r``
-
-The small top was synthesized by ``BUILD=small make synth UNITS=zk_demod`` on
-this tree, from the RTL of every unit (zk_chest before its multipliers were
-shared). It
-took 5,503 s on the loaded machine, meets 2,563 ps at WC with no failing
-endpoint and passes the memory check.
-
-Layout
-------
-
-``make pnr UNIT=<unit>`` takes one unit through the whole OpenROAD flow, from
-synthesis to the routed and filled block, with the config ``syn/pnr.mk`` and
-the constraints ``syn/pnr.sdc``, into ``build/pnr/<unit>_<build>/``.
-``BUILD=small`` selects the small build and ``NUM_CORES`` the threads
-(default ``nproc``). The config includes ``syn/config.mk``, so synthesis, the
-macros, both corners and the memory limit are the same as for ``make synth``,
-and adds the floorplan and placement settings below.
-
-==========================  ==========  ==============================================
-setting                     value       reason
-==========================  ==========  ==============================================
-``CORE_UTILIZATION``        40 %        macros take most of a block's area
-``CORE_ASPECT_RATIO``       1
-``CORE_MARGIN``             2 um
-``PLACE_DENSITY``           0.60        placement is kept open around the macros
-``MACRO_PLACE_HALO``        2 um, 2 um  from ``syn/config.mk``
-``CORNERS``                 WC BC       slow and fast corner in every timing step
-``TNS_END_PERCENT``         100         every failing endpoint is repaired
-``SKIP_LAST_GASP``          1           saves run time, every unit has setup slack
-``HOLD_SLACK_MARGIN``       20 ps       hold repair ends before detailed routing
-``GDS_ALLOW_EMPTY``         ``fake.*``  the fakeram macros have no layout
-==========================  ==========  ==============================================
-
-The constraints differ from those of ``make synth`` in three ways. The clock
-has 50 ps of uncertainty for setup and hold, which stands for source jitter
-and the skew between this block's clock tree and a neighbour's. The minimum
-input delay is 50 ps, about the fastest clock-to-output of an ASAP7 flop at
-BC plus a short wire. Both resets are timed as data inputs with the same
-delays as every other input, because ``i_rst_n`` comes from the integrator's
-reset synchronizer on ``i_clk`` and ``i_dp_rst_n`` from a zk_regs flop, and the
-flow buffers them after placement. The maximum delays stay at 513 ps on each
-side, so paths between units are budgeted the same way as in synthesis.
-
-The port delays are taken from the clock at one of the block's own flop clock
-pins (``-reference_pin``, the first register clock pin by name), because the
-neighbouring units hang on the same clock tree. Before clock tree synthesis
-that pin sees the ideal clock, and afterwards its propagated clock at each
-corner, so an input launched by a neighbour's flop arrives as late as the
-block's own clock does. With the delays taken from the ideal clock at
-``i_clk``, as in an earlier version of these constraints, every input path had
-to be delayed by the whole insertion delay (600 to 670 ps at WC in zk_vit) to
-meet hold, and the flow inserted 1,730 hold buffers on the inputs of zk_vit
-and could not close hold on the small build's zk_ts at all.
-
-The fakeram Liberty views exist for one corner only, so the same macro timing
-is read for WC and BC.
-
-``syn/pnr_report.py`` checks a finished run. It reads the area, the
-utilization, the cell and macro counts and the flow's worst slack from
-``6_report.json``, the DRC count after detailed routing from
-``5_2_route.json`` (and checks it against ``5_route_drc.rpt`` when the flow
-wrote one), and the total power at each corner from ``6_finish.rpt``. Because
-the flow's reports give the worst slack over both corners together,
-``syn/pnr_sta.tcl`` loads ``6_final.odb`` with the extracted parasitics
-through the flow's own loader (``make run``) and reports the worst setup and
-hold slack and the TNS at WC and at BC, with the worst path of each, and
-counts signal nets without wires. The script fails when a file or a report
-section is missing or cannot be parsed, when any slack at either corner is
-negative, when the corner timing and the flow's worst slack differ by more
-than 1 ps, when a DRC violation remains or when a net is unrouted. ``make
-pnr-report UNIT=<unit> PNR_WORK=<dir>`` runs the same checks on a flow run in
-another directory. The power is with the flow's default switching activity.
-
-Results
-~~~~~~~
-
 The zk_vit layout ran with the flow, config and constraints of ``make pnr
 UNIT=zk_vit`` from a copy of this release's tree, with its work directory
 outside the worktree. It was stopped in the first iteration of detailed
