@@ -26,7 +26,7 @@ flops.
 
 The flow refuses any inferred memory over ``SYNTH_MEMORY_MAX_BITS``. Yosys
 turns the FFT twiddle table into a read-only memory of 2,048 x 29 bits, which
-maps to logic, so the limit is raised to 65,536 bits in ``syn/config.mk``.
+maps to logic, so the limit is raised in ``syn/config.mk``.
 ``syn/summary.py`` then fails any unit whose netlist still holds a writable
 memory over 4,096 bits, which would be a RAM that bypassed ``zk_spram``.
 
@@ -63,18 +63,13 @@ such a net from deep logic.
 Results
 -------
 
-Large build, measured by ``make synth`` on this release's tree with the clock
-gates, before the zk_vit ring gates took the handover of an ended stream into
-their enable. The zk_vit row was measured again with ``make synth
-UNITS=zk_vit`` after that change and the resets of its output register and
-ended-stream count (Gate-level simulation), and the zk_chest row with ``make
-synth UNITS=zk_chest`` after its filter and equalizer were put on shared
-multipliers (doc/chest.rst), and the zk_rs row with ``make synth
-UNITS=zk_rs`` after the resets of its decoder registers. Each unit's ``zk_cg`` instances map to ``ICGx1_ASAP7_75t_R``
-(18 in zk_sync, 6 in zk_vit). Area is the Yosys cell area including the
-macros. Every unit meets 2,563 ps at WC before placement and passes the
-memory check. The zk_demod row is older, from the tree before path selection,
-and the top was not synthesized again.
+The rows of the large build give the run that measured them. A row measured
+on this release's tree names its ``make synth`` command, and the syntheses
+were run one at a time. A row marked as from an earlier tree has not been run
+again on this tree. Area is the Yosys cell area including the macros. Each
+unit's ``zk_cg`` instances map to ``ICGx1_ASAP7_75t_R`` (18 in zk_sync, 6 in
+zk_vit). A unit passes the memory check when ``syn/summary.py`` finds no
+writable memory over 4,096 bits left outside the macros.
 
 .. list-table::
    :header-rows: 1
@@ -86,6 +81,7 @@ and the top was not synthesized again.
      - WC slack (ps)
      - largest stage (ps / fanout)
      - worst path
+     - measured by
    * - zk_chest
      - 53,075
      - 56,983
@@ -93,6 +89,7 @@ and the top was not synthesized again.
      - 647
      - 76 / 10
      - ``i_path_threshold`` to ``u_profile.limit_low_r``
+     - earlier tree
    * - zk_pilot
      - 78,731
      - 40,260
@@ -100,6 +97,7 @@ and the top was not synthesized again.
      - 809
      - 70 / 10
      - ``u_in.y_r`` to ``u_in.power_re_r``
+     - earlier tree
    * - zk_rs
      - 77,503
      - 20,680
@@ -107,13 +105,15 @@ and the top was not synthesized again.
      - 1,308
      - 66 / 5
      - ``u_deint.in_tag_r`` to ``o_byte_ready``
+     - earlier tree
    * - zk_sync
-     - 42,839
-     - 22,074
+     - 43,030
+     - 22,107
      - 5
-     - 476
-     - 66 / 4
-     - ``i_gi_threshold`` to ``u_search.threshold_r``
+     - 656
+     - 65 / 6
+     - ``i_impulse_threshold`` to ``u_impulse.limit_r``
+     - ``make synth UNITS=zk_sync``
    * - zk_tdi
      - 36,272
      - 1,304,936
@@ -121,6 +121,7 @@ and the top was not synthesized again.
      - 1,141
      - 234 / 1
      - ``word_new_r`` to ``word_new_r``
+     - earlier tree
    * - zk_vit
      - 23,759
      - 36,800
@@ -128,6 +129,7 @@ and the top was not synthesized again.
      - 1,244
      - 78 / 1
      - ``i_llr_tag`` to ``g_layer[2].u_ring.count_r``
+     - earlier tree
    * - zk_fft
      - 24,210
      - 43,236
@@ -135,6 +137,7 @@ and the top was not synthesized again.
      - 1,010
      - 63 / 3
      - ``u_engine.u_twiddle.o_im`` to ``u_engine.u_butterfly.ri_r``
+     - earlier tree
    * - zk_demap
      - 41,414
      - 15,553
@@ -142,6 +145,7 @@ and the top was not synthesized again.
      - 1,114
      - 72 / 9
      - ``i_cell_tag`` to ``in_last_r``
+     - earlier tree
    * - zk_tmcc
      - 13,282
      - 8,558
@@ -149,6 +153,7 @@ and the top was not synthesized again.
      - 1,223
      - 73 / 4
      - ``u_detect.s3_previous_r`` to ``u_detect.s4_real_r``
+     - earlier tree
    * - zk_regs
      - 10,121
      - 1,340
@@ -156,6 +161,7 @@ and the top was not synthesized again.
      - 1,486
      - 68 / 8
      - ``i_apb_psel`` to ``u_counters.o_count``
+     - earlier tree
    * - zk_fdi
      - 7,930
      - 24,598
@@ -163,6 +169,7 @@ and the top was not synthesized again.
      - 1,427
      - 61 / 4
      - ``i_mode`` to ``half_meta_r``
+     - earlier tree
    * - zk_ts
      - 31,928
      - 37,442
@@ -170,6 +177,7 @@ and the top was not synthesized again.
      - 1,053
      - 94 / 5
      - ``i_frame_start`` to ``u_timer.backlog_r``
+     - earlier tree
 
    * - zk_demod
      - 427,288
@@ -178,6 +186,7 @@ and the top was not synthesized again.
      - 777
      - 73 / 2
      - ``u_sync.u_cordic.step_r`` to ``u_sync.u_cordic.x_r``
+     - earlier tree
 
 zk_tdi is synthesized with its full store of 16 banks. Its row was measured
 again with ``make synth UNITS=zk_tdi`` after the cell bank addressing was
@@ -206,21 +215,18 @@ the 4,096-bit limit. zk_chest's shifted filter taps form a constant table of
 ``syn/config.mk``, set when that table held 86,016 bits, and ``syn/summary.py``
 still holds every writable memory to 4,096 bits.
 
-zk_sync reports one unconstrained endpoint (``u_search.tolerance_r[1]``),
-which is reached from the reset alone.
+zk_sync reports three unconstrained endpoints in each build, the data pins of
+the reset flops of its two clock gates (``u_search.u_search_gate.dp_rst_n_r``,
+``u_window_gate.dp_rst_n_r``) and one search register (``u_search.tolerance_r[1]``
+in the large build, ``u_search.block_end_r[1]`` in the small one), each reached
+from the untimed reset alone.
 
 Small build
 -----------
 
-Every unit of the small build was synthesized again by ``BUILD=small make
-synth`` on this release's tree with the clock gates. Every
-one meets 2,563 ps at WC before placement and passes the memory check. The
-zk_chest row was measured later with ``BUILD=small make synth UNITS=zk_chest``,
-after its filter and equalizer were put on shared multipliers, and the zk_vit
-row with ``BUILD=small make synth UNITS=zk_vit`` and the zk_rs row with
-``BUILD=small make synth UNITS=zk_rs`` after the resets of Gate-level
-simulation. All three meet 2,563 ps with no failing endpoint and pass
-the memory check.
+The rows of the small build give their runs in the same way, each by
+``BUILD=small make synth UNITS=<unit>`` on this release's tree unless marked as
+from an earlier tree.
 
 .. list-table::
    :header-rows: 1
@@ -231,78 +237,91 @@ the memory check.
      - macros
      - WC slack (ps)
      - worst path
+     - measured by
    * - zk_pilot
      - 78,135
      - 26,780
      - 5
      - 920
      - ``u_estimate.u_cordic.step_r`` to ``u_estimate.u_cordic.x_r``
+     - earlier tree
    * - zk_chest
      - 46,632
      - 20,331
      - 7
      - 594
      - ``i_path_threshold`` to ``u_profile.limit_low_r``
+     - earlier tree
    * - zk_sync
-     - 43,073
-     - 12,378
+     - 43,225
+     - 12,410
      - 3
-     - 492
+     - 451
      - ``i_gi_threshold`` to ``u_search.threshold_r``
+     - ``BUILD=small make synth UNITS=zk_sync``
    * - zk_rs
      - 38,301
      - 8,498
      - 1
      - 1,459
      - ``u_deint.layer_pos_r`` to ``o_byte_ready``
+     - earlier tree
    * - zk_tdi
      - 9,073
      - 168,830
      - 50
      - 1,429
      - ``i_mode`` to ``u_table.o_factor_sum``
+     - earlier tree
    * - zk_vit
      - 20,508
      - 22,997
      - 6
      - 1,316
      - ``i_restart`` to ``g_layer[0].u_ring.count_r``
+     - earlier tree
    * - zk_fft
      - 22,698
      - 12,891
      - 3
      - 921
      - ``u_engine.u_twiddle.o_re`` to ``u_engine.u_butterfly.rr_r``
+     - earlier tree
    * - zk_tmcc
      - 11,602
      - 2,298
      - 2
      - 1,315
      - ``u_detect.s3_value_r`` to ``u_detect.s4_imag_r``
+     - earlier tree
    * - zk_demap
      - 23,634
      - 6,415
      - 1
      - 1,127
      - ``i_tbus_req`` to ``u_table.o_qam64_layout``
+     - earlier tree
    * - zk_regs
      - 6,281
      - 835
      - 0
      - 1,522
      - ``i_apb_psel`` to ``u_tmcc_capture.o_data``
+     - earlier tree
    * - zk_fdi
      - 7,335
      - 11,107
      - 3
      - 1,466
      - ``i_mode`` to ``half_config_r``
+     - earlier tree
    * - zk_ts
      - 4,057
      - 7,235
      - 2
      - 1,322
      - ``i_output_delay`` to ``u_timer.backlog_r``
+     - earlier tree
 
    * - zk_demod
      - 368,652
@@ -310,6 +329,7 @@ the memory check.
      - 83
      - 624
      - ``u_chest.u_equalize.n_r`` to ``u_chest.u_equalize.rounded_im_r``
+     - earlier tree
 
 The small top was synthesized by ``BUILD=small make synth UNITS=zk_demod`` on
 this tree, from the RTL of every unit (zk_chest before its multipliers were
