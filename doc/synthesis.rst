@@ -129,7 +129,7 @@ writable memory over 4,096 bits left outside the macros.
      - 1,244
      - 78 / 1
      - ``i_llr_tag`` to ``g_layer[2].u_ring.count_r``
-     - earlier tree
+     - ``make synth UNITS=zk_vit``
    * - zk_fft
      - 24,210
      - 43,236
@@ -279,7 +279,7 @@ from an earlier tree.
      - 6
      - 1,316
      - ``i_restart`` to ``g_layer[0].u_ring.count_r``
-     - earlier tree
+     - ``BUILD=small make synth UNITS=zk_vit``
    * - zk_fft
      - 22,698
      - 12,891
