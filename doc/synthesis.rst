@@ -105,7 +105,7 @@ writable memory over 4,096 bits left outside the macros.
      - 1,308
      - 66 / 5
      - ``u_deint.in_tag_r`` to ``o_byte_ready``
-     - earlier tree
+     - ``make synth UNITS=zk_rs``
    * - zk_sync
      - 43,030
      - 22,107
