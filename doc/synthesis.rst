@@ -83,13 +83,13 @@ writable memory over 4,096 bits left outside the macros.
      - worst path
      - measured by
    * - zk_chest
-     - 53,075
-     - 56,983
+     - 55,134
+     - 57,237
      - 15
-     - 647
-     - 76 / 10
+     - 501
+     - 66 / 6
      - ``i_path_threshold`` to ``u_profile.limit_low_r``
-     - earlier tree
+     - ``make synth UNITS=zk_chest``
    * - zk_pilot
      - 78,731
      - 40,260
