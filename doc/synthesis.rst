@@ -246,12 +246,12 @@ from an earlier tree.
      - ``u_estimate.u_cordic.step_r`` to ``u_estimate.u_cordic.x_r``
      - earlier tree
    * - zk_chest
-     - 46,632
-     - 20,331
+     - 49,864
+     - 20,699
      - 7
-     - 594
-     - ``i_path_threshold`` to ``u_profile.limit_low_r``
-     - earlier tree
+     - 584
+     - ``i_path_threshold`` to ``u_profile.limit_high_r``
+     - ``BUILD=small make synth UNITS=zk_chest``
    * - zk_sync
      - 43,225
      - 12,410
