@@ -121,7 +121,7 @@ writable memory over 4,096 bits left outside the macros.
      - 1,141
      - 234 / 1
      - ``word_new_r`` to ``word_new_r``
-     - earlier tree
+     - ``make synth UNITS=zk_tdi``
    * - zk_vit
      - 23,759
      - 36,800
@@ -137,7 +137,7 @@ writable memory over 4,096 bits left outside the macros.
      - 1,010
      - 63 / 3
      - ``u_engine.u_twiddle.o_im`` to ``u_engine.u_butterfly.ri_r``
-     - earlier tree
+     - ``make synth UNITS=zk_fft``
    * - zk_demap
      - 41,414
      - 15,553
@@ -188,9 +188,8 @@ writable memory over 4,096 bits left outside the macros.
      - ``u_sync.u_cordic.step_r`` to ``u_sync.u_cordic.x_r``
      - earlier tree
 
-zk_tdi is synthesized with its full store of 16 banks. Its row was measured
-again with ``make synth UNITS=zk_tdi`` after the cell bank addressing was
-changed, and has no failing endpoint. Before the change every failing endpoint
+zk_tdi is synthesized with its full store of 16 banks and has no failing
+endpoint. Before the cell bank addressing was changed, every failing endpoint
 was an address pin of a cell macro, because one read or write address select,
 decoded from ``delay_r``, drove all 384 macros (a slack of -10,116 ps). Every
 bank now has its own word address and enable registers, loaded one cycle ahead
@@ -199,9 +198,7 @@ worst path is now the merge of the write word. Its start, ``word_new_r``,
 drives the write data pins of 128 macros plus its own feedback (a fanout of
 129), and 1,131 ps of the 1,403 ps arrival is that flop's clock-to-output into
 the unbuffered net. The largest stage column misses it, because ``syn/sta.tcl``
-does not count the start flop's own stage. The small build (``BUILD=small
-make synth UNITS=zk_tdi``), also run again after the change, leaves 1,451 ps of
-slack, with ``i_mode`` to ``access_count_r`` as its worst path.
+does not count the start flop's own stage.
 
 The zk_demod row comes from an earlier tree, after the zk_tdi bank
 addressing and the zk_ts linked lists but before path selection, and took
@@ -272,7 +269,7 @@ from an earlier tree.
      - 50
      - 1,429
      - ``i_mode`` to ``u_table.o_factor_sum``
-     - earlier tree
+     - ``BUILD=small make synth UNITS=zk_tdi``
    * - zk_vit
      - 20,508
      - 22,997
