@@ -283,7 +283,7 @@ from an earlier tree.
      - 3
      - 921
      - ``u_engine.u_twiddle.o_re`` to ``u_engine.u_butterfly.rr_r``
-     - earlier tree
+     - ``BUILD=small make synth UNITS=zk_fft``
    * - zk_tmcc
      - 11,602
      - 2,298
