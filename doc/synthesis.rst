@@ -91,13 +91,13 @@ writable memory over 4,096 bits left outside the macros.
      - ``i_path_threshold`` to ``u_profile.limit_low_r``
      - ``make synth UNITS=zk_chest``
    * - zk_pilot
-     - 78,731
-     - 40,260
+     - 78,418
+     - 40,237
      - 9
-     - 809
-     - 70 / 10
-     - ``u_in.y_r`` to ``u_in.power_re_r``
-     - earlier tree
+     - 795
+     - 62 / 3
+     - ``u_in.o_low_im`` to ``u_estimate.u_cordic.y_r``
+     - ``make synth UNITS=zk_pilot``
    * - zk_rs
      - 77,503
      - 20,680
