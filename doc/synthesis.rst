@@ -236,12 +236,12 @@ from an earlier tree.
      - worst path
      - measured by
    * - zk_pilot
-     - 78,135
-     - 26,780
+     - 77,566
+     - 26,726
      - 5
-     - 920
+     - 826
      - ``u_estimate.u_cordic.step_r`` to ``u_estimate.u_cordic.x_r``
-     - earlier tree
+     - ``BUILD=small make synth UNITS=zk_pilot``
    * - zk_chest
      - 49,864
      - 20,699
