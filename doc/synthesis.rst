@@ -177,7 +177,7 @@ writable memory over 4,096 bits left outside the macros.
      - 1,053
      - 94 / 5
      - ``i_frame_start`` to ``u_timer.backlog_r``
-     - earlier tree
+     - ``make synth UNITS=zk_ts``
 
    * - zk_demod
      - 427,288
@@ -318,7 +318,7 @@ from an earlier tree.
      - 2
      - 1,322
      - ``i_output_delay`` to ``u_timer.backlog_r``
-     - earlier tree
+     - ``BUILD=small make synth UNITS=zk_ts``
 
    * - zk_demod
      - 368,652
