@@ -139,21 +139,21 @@ writable memory over 4,096 bits left outside the macros.
      - ``u_engine.u_twiddle.o_im`` to ``u_engine.u_butterfly.ri_r``
      - ``make synth UNITS=zk_fft``
    * - zk_demap
-     - 41,414
-     - 15,553
+     - 40,685
+     - 15,563
      - 3
-     - 1,114
-     - 72 / 9
+     - 1,071
+     - 75 / 10
      - ``i_cell_tag`` to ``in_last_r``
-     - earlier tree
+     - ``make synth UNITS=zk_demap``
    * - zk_tmcc
-     - 13,282
-     - 8,558
+     - 13,086
+     - 8,540
      - 2
-     - 1,223
-     - 73 / 4
+     - 1,287
+     - 66 / 4
      - ``u_detect.s3_previous_r`` to ``u_detect.s4_real_r``
-     - earlier tree
+     - ``make synth UNITS=zk_tmcc``
    * - zk_regs
      - 10,121
      - 1,340
@@ -292,12 +292,12 @@ from an earlier tree.
      - ``u_detect.s3_value_r`` to ``u_detect.s4_imag_r``
      - earlier tree
    * - zk_demap
-     - 23,634
-     - 6,415
+     - 23,964
+     - 6,445
      - 1
-     - 1,127
-     - ``i_tbus_req`` to ``u_table.o_qam64_layout``
-     - earlier tree
+     - 1,089
+     - ``i_tbus_req`` to ``u_table.o_qam64_fits``
+     - ``BUILD=small make synth UNITS=zk_demap``
    * - zk_regs
      - 6,281
      - 835
