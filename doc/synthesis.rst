@@ -169,7 +169,7 @@ writable memory over 4,096 bits left outside the macros.
      - 1,427
      - 61 / 4
      - ``i_mode`` to ``half_meta_r``
-     - earlier tree
+     - ``make synth UNITS=zk_fdi``
    * - zk_ts
      - 31,928
      - 37,442
@@ -261,8 +261,8 @@ from an earlier tree.
      - 8,498
      - 1
      - 1,459
-     - ``u_deint.layer_pos_r`` to ``o_byte_ready``
-     - earlier tree
+     - ``u_deint.g_layer[0].layer_pos_r`` to ``o_byte_ready``
+     - ``BUILD=small make synth UNITS=zk_rs``
    * - zk_tdi
      - 9,073
      - 168,830
@@ -285,12 +285,12 @@ from an earlier tree.
      - ``u_engine.u_twiddle.o_re`` to ``u_engine.u_butterfly.rr_r``
      - ``BUILD=small make synth UNITS=zk_fft``
    * - zk_tmcc
-     - 11,602
-     - 2,298
+     - 11,587
+     - 2,293
      - 2
-     - 1,315
+     - 1,400
      - ``u_detect.s3_value_r`` to ``u_detect.s4_imag_r``
-     - earlier tree
+     - ``BUILD=small make synth UNITS=zk_tmcc``
    * - zk_demap
      - 23,964
      - 6,445
@@ -311,7 +311,7 @@ from an earlier tree.
      - 3
      - 1,466
      - ``i_mode`` to ``half_config_r``
-     - earlier tree
+     - ``BUILD=small make synth UNITS=zk_fdi``
    * - zk_ts
      - 4,057
      - 7,235
