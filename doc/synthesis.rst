@@ -13,9 +13,11 @@ Flow
 ----
 
 ``syn/synth.sh`` runs ``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk
-UNIT=<module> synth`` for each unit, two at a time, with every job held to
-5 GB. A unit takes 1 to 41 minutes (zk_chest, 14 since it shares its multipliers) and the top about 42 minutes on a shared
-8-core machine. The one config takes the unit as ``UNIT`` and the build as ``BUILD``
+UNIT=<module> synth`` for each unit, two at a time unless ``JOBS`` says
+otherwise, with every job held to 5 GB. Run one at a time (``JOBS=1``) on the
+shared 8-core machine, a unit of this release's tree takes 1 to 11 minutes for
+synthesis and timing together. A top took 42 to 92 minutes on earlier trees.
+The one config takes the unit as ``UNIT`` and the build as ``BUILD``
 (``large`` by default), reads the file list ``rtl/zk_demod_<build>.f`` through
 ``read_slang`` with ``SYNTHESIS`` defined, and maps with ``SYNTH_ARGS =
 -noabc`` and an empty ``ADDER_MAP_FILE`` at the WC corner. Under ``SYNTHESIS``
@@ -69,7 +71,10 @@ were run one at a time. A row marked as from an earlier tree has not been run
 again on this tree. Area is the Yosys cell area including the macros. Each
 unit's ``zk_cg`` instances map to ``ICGx1_ASAP7_75t_R`` (18 in zk_sync, 6 in
 zk_vit). A unit passes the memory check when ``syn/summary.py`` finds no
-writable memory over 4,096 bits left outside the macros.
+writable memory over 4,096 bits left outside the macros. Every unit of both
+builds meets 2,563 ps at WC before placement with no failing endpoint and
+passes the memory check. Neither top was synthesized on this tree, because a
+top needs more memory than the machine had free beside a layout run.
 
 .. list-table::
    :header-rows: 1
@@ -155,13 +160,13 @@ writable memory over 4,096 bits left outside the macros.
      - ``u_detect.s3_previous_r`` to ``u_detect.s4_real_r``
      - ``make synth UNITS=zk_tmcc``
    * - zk_regs
-     - 10,121
+     - 10,120
      - 1,340
      - 0
      - 1,486
      - 68 / 8
      - ``i_apb_psel`` to ``u_counters.o_count``
-     - earlier tree
+     - ``make synth UNITS=zk_regs``
    * - zk_fdi
      - 7,930
      - 24,598
@@ -186,7 +191,7 @@ writable memory over 4,096 bits left outside the macros.
      - 777
      - 73 / 2
      - ``u_sync.u_cordic.step_r`` to ``u_sync.u_cordic.x_r``
-     - earlier tree
+     - earlier tree, not run again
 
 zk_tdi is synthesized with its full store of 16 banks and has no failing
 endpoint. Before the cell bank addressing was changed, every failing endpoint
@@ -212,11 +217,13 @@ the 4,096-bit limit. zk_chest's shifted filter taps form a constant table of
 ``syn/config.mk``, set when that table held 86,016 bits, and ``syn/summary.py``
 still holds every writable memory to 4,096 bits.
 
-zk_sync reports three unconstrained endpoints in each build, the data pins of
-the reset flops of its two clock gates (``u_search.u_search_gate.dp_rst_n_r``,
-``u_window_gate.dp_rst_n_r``) and one search register (``u_search.tolerance_r[1]``
-in the large build, ``u_search.block_end_r[1]`` in the small one), each reached
-from the untimed reset alone.
+``check_setup`` reports one to three unconstrained endpoints in each unit,
+each reached from the untimed resets alone. In every unit one is the data pin
+of a clock gate's reset flop (``dp_rst_n_r``). zk_sync adds the reset flop of
+its second gate and one search register (``u_search.tolerance_r[1]`` in the
+large build, ``u_search.block_end_r[1]`` in the small one), zk_rs the reset
+flop of its deinterleaver gate, and zk_chest its ``o_prof_ready`` output,
+which is ``i_rst_n``.
 
 Small build
 -----------
@@ -299,12 +306,12 @@ from an earlier tree.
      - ``i_tbus_req`` to ``u_table.o_qam64_fits``
      - ``BUILD=small make synth UNITS=zk_demap``
    * - zk_regs
-     - 6,281
+     - 6,280
      - 835
      - 0
      - 1,522
      - ``i_apb_psel`` to ``u_tmcc_capture.o_data``
-     - earlier tree
+     - ``BUILD=small make synth UNITS=zk_regs``
    * - zk_fdi
      - 7,335
      - 11,107
@@ -326,11 +333,10 @@ from an earlier tree.
      - 83
      - 624
      - ``u_chest.u_equalize.n_r`` to ``u_chest.u_equalize.rounded_im_r``
-     - earlier tree
+     - earlier tree, not run again
 
 The small top was synthesized by ``BUILD=small make synth UNITS=zk_demod`` on
-this tree, from the RTL of every unit (zk_chest before its multipliers were
-shared). It
+an earlier tree, with zk_chest from before its multipliers were shared. It
 took 5,503 s on the loaded machine, meets 2,563 ps at WC with no failing
 endpoint and passes the memory check.
 
@@ -651,6 +657,5 @@ pass, and zk_rs with one test of the small build, which fails. No other
 unit's netlist and no top-level test was simulated at gate level, and timing
 was not annotated.
 
-The large top was not synthesized again on this tree, so the zk_demod row of
-the large build is the older one. Its run follows the small top's and was not
-finished when this was written.
+Neither top was synthesized on this tree, so both zk_demod rows are from
+earlier trees. Every unit of both builds was synthesized and timed on it.

@@ -127,13 +127,13 @@ profile and 3.59 dB on the 5:3:2 profile (`zk_chest` `fixed_11_500_static`,
 `fixed_532_static`), which is why the filter follows the delay profile.
 
 `make synth` synthesizes each unit and the top for ASAP7 and times them at
-the slow corner before placement. Every unit of the large build meets
-2,563 ps with the clock gates (zk_sync has the least slack, 476 ps), and
-every unit passes the memory check. Every unit of the small build and the
-small top (368,652 cells, 624 ps of slack, synthesized before zk_chest's
-filter and equalizer were time-shared) meet it. zk_chest has 53,075 cells in
-the large build and 46,632 in the small one. The large top was last
-synthesized before path selection.
+the slow corner before placement. On this release's tree every unit of both
+builds meets 2,563 ps with the clock gates and passes the memory check. The
+least slack is 451 ps (zk_sync, small build) and 501 ps (zk_chest, large
+build). zk_chest has 55,134 cells in the large build and 49,864 in the small
+one. Neither top was synthesized on this tree. The small top (368,652 cells,
+624 ps of slack) was last synthesized before zk_chest's filter and equalizer
+were time-shared, and the large top before path selection.
 `make pnr` runs one unit through the OpenROAD flow and checks its reports,
 but no block has passed it yet: zk_tmcc routed with no DRC violation and
 960 ps of setup slack at WC, and misses hold by 2.6 ps at WC and 1.8 ps at BC
