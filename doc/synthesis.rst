@@ -634,14 +634,42 @@ already knows instead of from counters.
 The third run took 15 minutes. Its four fewer unknown clocks are the sync
 byte of the first packet, whose tag is now known.
 
-The large build's zk_rs replay (``make gate UNIT=zk_rs``, ``three``, 100,705
-clocks, netlist of 76,747 cells) was stopped after 25 minutes, about a third
-of the way through, because it would not have finished in the time
-available. It had reported unknown ``o_pkt_data`` and ``o_pkt_tag`` with
-``o_pkt_valid`` low from the first clock after reset, on the netlist from
-before the FIFO change. The large build was synthesized again with the
-decoder registers reset (``make synth UNITS=zk_rs``, 77,503 cells, 1,308 ps
-of WC slack), and its replay was not run.
+The large build's zk_rs replay fails too, in another way. It was run once by
+``make gate UNIT=zk_rs`` on the netlist of ``make synth UNITS=zk_rs`` from this
+release's tree (77,503 cells), with the ``three`` test, and took 80 minutes on
+the shared machine. An earlier run, on the netlist from before the FIFO
+change, had been stopped a third of the way through.
+
+.. list-table::
+   :header-rows: 1
+
+   * - netlist
+     - cells
+     - clocks compared
+     - clocks before the first byte
+     - bytes
+     - control output unknown (clocks)
+     - data or tag unknown (clocks)
+     - known output differs (clocks)
+     - result
+   * - large build, this tree
+     - 77,503
+     - 100,700
+     - 27,896
+     - 30,456
+     - 73,594
+     - 0
+     - 0
+     - fails
+
+Every output was known and equal to the RTL up to trace clock 27,110, after
+all three layers had locked and 785 clocks before the first output byte. At
+clock 27,111 ``o_byte_ready`` became unknown, and in the next two clocks two of
+the three ``o_locked`` bits did too. They stayed unknown to the end of the
+trace, so every one of the last 73,594 clocks is counted as a control output
+unknown, and the data and tag counts cover only the clocks before. The cause
+was not traced, so whether it shares one with the small build's unknown
+packet-ring counters is open.
 
 Not run
 -------
@@ -653,7 +681,7 @@ for its layout has run (42,839 cells, 5 macros), so ``make pnr UNIT=zk_sync``
 continues from the floorplan. No other unit and neither top was laid out.
 
 The gate-level simulation covers zk_vit with one bench test per build, which
-pass, and zk_rs with one test of the small build, which fails. No other
+pass, and zk_rs with one test of each build, which fail. No other
 unit's netlist and no top-level test was simulated at gate level, and timing
 was not annotated.
 

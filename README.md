@@ -139,9 +139,11 @@ but no block has passed it yet: zk_tmcc routed with no DRC violation and
 960 ps of setup slack at WC, and misses hold by 2.6 ps at WC and 1.8 ps at BC
 after detailed routing (doc/synthesis.rst).
 `make gate` simulates the zk_vit netlist from X in Icarus, and every output is
-known after reset and matches the RTL on one bench test per build. The small
-build's zk_rs netlist fails the same check, because its RS verdict stays
-unknown (doc/synthesis.rst).
+known after reset and matches the RTL on one bench test per build. Both zk_rs
+netlists fail the same check. In the small build a few packet-ring counter
+bits stay unknown through reset, and in the large build `o_byte_ready` and
+two `o_locked` bits become unknown shortly before the first byte
+(doc/synthesis.rst).
 
 The BER figures were measured on the bit-true model as it was before the
 leading-edge timing was added to its zk_sync and before the averaged CSI
