@@ -667,9 +667,19 @@ all three layers had locked and 785 clocks before the first output byte. At
 clock 27,111 ``o_byte_ready`` became unknown, and in the next two clocks two of
 the three ``o_locked`` bits did too. They stayed unknown to the end of the
 trace, so every one of the last 73,594 clocks is counted as a control output
-unknown, and the data and tag counts cover only the clocks before. The cause
-was not traced, so whether it shares one with the small build's unknown
-packet-ring counters is open.
+unknown, and the data and tag counts cover only the clocks before.
+
+The cause is the one left in the small build. Two short Icarus runs of the same
+netlist and trace, made by hand with a VCD dump of the netlist (not a make
+target), show that ten clocks after reset ends the ring counters of
+``zk_rs_pktbuf`` already hold unknown bits: ``write_ptr_r`` bit 0 of layer 0
+and bits 0 and 1 of layer 1, ``read_ptr_r`` bit 1 of layer 1, ``written_r``
+bit 1 of layer 0, and ``reserved_r`` bit 9 of layer 0 and bit 1 of layer 1.
+By trace clock 27,100 all of layer 1's write pointer is unknown. The unknown
+bits of layer 1's ``reserved_r`` then move upward, bits 6, 7 and 8 in the ten
+clocks up to 27,110, until the ring's room flag (``reserved_r`` against the
+ring depth) and with it ``o_byte_ready`` become unknown at 27,111. From there the deinterleaver's registers
+(``u_deint``) and ``o_locked`` follow.
 
 Not run
 -------

@@ -140,10 +140,9 @@ but no block has passed it yet: zk_tmcc routed with no DRC violation and
 after detailed routing (doc/synthesis.rst).
 `make gate` simulates the zk_vit netlist from X in Icarus, and every output is
 known after reset and matches the RTL on one bench test per build. Both zk_rs
-netlists fail the same check. In the small build a few packet-ring counter
-bits stay unknown through reset, and in the large build `o_byte_ready` and
-two `o_locked` bits become unknown shortly before the first byte
-(doc/synthesis.rst).
+netlists fail the same check, because a few packet-ring counter bits stay
+unknown through reset. In the large build this makes `o_byte_ready` and two
+`o_locked` bits unknown shortly before the first byte (doc/synthesis.rst).
 
 The BER figures were measured on the bit-true model as it was before the
 leading-edge timing was added to its zk_sync and before the averaged CSI
