@@ -546,7 +546,7 @@ shared machine the runs took 24 and 61 minutes.
      - 896
      - passes
 
-The zk_rs replay fails. It was run by ``make gate UNIT=zk_rs BUILD=small`` on
+The small build's zk_rs replay fails. It was run by ``make gate UNIT=zk_rs BUILD=small`` on
 the small build's ``single`` test (seed 101) three times. The first run used
 the netlist of the tree before ``zk_rs_pktbuf`` presented 0 on ``o_pkt_data``
 and ``o_pkt_tag`` while its FIFO is empty (the FIFO entries have no reset).
@@ -634,7 +634,7 @@ already knows instead of from counters.
 The third run took 15 minutes. Its four fewer unknown clocks are the sync
 byte of the first packet, whose tag is now known.
 
-The large build's zk_rs replay fails too, in another way. It was run once by
+The large build's zk_rs replay fails too. It was run once by
 ``make gate UNIT=zk_rs`` on the netlist of ``make synth UNITS=zk_rs`` from this
 release's tree (77,503 cells), with the ``three`` test, and took 80 minutes on
 the shared machine. An earlier run, on the netlist from before the FIFO
@@ -678,8 +678,8 @@ bit 1 of layer 0, and ``reserved_r`` bit 9 of layer 0 and bit 1 of layer 1.
 By trace clock 27,100 all of layer 1's write pointer is unknown. The unknown
 bits of layer 1's ``reserved_r`` then move upward, bits 6, 7 and 8 in the ten
 clocks up to 27,110, until the ring's room flag (``reserved_r`` against the
-ring depth) and with it ``o_byte_ready`` become unknown at 27,111. From there the deinterleaver's registers
-(``u_deint``) and ``o_locked`` follow.
+ring depth) and with it ``o_byte_ready`` become unknown at 27,111. From there
+the deinterleaver's registers (``u_deint``) and ``o_locked`` follow.
 
 Not run
 -------
