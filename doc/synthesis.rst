@@ -15,7 +15,7 @@ Flow
 ``syn/synth.sh`` runs ``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk
 UNIT=<module> synth`` for each unit, two at a time unless ``JOBS`` says
 otherwise, with every job held to 5 GB. Run one at a time (``JOBS=1``) on the
-shared 8-core machine, a unit of this release's tree takes 1 to 11 minutes for
+shared 8-core machine, a unit of this release's tree takes 40 seconds to 11 minutes for
 synthesis and timing together. A top took 42 to 92 minutes on earlier trees.
 The one config takes the unit as ``UNIT`` and the build as ``BUILD``
 (``large`` by default), reads the file list ``rtl/zk_demod_<build>.f`` through
