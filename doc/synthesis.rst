@@ -13,9 +13,11 @@ Flow
 ----
 
 ``syn/synth.sh`` runs ``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk
-UNIT=<module> synth`` for each unit, two at a time, with every job held to
-5 GB. A unit takes 1 to 41 minutes (zk_chest, 14 since it shares its multipliers) and the top about 42 minutes on a shared
-8-core machine. The one config takes the unit as ``UNIT`` and the build as ``BUILD``
+UNIT=<module> synth`` for each unit, two at a time unless ``JOBS`` says
+otherwise, with every job held to 5 GB. Run one at a time (``JOBS=1``) on the
+shared 8-core machine, a unit of this release's tree takes 40 seconds to 11 minutes for
+synthesis and timing together. A top took 42 to 92 minutes on earlier trees.
+The one config takes the unit as ``UNIT`` and the build as ``BUILD``
 (``large`` by default), reads the file list ``rtl/zk_demod_<build>.f`` through
 ``read_slang`` with ``SYNTHESIS`` defined, and maps with ``SYNTH_ARGS =
 -noabc`` and an empty ``ADDER_MAP_FILE`` at the WC corner. Under ``SYNTHESIS``
@@ -64,18 +66,23 @@ such a net from deep logic.
 Results
 -------
 
-Large build, measured by ``make synth`` on this release's tree with the clock
-gates, before the zk_vit ring gates took the handover of an ended stream into
-their enable. The zk_vit row was measured again with ``make synth
-UNITS=zk_vit`` after that change and the resets of its output register and
-ended-stream count (Gate-level simulation), and the zk_chest row with ``make
-synth UNITS=zk_chest`` after its filter and equalizer were put on shared
-multipliers (doc/chest.rst), and the zk_rs row with ``make synth
-UNITS=zk_rs`` after the resets of its decoder registers. Each unit's ``zk_cg`` instances map to ``ICGx1_ASAP7_75t_R``
-(18 in zk_sync, 6 in zk_vit). Area is the Yosys cell area including the
-macros. Every unit meets 2,563 ps at WC before placement and passes the
-memory check. The zk_demod row is older, from the tree before path selection,
-and the top was not synthesized again.
+The rows of the large build give the run that measured them. A row measured
+on this release's tree names its ``make synth`` command, and the syntheses
+were run one at a time. A row marked as from an earlier tree has not been run
+again on this tree. Area is the Yosys cell area including the macros. Each
+unit's ``zk_cg`` instances map to ``ICGx1_ASAP7_75t_R`` (18 in zk_sync, 6 in
+zk_vit). A unit passes the memory check when ``syn/summary.py`` finds no
+writable memory over 4,096 bits left outside the macros. Every unit of both
+builds meets 2,563 ps at WC before placement with no failing endpoint and
+passes the memory check. Neither top was synthesized on this tree, because a
+top needs more memory than the machine had free beside a layout run.
+
+The zk_chest and zk_pilot rows were measured before the zk_pilot fix for an
+abandoned symbol and the three zk_chest fixes (doc/verification.rst). After
+them, ``make synth UNITS=zk_pilot`` gave 78,828 cells, 40,269 um2 and 842 ps
+(``u_in.o_high_re`` to ``u_estimate.u_cordic.x_r``), and ``make synth
+UNITS=zk_chest`` 55,341 cells, 57,246 um2 and 620 ps on the same worst path,
+both with no failing endpoint. Their small builds were not synthesized again.
 
 .. list-table::
    :header-rows: 1
@@ -87,20 +94,23 @@ and the top was not synthesized again.
      - WC slack (ps)
      - largest stage (ps / fanout)
      - worst path
+     - measured by
    * - zk_chest
-     - 53,075
-     - 56,983
+     - 55,134
+     - 57,237
      - 15
-     - 647
-     - 76 / 10
+     - 501
+     - 66 / 6
      - ``i_path_threshold`` to ``u_profile.limit_low_r``
+     - ``make synth UNITS=zk_chest``
    * - zk_pilot
-     - 78,731
-     - 40,260
+     - 78,418
+     - 40,237
      - 9
-     - 809
-     - 70 / 10
-     - ``u_in.y_r`` to ``u_in.power_re_r``
+     - 795
+     - 62 / 3
+     - ``u_in.o_low_im`` to ``u_estimate.u_cordic.y_r``
+     - ``make synth UNITS=zk_pilot``
    * - zk_rs
      - 77,503
      - 20,680
@@ -108,13 +118,15 @@ and the top was not synthesized again.
      - 1,308
      - 66 / 5
      - ``u_deint.in_tag_r`` to ``o_byte_ready``
+     - ``make synth UNITS=zk_rs``
    * - zk_sync
-     - 42,839
-     - 22,074
+     - 43,030
+     - 22,107
      - 5
-     - 476
-     - 66 / 4
-     - ``i_gi_threshold`` to ``u_search.threshold_r``
+     - 656
+     - 65 / 6
+     - ``i_impulse_threshold`` to ``u_impulse.limit_r``
+     - ``make synth UNITS=zk_sync``
    * - zk_tdi
      - 36,272
      - 1,304,936
@@ -122,6 +134,7 @@ and the top was not synthesized again.
      - 1,141
      - 234 / 1
      - ``word_new_r`` to ``word_new_r``
+     - ``make synth UNITS=zk_tdi``
    * - zk_vit
      - 23,759
      - 36,800
@@ -129,6 +142,7 @@ and the top was not synthesized again.
      - 1,244
      - 78 / 1
      - ``i_llr_tag`` to ``g_layer[2].u_ring.count_r``
+     - ``make synth UNITS=zk_vit``
    * - zk_fft
      - 24,210
      - 43,236
@@ -136,27 +150,31 @@ and the top was not synthesized again.
      - 1,010
      - 63 / 3
      - ``u_engine.u_twiddle.o_im`` to ``u_engine.u_butterfly.ri_r``
+     - ``make synth UNITS=zk_fft``
    * - zk_demap
-     - 41,414
-     - 15,553
+     - 40,685
+     - 15,563
      - 3
-     - 1,114
-     - 72 / 9
+     - 1,071
+     - 75 / 10
      - ``i_cell_tag`` to ``in_last_r``
+     - ``make synth UNITS=zk_demap``
    * - zk_tmcc
-     - 13,282
-     - 8,558
+     - 13,086
+     - 8,540
      - 2
-     - 1,223
-     - 73 / 4
+     - 1,287
+     - 66 / 4
      - ``u_detect.s3_previous_r`` to ``u_detect.s4_real_r``
+     - ``make synth UNITS=zk_tmcc``
    * - zk_regs
-     - 10,121
+     - 10,120
      - 1,340
      - 0
      - 1,486
      - 68 / 8
      - ``i_apb_psel`` to ``u_counters.o_count``
+     - ``make synth UNITS=zk_regs``
    * - zk_fdi
      - 7,930
      - 24,598
@@ -164,6 +182,7 @@ and the top was not synthesized again.
      - 1,427
      - 61 / 4
      - ``i_mode`` to ``half_meta_r``
+     - ``make synth UNITS=zk_fdi``
    * - zk_ts
      - 31,928
      - 37,442
@@ -171,6 +190,7 @@ and the top was not synthesized again.
      - 1,053
      - 94 / 5
      - ``i_frame_start`` to ``u_timer.backlog_r``
+     - ``make synth UNITS=zk_ts``
 
    * - zk_demod
      - 427,288
@@ -179,10 +199,10 @@ and the top was not synthesized again.
      - 777
      - 73 / 2
      - ``u_sync.u_cordic.step_r`` to ``u_sync.u_cordic.x_r``
+     - earlier tree, not run again
 
-zk_tdi is synthesized with its full store of 16 banks. Its row was measured
-again with ``make synth UNITS=zk_tdi`` after the cell bank addressing was
-changed, and has no failing endpoint. Before the change every failing endpoint
+zk_tdi is synthesized with its full store of 16 banks and has no failing
+endpoint. Before the cell bank addressing was changed, every failing endpoint
 was an address pin of a cell macro, because one read or write address select,
 decoded from ``delay_r``, drove all 384 macros (a slack of -10,116 ps). Every
 bank now has its own word address and enable registers, loaded one cycle ahead
@@ -191,9 +211,7 @@ worst path is now the merge of the write word. Its start, ``word_new_r``,
 drives the write data pins of 128 macros plus its own feedback (a fanout of
 129), and 1,131 ps of the 1,403 ps arrival is that flop's clock-to-output into
 the unbuffered net. The largest stage column misses it, because ``syn/sta.tcl``
-does not count the start flop's own stage. The small build (``BUILD=small
-make synth UNITS=zk_tdi``), also run again after the change, leaves 1,451 ps of
-slack, with ``i_mode`` to ``access_count_r`` as its worst path.
+does not count the start flop's own stage.
 
 The zk_demod row comes from an earlier tree, after the zk_tdi bank
 addressing and the zk_ts linked lists but before path selection, and took
@@ -207,21 +225,20 @@ the 4,096-bit limit. zk_chest's shifted filter taps form a constant table of
 ``syn/config.mk``, set when that table held 86,016 bits, and ``syn/summary.py``
 still holds every writable memory to 4,096 bits.
 
-zk_sync reports one unconstrained endpoint (``u_search.tolerance_r[1]``),
-which is reached from the reset alone.
+``check_setup`` reports one to three unconstrained endpoints in each unit,
+each reached from the untimed resets alone. In every unit one is the data pin
+of a clock gate's reset flop (``dp_rst_n_r``). zk_sync adds the reset flop of
+its second gate and one search register (``u_search.tolerance_r[1]`` in the
+large build, ``u_search.block_end_r[1]`` in the small one), zk_rs the reset
+flop of its deinterleaver gate, and zk_chest its ``o_prof_ready`` output,
+which is ``i_rst_n``.
 
 Small build
 -----------
 
-Every unit of the small build was synthesized again by ``BUILD=small make
-synth`` on this release's tree with the clock gates. Every
-one meets 2,563 ps at WC before placement and passes the memory check. The
-zk_chest row was measured later with ``BUILD=small make synth UNITS=zk_chest``,
-after its filter and equalizer were put on shared multipliers, and the zk_vit
-row with ``BUILD=small make synth UNITS=zk_vit`` and the zk_rs row with
-``BUILD=small make synth UNITS=zk_rs`` after the resets of Gate-level
-simulation. All three meet 2,563 ps with no failing endpoint and pass
-the memory check.
+The rows of the small build give their runs in the same way, each by
+``BUILD=small make synth UNITS=<unit>`` on this release's tree unless marked as
+from an earlier tree.
 
 .. list-table::
    :header-rows: 1
@@ -232,78 +249,91 @@ the memory check.
      - macros
      - WC slack (ps)
      - worst path
+     - measured by
    * - zk_pilot
-     - 78,135
-     - 26,780
+     - 77,566
+     - 26,726
      - 5
-     - 920
+     - 826
      - ``u_estimate.u_cordic.step_r`` to ``u_estimate.u_cordic.x_r``
+     - ``BUILD=small make synth UNITS=zk_pilot``
    * - zk_chest
-     - 46,632
-     - 20,331
+     - 49,864
+     - 20,699
      - 7
-     - 594
-     - ``i_path_threshold`` to ``u_profile.limit_low_r``
+     - 584
+     - ``i_path_threshold`` to ``u_profile.limit_high_r``
+     - ``BUILD=small make synth UNITS=zk_chest``
    * - zk_sync
-     - 43,073
-     - 12,378
+     - 43,225
+     - 12,410
      - 3
-     - 492
+     - 451
      - ``i_gi_threshold`` to ``u_search.threshold_r``
+     - ``BUILD=small make synth UNITS=zk_sync``
    * - zk_rs
      - 38,301
      - 8,498
      - 1
      - 1,459
-     - ``u_deint.layer_pos_r`` to ``o_byte_ready``
+     - ``u_deint.g_layer[0].layer_pos_r`` to ``o_byte_ready``
+     - ``BUILD=small make synth UNITS=zk_rs``
    * - zk_tdi
      - 9,073
      - 168,830
      - 50
      - 1,429
      - ``i_mode`` to ``u_table.o_factor_sum``
+     - ``BUILD=small make synth UNITS=zk_tdi``
    * - zk_vit
      - 20,508
      - 22,997
      - 6
      - 1,316
      - ``i_restart`` to ``g_layer[0].u_ring.count_r``
+     - ``BUILD=small make synth UNITS=zk_vit``
    * - zk_fft
      - 22,698
      - 12,891
      - 3
      - 921
      - ``u_engine.u_twiddle.o_re`` to ``u_engine.u_butterfly.rr_r``
+     - ``BUILD=small make synth UNITS=zk_fft``
    * - zk_tmcc
-     - 11,602
-     - 2,298
+     - 11,587
+     - 2,293
      - 2
-     - 1,315
+     - 1,400
      - ``u_detect.s3_value_r`` to ``u_detect.s4_imag_r``
+     - ``BUILD=small make synth UNITS=zk_tmcc``
    * - zk_demap
-     - 23,634
-     - 6,415
+     - 23,964
+     - 6,445
      - 1
-     - 1,127
-     - ``i_tbus_req`` to ``u_table.o_qam64_layout``
+     - 1,089
+     - ``i_tbus_req`` to ``u_table.o_qam64_fits``
+     - ``BUILD=small make synth UNITS=zk_demap``
    * - zk_regs
-     - 6,281
+     - 6,280
      - 835
      - 0
      - 1,522
      - ``i_apb_psel`` to ``u_tmcc_capture.o_data``
+     - ``BUILD=small make synth UNITS=zk_regs``
    * - zk_fdi
      - 7,335
      - 11,107
      - 3
      - 1,466
      - ``i_mode`` to ``half_config_r``
+     - ``BUILD=small make synth UNITS=zk_fdi``
    * - zk_ts
      - 4,057
      - 7,235
      - 2
      - 1,322
      - ``i_output_delay`` to ``u_timer.backlog_r``
+     - ``BUILD=small make synth UNITS=zk_ts``
 
    * - zk_demod
      - 368,652
@@ -311,10 +341,10 @@ the memory check.
      - 83
      - 624
      - ``u_chest.u_equalize.n_r`` to ``u_chest.u_equalize.rounded_im_r``
+     - earlier tree, not run again
 
 The small top was synthesized by ``BUILD=small make synth UNITS=zk_demod`` on
-this tree, from the RTL of every unit (zk_chest before its multipliers were
-shared). It
+an earlier tree, with zk_chest from before its multipliers were shared. It
 took 5,503 s on the loaded machine, meets 2,563 ps at WC with no failing
 endpoint and passes the memory check.
 
@@ -557,7 +587,7 @@ shared machine the runs took 24 and 61 minutes.
      - 896
      - passes
 
-The zk_rs replay fails. It was run by ``make gate UNIT=zk_rs BUILD=small`` on
+The small build's zk_rs replay fails. It was run by ``make gate UNIT=zk_rs BUILD=small`` on
 the small build's ``single`` test (seed 101) three times. The first run used
 the netlist of the tree before ``zk_rs_pktbuf`` presented 0 on ``o_pkt_data``
 and ``o_pkt_tag`` while its FIFO is empty (the FIFO entries have no reset).
@@ -645,14 +675,52 @@ already knows instead of from counters.
 The third run took 15 minutes. Its four fewer unknown clocks are the sync
 byte of the first packet, whose tag is now known.
 
-The large build's zk_rs replay (``make gate UNIT=zk_rs``, ``three``, 100,705
-clocks, netlist of 76,747 cells) was stopped after 25 minutes, about a third
-of the way through, because it would not have finished in the time
-available. It had reported unknown ``o_pkt_data`` and ``o_pkt_tag`` with
-``o_pkt_valid`` low from the first clock after reset, on the netlist from
-before the FIFO change. The large build was synthesized again with the
-decoder registers reset (``make synth UNITS=zk_rs``, 77,503 cells, 1,308 ps
-of WC slack), and its replay was not run.
+The large build's zk_rs replay fails too. It was run once by
+``make gate UNIT=zk_rs`` on the netlist of ``make synth UNITS=zk_rs`` from this
+release's tree (77,503 cells), with the ``three`` test, and took 80 minutes on
+the shared machine. An earlier run, on the netlist from before the FIFO
+change, had been stopped a third of the way through.
+
+.. list-table::
+   :header-rows: 1
+
+   * - netlist
+     - cells
+     - clocks compared
+     - clocks before the first byte
+     - bytes
+     - control output unknown (clocks)
+     - data or tag unknown (clocks)
+     - known output differs (clocks)
+     - result
+   * - large build, this tree
+     - 77,503
+     - 100,700
+     - 27,896
+     - 30,456
+     - 73,594
+     - 0
+     - 0
+     - fails
+
+Every output was known and equal to the RTL up to trace clock 27,110, after
+all three layers had locked and 785 clocks before the first output byte. At
+clock 27,111 ``o_byte_ready`` became unknown, and in the next two clocks two of
+the three ``o_locked`` bits did too. They stayed unknown to the end of the
+trace, so every one of the last 73,594 clocks is counted as a control output
+unknown, and the data and tag counts cover only the clocks before.
+
+The cause is the one left in the small build. Two short Icarus runs of the same
+netlist and trace, made by hand with a VCD dump of the netlist (not a make
+target), show that ten clocks after reset ends the ring counters of
+``zk_rs_pktbuf`` already hold unknown bits: ``write_ptr_r`` bit 0 of layer 0
+and bits 0 and 1 of layer 1, ``read_ptr_r`` bit 1 of layer 1, ``written_r``
+bit 1 of layer 0, and ``reserved_r`` bit 9 of layer 0 and bit 1 of layer 1.
+By trace clock 27,100 all of layer 1's write pointer is unknown. The unknown
+bits of layer 1's ``reserved_r`` then move upward, bits 6, 7 and 8 in the ten
+clocks up to 27,110, until the ring's room flag (``reserved_r`` against the
+ring depth) and with it ``o_byte_ready`` become unknown at 27,111. From there
+the deinterleaver's registers (``u_deint``) and ``o_locked`` follow.
 
 Not run
 -------
@@ -664,9 +732,9 @@ for its layout has run (42,839 cells, 5 macros), so ``make pnr UNIT=zk_sync``
 continues from the floorplan. No other unit and neither top was laid out.
 
 The gate-level simulation covers zk_vit with one bench test per build, which
-pass, and zk_rs with one test of the small build, which fails. No other
+pass, and zk_rs with one test of each build, which fail. No other
 unit's netlist and no top-level test was simulated at gate level, and timing
 was not annotated.
 
-The large top was not synthesized again on this tree, so the zk_demod row of
-the large build is the older one.
+Neither top was synthesized on this tree, so both zk_demod rows are from
+earlier trees. Every unit of both builds was synthesized and timed on it.

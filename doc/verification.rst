@@ -1612,7 +1612,7 @@ built yet.
        its first detailed-routing iteration, and zk_ts of the small build
        failed its hold repair, both with the earlier port delays from the
        ideal clock. zk_sync, zk_tdi, zk_chest and the other units were not
-       laid out, and the large top was not synthesized again. The
+       laid out, and neither top was synthesized again on this tree. The
        gate-level check (``make gate``) covers zk_vit with one bench test
        per build (doc/synthesis.rst).
    * - gate level
@@ -1624,9 +1624,12 @@ built yet.
        three bits of the packet-ring pointers stay X through reset in the
        netlist, where the synthesized next-state logic selects on the
        bit's own value (doc/synthesis.rst). The RTL resets them, and an
-       all-X Icarus run of the RTL passes. The large zk_rs replay was not
-       run. No top-level test has run on a synthesized
-       netlist.
+       all-X Icarus run of the RTL passes. The large zk_rs replay fails
+       the same way: from 785 clocks before the first output byte,
+       ``o_byte_ready`` and two ``o_locked`` bits stay unknown, because
+       unknown bits of the ring's reserved count reach its room flag. No
+       known output differed from the RTL. No top-level test has run on a
+       synthesized netlist.
    * - coverage
      - ``make coverage`` passes on the measured units, with every CI test
        run and ``rtl/pkg`` not measured, because Verilator places no
