@@ -207,10 +207,9 @@ Results
 
 The rows come from ``make test-long BENCH=zk_demod:power_partial`` (25,684,377
 clocks) and ``power_partial_qpsk12`` (26,642,841 clocks), both run to their
-end on this release's tree after zk_chest's time-shared arithmetic, its rule
-for pilots never stored and zk_sync's reference after a change of profile
-width, and before the resets added to the zk_rs decoder (no flop added) and
-the held input carrier added to zk_chest's gate activity.
+end on this release's final RTL, with the held input carrier in zk_chest's
+gate activity. Every count equals that of the earlier run before the zk_rs
+decoder resets and the zk_pilot and zk_chest fixes.
 
 =======================================================  =============
 measurement                                              value

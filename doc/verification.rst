@@ -434,7 +434,7 @@ keep its trees.
        after start-up, 36.8 M clocks each.
    * - ``power_partial``
      - pass
-     - after zk_chest's time-shared arithmetic and the zk_sync width rule.
+     - this release's final RTL, after the zk_pilot and zk_chest fixes.
        16.8% of the flop-cycles and 7.7% of the zk_tdi accesses, no gate
        enabled in the idle states, 25.7 M clocks.
    * - ``power_partial_qpsk12``
