@@ -117,8 +117,9 @@ wall-clock limit then in force, which has since been raised
 | small build, partial reception of the center segment in mode 2 GI 1/16, multiplex frame 1 compared whole | `small_main_mode2` |
 
 These run in `make test-long`. The long runs were made test by test, and
-none on the final tree of this release. The last column gives the tree of
-each result as doc/verification.rst records it.
+only `power_partial` and `power_partial_qpsk12` on the final tree of this
+release. The last column gives the tree of each result as
+doc/verification.rst records it.
 
 | feature | tests | result |
 |---|---|---|
@@ -130,7 +131,7 @@ each result as doc/verification.rst records it.
 | the unit boundaries equal to the bit-true chain in mode 1 and mode 2 | `boundary_qpsk12`, `boundary_qpsk23_offsets`, `boundary_mode2` | pass, this release |
 | path selection on a transmitter handover | `path_handover` | pass, this release |
 | path selection on the 1:1 0/500 echo and on an 813-sample echo in mode 3 | `path_echo500`, `path_echo813` | pass, previous release |
-| partial-reception power count and idle gates, 32 clocks a sample | `power_partial`, `power_partial_qpsk12` | pass, this release |
+| partial-reception power count and idle gates, 32 clocks a sample | `power_partial`, `power_partial_qpsk12` | pass, final tree |
 | zk_vit occupancy at nominal spacing | `throughput_64qam78` | pass, previous release |
 | time interleaving in mode 2 at I = 2, with bank sleep | `hier_mode2_ti` | pass, previous release |
 | a two-symbol impulse at I = 4 recovered error-free | `hier_impulse_i4` | pass, previous release |
@@ -139,7 +140,7 @@ each result as doc/verification.rst records it.
 | three QPSK layers in partial and in full reception | `hier_three_layers`, `hier_three_layers_full` | pass, earlier release |
 | loss of lock and re-acquisition | `lock_loss` | pass, earlier release |
 | a stall past the absorbed length, with counted drops | `ts_stall_drop` | pass, earlier release |
-| time interleaving in mode 3 at I = 1, with bank sleep | `hier_mode3_ti` | pass, this release |
+| time interleaving in mode 3 at I = 1, with bank sleep | `hier_mode3_ti` | pass, this release before its zk_pilot and zk_chest fixes |
 | small build in modes 1 and 3, and acquisition with nothing forced but `PARTIAL_RX` at a -20-carrier offset | `small_main_mode1`, `small_main_mode3`, `small_acquire_mode1` | pass, this release before its zk_pilot and zk_chest fixes |
 
 ## Results
