@@ -510,8 +510,9 @@ keep its trees.
        no errored packet.
    * - ``hier_mode3_ti``
      - pass
-     - this release's tree, after the bench's expected list gained frame -1
-       and the start rule of a layer at I = 1. Expected packets 80 to 8847
+     - this release's tree before the zk_pilot and zk_chest fixes, after
+       the bench's expected list gained frame -1 and the start rule of a
+       layer at I = 1. Expected packets 80 to 8847
        equal, from layer B's multiplex frame -1 through the first 400
        packets of frame 1, with 337 late nulls while the layers fill and no
        errored packet, every zk_vit block within two blocks of the other
