@@ -1053,7 +1053,7 @@ passed.
      - before the last zk_chest and zk_sync changes, 11 minutes
    * - ``hier_ppm100``
      - 23,570,651
-     - this release's tree before the zk_pilot abandon fix, 16 minutes
+     - this release's tree before the zk_pilot and zk_chest fixes, 16 minutes
    * - ``ts_stall_2ms``
      - 7,499,189
      - the same tree, 5 minutes
