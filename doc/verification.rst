@@ -520,13 +520,14 @@ keep its trees.
 
 The CI tests of ``zk_demod`` and ``zk_demod_small`` take 6 to 35 M clocks
 each and run in parallel with the other benches. On the 8-core machine,
-``.ci/run`` took 57 minutes for lint, elab, the flop-table check, the proofs
-of ``make formal-ci``, 402 tests and 40 mutants, on this release's tree
-before its zk_rs decoder resets and model changes, while a layout and other
-simulations shared the machine (load average 10 to 20). In that run
-``main_64qam78`` passed every comparison it reached but ran past the
-wall-clock limit of 1,500 s then in force, so ``make test`` now allows
-3,600 s; each test's clock budget remains its own limit. Each test group of the top bench runs from its own process,
+``.ci/run`` took 50 minutes on a fresh clone of this release's tree (every later change is to documents),
+with an empty home directory, while a layout shared the machine (load
+average 12 to 19). Lint, elab, the flop-table check and the proofs of ``make
+formal-ci`` passed, 418 tests passed with the two known issues of zk_chest
+reported apart, and of the 40 mutants 38 were killed, one was proved
+equivalent and one is waived. The proofs took about 9 of the 50 minutes, the
+tests 33 and the mutants 7. ``make test`` allows each test 3,600 s of wall-clock time,
+and each test's clock budget remains its own limit. Each test group of the top bench runs from its own process,
 so its test tasks compile as separate C++ functions. In one process they
 formed one function of about 13 MB whose compile took about 15 minutes.
 

@@ -97,11 +97,9 @@ nulls of the slot map.
 The large-build tests feed samples 24 clocks apart and the small-build tests
 48 clocks apart, closer than nominal, unless the row says otherwise.
 
-These run in `make test`, and dv/known_issues.txt lists none of them. In the
-last recorded `.ci/run`, on this release's tree before its last zk_rs
-changes, `main_64qam78` passed the comparisons it reached but ran past the
-wall-clock limit then in force, which has since been raised
-(doc/verification.rst).
+These run in `make test`, and dv/known_issues.txt lists none of them. The
+last `.ci/run`, on a fresh clone of this release's final tree, passed every
+one of them.
 
 | feature | tests |
 |---|---|
@@ -171,7 +169,7 @@ column names the design budget that the test checks.
 | layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not met. zk_tmcc (large) routed with no DRC violation and 960 ps of setup slack at WC, and misses hold by 2.6 ps at WC and 1.8 ps at BC in the first of its two attempts (the second stopped at the hold repair's buffer limit). zk_vit was stopped in detailed routing, the small zk_ts failed its hold repair, and no other unit was laid out | `make pnr` |
 | gate-level simulation | the netlist passes one top-level test and leaves reset from X with every control output known | not met. The zk_vit netlists of both builds pass one bench test each with every output known and equal to the RTL. Both zk_rs netlists fail, because packet-ring pointer bits stay unknown through reset in the netlist, which makes `o_byte_ready` and two `o_locked` bits unknown in the large build. No top-level test has run on a netlist | `make gate` |
 | coverage | 90% of lines and of branches in every unit, and the test plan's cover points | met on the measured units: at least 94.1% of lines (zk_rs) and 93.9% of branches (zk_chest), every cover point hit, all 384 CI tests run with coverage. `rtl/pkg` is not measured, and 48 lines and 51 branches after a `return` count as not hit because Verilator places no counter there. Measured before the zk_pilot and zk_chest fixes of this release | `make coverage` |
-| CI run time | about half an hour | 57 minutes on the shared 8-core machine at a load of 10 to 20 | `.ci/run` |
+| CI run time | about half an hour | not met. 50 minutes on the shared 8-core machine beside a layout, at a load of 12 to 19 (lint, elab, flop tables, proofs, 418 tests, 40 mutants) | `.ci/run` |
 
 The BER figures come from `make ber` on this release's model, with the
 leading-edge timing in its zk_sync and the averaged CSI reference
