@@ -451,7 +451,12 @@ below the margin. After detailed routing ``syn/pnr_report.py`` fails it on
 hold at BC by -2.3 ps, on the path from ``u_ac_capture.o_captured`` to
 ``irq_status_r[6]``, which starts on the gated ``ac_capture`` clock and ends
 on the ungated one, so the routed clock wires took about 10 ps of that
-margin. Its second attempt runs with a margin of 20 ps.
+margin. The second attempt, with a margin of 20 ps for zk_regs and
+otherwise the same tree and settings, passes ``make pnr``. It routed with no
+DRC violation, with 847 ps of setup slack at WC and 15.4 ps of hold slack at
+BC (38.5 ps at WC), 12,946 cells (1,619 more than the first attempt, most of
+them hold buffers), 46.9 % utilization and 1.31 mW at WC with the flow's
+default activity, in about an hour.
 
 The zk_vit layout ran with the flow, config and constraints of ``make pnr
 UNIT=zk_vit`` from a copy of this release's tree, with its work directory
@@ -486,14 +491,14 @@ are the flow's own, after global routing, over both corners together, and
      - fails on hold (first of two attempts)
    * - zk_regs
      - large
-     - 11,327
+     - 12,946
      - 0
-     - 862
-     - -2.3 (WC 6.1)
+     - 847
+     - 15.4 (WC 38.5)
      - 3,326
-     - 43.3 %
+     - 46.9 %
      - 0
-     - fails on hold (first attempt)
+     - passes (second attempt)
    * - zk_vit
      - large
      - 30,606 after global routing

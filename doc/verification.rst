@@ -1604,8 +1604,9 @@ built yet.
      - zk_tdi runs its small-build sizes as a second instance under the
        large package rather than from the small file list.
    * - timing and layout
-     - ``make pnr`` is set up and its checks are in
-       ``syn/pnr_report.py``, but no block has passed it. zk_tmcc of the
+     - zk_regs of the large build is the only block that has passed
+       ``make pnr`` (second attempt, 20 ps hold margin, 15.4 ps of hold
+       slack at BC after routing). zk_tmcc of the
        large build routed with no DRC violation and meets setup, and fails
        on hold by -2.6 ps at WC and -1.8 ps at BC, because hold is not
        repaired after detailed routing. Its second attempt, with a hold
@@ -1614,7 +1615,9 @@ built yet.
        its first detailed-routing iteration, and zk_ts of the small build
        failed its hold repair, both with the earlier port delays from the
        ideal clock. zk_sync, zk_tdi, zk_chest and the other units were not
-       laid out, and neither top was synthesized again on this tree. The
+       laid out. Two attempts lost hold in detailed routing, which the flow
+       does not repair, so a block needs a hold margin sized for its clock
+       gates and macros. Neither top was synthesized again on this tree. The
        gate-level check (``make gate``) covers zk_vit with one bench test
        per build (doc/synthesis.rst).
    * - gate level
