@@ -1664,5 +1664,5 @@ built yet.
        exempt only for the packet on the port, slot 0 and no bank switch
        first after a DP reset) and the word check of ``pool_gated`` are
        written in the harnesses only. zk_ts_sender and zk_ts_queue carry no
-       concurrent assertion of them, because rtl/ was frozen when they were
-       added, so the Verilator benches do not check them.
+       concurrent assertion of them, so the Verilator benches do not check
+       them.
