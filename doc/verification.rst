@@ -332,6 +332,42 @@ counting starts again for the new stream. The forced tests also compare
      - the same switch with B from 16QAM 3/4 to QPSK 2/3 and C 64QAM 3/4
      - 67 M
      - ``make test-long``
+   * - ``hier_switch_a_dqpsk``
+     - the flow of ``hier_switch_b`` with the countdown switch at frame 5 and
+       A on 8 segments from 64QAM 3/4 to DQPSK 1/2, B QPSK 2/3 on 5 segments
+       unchanged, I = 0, 26 dB. Multiplex frame 3, the last before the
+       switch, is compared whole, so A's packets there must be error-free
+       while zk_chest has no coherent columns after them, then frame 4 with
+       B without loss and 200 packets of frame 5 with A on its new set.
+     - 56 M
+     - ``make test-long``
+   * - ``hier_switch_a_coherent``
+     - the same with A from DQPSK 1/2 to 64QAM 3/4, so the delay-profile
+       jobs after the switch see some of A's columns absent while B streams
+     - 56 M
+     - ``make test-long``
+   * - ``hier_switch_mixed_i2``
+     - mode 2 GI 1/32, 16 dB, the sets from the TMCC: A QPSK 7/8 on 7
+       segments and B QPSK 3/4 on 6, both at I = 2. B switches to 16QAM 1/2
+       at frame 5, so the coherent group goes from one modulation to mixed
+       while A's cells of the 190 symbols before the switch are still in
+       zk_tdi. A compared without loss from multiplex frame 2 through 300
+       packets of frame 4, B before the switch and from packet 11 of the
+       frame its restart delivers first.
+     - 111 M
+     - ``make test-long``
+   * - ``hier_broadcast``
+     - mode 3 GI 1/8, 25 dB, forced parameters and frame timing: A QPSK 2/3
+       on the partial-reception segment at I = 4, B 64QAM 3/4 on 12 segments
+       at I = 2. Every slot in order from B's packet 11 of multiplex frame
+       -1, with the slot map's nulls, until A (from packet 11 of frame 0)
+       and B each have 200 packets compared, bank sleep. ``MER_A`` and
+       ``MER_B`` within 0.5 dB of the model's MER 40 symbols after the
+       commit and again at the end. The model's MER is taken from the
+       double-precision receiver's equalized cells against each layer's own
+       constellation, as the MER section of doc/chest.rst defines it.
+     - 248 M
+     - ``make test-long``
    * - ``hier_mode2_ti``
      - mode 2 GI 1/16: A QPSK 2/3 and C QPSK 5/6 at I = 2, B QPSK 1/2 at
        I = 0. The first 400 packets of frame 1, bank sleep.

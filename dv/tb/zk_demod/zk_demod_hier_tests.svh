@@ -808,6 +808,8 @@
       "hier_switch_b", "hier_switch_b_erased", "hier_switch_b_mixed": test_hier_switch();
       "hier_partial_switch": test_hier_partial_switch();
       "hier_partial_leave": test_hier_partial_leave();
+      "hier_switch_a_dqpsk", "hier_switch_a_coherent", "hier_switch_mixed_i2", "hier_broadcast":
+      test_layers();
       // +100 ppm: one slip every 10,000 samples
       "hier_ppm100": test_hier_forced(10000);
       default: test_hier_forced(0);
