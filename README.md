@@ -1,7 +1,8 @@
-# zelkova-demod 1.0
+# zelkova-demod 0.9 (pre-release)
 
 zelkova-demod is an ISDB-T channel demodulator IP for 6 MHz channels, written
-in SystemVerilog. This is release 1.0. The block takes 12-bit baseband samples
+in SystemVerilog. This is pre-release 0.9, because the release conditions
+listed below are not all met yet. The block takes 12-bit baseband samples
 from the tuner's decimator, decodes up to three hierarchical layers of DQPSK,
 QPSK, 16QAM or 64QAM at code rates 1/2 to 7/8 in modes 1, 2 and 3, and
 delivers the MPEG-2 transport stream on AXI4-Stream. It is controlled over
@@ -27,6 +28,20 @@ input `i_test_mode` opens every gate for a scan-inserted netlist and must be
 held low in operation. The ports and registers are specified in
 doc/interface.rst and the units in the other chapters of `doc/`, starting
 with doc/architecture.rst.
+
+## Release conditions
+
+A release needs every condition below. The open ones are listed here, and
+their figures are in Results.
+
+| condition | state |
+|---|---|
+| every block passes `make pnr` (every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, at 390.1 MHz) | open. zk_regs (large) passes, the other units do not yet |
+| the full-size design is synthesized and timed (`make synth`) | open. Neither top was synthesized on this tree |
+| the synthesized netlist passes one top-level test and leaves reset from X in Icarus with every control output known (`make gate`) | open. No top netlist has been simulated, and the zk_rs unit netlists leave outputs unknown |
+| every target of the requirements is met | open. QPSK 1/2 misses the BER target, and the CI run time is above half an hour |
+| every feature built, with no known data corruption or hang | open. See Known issues (mixed coherent groups, switches between DQPSK and a coherent modulation) |
+| proofs, coverage, mutants and the long runs taken on one final tree | open. The figures below come from several trees, as each row says |
 
 ## Builds
 
@@ -97,9 +112,7 @@ nulls of the slot map.
 The large-build tests feed samples 24 clocks apart and the small-build tests
 48 clocks apart, closer than nominal, unless the row says otherwise.
 
-These run in `make test`, and dv/known_issues.txt lists none of them. The
-last `.ci/run`, on a fresh clone of this release's final tree, passed every
-one of them.
+These run in `make test`, and dv/known_issues.txt lists none of them.
 
 | feature | tests |
 |---|---|
