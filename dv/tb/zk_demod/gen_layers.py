@@ -23,6 +23,11 @@ from make_case import make_config  # noqa: E402
 #                  from its first delivered one, every earlier slot included
 #   mer_symbols    model symbols (from the run's first) over which the MER of
 #                  every layer is measured
+# The model receiver decodes a layer that a switch keeps with the old set
+# throughout, so it loses B once A's segments turn differential or coherent.
+# The two DQPSK cases are therefore not gated on the model decoding them. Run
+# on its own for each set, the model decodes A on both sides of the switch
+# and B before it without error.
 TESTS = {
     "hier_switch_a_dqpsk": dict(case="mode1_switch_a_dqpsk", first=184, symbols=1250,
                                 from_frame=3, frames=3, packets=2 * 1056 + 200, first_decoded=2),
