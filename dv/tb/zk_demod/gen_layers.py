@@ -36,7 +36,7 @@ TESTS = {
                                    first_decoded=2),
     "hier_switch_mixed_i2": dict(case="mode2_switch_mixed_i2", first=184, symbols=1250,
                                  from_frame=3, frames=2, packets=2112 + 300, first_decoded=2),
-    "hier_broadcast": dict(case="mode3_broadcast", first=190, symbols=1240, from_frame=0,
+    "hier_broadcast": dict(case="mode3_broadcast", first=180, symbols=1250, from_frame=0,
                            frames=4, layer_packets=200, mer_symbols=(20, 84)),
 }
 
