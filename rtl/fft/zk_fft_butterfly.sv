@@ -200,12 +200,15 @@ module zk_fft_butterfly
   end
 
   function automatic logic signed [X_W-1:0] saturate(input logic signed [SUM_W-1:0] value);
+    logic signed [X_W-1:0] result;
     if (value > SUM_W'(32767)) begin
-      return X_W'(32767);
+      result = X_W'(32767);
     end else if (value < -SUM_W'(32768)) begin
-      return X_W'(-32768);
+      result = X_W'(-32768);
+    end else begin
+      result = X_W'(value);
     end
-    return X_W'(value);
+    return result;
   endfunction
 
   always_ff @(posedge i_clk) begin

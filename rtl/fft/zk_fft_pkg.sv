@@ -35,11 +35,13 @@ package zk_fft_pkg;
 
   // log2 of the symbol FFT size in this build
   function automatic zk_fft_log2_t symbol_log2(input logic [1:0] mode);
+    zk_fft_log2_t log2;
     case (mode)
-      2'd0: return zk_fft_log2_t'(FFT_LOG2_MIN);
-      2'd1: return zk_fft_log2_t'(FFT_LOG2_MIN + 1);
-      default: return zk_fft_log2_t'(FFT_LOG2_MIN + 2);
+      2'd0: log2 = zk_fft_log2_t'(FFT_LOG2_MIN);
+      2'd1: log2 = zk_fft_log2_t'(FFT_LOG2_MIN + 1);
+      default: log2 = zk_fft_log2_t'(FFT_LOG2_MIN + 2);
     endcase
+    return log2;
   endfunction
 
   // address of a bin after the decimation-in-frequency passes
