@@ -270,13 +270,15 @@ module zk_tdi
       (issue_first || !issue_pending);
 
   function automatic logic restart_of_layer(input zk_layer_e layer);
+    logic restart;
     case (layer)
-      LAYER_A:    return i_layer_restart[0];
-      LAYER_B:    return i_layer_restart[1];
-      LAYER_C:    return i_layer_restart[2];
-      LAYER_NULL: return 1'b0;
-      default:    return 1'b0;
+      LAYER_A:    restart = i_layer_restart[0];
+      LAYER_B:    restart = i_layer_restart[1];
+      LAYER_C:    restart = i_layer_restart[2];
+      LAYER_NULL: restart = 1'b0;
+      default:    restart = 1'b0;
     endcase
+    return restart;
   endfunction
 
   for (genvar segment = 0; segment < SEGMENTS; segment++) begin : g_segment_state

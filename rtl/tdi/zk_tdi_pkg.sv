@@ -23,12 +23,14 @@ package zk_tdi_pkg;
 
   // log2 of I for an interleave code, valid for codes 1 to 3
   function automatic logic [2:0] interleave_shift(input zk_mode_e mode, input logic [1:0] code);
+    logic [2:0] shift;
     case (mode)
-      MODE_1:  return 3'(code) + 3'd1;
-      MODE_2:  return 3'(code);
-      MODE_3:  return 3'(code) - 3'd1;
-      default: return 3'(code) - 3'd1;
+      MODE_1:  shift = 3'(code) + 3'd1;
+      MODE_2:  shift = 3'(code);
+      MODE_3:  shift = 3'(code) - 3'd1;
+      default: shift = 3'(code) - 3'd1;
     endcase
+    return shift;
   endfunction
 
 endpackage
