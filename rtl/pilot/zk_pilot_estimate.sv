@@ -111,12 +111,15 @@ module zk_pilot_estimate
   assign sfo_wide = -((ANGLE_W + 11)'(slope) <<< i_sfo_shift);
 
   function automatic logic signed [23:0] sat24(input logic signed [ANGLE_W+10:0] value);
+    logic signed [23:0] result;
     if (value > 27'sd8388607) begin
-      return 24'sd8388607;
+      result = 24'sd8388607;
     end else if (value < -27'sd8388608) begin
-      return -24'sd8388608;
+      result = -24'sd8388608;
+    end else begin
+      result = 24'(value);
     end
-    return 24'(value);
+    return result;
   endfunction
 
   // The reports are formed in the decision clocks once the angles are known, so

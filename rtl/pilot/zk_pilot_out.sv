@@ -111,13 +111,16 @@ module zk_pilot_out
 
   function automatic logic signed [FD_W-1:0] round_sat(input logic signed [PROD_W-1:0] value);
     logic signed [PROD_W-1:0] shifted;
+    logic signed [  FD_W-1:0] result;
     shifted = (value + PROD_W'(8192)) >>> 14;
     if (shifted > PROD_W'(32767)) begin
-      return 16'sd32767;
+      result = 16'sd32767;
     end else if (shifted < -PROD_W'(32768)) begin
-      return -16'sd32768;
+      result = -16'sd32768;
+    end else begin
+      result = FD_W'(shifted);
     end
-    return FD_W'(shifted);
+    return result;
   endfunction
 
   function automatic logic signed [FD_W-1:0] negate(input logic signed [FD_W-1:0] value);

@@ -57,31 +57,35 @@ package zk_pilot_pkg;
 
   // segment number at each position from the lowest frequency
   function automatic zk_segment_t segment_at(input logic [3:0] position);
+    zk_segment_t segment;
     case (position)
-      4'd0: return 4'd11;
-      4'd1: return 4'd9;
-      4'd2: return 4'd7;
-      4'd3: return 4'd5;
-      4'd4: return 4'd3;
-      4'd5: return 4'd1;
-      4'd6: return 4'd0;
-      4'd7: return 4'd2;
-      4'd8: return 4'd4;
-      4'd9: return 4'd6;
-      4'd10: return 4'd8;
-      4'd11: return 4'd10;
-      default: return 4'd12;
+      4'd0: segment = 4'd11;
+      4'd1: segment = 4'd9;
+      4'd2: segment = 4'd7;
+      4'd3: segment = 4'd5;
+      4'd4: segment = 4'd3;
+      4'd5: segment = 4'd1;
+      4'd6: segment = 4'd0;
+      4'd7: segment = 4'd2;
+      4'd8: segment = 4'd4;
+      4'd9: segment = 4'd6;
+      4'd10: segment = 4'd8;
+      4'd11: segment = 4'd10;
+      default: segment = 4'd12;
     endcase
+    return segment;
   endfunction
 
   // table entries per segment
   function automatic logic [4:0] pos_entries(input zk_mode_e mode);
+    logic [4:0] entries;
     case (mode)
-      MODE_1:  return 5'd7;
-      MODE_2:  return 5'd14;
-      MODE_3:  return 5'd27;
-      default: return 5'd27;
+      MODE_1:  entries = 5'd7;
+      MODE_2:  entries = 5'd14;
+      MODE_3:  entries = 5'd27;
+      default: entries = 5'd27;
     endcase
+    return entries;
   endfunction
 
   // word of a position entry: B(mode) + W s + e
@@ -89,14 +93,16 @@ package zk_pilot_pkg;
                                                      input logic [4:0] entry);
     logic [POS_ADDR_W-1:0] s;
     logic [POS_ADDR_W-1:0] e;
+    logic [POS_ADDR_W-1:0] address;
     s = POS_ADDR_W'(seg);
     e = POS_ADDR_W'(entry);
     case (mode)
-      MODE_1:  return (s << 3) - s + e;
-      MODE_2:  return 10'd91 + (s << 4) - (s << 1) + e;
-      MODE_3:  return 10'd273 + (s << 5) - (s << 2) - s + e;
-      default: return 10'd273 + (s << 5) - (s << 2) - s + e;
+      MODE_1:  address = (s << 3) - s + e;
+      MODE_2:  address = 10'd91 + (s << 4) - (s << 1) + e;
+      MODE_3:  address = 10'd273 + (s << 5) - (s << 2) - s + e;
+      default: address = 10'd273 + (s << 5) - (s << 2) - s + e;
     endcase
+    return address;
   endfunction
 
 endpackage
