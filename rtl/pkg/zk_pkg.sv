@@ -84,31 +84,37 @@ package zk_pkg;
 
   // carriers per segment and data carriers per segment for a mode
   function automatic logic [9:0] seg_carriers(input zk_mode_e mode);
+    logic [9:0] carriers;
     case (mode)
-      MODE_1:  return 10'd108;
-      MODE_2:  return 10'd216;
-      MODE_3:  return 10'd432;
-      default: return 10'd432;
+      MODE_1:  carriers = 10'd108;
+      MODE_2:  carriers = 10'd216;
+      MODE_3:  carriers = 10'd432;
+      default: carriers = 10'd432;
     endcase
+    return carriers;
   endfunction
 
   function automatic logic [9:0] seg_data_carriers(input zk_mode_e mode);
+    logic [9:0] carriers;
     case (mode)
-      MODE_1:  return 10'd96;
-      MODE_2:  return 10'd192;
-      MODE_3:  return 10'd384;
-      default: return 10'd384;
+      MODE_1:  carriers = 10'd96;
+      MODE_2:  carriers = 10'd192;
+      MODE_3:  carriers = 10'd384;
+      default: carriers = 10'd384;
     endcase
+    return carriers;
   endfunction
 
   // log2 of the FFT size of the large build
   function automatic logic [3:0] fft_log2(input zk_mode_e mode);
+    logic [3:0] log2;
     case (mode)
-      MODE_1:  return 4'd11;
-      MODE_2:  return 4'd12;
-      MODE_3:  return 4'd13;
-      default: return 4'd13;
+      MODE_1:  log2 = 4'd11;
+      MODE_2:  log2 = 4'd12;
+      MODE_3:  log2 = 4'd13;
+      default: log2 = 4'd13;
     endcase
+    return log2;
   endfunction
 
   // samples
