@@ -94,14 +94,16 @@ package zk_demap_pkg;
   } zk_demap_line_ctx_t;
 
   function automatic logic [CELL_BITS_W-1:0] cell_bits(input zk_mod_e modulation);
+    logic [CELL_BITS_W-1:0] bits;
     case (modulation)
-      MOD_DQPSK: return 3'd2;
-      MOD_QPSK:  return 3'd2;
-      MOD_16QAM: return 3'd4;
-      MOD_64QAM: return 3'd6;
-      MOD_NONE:  return 3'd2;
-      default:   return 3'd2;
+      MOD_DQPSK: bits = 3'd2;
+      MOD_QPSK:  bits = 3'd2;
+      MOD_16QAM: bits = 3'd4;
+      MOD_64QAM: bits = 3'd6;
+      MOD_NONE:  bits = 3'd2;
+      default:   bits = 3'd2;
     endcase
+    return bits;
   endfunction
 
   // fixed line layouts: qpsk and dqpsk (120, 0), 16qam (120, 80, 40, 0)
@@ -119,39 +121,45 @@ package zk_demap_pkg;
 
   // transmitted bits per puncture period
   function automatic logic [PHASE_W:0] period_bits(input zk_rate_e rate);
+    logic [PHASE_W:0] bits;
     case (rate)
-      RATE_1_2:  return 4'd2;
-      RATE_2_3:  return 4'd3;
-      RATE_3_4:  return 4'd4;
-      RATE_5_6:  return 4'd6;
-      RATE_7_8:  return 4'd8;
-      RATE_NONE: return 4'd2;
-      default:   return 4'd2;
+      RATE_1_2:  bits = 4'd2;
+      RATE_2_3:  bits = 4'd3;
+      RATE_3_4:  bits = 4'd4;
+      RATE_5_6:  bits = 4'd6;
+      RATE_7_8:  bits = 4'd8;
+      RATE_NONE: bits = 4'd2;
+      default:   bits = 4'd2;
     endcase
+    return bits;
   endfunction
 
   // positions of the period that carry an X (G1) bit, position 0 first
   function automatic logic [7:0] x_positions(input zk_rate_e rate);
+    logic [7:0] positions;
     case (rate)
-      RATE_1_2:  return 8'b0000_0001;
-      RATE_2_3:  return 8'b0000_0001;
-      RATE_3_4:  return 8'b0000_1001;
-      RATE_5_6:  return 8'b0010_1001;
-      RATE_7_8:  return 8'b1010_0001;
-      RATE_NONE: return 8'b0000_0001;
-      default:   return 8'b0000_0001;
+      RATE_1_2:  positions = 8'b0000_0001;
+      RATE_2_3:  positions = 8'b0000_0001;
+      RATE_3_4:  positions = 8'b0000_1001;
+      RATE_5_6:  positions = 8'b0010_1001;
+      RATE_7_8:  positions = 8'b1010_0001;
+      RATE_NONE: positions = 8'b0000_0001;
+      default:   positions = 8'b0000_0001;
     endcase
+    return positions;
   endfunction
 
   // restart pulse of a tag's layer, none for a layer the build lacks
   function automatic logic restart_of(input zk_layer_e layer,
                                       input logic [DEMAP_LAYERS-1:0] restart);
+    logic found;
+    found = 1'b0;
     for (int index = 0; index < DEMAP_LAYERS; index++) begin
       if (int'(layer) == index && restart[index]) begin
-        return 1'b1;
+        found = 1'b1;
       end
     end
-    return 1'b0;
+    return found;
   endfunction
 
   function automatic logic rate_known(input zk_rate_e rate);
