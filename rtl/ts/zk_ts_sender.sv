@@ -83,12 +83,14 @@ module zk_ts_sender
 
   // null packet bytes
   function automatic logic [7:0] null_byte(input logic [BYTE_W-1:0] index);
+    logic [7:0] data;
     case (index)
-      8'd0:    return 8'h47;
-      8'd1:    return 8'h1F;
-      8'd3:    return 8'h10;
-      default: return 8'hFF;
+      8'd0:    data = 8'h47;
+      8'd1:    data = 8'h1F;
+      8'd3:    data = 8'h10;
+      default: data = 8'hFF;
     endcase
+    return data;
   endfunction
 
   // epoch and number of each output frame

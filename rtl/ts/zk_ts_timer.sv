@@ -35,6 +35,7 @@ module zk_ts_timer
   // slots per multiplex frame
   function automatic logic [SLOT_W-1:0] frame_slots(input zk_mode_e mode, input zk_gi_e gi);
     logic [SLOT_W-1:0] base;
+    logic [SLOT_W-1:0] slots;
     case (gi)
       GI_1_4:  base = 13'd1280;
       GI_1_8:  base = 13'd1152;
@@ -43,11 +44,12 @@ module zk_ts_timer
       default: base = 13'd1056;
     endcase
     case (mode)
-      MODE_1:  return base;
-      MODE_2:  return base << 1;
-      MODE_3:  return base << 2;
-      default: return base << 2;
+      MODE_1:  slots = base;
+      MODE_2:  slots = base << 1;
+      MODE_3:  slots = base << 2;
+      default: slots = base << 2;
     endcase
+    return slots;
   endfunction
 
   // a received frame starts at the first recovered sample at or after its frame start
