@@ -118,12 +118,15 @@ def test_data(out):
 
 
 def rtl_files():
-    """RTL files of either build, each with true for a package."""
+    """RTL files of either build, each with its kind: package, process (a module
+    with an always block or a function) or wiring."""
     files = {}
     for build in BUILDS:
         for name in build.read_text().split():
             if name.startswith("rtl/") and unit_of(name) not in EXCLUDED_UNITS:
-                files[name] = re.search(r"^package\b", (ROOT / name).read_text(), re.M) is not None
+                text = (ROOT / name).read_text()
+                files[name] = ("package" if re.search(r"^package\b", text, re.M) else
+                               "process" if re.search(r"\b(always\w*|function)\b", text) else "wiring")
     return files
 
 
@@ -168,8 +171,8 @@ def main():
 
     files = rtl_files()
     units = sorted({unit_of(name) for name in files})
-    modules = {name for name, package in files.items() if not package}
-    absent = sorted(modules - {path for unit in lines.values() for path, _ in unit})
+    processes = {name for name, kind in files.items() if kind == "process"}
+    absent = sorted(processes - {path for unit in lines.values() for path, _ in unit})
     failed = bool(missing or absent)
     holes = out / "uncovered.txt"
     print(f"{'unit':8s} {'lines':>19s} {'branches':>19s}")
@@ -180,7 +183,7 @@ def main():
             low = (100.0 * line_hit < TARGET * len(lines[unit]) or
                    100.0 * arm_hit < TARGET * len(arms[unit]))
             if not lines[unit]:
-                only_packages = all(files[name] for name in files if unit_of(name) == unit)
+                only_packages = all(files[name] == "package" for name in files if unit_of(name) == unit)
                 failed |= not only_packages
                 print(f"{unit:8s} {'no points' if only_packages else 'no data':>19s}")
                 continue
