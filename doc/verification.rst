@@ -536,55 +536,65 @@ Coverage
 
 ``make coverage`` builds every bench under ``build/cov`` with
 ``--coverage-line --coverage-user`` and runs its CI tests, each writing its
-own ``coverage.dat``. ``dv/coverage.py`` merges them with
-``verilator_coverage --write`` and writes an annotated copy of the sources to
-``build/cov/annotate``. For each folder of ``rtl/`` (a unit, with
-``rtl/top`` and ``rtl/zk_demod.sv`` as top) it reports lines (source lines of
-Verilator statement blocks), branches (each arm of an if, case or ``?:``,
-including the missing else) and cover points. Lines and branches are summed
-over instances and over the tests of every bench, so a unit's figure includes
-what the top and wiring tests reach in it. A unit's cover points are the
-cover properties and covergroup bins of its own benches. The large and small
-benches of a unit share one testbench, so each of its points counts once over
-both. Every uncovered line, branch and cover point is written to
+own ``coverage.dat``. ``dv/coverage.py`` then runs ``verilator_coverage``
+three times. ``--write`` merges the data of every test into
+``build/cov/merged.dat``, ``--write-info`` writes the merged data as lcov
+records to ``build/cov/merged.info``, and ``--annotate`` with
+``--annotate-min 1`` writes each source that holds a point not hit, with the
+count of every point, to ``build/cov/annotate``. The script only adds these counts up per unit. A unit
+is a folder of ``rtl/``, with ``rtl/top`` and ``rtl/zk_demod.sv`` counted as
+top.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - figure
+     - counted from
+   * - lines
+     - The ``DA`` records of the lcov info, one per source line of a file. A
+       line is hit when a point that spans it counted, in any instance and
+       test.
+   * - branches
+     - The points of the merged data whose comment names an arm (``if``,
+       ``elsif``, ``else``, ``case``, ``cond_then``, ``cond_else``),
+       whether Verilator gave them its line or its branch type. The implicit
+       else of an if is one of them. An arm is identified by file, line and
+       column and summed over instances and tests.
+   * - cover points
+     - Every cover property and covergroup bin in the merged data. A cover
+       property is named from the top of its testbench and a bin from its
+       covergroup, so a bin counts once over the large and small benches of
+       a unit.
+
+Every line, arm and cover point that was not hit is written to
 ``build/cov/uncovered.txt``.
 
-Verilator adds the counter of an if or case arm after the arm's statements.
-In an arm that ends in a ``return`` the counter follows the return, so
-Verilator removes it as unreachable code, and the arm stays in the data at 0
-whether it ran or not. The counter of a function follows the label that its
-returns jump to, so it counts every call, and the lines after an early return
-are credited on every call too. ``dv/coverage.py`` reads the C++ of every
-build that left data to find which counters its model increments. Arms that
-end in a return and have no counter in any build, and the lines of a function
-after the first of them, are reported as not measured with this reason and
-count as not hit. A case arm of this kind whose body holds a counter that
-counted (a ``?:`` or an if before the return) ran, and counts as hit. The arms
-of an if are not read this way, because its condition can hold counters of
-its own. Other points with no counter in any build (the default of a
-case that lists every value, an arm under a constant parameter, a function
-called only at elaboration) were removed by Verilator as unreachable, and
-``uncovered.txt`` says so beside them. A point counted without a counter, or
-found in no build's model, stops the report with an error.
-
 The target is 90% of the lines and 90% of the branches of every unit, every
-cover point of a unit hit, and every cover point of the test plan hit. It
-fails when one of these is missed, when a unit has no data or when a test
-left no data. The following are left out, each with its reason printed in the
+cover property and covergroup bin hit, and every cover point of the test plan
+hit. The report fails when one of these is missed. It also fails when a test
+left no data, when a module file of either build that holds an always block
+or a function has no record in the lcov info, when a unit has no lines, when a line of the
+merged data, of a test's data or of the lcov info cannot be parsed or a
+record is left open, and when an excluded line no longer holds the text given
+for it. The following are left out, each with its reason printed in the
 report:
 
 * ``rtl/sim``, the simulation models of the ASAP7 fakeram macros, which are
   replaced by the macros in layout.
-* The implicit else arms of the two ``zk_spram`` ifs that repeat the
-  condition of their own clock gate, so they hold at every edge of that
-  clock.
-* ``rtl/pkg`` is reported as not measured, neither a pass nor a failure.
-  It holds types, constants and eight functions (``seg_carriers``,
-  ``seg_data_carriers``, ``fft_log2``, ``coherent_group_mixed``,
-  ``layer_word``, ``word_layer``, ``strobe_merge``, ``strobe_mask``), and
-  Verilator placed no counter in its files, and the data hold no point of
-  them. The functions are exercised only through the lines that call them
-  and have no figure of their own.
+* The implicit else arms of the two ``zk_spram`` ifs (lines 53 and 84) that
+  repeat the condition of their own clock gate, so they hold at every edge
+  of that clock.
+* Package files need not be in the data. Verilator places no point in a
+  package function that a module calls, so such a function is counted only
+  through the lines that call it. A package that has points is counted.
+  ``rtl/pkg`` holds packages only and is reported with no points.
+
+Verilator places the counter of an arm after the arm's statements. After a
+``return`` that counter cannot be reached and is removed, and the arm reads 0
+whether it ran or not. RTL functions therefore assign their result in each
+arm and return once at the end. On this tree the functions of zk_sync and
+zk_chest still return from their arms, and those arms count as not hit.
 
 Under ``--coverage`` the ``--jobs`` count bounds compile jobs and
 simulations together. The benches are built one at a time, top benches
@@ -597,7 +607,73 @@ took about 6 of the 11 minutes of a ``zk_demod_small`` coverage build with
 three jobs. The build time with the new settings was not compared with the
 old ones on an equal load.
 
-The figures below come from one run of ``make coverage JOBS=3`` on this
+On this tree the report has run on seven unit benches only. They were built
+and run with ``python3 dv/run_tests.py --coverage --jobs 2`` (zk_regs,
+zk_tmcc, zk_tdi, zk_ts and zk_fdi in one run, zk_fft and zk_pilot in a
+second) and summed with ``python3 dv/coverage.py build/cov``. All 143 tests
+of these benches passed and left their data. The report as a whole failed,
+because the units of the benches that were not run have no data, and four
+points of the test plan (every mode and GI, each code rate with erasures in
+zk_vit and in zk_demap, and the RS symbol errors) are in those benches. The
+other five points of the plan were hit, and so were all 39 cover properties
+and covergroup bins in the data. The ``rtl/common`` figures are those of its
+modules as the seven benches instance them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - bench (CI tests)
+     - lines
+     - branches
+   * - common (``rtl/common``)
+     - the seven below
+     - 33 / 33
+     - 17 / 17
+   * - zk_fdi
+     - zk_fdi (28)
+     - 323 / 325 (99.4%)
+     - 159 / 161 (98.8%)
+   * - zk_fft
+     - zk_fft (20)
+     - 1,575 / 1,578 (99.8%)
+     - 1,275 / 1,280 (99.6%)
+   * - zk_pilot
+     - zk_pilot (20)
+     - 952 / 954 (99.8%)
+     - 471 / 477 (98.7%)
+   * - zk_regs
+     - zk_regs (12)
+     - 355 / 355
+     - 129 / 129
+   * - zk_tdi
+     - zk_tdi (19)
+     - 341 / 344 (99.1%)
+     - 181 / 184 (98.4%)
+   * - zk_tmcc
+     - zk_tmcc (18)
+     - 558 / 558
+     - 222 / 224 (99.1%)
+   * - zk_ts
+     - zk_ts (26)
+     - 643 / 649 (99.1%)
+     - 297 / 308 (96.4%)
+
+The arms that the earlier report could not measure in these units are counted
+now. The saturation arms of ``zk_fft_butterfly``, ``zk_pilot_in``,
+``zk_pilot_out`` and ``zk_pilot_estimate`` are hit by their unit tests, and
+of ``restart_of_layer`` in ``zk_tdi`` only the default arm is not. The zk_ts
+tests reach ``frame_slots`` in ``zk_ts_timer`` in mode 1 at GI 1/4 and 1/32
+only, so four of its arms and its two default arms are not hit in this run.
+
+The whole-suite figures below are from an earlier tree and from the earlier
+report, which read Verilator's generated C++ to tell arms that end in a
+``return`` from the others. That report counted as lines only the source lines
+of Verilator's line points, so the statements of an if without an else were
+not among them, and it reported the return arms and the lines after them as
+not measured. They stand until ``make coverage`` is run on the final tree.
+
+That run was one of ``make coverage JOBS=3`` on this
 release's tree before the zk_pilot fix for an abandoned symbol, the zk_chest
 fixes and the hole tests (Uncovered lines and branches), which built the 28 benches and ran the 384 CI tests of every bench,
 the 17 of ``zk_demod`` among them. Every test passed and left its data, and
@@ -740,20 +816,22 @@ reason. The reasons that recur are named as follows.
 
 * Default arm: the default of a case whose register or input holds only the
   listed values. It is unreachable by design.
-* Return arm: an if or case arm whose body ends in a ``return``, which has no
-  counter in the model (Coverage). It is not measured and counts as not hit.
-  The lines of the function after the first such arm are not measured either
-  and are listed with it.
+* Return arm: an if or case arm whose body ended in a ``return``, which had
+  no counter in the model of the earlier run (Coverage). It was not measured
+  and counted as not hit. The lines of the function after the first such arm
+  were not measured either and are listed with it. Outside zk_sync and
+  zk_chest these functions now return once, so the next run measures them.
 * Saturation: an arm that clamps a value to its range. Whether any input can
   reach the clamp was not worked out.
 * Constant function: a function called only to build a constant table at
   elaboration, which never runs in simulation. Verilator gives it no counter.
 
-The table comes from the ``make coverage`` run above. The unit tests
-written afterwards for holes that a unit test could reach were each run alone
-with ``python3 dv/run_tests.py --coverage`` and their ``coverage.dat`` read
-for the lines and branches of the hole, and the rows of the holes they
-reached were removed or narrowed. The unit figures above do not include them.
+The tables come from the earlier ``make coverage`` run above and give the
+line numbers of that tree. The unit tests written afterwards for holes that a
+unit test could reach were each run alone with ``python3 dv/run_tests.py
+--coverage`` and their ``coverage.dat`` read for the lines and branches of the
+hole, and the rows of the holes they reached were removed or narrowed. The
+unit figures above do not include them.
 
 zk_chest
 ^^^^^^^^
@@ -1636,17 +1714,16 @@ built yet.
        known output differed from the RTL. No top-level test has run on a
        synthesized netlist.
    * - coverage
-     - ``make coverage`` passes on the measured units, with every CI test
-       run and ``rtl/pkg`` not measured, because Verilator places no
-       counter in it. It ran on the tree before the zk_pilot fix for an
-       abandoned symbol, the zk_chest fixes and the hole tests, which were
-       run under coverage one bench or one test at a time. Verilator puts
-       an arm's counter after the arm's statements, so an arm that ends in
-       a ``return`` has none, and a function's own counter counts the lines
-       after an early return on every call. These 48 lines and 51 branches
-       are reported as not measured and count as not hit. Assigning each
-       function's result in its arms and returning once at the end would
-       measure them, and is left for a later change of the RTL. ``make
+     - ``make coverage`` has not run on this tree with the report that sums
+       ``verilator_coverage``'s own output. Its whole-suite figures come from
+       an earlier tree and the earlier report, which passed on the measured
+       units with ``rtl/pkg`` not measured and the arms that end in a
+       ``return`` counted as not hit (Coverage). On this tree only the
+       zk_regs, zk_tmcc, zk_tdi, zk_ts, zk_fdi, zk_fft and zk_pilot benches
+       have run under the new report. The functions of zk_sync and zk_chest
+       still return from their arms, so those arms count as not hit.
+       Verilator places no point in a package function that a module calls,
+       so the package functions have no figure of their own. ``make
        test-xinit`` has run every CI top test with both seeds, in parts, 18
        of them before the last zk_chest and zk_sync changes (Coverage).
    * - formal with open gates

@@ -168,7 +168,7 @@ column names the design budget that the test checks.
 | synthesis at the slow corner | one clock of 390.1 MHz (2,563 ps) on both builds | every unit of both builds meets it before placement and passes the memory check, least slack 451 ps (zk_sync, small build); zk_pilot and zk_chest (large) meet it with 842 and 620 ps after their fixes. Neither top was synthesized on this tree: the small top met it with 624 ps before zk_chest was time-shared, the large top with 777 ps before path selection | `make synth` |
 | layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met by zk_regs (large) alone: no DRC violation, 847 ps setup slack at WC and 15.4 ps hold slack at BC. zk_tmcc (large) routed with no DRC violation and 960 ps of setup slack at WC, and misses hold by 2.6 ps at WC and 1.8 ps at BC in the first of its two attempts (the second stopped at the hold repair's buffer limit). zk_vit was stopped in detailed routing, the small zk_ts failed its hold repair, and no other unit was laid out | `make pnr` |
 | gate-level simulation | the netlist passes one top-level test and leaves reset from X with every control output known | not met. The zk_vit netlists of both builds pass one bench test each with every output known and equal to the RTL. Both zk_rs netlists fail, because packet-ring pointer bits stay unknown through reset in the netlist, which makes `o_byte_ready` and two `o_locked` bits unknown in the large build. No top-level test has run on a netlist | `make gate` |
-| coverage | 90% of lines and of branches in every unit, and the test plan's cover points | met on the measured units: at least 94.1% of lines (zk_rs) and 93.9% of branches (zk_chest), every cover point hit, all 384 CI tests run with coverage. `rtl/pkg` is not measured, and 48 lines and 51 branches after a `return` count as not hit because Verilator places no counter there. Measured before the zk_pilot and zk_chest fixes of this release | `make coverage` |
+| coverage | 90% of lines and of branches in every unit, and the test plan's cover points | not measured on this tree. An earlier tree, with the earlier report, met it on the measured units with at least 94.1% of lines (zk_rs) and 93.9% of branches (zk_chest), every cover point hit and all 384 CI tests run, `rtl/pkg` not measured and arms that end in a `return` counted as not hit | `make coverage` |
 | CI run time | about half an hour | not met. 50 minutes on the shared 8-core machine beside a layout, at a load of 12 to 19 (lint, elab, flop tables, proofs, 418 tests, 40 mutants) | `.ci/run` |
 
 The BER figures come from `make ber` on this release's model, with the
@@ -192,7 +192,7 @@ matter when the block is integrated are these.
 | long runs | no long run was made on the final tree, several come from earlier releases |
 | layout and timing | of the units only zk_regs has passed `make pnr`, and the large top was last synthesized before path selection |
 | gate level | both zk_rs netlists leave outputs unknown because packet-ring pointer bits stay X through reset in the netlist (in the large build `o_byte_ready` and two `o_locked` bits), and no top-level test has run on a netlist |
-| coverage | measured before this release's zk_pilot and zk_chest fixes, with the hole tests run one at a time; arms whose body is a `return` have no Verilator counter and count as not hit |
+| coverage | the whole-suite figures come from an earlier tree and the earlier report, and the report that sums `verilator_coverage`'s output has run on seven unit benches only |
 | BER and GI lock | QPSK 1/2 misses the BER target in the bit-true model, because zk_sync's model loses GI lock near 5 dB C/N at the default `LOCK_HYSTERESIS` and the chain does not reacquire. Each crossing rests on one set of seeds, and a layer of a mixed coherent group was not measured |
 | CSI | CSI clamps at 15 on 25% of QPSK cells at the BER point, and after a lasting 12 dB level step the averaged reference takes 78 symbols to come within 1 dB |
 | mixed coherent groups | `MER_A` to `MER_C` read far below the true MER, and a streaming layer's cells inside zk_tdi keep the old scale after another layer's change for up to the interleaving delay (not tested) |
