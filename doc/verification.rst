@@ -585,10 +585,13 @@ report:
 * The implicit else arms of the two ``zk_spram`` ifs (lines 53 and 84) that
   repeat the condition of their own clock gate, so they hold at every edge
   of that clock.
-* Package files need not be in the data. Verilator places no point in a
-  package function that a module calls, so such a function is counted only
-  through the lines that call it. A package that has points is counted.
-  ``rtl/pkg`` holds packages only and is reported with no points.
+* Package files need not be in the data, because Verilator places points in
+  the functions of some packages only. In the benches run on this tree only
+  ``zk_fft_pkg`` has points, and the functions of the other packages are
+  counted only through the lines that call them. A package that has points is
+  counted with its unit. ``rtl/pkg`` holds packages only and is reported with
+  no points when it has none. Which property of a package decides this was
+  not worked out.
 
 Verilator places the counter of an arm after the arm's statements. After a
 ``return`` that counter cannot be reached and is removed, and the arm reads 0
@@ -661,8 +664,9 @@ modules as the seven benches instance them.
 
 The arms that the earlier report could not measure in these units are counted
 now. The saturation arms of ``zk_fft_butterfly``, ``zk_pilot_in``,
-``zk_pilot_out`` and ``zk_pilot_estimate`` are hit by their unit tests, and
-of ``restart_of_layer`` in ``zk_tdi`` only the default arm is not. The zk_ts
+``zk_pilot_out`` and ``zk_pilot_estimate`` and the three arms of
+``symbol_log2`` in ``zk_fft_pkg`` are hit by their unit tests, and of
+``restart_of_layer`` in ``zk_tdi`` only the default arm is not. The zk_ts
 tests reach ``frame_slots`` in ``zk_ts_timer`` in mode 1 at GI 1/4 and 1/32
 only, so four of its arms and its two default arms are not hit in this run.
 
@@ -1722,8 +1726,9 @@ built yet.
        zk_regs, zk_tmcc, zk_tdi, zk_ts, zk_fdi, zk_fft and zk_pilot benches
        have run under the new report. The functions of zk_sync and zk_chest
        still return from their arms, so those arms count as not hit.
-       Verilator places no point in a package function that a module calls,
-       so the package functions have no figure of their own. ``make
+       Verilator places points in the functions of some packages only
+       (``zk_fft_pkg`` in the benches run), so the functions of the others
+       have no figure of their own. ``make
        test-xinit`` has run every CI top test with both seeds, in parts, 18
        of them before the last zk_chest and zk_sync changes (Coverage).
    * - formal with open gates

@@ -30,8 +30,8 @@ EXCLUDED_ARMS = {
 }
 
 # a package file need not be in the data, and is counted where it has points
-PACKAGES = ("packages, because Verilator places no point in a package function that a module "
-            "calls, so those functions are counted only through the lines that call them")
+PACKAGES = ("packages, because Verilator places points in the functions of some packages only, "
+            "and the others are counted only through the lines that call them")
 
 # decision arms, whichever of Verilator's line or branch types holds them
 ARMS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
