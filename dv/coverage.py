@@ -81,28 +81,20 @@ def read_points(path):
 
 def read_lines(path):
     """Count of every source line of every file record of an lcov info file."""
-    files = {}
-    current = None
+    files, current = {}, None
     for line in path.read_text().splitlines():
         match = INFO.fullmatch(line)
-        if not match:
-            raise SystemExit(f"coverage: {path}: cannot parse line: {line[:120]}")
-        source, number, count, end = match.groups()
+        source, number, count, end = match.groups() if match else (None,) * 4
+        if not match or (source and current is not None) or ((end or number) and current is None):
+            raise SystemExit(f"coverage: {path}: cannot parse line or record: {line[:120]}")
         if source:
-            if current is not None:
-                raise SystemExit(f"coverage: {path}: record of {current} has no end_of_record")
-            current = source
-            files.setdefault(current, {})
+            current = files.setdefault(source, {})
         elif end:
-            if current is None:
-                raise SystemExit(f"coverage: {path}: end_of_record outside a record")
             current = None
         elif number:
-            if current is None:
-                raise SystemExit(f"coverage: {path}: DA outside a record")
-            files[current][int(number)] = int(count)
+            current[int(number)] = int(count)
     if current is not None:
-        raise SystemExit(f"coverage: {path}: record of {current} has no end_of_record")
+        raise SystemExit(f"coverage: {path}: last record has no end_of_record")
     return files
 
 
