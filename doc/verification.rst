@@ -587,7 +587,7 @@ report:
   of that clock.
 * Package files need not be in the data, because Verilator places points in
   the functions of some packages only. In the benches run on this tree only
-  ``zk_fft_pkg`` has points, and the functions of the other packages are
+  ``zk_fft_pkg`` and ``zk_rs_pkg`` have points, and the functions of the other packages are
   counted only through the lines that call them. A package that has points is
   counted with its unit. ``rtl/pkg`` holds packages only and is reported with
   no points when it has none. Which property of a package decides this was
@@ -610,17 +610,17 @@ took about 6 of the 11 minutes of a ``zk_demod_small`` coverage build with
 three jobs. The build time with the new settings was not compared with the
 old ones on an equal load.
 
-On this tree the report has run on seven unit benches only. They were built
-and run with ``python3 dv/run_tests.py --coverage --jobs 2`` (zk_regs,
-zk_tmcc, zk_tdi, zk_ts and zk_fdi in one run, zk_fft and zk_pilot in a
-second) and summed with ``python3 dv/coverage.py build/cov``. All 143 tests
-of these benches passed and left their data. The report as a whole failed,
-because the units of the benches that were not run have no data, and four
-points of the test plan (every mode and GI, each code rate with erasures in
-zk_vit and in zk_demap, and the RS symbol errors) are in those benches. The
-other five points of the plan were hit, and so were all 39 cover properties
-and covergroup bins in the data. The ``rtl/common`` figures are those of its
-modules as the seven benches instance them.
+On this tree the report has run on nine unit benches only. They were built
+and run with ``python3 dv/run_tests.py --coverage --jobs 2`` in three runs
+(zk_regs, zk_tmcc, zk_tdi, zk_ts and zk_fdi, then zk_fft and zk_pilot, then
+zk_rs and zk_demap) and summed with ``python3 dv/coverage.py build/cov``. All
+209 tests of these benches passed and left their data. The report as a whole
+failed, because the units of the benches that were not run have no data, and
+two points of the test plan (every mode and GI, and each code rate with
+erasures in zk_vit) are in those benches. The other seven points of the plan
+were hit, and so were all 64 cover properties and covergroup bins in the
+data. The ``rtl/common`` figures are those of its modules as the nine benches
+instance them.
 
 .. list-table::
    :header-rows: 1
@@ -630,9 +630,13 @@ modules as the seven benches instance them.
      - lines
      - branches
    * - common (``rtl/common``)
-     - the seven below
+     - the nine below
      - 33 / 33
      - 17 / 17
+   * - zk_demap
+     - zk_demap (44)
+     - 522 / 522
+     - 249 / 249
    * - zk_fdi
      - zk_fdi (28)
      - 323 / 325 (99.4%)
@@ -649,6 +653,10 @@ modules as the seven benches instance them.
      - zk_regs (12)
      - 355 / 355
      - 129 / 129
+   * - zk_rs
+     - zk_rs (22)
+     - 602 / 624 (96.5%)
+     - 267 / 269 (99.3%)
    * - zk_tdi
      - zk_tdi (19)
      - 341 / 344 (99.1%)
@@ -669,6 +677,8 @@ now. The saturation arms of ``zk_fft_butterfly``, ``zk_pilot_in``,
 ``restart_of_layer`` in ``zk_tdi`` only the default arm is not. The zk_ts
 tests reach ``frame_slots`` in ``zk_ts_timer`` in mode 1 at GI 1/4 and 1/32
 only, so four of its arms and its two default arms are not hit in this run.
+The constant functions of ``zk_rs_pkg`` (22 lines) have points and are not
+hit, as in the earlier run.
 
 The whole-suite figures below are from an earlier tree and from the earlier
 report, which read Verilator's generated C++ to tell arms that end in a
@@ -1723,11 +1733,11 @@ built yet.
        an earlier tree and the earlier report, which passed on the measured
        units with ``rtl/pkg`` not measured and the arms that end in a
        ``return`` counted as not hit (Coverage). On this tree only the
-       zk_regs, zk_tmcc, zk_tdi, zk_ts, zk_fdi, zk_fft and zk_pilot benches
-       have run under the new report. The functions of zk_sync and zk_chest
+       zk_regs, zk_tmcc, zk_tdi, zk_ts, zk_fdi, zk_fft, zk_pilot, zk_rs and
+       zk_demap benches have run under the new report. The functions of zk_sync and zk_chest
        still return from their arms, so those arms count as not hit.
        Verilator places points in the functions of some packages only
-       (``zk_fft_pkg`` in the benches run), so the functions of the others
+       (``zk_fft_pkg`` and ``zk_rs_pkg`` in the benches run), so the functions of the others
        have no figure of their own. ``make
        test-xinit`` has run every CI top test with both seeds, in parts, 18
        of them before the last zk_chest and zk_sync changes (Coverage).

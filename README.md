@@ -192,7 +192,7 @@ matter when the block is integrated are these.
 | long runs | no long run was made on the final tree, several come from earlier releases |
 | layout and timing | of the units only zk_regs has passed `make pnr`, and the large top was last synthesized before path selection |
 | gate level | both zk_rs netlists leave outputs unknown because packet-ring pointer bits stay X through reset in the netlist (in the large build `o_byte_ready` and two `o_locked` bits), and no top-level test has run on a netlist |
-| coverage | the whole-suite figures come from an earlier tree and the earlier report, and the report that sums `verilator_coverage`'s output has run on seven unit benches only |
+| coverage | the whole-suite figures come from an earlier tree and the earlier report, and the report that sums `verilator_coverage`'s output has run on nine unit benches only |
 | BER and GI lock | QPSK 1/2 misses the BER target in the bit-true model, because zk_sync's model loses GI lock near 5 dB C/N at the default `LOCK_HYSTERESIS` and the chain does not reacquire. Each crossing rests on one set of seeds, and a layer of a mixed coherent group was not measured |
 | CSI | CSI clamps at 15 on 25% of QPSK cells at the BER point, and after a lasting 12 dB level step the averaged reference takes 78 symbols to come within 1 dB |
 | mixed coherent groups | `MER_A` to `MER_C` read far below the true MER, and a streaming layer's cells inside zk_tdi keep the old scale after another layer's change for up to the interleaving delay (not tested) |
