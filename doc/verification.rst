@@ -553,6 +553,32 @@ keep its trees.
        packets of frame 1, with 337 late nulls while the layers fill and no
        errored packet, every zk_vit block within two blocks of the other
        layers, bank sleep as expected, 93.1 M clocks.
+   * - ``hier_switch_a_dqpsk``
+     - fail
+     - the RTL of main before the refactoring of package functions. Expected
+       packets 2139 to 4209 equal, countdown switch at symbol 1020, then
+       expected packet 4210, A's packet 426 of the 432 in multiplex frame 3,
+       with ``tuser`` 4 and TEI set at clock 43.2 M. See Known issues.
+   * - ``hier_switch_a_coherent``
+     - pass
+     - the same tree. Expected packets 2233 to 5479 equal, countdown switch
+       at symbol 1020, ``SLOT_SWITCH`` at 1037, no errored packet, 55.7 M
+       clocks.
+   * - ``hier_broadcast``
+     - not run to the end
+     - the same tree, with the run starting at symbol 190 rather than 180
+       (the commit fell in symbol 204, index 0). ``MER_A`` 23.32 dB and
+       ``MER_B`` 23.27 dB at symbol 244 against the model's 23.39 and 23.38
+       dB. Aligned at expected packet 4628, B's packet 11 of multiplex
+       frame -1, as the start rule predicts. The run was stopped at symbol
+       SYMBOL_STOP (CLOCK_STOP M clocks) with every slot equal up to then,
+       BPACKETS packets of B and APACKETS of A from its packet 11 of frame 0,
+       no errored packet. A's 200 packets fall near symbol 1,300, about 248 M
+       clocks, so the test has not yet passed or failed.
+   * - ``hier_switch_mixed_i2``
+     - not run
+     - its generator was run (the model receiver decodes all 2,490 packets
+       of both sets), the simulation was not
 
 The CI tests of ``zk_demod`` and ``zk_demod_small`` take 6 to 35 M clocks
 each and run in parallel with the other benches. On the 8-core machine,
@@ -1618,6 +1644,15 @@ built yet.
        of A's region, take variant 2 with column j0 absent, so H is
        -L/4096 times the column below, and both models and the RTL give
        them the opposite sign of the transmitted point with CSI 3 and 7.
+   * - ``hier_switch_a_dqpsk``
+     - fails at the top. A on 8 segments goes from 64QAM 3/4 to DQPSK 1/2 at
+       symbol 1020, and A's packet 426 of 432 in multiplex frame 3, the last
+       frame before the switch, leaves with ``tuser`` 4 and TEI set, every
+       packet before it equal. Those packets come from A's last coherent
+       symbols, where the rule of the previous row leaves erasures. The run
+       stops at the difference, so B across the switch and A's new set were
+       not compared in it. The way back (``hier_switch_a_coherent``, A on 8
+       segments) passes.
    * - zk_chest reference on the free clock
      - The pilot sum and count, the CSI reference pipeline (``ref_*``) and
        ``csi_base_r`` in ``rtl/chest/zk_chest.sv`` (about 155 flops) are
