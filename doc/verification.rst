@@ -555,10 +555,11 @@ keep its trees.
        layers, bank sleep as expected, 93.1 M clocks.
    * - ``hier_switch_a_dqpsk``
      - fail
-     - the RTL of main before the refactoring of package functions. Expected
-       packets 2139 to 4209 equal, countdown switch at symbol 1020, then
-       expected packet 4210, A's packet 426 of the 432 in multiplex frame 3,
-       with ``tuser`` 4 and TEI set at clock 43.2 M. See Known issues.
+     - the RTL of main before the refactoring of package functions, and
+       again after it with the same result. Expected packets 2139 to 4209
+       equal, countdown switch at symbol 1020, then expected packet 4210,
+       A's packet 426 of the 432 in multiplex frame 3, with ``tuser`` 4 and
+       TEI set at clock 43.2 M. See Known issues.
    * - ``hier_switch_a_coherent``
      - pass
      - the same tree. Expected packets 2233 to 5479 equal, countdown switch
@@ -571,10 +572,11 @@ keep its trees.
        ``MER_B`` 23.27 dB at symbol 244 against the model's 23.39 and 23.38
        dB. Aligned at expected packet 4628, B's packet 11 of multiplex
        frame -1, as the start rule predicts. The run was stopped at symbol
-       SYMBOL_STOP (CLOCK_STOP M clocks) with every slot equal up to then,
-       BPACKETS packets of B and APACKETS of A from its packet 11 of frame 0,
-       no errored packet. A's 200 packets fall near symbol 1,300, about 248 M
-       clocks, so the test has not yet passed or failed.
+       1,108 (about 203 M clocks) with every slot equal up to then: 8,804
+       data packets, no errored one, while zk_rs had delivered 142 packets
+       of A (from its packet 11 of frame 0) and 8,826 of B. A's 200th
+       packet falls near symbol 1,300, so the test has neither passed nor
+       failed.
    * - ``hier_switch_mixed_i2``
      - not run
      - its generator was run (the model receiver decodes all 2,490 packets
