@@ -143,7 +143,6 @@ module zk_demod
   logic                                           cell_ready;
   zk_cell_t                                       cell_data;
   zk_tag_t                                        cell_tag;
-  logic             [            15:0]            chest_mer         [LAYERS_MAX];
   logic                                           path_valid;
   logic             [            12:0]            first_path;
   logic             [            12:0]            last_path;
@@ -153,6 +152,7 @@ module zk_demod
   logic                                           fdi_ready;
   zk_cell_t                                       fdi_data;
   zk_tag_t                                        fdi_tag;
+  logic             [       MER_W-1:0]            fdi_mer           [LAYERS_MAX];
 
   // zk_tdi
   logic                                           tdi_valid;
@@ -275,7 +275,7 @@ module zk_demod
 
   always_comb begin
     for (int layer = 0; layer < LAYERS; layer++) begin
-      mer[layer] = chest_mer[layer];
+      mer[layer] = fdi_mer[layer];
     end
   end
 
@@ -455,7 +455,6 @@ module zk_demod
       .i_cell_ready    (cell_ready),
       .o_cell_data     (cell_data),
       .o_cell_tag      (cell_tag),
-      .o_mer           (chest_mer),
       .i_path_threshold(tuning.path_threshold),
       .i_job_ready     (job_ready),
       .i_prof_valid    (prof_valid),
@@ -486,6 +485,7 @@ module zk_demod
       .i_out_ready (fdi_ready),
       .o_out_data  (fdi_data),
       .o_out_tag   (fdi_tag),
+      .o_mer       (fdi_mer),
       .i_mode      (mode),
       .i_param_sets(param_sets),
       .i_tbus_req  (tbus_req),

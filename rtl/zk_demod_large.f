@@ -53,7 +53,6 @@ rtl/sync/zk_sync.sv
 rtl/chest/zk_chest_pkg.sv
 rtl/chest/zk_chest_rom_pkg.sv
 rtl/chest/zk_chest_equalize.sv
-rtl/chest/zk_chest_mer.sv
 rtl/chest/zk_chest_step.sv
 rtl/chest/zk_chest_span.sv
 rtl/chest/zk_chest_profile.sv
@@ -69,6 +68,7 @@ rtl/fdi/zk_fdi_pkg.sv
 rtl/fdi/zk_fdi_layout.sv
 rtl/fdi/zk_fdi_table.sv
 rtl/fdi/zk_fdi_order.sv
+rtl/fdi/zk_fdi_mer.sv
 rtl/fdi/zk_fdi.sv
 rtl/pilot/zk_pilot_pkg.sv
 rtl/pilot/zk_pilot_walk.sv

@@ -79,10 +79,6 @@ def recip(f):
     return round_half_away(65536 / (1 + (f + 0.5) / 128))
 
 
-def log_mantissa(f):
-    return round_half_away(256 * math.log2(1 + (f + 0.5) / 64))
-
-
 def sv_list(values, fmt):
     # one value a line, as verible-verilog-format lays out a long list
     return ",\n".join("      " + fmt(v) for v in values)
@@ -108,7 +104,6 @@ package zk_chest_rom_pkg;
   import zk_chest_pkg::*;
 
   localparam int RECIP_W = 16;
-  localparam int LOG_W = 8;
 
   // complex filter taps by delay shift, stored row, then tap
   localparam zk_chest_tap_t FILTER_TAPS[SHIFTS][FILTER_ROWS][TAPS] = '{{
@@ -118,11 +113,6 @@ package zk_chest_rom_pkg;
   // reciprocal mantissa of |H|^2
   localparam logic [RECIP_W-1:0] RECIP[128] = '{{
 {sv_list([recip(f) for f in range(128)], lambda v: f"16'd{v}")}
-  }};
-
-  // log2 mantissa for the MER
-  localparam logic [LOG_W-1:0] LOG_MANTISSA[64] = '{{
-{sv_list([log_mantissa(f) for f in range(64)], lambda v: f"8'd{v}")}
   }};
 
 endpackage

@@ -32,8 +32,6 @@ module zk_chest
     output zk_cell_t o_cell_data,
     output zk_tag_t  o_cell_tag,
 
-    output logic [15:0] o_mer[LAYERS_MAX],
-
     // delay profile
                  input  logic     [          15:0] i_path_threshold,
                  output logic                      o_job_valid,
@@ -68,14 +66,12 @@ module zk_chest
   assign dp_rst_n = i_rst_n && i_dp_rst_n;
 
   // unit clock, while a carrier or a profile sample arrives, a carrier waits in the input
-  // register, a token is in the step pipeline or the equalizer, the MER pipeline runs or an
-  // output is offered
+  // register, a token is in the step pipeline or the equalizer or an output is offered
   logic clk;
   logic activity;
-  logic mer_busy;
   logic in_valid;
 
-  assign activity = i_fd_valid || in_valid || o_busy || mer_busy || o_cell_valid || o_job_valid
+  assign activity = i_fd_valid || in_valid || o_busy || o_cell_valid || o_job_valid
       || i_prof_valid || o_path_valid;
 
   zk_idle_cg u_gate (
@@ -572,19 +568,6 @@ module zk_chest
   assign o_cell_valid = dp_rst_n && (fifo_count_r != '0);
   assign o_cell_data  = fifo_cell_r[rd_ptr_r];
   assign o_cell_tag   = fifo_tag_r[rd_ptr_r];
-
-  // MER of coherent cells
-  zk_chest_mer u_mer (
-      .i_clk       (clk),
-      .i_rst_n     (dp_rst_n),
-      .i_valid     (push && eq_meta.coherent && eq_cell.csi != '0 && eq_meta.tag.valid),
-      .i_cell_i    (eq_cell.i),
-      .i_cell_q    (eq_cell.q),
-      .i_modulation(eq_meta.modulation),
-      .i_layer     (eq_meta.tag.layer),
-      .o_mer       (o_mer),
-      .o_busy      (mer_busy)
-  );
 
   // delay profile and path selection
   logic profile_busy;

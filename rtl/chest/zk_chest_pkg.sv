@@ -45,19 +45,12 @@ package zk_chest_pkg;
   localparam int CSI_REF_FRAC = 5;
   localparam int CSI_REF_W = CSI_BASE_W + CSI_REF_FRAC;
   localparam int LOG8_W = LZ_W + 3;
-  localparam int MER_CELLS_LOG2 = 12;
   localparam int FIFO_DEPTH = 8;
 
   // constellation scale KQ = round(64 * 8 N G / 3)
   localparam logic [14:0] KQ_QPSK = 15'd7723;
   localparam logic [14:0] KQ_16QAM = 15'd17270;
   localparam logic [14:0] KQ_64QAM = 15'd17697;
-
-  // round(256 log2(4096 Pref))
-  localparam logic [12:0] MER_C_QPSK = 13'd5888;
-  localparam logic [12:0] MER_C_16QAM = 13'd6482;
-  localparam logic [12:0] MER_C_64QAM = 13'd6500;
-  localparam logic [9:0] MER_DB_PER_LOG2 = 10'd771;
 
   typedef struct packed {
     logic signed [Y_W-1:0] re;

@@ -77,12 +77,6 @@ module zk_demap
       (5 + int'(i_mode));
   assign span_ok = (segments_own != '0) && (int'(segments_through) <= zk_build_pkg::SEGMENTS);
 
-  // cells of a mixed coherent group come on the 64QAM scale (doc/chest.rst)
-  logic published_mixed;
-  assign published_mixed = coherent_group_mixed(
-      i_param_sets[i_cell_tag.epoch[0]]
-  ) && !(i_param_sets[i_cell_tag.epoch[0]].partial && i_cell_tag.layer == LAYER_A);
-
   // input register
   logic in_valid_r;
   zk_cell_t in_data_r;
@@ -90,7 +84,6 @@ module zk_demap
   logic in_live_r;
   zk_mod_e in_mod_r;
   zk_rate_e in_rate_r;
-  logic in_mixed_r;
   prev_addr_t in_first_r;
   prev_addr_t in_last_r;
   logic in_span_ok_r;
@@ -128,7 +121,6 @@ module zk_demap
       in_tag_r     <= i_cell_tag;
       in_mod_r     <= published_mod;
       in_rate_r    <= published_rate;
-      in_mixed_r   <= published_mixed;
       in_first_r   <= span_first;
       in_last_r    <= PREV_ADDR_W'(span_end - 1'b1);
       in_span_ok_r <= span_ok;
@@ -232,7 +224,6 @@ module zk_demap
     item.rate = front_nxt.rate;
     item.start = (action == ACT_START);
     item.has_reference = (action != ACT_START) && front.has_reference;
-    item.mixed = in_mixed_r;
   end
 
   // stage 1: the previous cell arrives from the ram

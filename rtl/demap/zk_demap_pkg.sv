@@ -63,7 +63,6 @@ package zk_demap_pkg;
     zk_rate_e rate;
     logic     start;
     logic     has_reference;
-    logic     mixed;
   } zk_demap_item_t;
 
   // per-layer state of the start decision and the dqpsk position

@@ -42,7 +42,6 @@ module zk_demap_soft
   localparam logic [AXIS_W-1:0] GRID_QPSK = 32;
   localparam logic [AXIS_W-1:0] GRID_16QAM = 32;
   localparam logic [AXIS_W-1:0] GRID_64QAM = 16;
-  localparam logic [AXIS_W-1:0] GRID_16QAM_MIXED = 33;
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [Z_W-1:0] z_t;
@@ -155,7 +154,7 @@ module zk_demap_soft
   } axis_term_t;
 
   function automatic axis_term_t axis_terms(input logic signed [CELL_IQ_W-1:0] value,
-                                            input zk_mod_e modulation, input logic mixed);
+                                            input zk_mod_e modulation);
     axis_term_t result;
     logic [AXIS_W-1:0] w;
     logic [AXIS_W-1:0] grid;
@@ -163,8 +162,8 @@ module zk_demap_soft
     logic [AXIS_BITS_MAX-1:0] k_negative;
     logic signed [TERM_W-1:0] e;
     w = value[CELL_IQ_W-1] ? unsigned'(-{value[CELL_IQ_W-1], value}) : AXIS_W'(unsigned'(value));
-    grid = (modulation == MOD_64QAM) ? GRID_64QAM :
-        (modulation == MOD_16QAM) ? (mixed ? GRID_16QAM_MIXED : GRID_16QAM) : GRID_QPSK;
+    grid = (modulation == MOD_64QAM) ? GRID_64QAM : (modulation == MOD_16QAM) ? GRID_16QAM :
+        GRID_QPSK;
     result = '0;
     t = '0;
     k_negative = '0;
@@ -221,12 +220,8 @@ module zk_demap_soft
 
   always_ff @(posedge i_clk) begin
     if (qam_terms) begin
-      terms_r[0] <= axis_terms(
-          cell_r[ST_DIAG].i, item_r[ST_DIAG].modulation, item_r[ST_DIAG].mixed
-      );
-      terms_r[1] <= axis_terms(
-          cell_r[ST_DIAG].q, item_r[ST_DIAG].modulation, item_r[ST_DIAG].mixed
-      );
+      terms_r[0] <= axis_terms(cell_r[ST_DIAG].i, item_r[ST_DIAG].modulation);
+      terms_r[1] <= axis_terms(cell_r[ST_DIAG].q, item_r[ST_DIAG].modulation);
     end
   end
 
@@ -313,18 +308,9 @@ module zk_demap_soft
         for (int bit_index = 0; bit_index < CELL_BITS_MAX; bit_index++) begin
           scaled = (TERM_W + 3)'(term_magnitude(terms_r[bit_index%2].term[bit_index/2])) *
               (TERM_W + 3)'(terms_r[bit_index%2].k[bit_index/2]);
-          // 2^(18 - R) x 4 G, with the 16QAM step of 33 and the QPSK R of 18 in a mixed group
-          case (item_r[ST_MAX].modulation)
-            MOD_64QAM: mag_r[bit_index] <= DELTA_W'(scaled) << 9;
-            MOD_16QAM:
-            mag_r[bit_index] <= item_r[ST_MAX].mixed ?
-                (DELTA_W'(scaled) << 8) + (DELTA_W'(scaled) << 3) : DELTA_W'(scaled) << 8;
-            MOD_QPSK:
-            mag_r[bit_index] <= item_r[ST_MAX].mixed ? DELTA_W'(scaled) << 7 :
-                DELTA_W'(scaled) << 8;
-            MOD_DQPSK, MOD_NONE: mag_r[bit_index] <= DELTA_W'(scaled) << 8;
-            default: mag_r[bit_index] <= DELTA_W'(scaled) << 8;
-          endcase
+          // 2^(18 - R) x 4 G
+          mag_r[bit_index] <= (item_r[ST_MAX].modulation == MOD_64QAM) ? DELTA_W'(scaled) << 9 :
+              DELTA_W'(scaled) << 8;
           negative_r[bit_index] <= terms_r[bit_index%2].negative[bit_index/2];
         end
       end

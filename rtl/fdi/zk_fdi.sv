@@ -23,6 +23,8 @@ module zk_fdi
     output zk_cell_t o_out_data,
     output zk_tag_t  o_out_tag,
 
+    output logic [MER_VALUE_W-1:0] o_mer[LAYERS_MAX],
+
     // configuration
     input zk_mode_e      i_mode,
     input zk_param_set_t i_param_sets[2],
@@ -104,9 +106,11 @@ module zk_fdi
   // output buffer holds cells or a table-bus request is served
   logic activity;
   logic order_busy;
+  logic scale_valid_r;
+  logic mer_busy;
 
-  assign activity = i_in_valid || in_valid_r || (|full_r) || order_busy || o_out_valid
-      || i_tbus_req.valid || o_tbus_rsp.ack;
+  assign activity = i_in_valid || in_valid_r || (|full_r) || order_busy || scale_valid_r
+      || mer_busy || o_out_valid || i_tbus_req.valid || o_tbus_rsp.ack;
 
   zk_idle_cg u_gate (
       .i_clk     (i_clk),
@@ -253,6 +257,7 @@ module zk_fdi
   logic cell_valid;
   logic cell_source_ok;
   zk_tag_t cell_tag;
+  zk_fdi_class_t cell_class;
 
   zk_fdi_order #(
       .SEGMENTS(SEGMENTS)
@@ -274,6 +279,7 @@ module zk_fdi
       .o_cell_valid    (cell_valid),
       .o_cell_source_ok(cell_source_ok),
       .o_cell_tag      (cell_tag),
+      .o_cell_class    (cell_class),
       .o_busy          (order_busy)
   );
 
@@ -320,6 +326,66 @@ module zk_fdi
     end
   end
 
+  // scale stage, the ram output is registered before the multiply
+  zk_cell_t scale_cell_r;
+  zk_tag_t scale_tag_r;
+  zk_fdi_class_t scale_class_r;
+  zk_cell_t scaled_cell;
+
+  function automatic logic signed [CELL_IQ_W-1:0] rescale(input logic signed [CELL_IQ_W-1:0] value,
+                                                          input logic [SCALE_W-1:0] factor);
+    localparam int PRODUCT_W = CELL_IQ_W + SCALE_W + 1;
+    logic signed [PRODUCT_W-1:0] product;
+    product = PRODUCT_W'(value) * PRODUCT_W'($signed({1'b0, factor})) +
+        $signed(PRODUCT_W'(1 << (SCALE_SHIFT - 1)));
+    return CELL_IQ_W'(product >>> SCALE_SHIFT);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n) begin
+      scale_valid_r <= 1'b0;
+    end else begin
+      scale_valid_r <= cell_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cell_valid) begin
+      scale_cell_r  <= cell_source_ok ? half_rdata[rdata_half_r] : '0;
+      scale_tag_r   <= cell_tag;
+      scale_class_r <= cell_class;
+    end
+  end
+
+  logic [SCALE_W-1:0] scale_factor;
+  assign scale_factor = (scale_class_r.modulation == MOD_QPSK) ? SCALE_QPSK : SCALE_16QAM;
+
+  always_comb begin
+    scaled_cell = scale_cell_r;
+    if (scale_class_r.rescale) begin
+      scaled_cell.i = rescale(scale_cell_r.i, scale_factor);
+      scaled_cell.q = rescale(scale_cell_r.q, scale_factor);
+    end
+  end
+
+  // mer of every coherent layer against its own grid
+  logic mer_take;
+  assign mer_take = scale_valid_r && scale_tag_r.valid && scale_cell_r.csi != '0 &&
+      (scale_class_r.modulation == MOD_QPSK || scale_class_r.modulation == MOD_16QAM ||
+       scale_class_r.modulation == MOD_64QAM);
+
+  zk_fdi_mer u_mer (
+      .i_clk       (clk),
+      .i_rst_n     (dp_rst_n),
+      .i_valid     (mer_take),
+      .i_cell_i    (scaled_cell.i),
+      .i_cell_q    (scaled_cell.q),
+      .i_modulation(scale_class_r.modulation),
+      .i_layer     (scale_tag_r.layer),
+      .o_mer       (o_mer),
+      .o_busy      (mer_busy)
+  );
+
   // output buffer, credits count cells in flight and buffered
   zk_cell_t fifo_cell_r[OUT_FIFO_DEPTH];
   zk_tag_t fifo_tag_r[OUT_FIFO_DEPTH];
@@ -328,16 +394,14 @@ module zk_fdi
   logic [CREDIT_W-1:0] credit_used_r;
   logic [CREDIT_W-1:0] fifo_count_r;
   logic out_pop;
-  zk_cell_t push_cell;
 
-  assign push_cell = cell_source_ok ? half_rdata[rdata_half_r] : '0;
   assign out_pop = o_out_valid && i_out_ready;
-  assign credit = (int'(credit_used_r) < OUT_FIFO_DEPTH);
+  assign credit  = (int'(credit_used_r) < OUT_FIFO_DEPTH);
 
   always_ff @(posedge clk) begin
-    if (cell_valid) begin
-      fifo_cell_r[fifo_write_r] <= push_cell;
-      fifo_tag_r[fifo_write_r]  <= cell_tag;
+    if (scale_valid_r) begin
+      fifo_cell_r[fifo_write_r] <= scaled_cell;
+      fifo_tag_r[fifo_write_r]  <= scale_tag_r;
     end
   end
 
@@ -351,15 +415,15 @@ module zk_fdi
       fifo_read_r   <= '0;
       fifo_count_r  <= '0;
       credit_used_r <= '0;
-    end else if (cell_valid || out_pop || issue) begin
-      if (cell_valid) begin
+    end else if (scale_valid_r || out_pop || issue) begin
+      if (scale_valid_r) begin
         fifo_write_r <= fifo_step(fifo_write_r);
       end
       if (out_pop) begin
         fifo_read_r <= fifo_step(fifo_read_r);
       end
-      if (cell_valid != out_pop) begin
-        fifo_count_r <= cell_valid ? fifo_count_r + 1'b1 : fifo_count_r - 1'b1;
+      if (scale_valid_r != out_pop) begin
+        fifo_count_r <= scale_valid_r ? fifo_count_r + 1'b1 : fifo_count_r - 1'b1;
       end
       if (issue != out_pop) begin
         credit_used_r <= issue ? credit_used_r + 1'b1 : credit_used_r - 1'b1;
@@ -401,7 +465,11 @@ module zk_fdi
   assert property (@(posedge i_clk) disable iff (!dp_rst_n) ram_read |-> full_r[read_half_r]);
   a_fifo_no_overflow :
   assert property (@(posedge i_clk) disable iff (!dp_rst_n)
-      cell_valid |-> (int'(fifo_count_r) < OUT_FIFO_DEPTH));
+      scale_valid_r |-> (int'(fifo_count_r) < OUT_FIFO_DEPTH));
+  a_rescale_coherent :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n)
+      (scale_valid_r && scale_class_r.rescale) |->
+      (scale_class_r.modulation == MOD_QPSK || scale_class_r.modulation == MOD_16QAM));
   a_credit_covers_fifo :
   assert property (@(posedge i_clk) disable iff (!dp_rst_n) fifo_count_r <= credit_used_r);
 `endif

@@ -25,12 +25,13 @@ module zk_fdi_order
     input  zk_fdi_pos_t                   i_table_position,
 
     // symbol RAM read and the cell it returns
-    output logic                 o_ram_read,
-    output logic    [ADDR_W-1:0] o_ram_addr,
-    output logic                 o_cell_valid,
-    output logic                 o_cell_source_ok,
-    output zk_tag_t              o_cell_tag,
-    output logic                 o_busy
+    output logic                       o_ram_read,
+    output logic          [ADDR_W-1:0] o_ram_addr,
+    output logic                       o_cell_valid,
+    output logic                       o_cell_source_ok,
+    output zk_tag_t                    o_cell_tag,
+    output zk_fdi_class_t              o_cell_class,
+    output logic                       o_busy
 );
 
   localparam int LAST_SEGMENT = SEGMENTS - 1;
@@ -58,6 +59,7 @@ module zk_fdi_order
   zk_fdi_pos_t qposition_r;
   zk_fdi_group_t group_r;
   zk_layer_e layer_r;
+  zk_fdi_class_t class_r;
   zk_carrier_t carrier_r;
 
   zk_fdi_pos_t nc;
@@ -130,6 +132,18 @@ module zk_fdi_order
     end
   end
 
+  // a qpsk or 16qam segment of a mixed coherent group was equalized on the 64qam scale
+  zk_mod_e segment_mod;
+  zk_fdi_class_t segment_class;
+
+  assign segment_mod = set_r.layer[segment_layer].modulation;
+
+  always_comb begin
+    segment_class.modulation = segment_mod;
+    segment_class.rescale = coherent_group_mixed(set_r) && !segment_alone &&
+        (segment_mod == MOD_QPSK || segment_mod == MOD_16QAM);
+  end
+
   // counter step, compare and subtract for q div nc and q mod nc
   logic issue;
   logic segment_done;
@@ -144,6 +158,7 @@ module zk_fdi_order
   // read stages
   logic [READ_STAGES:1] valid_r;
   zk_tag_t tag_r[1:READ_STAGES];
+  zk_fdi_class_t cell_class_r[1:READ_STAGES];
   logic pipe_busy;
 
   assign pipe_busy = |valid_r[READ_STAGES-1:1];
@@ -229,6 +244,7 @@ module zk_fdi_order
       qposition_r <= POS_W'(segment_k);
       group_r     <= segment_group;
       layer_r     <= zk_layer_e'(segment_layer);
+      class_r     <= segment_class;
       carrier_r   <= segment_base(segment_r, mode_r);
     end else if (issue) begin
       index_r     <= index_r + 1'b1;
@@ -268,10 +284,12 @@ module zk_fdi_order
   always_ff @(posedge i_clk) begin
     if (issue) begin
       tag_r[1] <= issue_tag;
+      cell_class_r[1] <= class_r;
     end
     for (int stage = 2; stage <= READ_STAGES; stage++) begin
       if (valid_r[stage-1]) begin
         tag_r[stage] <= tag_r[stage-1];
+        cell_class_r[stage] <= cell_class_r[stage-1];
       end
     end
   end
@@ -389,6 +407,7 @@ module zk_fdi_order
 
   assign o_cell_valid = valid_r[READ_STAGES];
   assign o_cell_source_ok = source_ok7_r;
+  assign o_cell_class = cell_class_r[READ_STAGES];
   always_comb begin
     o_cell_tag = tag_r[READ_STAGES];
     o_cell_tag.valid = tag_r[READ_STAGES].valid && source_ok7_r;

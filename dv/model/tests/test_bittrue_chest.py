@@ -32,15 +32,6 @@ def tables(ck):
     ck.check(chest.TAPS[(2, 2)][2:4] == [-2731, 6827], "extrapolation taps p=2")
     ck.check(chest.RECIP[0] == 65281 and chest.RECIP[127] == 32832, "reciprocal ROM ends")
     ck.check(chest.KQ == {1: 7723, 2: 17270, 3: 17697}, f"KQ {chest.KQ}")
-    ck.check(chest.MER_C == {1: 5888, 2: 6482, 3: 6500}, f"MER C {chest.MER_C}")
-    ck.check(chest.mer_register(0, 1) == 65535, "MER of a zero error sum")
-    for mod in (1, 2, 3):
-        for mer_db in (12.0, 20.5, 31.0):
-            pref = chest.GRID[mod][2]
-            total = int(round(4096 * pref / 10 ** (mer_db / 10)))
-            got = chest.mer_register(total, mod) / 256
-            exact = 10 * math.log10(4096 * pref / total)
-            ck.check(abs(got - exact) < 0.03, f"MER register {got:.3f} dB, exact {exact:.3f} dB")
 
 
 def shifted_filter(ck):
@@ -204,7 +195,6 @@ def noiseless(ck, rng):
             worst = max(worst, abs(cell.i - gi), abs(cell.q - gq))
         ck.check(all(c.csi == chest.CSI_AVERAGE for c in cells), f"symbol {d}: CSI of a flat channel")
     ck.check(worst <= 2, f"noiseless flat channel: worst point error {worst} LSB")
-    ck.check(model.mer == [0, 0, 0], f"MER before 4,096 cells of a layer: {model.mer}")
 
 
 def csi_scale(ck, rng):
@@ -408,9 +398,7 @@ def cross_check(ck, name):
     for n, tag, mine, values, ours in mismatches[:10]:
         print(f"  {name} cell {n}: gen tag {tag} cell {values}, model tag {mine} cell {ours}")
     ck.check(not mismatches, f"{name}: {len(mismatches)} cells differ between gen.py and the model")
-    mer = [int(v) for v in (folder / "mer.txt").read_text().split()]
-    ck.check(mer == model.mer, f"{name}: MER registers gen.py {mer}, model {model.mer}")
-    print(f"{name}: {len(got)} cells compared, {len(mismatches)} differ, MER {model.mer}")
+    print(f"{name}: {len(got)} cells compared, {len(mismatches)} differ")
 
 
 def main():

@@ -1,4 +1,6 @@
 #!/usr/bin/env python3
+import math
+import re
 import subprocess
 import sys
 from pathlib import Path
@@ -82,7 +84,13 @@ def symbol_rule(ck, table):
                             received=set(range(13)))
             out = fdi.deinterleave(half, rand)
             used = [s for s in range(13) if owner[s] is not None]
-            want = [s * nc + j for s in used for j in range(nc)]
+            mixed = fdi.coherent_group_mixed(shape, partial)
+            want = []
+            for s in used:
+                mod = pset.layers[owner[s]].modulation
+                factor = fdi.SCALE.get(mod) if mixed and not (partial and s == 0) else None
+                want += [s * nc + j if factor is None else fdi.rescale_cell(s * nc + j, factor)
+                         for j in range(nc)]
             inverse += [d for d, _ in out] != want
             # the reference model's interleaver gives the same received symbol, for full sets
             if sum(n for _, n in shape) != 13:
@@ -91,7 +99,8 @@ def symbol_rule(ck, table):
                            layers=[P.Layer(modulation=MOD_NAME[m], rate="1/2", interleave=1, segments=n)
                                    for m, n in shape])
             agree += list(interleave.frequency_interleave(np.array(cells), cfg)) != sent
-            ck.check(all(t["carrier"] == d for d, t in out), "carrier tag differs from the cell index")
+            ck.check([t["carrier"] for _, t in out] == [s * nc + j for s in used for j in range(nc)],
+                     "carrier tag differs from the cell index")
     ck.check(inverse == 0, f"deinterleaving does not invert the chapter's rule in {inverse} shapes")
     ck.check(agree == 0, f"the chapter's rule and the reference model differ in {agree} shapes")
 
@@ -191,9 +200,33 @@ def cross_check(ck, name, segments):
     print(f"{name}: {sum(len(p) for p in phases)} cells compared, {len(problems)} differ")
 
 
+def scale_and_mer(ck):
+    # the scale factors are KQ ratios of doc/chest.rst, the MER constants those of the mean grid power
+    ck.check(fdi.SCALE == {1: round(1024 * 7723 / 17697), 2: round(1024 * 17270 / 17697)},
+             f"scale factors {fdi.SCALE}")
+    ck.check(fdi.MER_C == {1: 5888, 2: 6482, 3: 6500}, f"MER C {fdi.MER_C}")
+    ck.check(fdi.rescale_value(73, 447) == 32 and fdi.rescale_value(-73, 447) == -32,
+             "a QPSK point on the 64QAM scale")
+    ck.check(fdi.mer_register(0, 1) == 65535, "MER of a zero error sum")
+    for mod in (1, 2, 3):
+        for mer_db in (12.0, 20.5, 31.0):
+            pref = fdi.GRID[mod][2]
+            total = int(round(4096 * pref / 10 ** (mer_db / 10)))
+            got = fdi.mer_register(total, mod) / 256
+            exact = 10 * math.log10(4096 * pref / total)
+            ck.check(abs(got - exact) < 0.03, f"MER register {got:.3f} dB, exact {exact:.3f} dB")
+    # the RTL's log2 mantissa table against the chapter's formula
+    text = (ROOT / "rtl" / "fdi" / "zk_fdi_pkg.sv").read_text()
+    body = text[text.index("MER_LOG_MANTISSA[64]"):]
+    body = body[:body.index("};")]
+    values = [int(v) for v in re.findall(r"8'd(\d+)", body)]
+    ck.check(values == fdi.LOG_MANT, f"MER_LOG_MANTISSA in zk_fdi_pkg.sv differs: {values}")
+
+
 def main():
     ck = Checker("test_bittrue_fdi")
     table = loaded_table()
+    scale_and_mer(ck)
     symbol_rule(ck, table)
     stream(ck, table)
     layer_starts(ck, table)

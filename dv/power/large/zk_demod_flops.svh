@@ -6,7 +6,7 @@ localparam int POWER_GATES = 63;
 function automatic void power_gate_counts(output longint cycles[POWER_GATES],
                                           output longint flops[POWER_GATES]);
   cycles[0] = dut.u_chest.u_gate.u_cg.u_count.count;
-  flops[0] = 5003;  // u_chest.u_gate.u_cg
+  flops[0] = 4600;  // u_chest.u_gate.u_cg
   cycles[1] = dut.u_demap.g_front[0].u_front_gate.u_cg.u_count.count;
   flops[1] = 47;  // u_demap.g_front[0].u_front_gate.u_cg
   cycles[2] = dut.u_demap.g_front[1].u_front_gate.u_cg.u_count.count;
@@ -14,7 +14,7 @@ function automatic void power_gate_counts(output longint cycles[POWER_GATES],
   cycles[3] = dut.u_demap.g_front[2].u_front_gate.u_cg.u_count.count;
   flops[3] = 47;  // u_demap.g_front[2].u_front_gate.u_cg
   cycles[4] = dut.u_demap.u_gate.u_cg.u_count.count;
-  flops[4] = 1720;  // u_demap.u_gate.u_cg
+  flops[4] = 1711;  // u_demap.u_gate.u_cg
   cycles[5] = dut.u_demap.u_line.g_line[0].u_line.g_array.u_read_cg.u_count.count;
   flops[5] = 4;  // u_demap.u_line.g_line[0].u_line.g_array.u_read_cg
   cycles[6] = dut.u_demap.u_line.g_line[0].u_line.g_array.u_write_cg.u_count.count;
@@ -28,7 +28,7 @@ function automatic void power_gate_counts(output longint cycles[POWER_GATES],
   cycles[10] = dut.u_demap.u_line.g_line[2].u_line.g_array.u_write_cg.u_count.count;
   flops[10] = 1440;  // u_demap.u_line.g_line[2].u_line.g_array.u_write_cg
   cycles[11] = dut.u_fdi.u_gate.u_cg.u_count.count;
-  flops[11] = 1661;  // u_fdi.u_gate.u_cg
+  flops[11] = 2183;  // u_fdi.u_gate.u_cg
   cycles[12] = dut.u_fft.u_collect_gate.u_cg.u_count.count;
   flops[12] = 99;  // u_fft.u_collect_gate.u_cg
   cycles[13] = dut.u_fft.u_control_gate.u_cg.u_count.count;

@@ -6,17 +6,17 @@ localparam int POWER_GATES = 49;
 function automatic void power_gate_counts(output longint cycles[POWER_GATES],
                                           output longint flops[POWER_GATES]);
   cycles[0] = dut.u_chest.u_gate.u_cg.u_count.count;
-  flops[0] = 4351;  // u_chest.u_gate.u_cg
+  flops[0] = 3948;  // u_chest.u_gate.u_cg
   cycles[1] = dut.u_demap.g_front[0].u_front_gate.u_cg.u_count.count;
   flops[1] = 35;  // u_demap.g_front[0].u_front_gate.u_cg
   cycles[2] = dut.u_demap.u_gate.u_cg.u_count.count;
-  flops[2] = 1593;  // u_demap.u_gate.u_cg
+  flops[2] = 1584;  // u_demap.u_gate.u_cg
   cycles[3] = dut.u_demap.u_line.g_line[0].u_line.g_array.u_read_cg.u_count.count;
   flops[3] = 4;  // u_demap.u_line.g_line[0].u_line.g_array.u_read_cg
   cycles[4] = dut.u_demap.u_line.g_line[0].u_line.g_array.u_write_cg.u_count.count;
   flops[4] = 1440;  // u_demap.u_line.g_line[0].u_line.g_array.u_write_cg
   cycles[5] = dut.u_fdi.u_gate.u_cg.u_count.count;
-  flops[5] = 1607;  // u_fdi.u_gate.u_cg
+  flops[5] = 2129;  // u_fdi.u_gate.u_cg
   cycles[6] = dut.u_fft.u_collect_gate.u_cg.u_count.count;
   flops[6] = 93;  // u_fft.u_collect_gate.u_cg
   cycles[7] = dut.u_fft.u_control_gate.u_cg.u_count.count;

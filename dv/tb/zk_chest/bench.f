@@ -6,7 +6,6 @@ rtl/common/zk_idle_cg.sv
 rtl/chest/zk_chest_pkg.sv
 rtl/chest/zk_chest_rom_pkg.sv
 rtl/chest/zk_chest_equalize.sv
-rtl/chest/zk_chest_mer.sv
 rtl/chest/zk_chest_step.sv
 rtl/chest/zk_chest_span.sv
 rtl/chest/zk_chest_profile.sv

@@ -5,9 +5,7 @@ Symbols are built in the frequency domain with the ISDB-T scattered pilot
 pattern and passed through a two-path channel. For every output cell the
 expected file holds its tag, the transmitted point on the cell grid, the true
 channel, the double-precision result of the same estimator (both in the units
-of the unit's channel estimate) and the bit-true cell of doc/chest.rst. The
-MER file holds the register values that the chapter's MER rule gives for the
-bit-true cells."""
+of the unit's channel estimate) and the bit-true cell of doc/chest.rst."""
 
 import argparse
 import math
@@ -32,7 +30,6 @@ MOD_CODE = {"dqpsk": 0, "qpsk": 1, "16qam": 2, "64qam": 3}
 GRID = {"qpsk": (32, 1), "16qam": (32, 3), "64qam": (16, 7)}
 NORM = {"qpsk": math.sqrt(2), "16qam": math.sqrt(10), "64qam": math.sqrt(42)}
 KQ = {"qpsk": 7723, "16qam": 17270, "64qam": 17697}
-MER_C = {"qpsk": 5888, "16qam": 6482, "64qam": 6500}
 COHERENT_OTHER = [10, 49, 53]
 DIFF_OTHER = [0, 7, 17, 29, 38, 47, 58, 66, 79, 88, 97, 105]
 # CSI 0 below 6.75 bits under the reference, checked with one bit of margin
@@ -59,8 +56,7 @@ def test(seed, nsym, cn_db, paths, layers, tol, doppler=0.0, exps="flat", impuls
 
 
 TESTS = {
-    # one flat path and no noise, every cell on its grid point, so the error sum is 0 and the
-    # MER register reads 65535
+    # one flat path and no noise, every cell on its grid point
     "mer_exact": test(49, 14, None, [(0, 1.0)], [("qpsk", 13)], 6),
     "static_high": test(1, 14, 45.0, [(0, 1.0), (12, 0.5)], [("64qam", 5), ("16qam", 4), ("qpsk", 4)], 6),
     "exponent": test(2, 14, 45.0, [(0, 1.0), (20, 0.4)], [("64qam", 13)], 6, exps="vary"),
@@ -235,16 +231,6 @@ def sync_offset(powers, delays, guard):
 
 def sat_path(value):
     return min(max(value, -4096), 4095)
-
-
-def mer_value(sum_e, mod):
-    if sum_e == 0:
-        return 65535
-    n = floor_log2(sum_e)
-    f = (sum_e << 6 >> n) - 64
-    lg = 256 * n + rom.log_mantissa(f)
-    value = ((MER_C[mod] - lg) * 771 + 128) >> 8
-    return min(max(value, 0), 65535)
 
 
 def main():
@@ -618,9 +604,6 @@ def main():
 
     def stream_rows(first_symbol):
         rows = []
-        mer_sum = {0: 0, 1: 0, 2: 0}
-        mer_count = {0: 0, 1: 0, 2: 0}
-        mer_reg = {0: 0, 1: 0, 2: 0}
         fades = 0
         wide = 0
         jobs = []
@@ -692,29 +675,17 @@ def main():
                 if impulse[d] or not valid:
                     cell = (cell[0], cell[1], 0)
                 layer = seg_layer[seg]
-                if valid and mod != "dqpsk" and cell[2] > 0:
-                    g, lmax = GRID[mod]
-                    err = 0
-                    for comp in cell[:2]:
-                        lev = min(max(2 * (comp // (2 * g)) + 1, -lmax), lmax)
-                        err += (comp - lev * g) ** 2
-                    mer_sum[layer] += err
-                    mer_count[layer] += 1
-                    if mer_count[layer] == 4096:
-                        mer_reg[layer] = mer_value(mer_sum[layer], mod)
-                        mer_sum[layer] = 0
-                        mer_count[layer] = 0
                 rows.append((int(first), d, seg * NC + r, seg, layer, int(impulse[d]), int(valid),
                              int(mod != "dqpsk"), int(grid_pts[d, c].real), int(grid_pts[d, c].imag),
                              ht.real, ht.imag, hf.real, hf.imag, fade, est_fade,
                              cell[0], cell[1], cell[2], near))
                 first = False
-        return rows, mer_reg, fades, jobs, wide
+        return rows, fades, jobs, wide
 
-    rows0, mer0, fades0, jobs0, wide0 = stream_rows(0)
+    rows0, fades0, jobs0, wide0 = stream_rows(0)
     wide = wide0
     if cfg["reset"] is not None:
-        rows1, mer1, fades1, jobs1, wide1 = stream_rows(restart)
+        rows1, fades1, jobs1, wide1 = stream_rows(restart)
         wide += wide1
         # a job taken at or after the symbol of the reset is dropped by it
         cut_symbol = cfg["reset"][1] if cfg["reset"][0] == "dp_idle" else int(cfg["reset"][1])
@@ -724,7 +695,7 @@ def main():
             cut_symbol += 1
         jobs = [j for j in jobs0 if j["symbol"] < cut_symbol] + jobs1
     else:
-        rows1, mer1, fades1, jobs = [], mer0, fades0, jobs0
+        rows1, fades1, jobs = [], fades0, jobs0
     with open(out / "jobs.txt", "w") as f:
         f.write(f"{len(jobs)}\n")
         for job in jobs:
@@ -736,16 +707,13 @@ def main():
                 f.write(f"{job['x_re'][k]} {job['x_im'][k]} {job['z_re'][k]} {job['z_im'][k]}\n")
     shifts = [j["report"][2] for j in jobs if j["report"] is not None]
     reports = [(j["report"][0], j["report"][1]) for j in jobs if j["report"] is not None]
-    mer = mer1 if cfg["reset"] is not None else mer0
     with open(out / "expected.txt", "w") as f:
         f.write(f"{len(rows0)} {len(rows1)} {cfg['tol'] if cfg['tol'] is not None else -1} {wide}\n")
         for r in rows0 + rows1:
             f.write(" ".join(f"{v:.6f}" if isinstance(v, float) else str(v) for v in r) + "\n")
-    (out / "mer.txt").write_text(f"{mer[0]} {mer[1]} {mer[2]}\n")
     print(f"{args.test}: mode {cfg['mode']}, carriers {ranges[0]} to {ranges[-1]}, "
           f"{len(rows0)} + {len(rows1)} cells, "
-          f"estimate fades {fades1 if cfg['reset'] else fades0}, |H|^2 >= 2^25 on {wide} cells, "
-          f"MER register {mer}")
+          f"estimate fades {fades1 if cfg['reset'] else fades0}, |H|^2 >= 2^25 on {wide} cells")
     print(f"{len(jobs)} profile jobs of {sorted(set(j['size'] for j in jobs))} points, "
           f"{len(reports)} reports, shifts {sorted(set(shifts))}, "
           f"first and last paths {sorted(set(reports))}")

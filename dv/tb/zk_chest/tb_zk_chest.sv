@@ -30,7 +30,6 @@ module tb_zk_chest;
   logic cell_ready;
   zk_cell_t cell_data;
   zk_tag_t cell_tag;
-  logic [15:0] mer[LAYERS_MAX];
   logic job_valid;
   logic job_ready;
   zk_cplx_t job_data;
@@ -62,7 +61,6 @@ module tb_zk_chest;
       .i_cell_ready    (cell_ready),
       .o_cell_data     (cell_data),
       .o_cell_tag      (cell_tag),
-      .o_mer           (mer),
       .i_path_threshold(threshold),
       .i_job_ready     (job_ready),
       .i_prof_valid    (prof_valid),
@@ -110,7 +108,6 @@ module tb_zk_chest;
   int exp_near[];
   int wide_cells;
   int min_wide;
-  int exp_mer[3];
   int reset_kind;
   int reset_at;
   int restart_index;
@@ -221,11 +218,6 @@ module tb_zk_chest;
     if (fd == 0) $fatal(1, "plan.txt missing");
     code = $fscanf(fd, "%d %d %d %d", reset_kind, reset_at, restart_index, wait_idle);
     if (code != 4) $fatal(1, "plan.txt unparsed");
-    $fclose(fd);
-    fd = $fopen("mer.txt", "r");
-    if (fd == 0) $fatal(1, "mer.txt missing");
-    code = $fscanf(fd, "%d %d %d", exp_mer[0], exp_mer[1], exp_mer[2]);
-    if (code != 3) $fatal(1, "mer.txt unparsed");
     $fclose(fd);
     load_jobs();
     fd = $fopen("input.txt", "r");
@@ -807,15 +799,6 @@ module tb_zk_chest;
       end
     end
     if (wide_cells > 0) $display("cells with |H|^2 of 2^25 or more: %0d", wide_cells);
-    for (int layer = 0; layer < 3; layer++) begin
-      if (32'(mer[layer]) != exp_mer[layer]) begin
-        $fatal(1, "MER of layer %0d is %0d, the chapter's rule gives %0d", layer, mer[layer],
-               exp_mer[layer]);
-      end
-    end
-    $display("MER A %0.2f dB, B %0.2f dB, C %0.2f dB (registers %0d %0d %0d as expected)",
-             real'(mer[0]) / 256.0, real'(mer[1]) / 256.0, real'(mer[2]) / 256.0, mer[0], mer[1],
-             mer[2]);
     if (sdr_cells > 0) begin
       sdr_rtl   = 10.0 * $log10(sum_power / sum_err_rtl);
       sdr_float = 10.0 * $log10(sum_power / sum_err_float);

@@ -48,12 +48,6 @@ BITS = {MOD_DQPSK: 2, MOD_QPSK: 2, MOD_16QAM: 4, MOD_64QAM: 6}
 GRID = {MOD_QPSK: 32, MOD_16QAM: 32, MOD_64QAM: 16}
 LEVELS = {MOD_QPSK: (1,), MOD_16QAM: (1, 3), MOD_64QAM: (1, 3, 5, 7)}
 LLR_SHIFT = {MOD_QPSK: 17, MOD_16QAM: 17, MOD_64QAM: 15, MOD_DQPSK: 18}
-# a mixed coherent group comes on the 64QAM scale of doc/chest.rst: points at l x 3 KQ / (512 N),
-# demapped with a 16QAM step of 33 and the QPSK shift of 18
-MIXED_POINT = {MOD_QPSK: 3 * 17697 / 512 / np.sqrt(2), MOD_16QAM: 3 * 17697 / 512 / np.sqrt(10),
-               MOD_64QAM: 16}
-MIXED_GRID = {MOD_QPSK: 32, MOD_16QAM: 33, MOD_64QAM: 16}
-MIXED_SHIFT = {MOD_QPSK: 18, MOD_16QAM: 17, MOD_64QAM: 15}
 DQPSK_AMPLITUDE = 90.5
 QAM64_DELAYS = list(tables.QAM64_DELAYS)
 DQPSK_MAP = [step % 8 for step in tables.DQPSK_STEPS]
@@ -83,19 +77,11 @@ def data_carriers(mode):
     return 96 << mode
 
 
-def group_mixed(entries, partial=False):
-    """The coherent group of (modulation, rate, segments) entries of A, B and C holds more
-    than one modulation; segment 0 is a group of its own under the partial flag."""
-    mods = {m for k, (m, _, segments) in enumerate(entries)
-            if not (partial and k == 0) and segments and m in (MOD_QPSK, MOD_16QAM, MOD_64QAM)}
-    return len(mods) > 1
-
-
 class LayerTx:
     """Transmitted cells of one layer with its frame starts."""
 
     def __init__(self, rng, modulation, rate, cells, sigma, csi_pick, invalid_prob, symbol_cells,
-                 qam64, mixed=False):
+                 qam64):
         self.modulation, self.rate = modulation, rate
         m = BITS[modulation]
         pbits = len(ORDER[rate])
@@ -116,7 +102,7 @@ class LayerTx:
             ideal_i = DQPSK_AMPLITUDE * np.cos(np.pi / 4 * phase)
             ideal_q = DQPSK_AMPLITUDE * np.sin(np.pi / 4 * phase)
         else:
-            step = MIXED_POINT[modulation] if mixed else GRID[modulation]
+            step = GRID[modulation]
             ideal_i = step * mapping.axis_levels(bits[:, 0::2])
             ideal_q = step * mapping.axis_levels(bits[:, 1::2])
         self.i = np.clip(np.rint(ideal_i + noise_i), -128, 127).astype(int)
@@ -158,10 +144,10 @@ def axis_label(level, modulation):
     return bits
 
 
-def qam_llrs(i, q, csi, modulation, mixed=False):
+def qam_llrs(i, q, csi, modulation):
     out = []
-    grid = (MIXED_GRID if mixed else GRID)[modulation]
-    shift = (MIXED_SHIFT if mixed else LLR_SHIFT)[modulation]
+    grid = GRID[modulation]
+    shift = LLR_SHIFT[modulation]
     levels = [s * mag for mag in LEVELS[modulation] for s in (1, -1)]
     for b in range(BITS[modulation]):
         v = i if b % 2 == 0 else q
@@ -286,7 +272,7 @@ class Model:
             else:
                 c.position = position + 1
         else:
-            soft = qam_llrs(i, q, csi if valid else 0, c.mod, group_mixed(self.params[slot]))
+            soft = qam_llrs(i, q, csi if valid else 0, c.mod)
 
         # bit deinterleaving
         bits = []
@@ -400,7 +386,7 @@ TESTS.update({
                            (0, 15), 0.05, 0.03),
     "mixed3_high": test([("16qam", "2/3"), ("64qam", "7/8"), ("qpsk", "5/6")], 2000, 2.5,
                         (12, 15)),
-    # the layers of the hierarchical test case in one coherent group, on the 64QAM cell scale
+    # the layers of the hierarchical test case in one coherent group, each on its own scale
     "mixed3_groups": test([("qpsk", "2/3"), ("16qam", "3/4"), ("64qam", "7/8")], 2400, 2.5,
                           (13, 15), segments=[1, 6, 6]),
     "mixed3_dqpsk": test([("qpsk", "3/4"), ("dqpsk", "1/2"), ("64qam", "3/4")], 2400, 2.5,
@@ -479,11 +465,9 @@ def build(name, seed):
     pick = csi_picker(rng, spec["zero"], *spec["csi"])
     nc = data_carriers(spec["mode"])
     tx = []
-    mixed = group_mixed([(MODS[mod], 0, spec["segments"][k])
-                         for k, (mod, _) in enumerate(spec["layers"])])
     for k, (mod, rate) in enumerate(spec["layers"]):
         tx.append(LayerTx(rng, MODS[mod], rate, spec["cells"], spec["sigma"], pick,
-                          spec["invalid"], nc * spec["segments"][k], spec["qam64"], mixed))
+                          spec["invalid"], nc * spec["segments"][k], spec["qam64"]))
     model = Model(3, spec["segments_max"])
     ops = []
     uses_dqpsk = (any(mod == "dqpsk" for mod, _ in spec["layers"]) or extra.get("table")

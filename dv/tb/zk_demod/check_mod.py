@@ -49,9 +49,6 @@ def replay_demap(rows, cfg):
         model.table(True, bt_demap.TABLE_QAM64_DELAY, index, data)
     for index, data in table["TABLE_DQPSK_MAP"]:
         model.table(True, bt_demap.TABLE_DQPSK_MAP, index, data)
-    # the log carries no partial flag, and the tests that check units keep the case's
-    for slot in range(2):
-        model.set_partial(slot, cfg.partial)
     steps = [[] for _ in range(3)]
     restarts = 0
     started = False

@@ -5,7 +5,10 @@ Random cells of each symbol are frequency-interleaved with the Python model
 (zkmodel.interleave) and sent in the order zk_chest uses, segments from the
 lowest frequency and carriers in increasing order. The expected file holds the
 un-interleaved cells of every received segment in segment and carrier order,
-with their tags, as doc/fdi.rst specifies.
+with their tags, as doc/fdi.rst specifies, and the cells of a QPSK or 16QAM
+layer of a mixed coherent group back on their own scale. The mer tests send
+noisy constellation points instead, on the scale zk_chest gives them, and the
+expected file ends with the MER registers of the bit-true model.
 
 in.txt lines:
   T write index wdata err rdata   table access (hex data), started beside the stream
@@ -21,6 +24,7 @@ in.txt lines:
 exp.txt lines:
   O data ss fs symbol carrier segment layer epoch impulse valid
   X                               datapath reset, later lines belong to the next phase
+  E mer_a mer_b mer_c             MER registers at the end, -1 where the model leaves one open
 """
 
 import argparse
@@ -40,6 +44,10 @@ from zkmodel.bittrue import fdi as bittrue_fdi  # noqa: E402
 MOD_NONE = 7
 RATE_NONE = 7
 UNUSED_SEGMENTS = 15
+# KQ of doc/chest.rst, the 64QAM scale is that of a mixed coherent group
+KQ = {"qpsk": 7723, "16qam": 17270, "64qam": 17697}
+NORM = {"qpsk": 2, "16qam": 10, "64qam": 42}
+LEVELS = {"qpsk": 1, "16qam": 3, "64qam": 7}
 
 
 def layers(*spec):
@@ -52,6 +60,33 @@ SPLIT = dict(layers=layers(("64qam", 3), ("dqpsk", 4), ("qpsk", 6)), partial=Fal
 DIFF = dict(layers=layers(("dqpsk", 4), ("dqpsk", 9)), partial=False)
 PARTIAL_DIFF = dict(layers=layers(("dqpsk", 1), ("dqpsk", 12)), partial=True)
 CENTER = dict(layers=layers(("qpsk", 1), ("64qam", 12)), partial=True)
+MER_MIXED = dict(layers=layers(("64qam", 4), ("16qam", 4), ("qpsk", 5)), partial=False)
+MER_PARTIAL = dict(layers=layers(("qpsk", 1), ("16qam", 6), ("64qam", 6)), partial=True)
+MER_SINGLE = dict(layers=layers(("16qam", 5), ("16qam", 8)), partial=False)
+MER_SMALL = dict(layers=layers(("16qam", 1), ("64qam", 12)), partial=True)
+
+
+def group_mixed(cfg):
+    mods = {l.modulation for k, l in enumerate(cfg.layers)
+            if not (cfg.partial and k == 0) and l.segments and l.modulation != "dqpsk"}
+    return len(mods) > 1
+
+
+def own_scale(cfg, segment):
+    """Modulation whose scale zk_chest gives a cell of this segment."""
+    owner = cfg.segment_layer()
+    modulation = cfg.layers[owner[segment]].modulation
+    if group_mixed(cfg) and modulation != "dqpsk" and not (cfg.partial and segment == 0):
+        return "64qam"
+    return modulation
+
+
+def expected_data(cfg, segment, data):
+    """The output cell, on the scale of its own layer's modulation."""
+    modulation = cfg.layers[cfg.segment_layer()[segment]].modulation
+    if modulation in ("qpsk", "16qam") and own_scale(cfg, segment) == "64qam":
+        return bittrue_fdi.rescale_cell(data, bittrue_fdi.SCALE[P.MOD_CODE[modulation]])
+    return data
 
 
 def config(mode, shape):
@@ -88,21 +123,47 @@ class Bench:
     def mode(self, mode):
         self.inp.append(f"M {mode - 1}")
 
-    def cells(self, cfg, received):
+    def noisy_cells(self, cfg, mer_db):
+        """Constellation points of every segment's layer with Gaussian noise of the given
+        MER per layer, on the scale zk_chest uses, with CSI 0 on one cell in 16."""
+        nc = P.seg_data_carriers(cfg.mode)
+        owner = cfg.segment_layer()
+        words = np.zeros(P.SEGMENTS * nc, dtype=np.int64)
+        for s in range(P.SEGMENTS):
+            if owner[s] is None:
+                continue
+            modulation = cfg.layers[owner[s]].modulation
+            top = LEVELS[modulation]
+            # a point x of unit mean power lands at 3 K x / 8, K = KQ / 64
+            gain = 3 * KQ[own_scale(cfg, s)] / 512 / np.sqrt(NORM[modulation])
+            sigma = np.sqrt(10 ** (-mer_db[owner[s]] / 10) / 2)
+            for axis in range(2):
+                level = 2 * self.rng.integers(0, top + 1, nc) - top
+                value = gain * (level + sigma * np.sqrt(NORM[modulation]) * self.rng.standard_normal(nc))
+                value = np.clip(np.floor(value + 0.5), -127, 127).astype(np.int64)
+                words[s * nc:(s + 1) * nc] |= (value & 0xFF) << (12 - 8 * axis)
+            csi = self.rng.integers(1, 16, nc)
+            csi[self.rng.random(nc) < 1 / 16] = 0
+            words[s * nc:(s + 1) * nc] |= csi
+        return words
+
+    def cells(self, cfg, received, orig=None):
         """Random cells interleaved with the model, received cells in input order."""
         nc = P.seg_data_carriers(cfg.mode)
-        orig = self.rng.integers(0, 1 << 20, P.SEGMENTS * nc)
+        if orig is None:
+            orig = self.rng.integers(0, 1 << 20, P.SEGMENTS * nc)
         sent = interleave.frequency_interleave(orig, cfg)
         order = [s for s in P.SEGMENT_ORDER if s in received and s < self.segments]
         return nc, orig, sent, order
 
     def symbol(self, cfg, symbol, epoch, frame_start=False, received=None, bad=False,
-               impulse=False, expect=True, drop_tail=0):
+               impulse=False, expect=True, drop_tail=0, orig=None):
         """Send one symbol. bad clears valid and impulse sets the flag on one cell
-        each. drop_tail leaves out that many cells at the end of the input."""
+        each. drop_tail leaves out that many cells at the end of the input. orig
+        gives the cells in output order instead of random ones."""
         if received is None:
             received = set(range(self.segments))
-        nc, orig, sent, order = self.cells(cfg, received)
+        nc, orig, sent, order = self.cells(cfg, received, orig)
         inputs = []
         for seg in order:
             for p in range(nc):
@@ -132,7 +193,7 @@ class Bench:
                 m = s * nc + j
                 source = int(where[m]) // nc
                 ok = source in received and source < self.segments
-                data = int(orig[m]) if ok else 0
+                data = expected_data(cfg, s, int(orig[m])) if ok else 0
                 valid = int(ok and not bad)
                 fs = int(layer_first and j == 0 and frame_start)
                 self.exp.append(f"O {data:x} {int(first)} {fs} {symbol} "
@@ -343,6 +404,19 @@ def test_full_reset_mid(b, mode, shape):
     b.symbol(cfg, 4, 0)
 
 
+def test_mer(b, mode, shape, mer_db, count):
+    """Noisy points at a known MER per layer. The model's registers must lie within
+    0.5 dB of the MER of the unquantized noise."""
+    cfg = config(mode, shape)
+    start(b, cfg)
+    for n in range(count):
+        sym = n % P.SYMBOLS_PER_FRAME
+        b.symbol(cfg, sym, 0, frame_start=(sym == 0), orig=b.noisy_cells(cfg, mer_db),
+                 bad=(n == 3))
+    b.opener(count, 0)
+    b.mer_design = [mer_db[k] if k < len(shape["layers"]) else None for k in range(3)]
+
+
 def test_random(b, small):
     rng = b.rng
     shapes = [THREE, SPLIT, DIFF, PARTIAL_DIFF, CENTER, ONE13]
@@ -406,6 +480,14 @@ def main():
         test_full_reset_mid(b, 1, THREE if small else SPLIT)
     elif base == "random":
         test_random(b, small)
+    elif base == "mer_mixed":
+        test_mer(b, 1, MER_MIXED, (31.0, 24.0, 15.0), 24)
+    elif base == "mer_partial":
+        test_mer(b, 2, MER_PARTIAL, (14.0, 21.0, 28.0), 24)
+    elif base == "mer_single":
+        test_mer(b, 3, MER_SINGLE, (19.0, 26.0), 5)
+    elif base == "mer":
+        test_mer(b, 3, MER_SMALL, (22.0, 30.0), 14)
     else:
         raise SystemExit(f"unknown test {name}")
 
@@ -415,6 +497,16 @@ def main():
         print(f"bit-true model: {line}")
     if problems:
         raise SystemExit(f"{name}: {len(problems)} differences from the bit-true model of doc/fdi.rst")
+
+    mer = bittrue_fdi.final_mer(b.inp, b.segments)
+    b.exp.append("E " + " ".join(str(-1 if v is None else v) for v in mer))
+    for layer, design in enumerate(getattr(b, "mer_design", [None] * 3)):
+        if design is None or layer >= (3 if b.segments > 1 else 1):
+            continue
+        if mer[layer] is None or abs(mer[layer] / 256 - design) > 0.5:
+            raise SystemExit(f"{name}: model MER of layer {layer} is {mer[layer]}, "
+                             f"{design} dB intended")
+        print(f"{name}: layer {layer} MER {mer[layer] / 256:.2f} dB, noise {design} dB")
 
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)

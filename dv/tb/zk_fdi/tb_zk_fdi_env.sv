@@ -23,6 +23,7 @@ module tb_zk_fdi_env
   zk_param_set_t drive_sets[2];
   zk_tbus_req_t tbus_req;
   zk_tbus_rsp_t tbus_rsp;
+  logic [15:0] mer[LAYERS_MAX];
 
   zk_fdi #(
       .SEGMENTS(SEGMENTS)
@@ -39,6 +40,7 @@ module tb_zk_fdi_env
       .i_out_ready (out_ready),
       .o_out_data  (out_data),
       .o_out_tag   (out_tag),
+      .o_mer       (mer),
       .i_mode      (drive_mode),
       .i_param_sets(drive_sets),
       .i_tbus_req  (tbus_req),
@@ -53,6 +55,8 @@ module tb_zk_fdi_env
 
   expect_t expect_cells[$];
   int phase_end[$];
+  int expect_mer[LAYERS_MAX];
+  bit mer_expected;
   int expect_index;
   int phase;
   int checked_cells;
@@ -103,6 +107,10 @@ module tb_zk_fdi_env
       if (count != 1) break;
       if (kind == "X") begin
         phase_end.push_back(expect_cells.size());
+      end else if (kind == "E") begin
+        count = $fscanf(fd, "%d %d %d", expect_mer[0], expect_mer[1], expect_mer[2]);
+        if (count != 3) $fatal(1, "%s: bad MER line", NAME);
+        mer_expected = 1;
       end else if (kind == "O") begin
         expect_t e;
         count = $fscanf(
@@ -509,6 +517,7 @@ module tb_zk_fdi_env
     drive_sets[0] = '0;
     drive_sets[1] = '0;
     expect_index = 0;
+    mer_expected = 0;
     phase = 0;
     checked_cells = 0;
     checked_invalid = 0;
@@ -557,6 +566,14 @@ module tb_zk_fdi_env
       if (phase != phase_end.size() - 1)
         $fatal(1, "%s: %0d resets expected, %0d seen", NAME, phase_end.size() - 1, phase);
       if (checked_cells == 0) $fatal(1, "%s: no cell checked", NAME);
+      if (!mer_expected) $fatal(1, "%s: exp.txt holds no MER line", NAME);
+      // a layer the model leaves open is not compared
+      for (int layer = 0; layer < LAYERS_MAX; layer++) begin
+        if (expect_mer[layer] >= 0 && 32'(mer[layer]) !== expect_mer[layer])
+          $fatal(1, "%s: MER of layer %0d is %0d, expected %0d", NAME, layer, mer[layer],
+                 expect_mer[layer]);
+      end
+      $display("%s: MER registers %0d %0d %0d", NAME, mer[0], mer[1], mer[2]);
       $display("%s: %0d cells checked (%0d invalid), %0d dropped by resets, %0d table accesses",
                NAME, checked_cells, checked_invalid, skipped_cells, table_checked);
       if (max_clocks_per_100_cells != 0) begin

@@ -288,7 +288,6 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_
         demap.table(True, bt_demap.TABLE_DQPSK_MAP, index, data)
     for layer, (modulation, rate, _, segments) in enumerate(pset[1]):
         demap.set_param(1, layer, modulation, rate, segments)
-    demap.set_partial(1, pset[0])
 
     pilot_writer = Writer(out, "pilot.txt", "symbol carrier re im kind segment layer frame_start "
                                             "impulse exp epoch")
@@ -477,6 +476,9 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_
     summary["layer_codewords"] = [len(packets[l]) for l in range(3)]
     summary["ts_frames"] = sorted(ts_frames)
     summary["frame_tags"] = frame_list
+    # MER_A..C at the end of the run and every value each register took, None where unknown
+    summary["mer"] = list(fdi.mer)
+    summary["mer_history"] = fdi.mer_history
     (out / "chain.json").write_text(json.dumps(summary, indent=1, default=str))
     return dict(summary=summary, cfg=cfg, sent=sent, decoded=decoded, packets=packets,
                 ts_frames=ts_frames, windows=windows, steps=steps, lag=lag)

@@ -16,7 +16,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import fft as bt_fft
-from .demap import coherent_group_mixed
+from .fdi import coherent_group_mixed
 
 LAG = 3
 SEG_ORDER = [11, 9, 7, 5, 3, 1, 0, 2, 4, 6, 8, 10, 12]
@@ -40,8 +40,6 @@ DQPSK_CSI = 12
 CSI_REF_SHIFT = 5
 CSI_REF_FRAC = 5
 START_REFERENCE = (0, 0)
-MER_CELLS = 4096
-MER_DB_STEP = 771
 PATH_THRESHOLD_RESET = 3285
 SHIFTS = 32
 PHASES = 96
@@ -139,9 +137,7 @@ TAPS = {(v, p): filter_taps(v, p) for v in range(4) for p in range(3)}
 SHIFTED = {(v, p, q): shifted_taps(TAPS[(v, p)], p, q)
            for v in range(4) for p in range(3) for q in range(SHIFTS)}
 RECIP = [round_away(65536 / (1 + (f + 0.5) / 128)) for f in range(128)]
-LOG_MANT = [round_away(256 * math.log2(1 + (f + 0.5) / 64)) for f in range(64)]
 KQ = {m: round_away(64 * 8 * g[3] * g[0] / 3) for m, g in GRID.items()}
-MER_C = {m: round_away(256 * math.log2(4096 * g[2])) for m, g in GRID.items()}
 
 
 def geometry(mode):
@@ -170,15 +166,6 @@ def differential(value, t):
     if t > 0:
         return clamp((value + (1 << (t - 1))) >> t, -127, 127)
     return clamp(value << -t, -127, 127)
-
-
-def mer_register(total, modulation):
-    if total == 0:
-        return 65535
-    n = floor_log2(total)
-    f = shift(total, 6 - n) - 64
-    lg = 256 * n + LOG_MANT[f]
-    return clamp(((MER_C[modulation] - lg) * MER_DB_STEP + 128) >> 8, 0, 65535)
 
 
 @dataclass
@@ -251,9 +238,6 @@ class Chest:
     def reset(self):
         self.held = []
         self.arrived = 0
-        self.mer_sum = [0, 0, 0]
-        self.mer_count = [0, 0, 0]
-        self.mer = [0, 0, 0]
         self.q = 0
         self.due = None
         self.pending = None
@@ -479,21 +463,6 @@ class Chest:
                 csi = DQPSK_CSI
             if d_sym.impulse or not valid:
                 csi = 0
-
-            # mer over coherent cells with csi above 0 of valid symbols
-            if valid and d_sym.coherent[c] and csi is not None and csi > 0 and i is not None:
-                g, lmax = GRID[mod][0], GRID[mod][1]
-                err = 0
-                for v in (i, q):
-                    level = clamp(2 * (v // (2 * g)) + 1, -lmax, lmax)
-                    err += (v - level * g) ** 2
-                layer = car.layer
-                self.mer_sum[layer] += err
-                self.mer_count[layer] += 1
-                if self.mer_count[layer] == MER_CELLS:
-                    self.mer[layer] = mer_register(self.mer_sum[layer], mod)
-                    self.mer_sum[layer] = 0
-                    self.mer_count[layer] = 0
 
             cells.append(Cell(int(not cells), int(not cells and d_sym.frame_start), d_sym.symbol,
                               car.segment * self.nc + r, car.segment, car.layer, d_sym.epoch,

@@ -26,25 +26,6 @@ BITS = {MOD_QPSK: 2, MOD_DQPSK: 2, MOD_16QAM: 4, MOD_64QAM: 6}
 SHIFT = {MOD_QPSK: 17, MOD_DQPSK: 18, MOD_16QAM: 17, MOD_64QAM: 15}
 # weight of CSI c is 2^(c / 2), as 2^(c >> 1) WEIGHT_ODD / 128 for odd c
 WEIGHT_ODD = 181
-# a layer of a mixed coherent group gets its cells on the 64QAM scale (doc/chest.rst), where
-# the 16QAM step is 32.8 and the QPSK point 73.3
-AXIS_MIXED = {**AXIS, MOD_16QAM: (33, (1, 3))}
-SHIFT_MIXED = {**SHIFT, MOD_QPSK: 18}
-COHERENT = (MOD_QPSK, MOD_16QAM, MOD_64QAM)
-
-
-def coherent_group_mixed(layers, partial):
-    """True when the coherent group holds more than one modulation. layers lists
-    (modulation, segments) of A, B and C; segment 0 is a group of its own under the
-    partial flag."""
-    mods = {m for index, (m, segments) in enumerate(layers)
-            if not (partial and index == 0) and segments and m in COHERENT}
-    return len(mods) > 1
-
-
-def layer_mixed(layers, partial, layer):
-    """A coherent layer whose cells come on the 64QAM scale."""
-    return coherent_group_mixed(layers, partial) and not (partial and layer == 0)
 
 # transmitted order of a puncture period per rate code
 PUNCTURE = {0: "X1 Y1", 1: "X1 Y1 Y2", 2: "X1 Y1 Y2 X3", 3: "X1 Y1 Y2 X3 Y4 X5",
@@ -62,8 +43,8 @@ def axis_bits(level, modulation):
     return bits
 
 
-def delta(value, bit, modulation, mixed=False):
-    step, mags = (AXIS_MIXED if mixed else AXIS)[modulation]
+def delta(value, bit, modulation):
+    step, mags = AXIS[modulation]
     best = {0: None, 1: None}
     for mag in mags:
         for level in (mag, -mag):
@@ -74,20 +55,20 @@ def delta(value, bit, modulation, mixed=False):
     return best[1] - best[0]
 
 
-def scale(d, csi, modulation, mixed=False):
+def scale(d, csi, modulation):
     """LLR of a distance difference d at weight csi."""
     if csi == 0:
         return 0
-    shift = (SHIFT_MIXED if mixed else SHIFT)[modulation]
+    shift = SHIFT[modulation]
     factor = (WEIGHT_ODD if csi & 1 else 128) << (csi >> 1)
     m = min(LLR_MAX, (abs(d) * factor + (1 << (shift + 6))) >> (shift + 7))
     return m if d > 0 else -m if d < 0 else 0
 
 
-def llr(value, bit, modulation, csi, valid, mixed=False):
+def llr(value, bit, modulation, csi, valid):
     if not valid:
         return 0
-    return scale(delta(value, bit, modulation, mixed), csi, modulation, mixed)
+    return scale(delta(value, bit, modulation), csi, modulation)
 
 
 def dqpsk_differences(i, q, prev_i, prev_q, phase_map):
@@ -99,11 +80,11 @@ def dqpsk_differences(i, q, prev_i, prev_q, phase_map):
     return max(u[0], u[1]) - max(u[2], u[3]), max(u[0], u[2]) - max(u[1], u[3])
 
 
-def cell_llrs(i, q, csi, valid, modulation, mixed=False):
+def cell_llrs(i, q, csi, valid, modulation):
     """LLRs of b0 .. b(m-1): even bits from I, odd bits from Q."""
     out = []
     for b in range(BITS[modulation]):
-        out.append(llr(i if b % 2 == 0 else q, b // 2, modulation, csi, valid, mixed))
+        out.append(llr(i if b % 2 == 0 else q, b // 2, modulation, csi, valid))
     return out
 
 
@@ -143,7 +124,6 @@ class Demap:
         self.segments = segments
         self.mode = mode
         self.param_sets = [[(MOD_NONE, 7, 0)] * 3 for _ in range(2)]
-        self.partial = [False, False]
         self.qam64 = [0] * 6
         self.dqpsk = [0] * 4
         # never cleared, so its power-up contents are arbitrary
@@ -164,13 +144,6 @@ class Demap:
 
     def set_param(self, slot, layer, modulation, rate, segments=0):
         self.param_sets[slot][layer] = (modulation, rate, segments)
-
-    def set_partial(self, slot, partial):
-        self.partial[slot] = bool(partial)
-
-    def mixed(self, slot, layer):
-        layers = [(m, segments) for m, _, segments in self.param_sets[slot]]
-        return layer_mixed(layers, self.partial[slot], layer)
 
     def dqpsk_span(self, slot, layer):
         """Base and size of a layer's entries in the previous-symbol RAM."""
@@ -241,7 +214,7 @@ class Demap:
         if ctx.modulation == MOD_DQPSK:
             soft = self.dqpsk_llrs(ctx, frame_start, valid, i, q, csi)
         else:
-            soft = cell_llrs(i, q, csi, valid, ctx.modulation, self.mixed(slot, layer))
+            soft = cell_llrs(i, q, csi, valid, ctx.modulation)
         bits = []
         for b, value in enumerate(soft):
             line = ctx.lines[b]

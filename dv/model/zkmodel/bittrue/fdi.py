@@ -1,17 +1,34 @@
 """Bit-true model of zk_fdi (doc/fdi.rst).
 
-deinterleave() maps one received symbol to its output cells. Fdi replays a
-stream of cells, parameter sets, mode changes, table requests and resets, and
-returns the output cells of every closed symbol. A field that the chapter
-leaves open is None.
+deinterleave() maps one received symbol to its output cells and brings the
+cells of a mixed coherent group back to the scale of their own modulation. Fdi
+replays a stream of cells, parameter sets, mode changes, table requests and
+resets, returns the output cells of every closed symbol and keeps the MER
+registers. A field that the chapter leaves open is None.
+
+A cell is either a 20-bit word (I in bits 19:12, Q in 11:4, CSI in 3:0, as the
+bench sends it) or a tuple (i, q, csi, defined) as the chain model passes it.
 """
 
+import math
 from dataclasses import dataclass, field
 
 SEGMENTS_MAX = 13
 NC = {0: 96, 1: 192, 2: 384}
-MOD_DQPSK = 0
+MOD_DQPSK, MOD_QPSK, MOD_16QAM, MOD_64QAM = 0, 1, 2, 3
+COHERENT = (MOD_QPSK, MOD_16QAM, MOD_64QAM)
 TABLE_MODE_STRIDE = 512
+
+# round(1024 KQ / KQ(64QAM)) with the KQ of doc/chest.rst
+SCALE_SHIFT = 10
+SCALE = {MOD_QPSK: 447, MOD_16QAM: 999}
+
+# grid step, largest level and mean grid power per modulation
+GRID = {MOD_QPSK: (32, 1, 2048), MOD_16QAM: (32, 3, 10240), MOD_64QAM: (16, 7, 10752)}
+MER_CELLS = 4096
+MER_DB_STEP = 771
+MER_C = {m: int(math.floor(256 * math.log2(4096 * g[2]) + 0.5)) for m, g in GRID.items()}
+LOG_MANT = [int(math.floor(256 * math.log2(1 + (f + 0.5) / 64) + 0.5)) for f in range(64)]
 
 
 @dataclass
@@ -38,6 +55,58 @@ def segment_layers(pset):
                 owner[s] = index
             s += 1
     return owner
+
+
+def coherent_group_mixed(layers, partial):
+    """True when the coherent group holds more than one modulation. layers lists
+    (modulation, segments) of A, B and C; segment 0 is a group of its own under the
+    partial flag."""
+    mods = {m for index, (m, segments) in enumerate(layers)
+            if not (partial and index == 0) and segments and m in COHERENT}
+    return len(mods) > 1
+
+
+def rescale_value(value, factor):
+    return (value * factor + (1 << (SCALE_SHIFT - 1))) >> SCALE_SHIFT
+
+
+def signed8(value):
+    return value - 256 if value & 0x80 else value
+
+
+def cell_fields(data):
+    """(i, q, csi) of a cell, None for a word never written or an undefined value."""
+    if data is None:
+        return None
+    if isinstance(data, tuple):
+        i, q, csi, defined = data
+        return (i, q, csi) if defined else None
+    return signed8((data >> 12) & 0xFF), signed8((data >> 4) & 0xFF), data & 0xF
+
+
+def rescale_cell(data, factor):
+    if data is None:
+        return None
+    if isinstance(data, tuple):
+        i, q, csi, defined = data
+        return (rescale_value(i, factor), rescale_value(q, factor), csi, defined)
+    i, q, csi = cell_fields(data)
+    return ((rescale_value(i, factor) & 0xFF) << 12) | ((rescale_value(q, factor) & 0xFF) << 4) | csi
+
+
+def mer_register(total, modulation):
+    if total == 0:
+        return 65535
+    n = total.bit_length() - 1
+    f = (total << (6 - n) if n <= 6 else total >> (n - 6)) - 64
+    lg = 256 * n + LOG_MANT[f]
+    return max(0, min(65535, ((MER_C[modulation] - lg) * MER_DB_STEP + 128) >> 8))
+
+
+def axis_error(value, modulation):
+    step, top = GRID[modulation][0], GRID[modulation][1]
+    level = max(-top, min(top, 2 * (value // (2 * step)) + 1))
+    return value - level * step
 
 
 def groups(pset):
@@ -77,6 +146,8 @@ def deinterleave(half, rand, segments=SEGMENTS_MAX):
     nc = NC[half.mode]
     owner = segment_layers(half.pset)
     member = groups(half.pset)
+    mixed = coherent_group_mixed([(l.modulation, l.segments) for l in half.pset.layers],
+                                 half.pset.partial)
     out = []
     started = set()
     for s in range(segments):
@@ -97,6 +168,9 @@ def deinterleave(half, rand, segments=SEGMENTS_MAX):
                 data = half.cells.get(src * nc + rand[i])
             else:
                 data = 0
+            modulation = half.pset.layers[owner[s]].modulation
+            if mixed and modulation in SCALE and not (half.pset.partial and s == 0):
+                data = rescale_cell(data, SCALE[modulation])
             first = layer_first and j == 0
             out.append((data, dict(symbol_start=int(not out), frame_start=int(first and bool(half.frame_start)),
                                    symbol=half.symbol, carrier=s * nc + j, segment=s, layer=owner[s],
@@ -118,6 +192,38 @@ class Fdi:
     def dp_reset(self):
         self.loaded = None
         self.filling = None
+        self.mer = [0, 0, 0]
+        self.mer_sum = [0, 0, 0]
+        self.mer_count = [0, 0, 0]
+        # a layer's registers are unknown from a cell that carries no defined value on
+        self.mer_known = [True, True, True]
+        self.mer_history = [[], [], []]
+
+    def measure(self, cells, pset):
+        """MER over coherent output cells with valid set and CSI above 0."""
+        layers = 3 if self.segments > 1 else 1
+        for data, tag in cells:
+            layer = tag["layer"]
+            if layer is None or layer >= layers or not tag["valid"]:
+                continue
+            modulation = pset.layers[layer].modulation
+            if modulation not in COHERENT:
+                continue
+            fields = cell_fields(data)
+            if fields is None:
+                self.mer_known[layer] = False
+                continue
+            i, q, csi = fields
+            if csi == 0:
+                continue
+            self.mer_sum[layer] += axis_error(i, modulation) ** 2 + axis_error(q, modulation) ** 2
+            self.mer_count[layer] += 1
+            if self.mer_count[layer] == MER_CELLS:
+                self.mer[layer] = mer_register(self.mer_sum[layer], modulation) \
+                    if self.mer_known[layer] else None
+                self.mer_history[layer].append(self.mer[layer])
+                self.mer_sum[layer] = 0
+                self.mer_count[layer] = 0
 
     def rand(self, mode):
         return self.table[mode * TABLE_MODE_STRIDE:mode * TABLE_MODE_STRIDE + NC[mode]]
@@ -146,7 +252,9 @@ class Fdi:
 
     def close(self):
         half, self.filling = self.filling, None
-        return deinterleave(half, self.rand(half.mode), self.segments)
+        cells = deinterleave(half, self.rand(half.mode), self.segments)
+        self.measure(cells, half.pset)
+        return cells
 
     def table_request(self, write, index, wdata):
         """(err, rdata); rdata is None where the chapter leaves it open."""
@@ -177,6 +285,16 @@ def parse_param(fields):
 
 def replay_bench(lines, segments=SEGMENTS_MAX):
     """Phases of output cells and table responses for the zk_fdi bench's in.txt lines."""
+    phases, tables, _ = replay_model(lines, segments)
+    return phases, tables
+
+
+def final_mer(lines, segments=SEGMENTS_MAX):
+    """MER registers after the bench's in.txt lines, None where left open."""
+    return list(replay_model(lines, segments)[2].mer)
+
+
+def replay_model(lines, segments):
     model = Fdi(segments)
     phases = [[]]
     tables = []
@@ -203,7 +321,7 @@ def replay_bench(lines, segments=SEGMENTS_MAX):
             phases.append([])
         elif op not in ("J", "U", "G", "W"):
             raise ValueError(f"unknown line {line}")
-    return phases, tables
+    return phases, tables, model
 
 
 TAG_ORDER = ("symbol_start", "frame_start", "symbol", "carrier", "segment", "layer", "epoch", "impulse", "valid")
@@ -218,6 +336,11 @@ def compare_bench(in_lines, exp_lines, segments=SEGMENTS_MAX):
             continue
         if f[0] == "X":
             expected.append([])
+        elif f[0] == "E":
+            mer = [int(v) for v in f[1:4]]
+            mine = final_mer(in_lines, segments)
+            if any(t != -1 and (o is None or o != t) for o, t in zip(mine, mer)):
+                problems.append(f"MER registers: expected {mer}, model {mine}")
         elif f[0] == "O":
             expected[-1].append([int(f[1], 16)] + [int(v) for v in f[2:11]])
         else:
