@@ -68,7 +68,13 @@ third bit of a 64QAM axis is 0 for \|l\| in {1, 7}. For the axis value v
        - min over levels with bit k = 0 of (v - l G)²
 
 which is an exact integer. The grid step G is 32 for QPSK and 16QAM and 16 for
-64QAM. The CSI c (0 to 15) counts steps of 1.5 dB, so the weight of a cell is
+64QAM. Every coherent cell arrives on the grid of its own layer's modulation,
+also in a coherent group that mixes modulations, because zk_fdi brings such
+cells back from the 64QAM scale of doc/chest.rst (doc/fdi.rst, Cell scale).
+The scale of a cell therefore depends only on the modulation of its own layer
+in its own symbol's set, and a layer that keeps streaming while another
+layer's switch makes its group mixed or single keeps one scale through
+zk_tdi. The CSI c (0 to 15) counts steps of 1.5 dB, so the weight of a cell is
 2^(c/2), formed as 2^(c >> 1) times a factor f of 128 for an even c and 181
 (128 sqrt(2) rounded) for an odd c. With the shift R of the modulation (17 for
 QPSK and 16QAM, 15 for 64QAM and 18 for DQPSK) the LLR is
@@ -113,34 +119,6 @@ For 16QAM and 64QAM, Δ is piecewise linear in v. With w = \|v\| and a and b
 the nearest levels carrying a 1 and a 0, Δ = (b - a) G (2 v - (a + b) G),
 which the hardware forms as 4 G k (w - t G) from a small k and t chosen by
 comparing w with 2 G, 4 G and 6 G, negated for the first bit when v < 0.
-
-Mixed groups
-~~~~~~~~~~~~
-
-A layer whose coherent group mixes modulations receives its cells on the
-64QAM scale of doc/chest.rst, where the QPSK points lie at ±73.33 and the
-16QAM levels at l x 32.79. The group is found from the published set of the
-cell's epoch by the rule of doc/chest.rst: layer A is outside it when the set's
-``partial`` flag is set, and otherwise the group is mixed when the layers
-with QPSK, 16QAM or 64QAM and at least one segment, other than A under the
-partial flag, do not all have the same modulation. Such a layer is demapped
-with these values:
-
-==========  ====  ====  ======================================================
-modulation  G     R     effect
-==========  ====  ====  ======================================================
-QPSK        32    18    a noiseless point gives 5 at CSI 14
-16QAM       33    17    thresholds at 0 and ±66 against the true ±65.6
-64QAM       16    15    as in a group of 64QAM alone
-==========  ====  ====  ======================================================
-
-The 16QAM step of 33 is the true step rounded, and the hardware's factor
-2^(18 - R) x 4 G becomes 264. The choice is made per cell, so a layer keeps
-streaming when another layer's change makes its group mixed or single. Its
-cells that entered zk_tdi under the old rule then leave with the old scale
-for up to the layer's time-interleaving delay. A noiseless cell keeps the sign
-of every LLR, and the LLR magnitude of QPSK cells is off by a factor of about
-2.3 either way.
 
 DQPSK
 -----
@@ -449,7 +427,7 @@ mixed3_high,            three layers of mixed modulation (16QAM, 64QAM, QPSK, an
 mixed3_dqpsk,           64QAM at high C/N, and 64QAM, 16QAM, DQPSK with noise and erasures)
 mixed3_random
 mixed3_groups           QPSK 2/3, 16QAM 3/4 and 64QAM 7/8 on 1, 6 and 6 segments, one mixed
-                        coherent group, cells on the 64QAM scale
+                        coherent group, each layer's cells on its own scale
 restart,                restarts of single layers in mid-traffic, each layer waiting for its next
 restart_dqpsk           frame start, steps of the restarted layer invalidated in the buffer
 dp_reset                two datapath resets and one full reset in mid-traffic (64QAM, DQPSK and

@@ -270,12 +270,15 @@ not exist yet says so, and the test is in the test plan
        +-32 and C's cells from segment 0 at 0.44 of their grid.
      - high
      - A coherent group with one modulation keeps that modulation's scale. A
-       group that mixes modulations puts every cell on the 64QAM scale, and
-       zk_demap demaps a layer of such a group with a 16QAM step of 33 and a
-       QPSK shift of 18 (doc/chest.rst, doc/demap.rst). MER in a mixed group
-       reads low (doc/verification.rst).
-     - ``zk_chest`` ``spread_layers`` and ``mixed_groups``, ``zk_demap``
-       ``mixed3_groups``, ``zk_demod`` ``hier_three_layers_mixed``
+       group that mixes modulations puts every cell on the 64QAM scale in
+       zk_chest, and zk_fdi, where a cell's layer is known, brings the cells
+       of QPSK and 16QAM layers back to their own scale and measures the MER
+       of every layer on its own grid (doc/chest.rst, doc/fdi.rst). A cell's
+       scale after zk_fdi depends only on its own layer, so a streaming
+       layer keeps it across another layer's switch.
+     - ``zk_chest`` ``spread_layers`` and ``mixed_groups``, ``zk_fdi``
+       ``mer_mixed`` and ``mer_partial``, ``zk_demap`` ``mixed3_groups``,
+       ``zk_demod`` ``hier_three_layers_mixed``
    * - DR-25 per-symbol CSI reference
      - The CSI reference is the mean pilot power of one recent clear symbol,
        so a fade longer than about two symbols lowers the reference with the

@@ -6,11 +6,14 @@ zk_chest are written into one half of a ping-pong symbol RAM at their received
 position, and the symbol held in the other half is read out in transmitted
 order, so the output is the data cells of each layer in segment and carrier
 order. Writing and reading use different halves, so each runs at one cell per
-clock.
+clock. Because every output cell belongs to a known layer, the unit also
+returns the cells of a group that mixes modulations to the scale of their own
+layer and measures the MER of every layer.
 
 The module is ``rtl/fdi/zk_fdi.sv``. The table is in ``zk_fdi_table.sv``, the
 read address sequence in ``zk_fdi_order.sv``, the group layout in
-``zk_fdi_layout.sv`` and the types in ``zk_fdi_pkg.sv``.
+``zk_fdi_layout.sv``, the MER in ``zk_fdi_mer.sv`` and the types and
+constants in ``zk_fdi_pkg.sv``.
 
 Ports
 -----
@@ -29,6 +32,7 @@ port                dir   type                        meaning
 ``i_out_ready``     in    1
 ``o_out_data``      out   ``zk_cell_t``
 ``o_out_tag``       out   ``zk_tag_t``
+``o_mer``           out   16 x 3                      MER of layers A, B and C, unsigned 8.8 dB
 ``i_mode``          in    ``zk_mode_e``               transmission mode, sampled with a configuration load
 ``i_param_sets``    in    ``zk_param_set_t [2]``      published parameter sets, indexed by the epoch's low bit
 ``i_tbus_req``      in    ``zk_tbus_req_t``           table bus
@@ -215,6 +219,47 @@ and a symbol with no segment to output produces no output. In the small build a 
 the layer over segments that the build never receives, so every output cell
 whose source lies outside segment 0 leaves invalid.
 
+Cell scale
+----------
+
+zk_chest puts every coherent cell of a group that mixes modulations on the
+64QAM scale of doc/chest.rst, because it cannot tell the layers of the group
+apart. zk_fdi brings such a cell back to the scale of its own layer. An output
+cell is rescaled when all of these hold for the configuration loaded for its
+symbol:
+
+* its layer is QPSK or 16QAM;
+* the coherent group mixes modulations (``coherent_group_mixed`` of
+  ``zk_pkg``, the rule of doc/chest.rst);
+* it is not in segment 0 under the ``partial`` flag.
+
+Both axes v of such a cell become
+
+.. code-block:: text
+
+    v' = (v M + 512) >> 10        M = 447 (QPSK), 999 (16QAM)
+
+with an arithmetic shift. M = round(1024 KQ / 17697) for the KQ of the
+layer's modulation in doc/chest.rst, so the QPSK points at ±73.33 go to ±32
+and the 16QAM levels at l x 32.79 to l x 32. No tie occurs, because M is odd
+and \|v\| is below 512, and \|v'\| is at most 125, so no saturation is needed.
+The CSI is kept. Every other cell, an invalid one included, leaves
+unchanged. After zk_fdi a cell's scale therefore depends only on its own
+layer's modulation, and zk_demap needs no group rule.
+
+MER
+---
+
+The unit computes the ``MER_A..C`` registers by the rule of doc/interface.rst
+(MER) over its own output cells, after `Cell scale`_, in output order. A
+cell enters the measurement in stage 8 of `Timing`_, and its error passes a
+pipeline of input register, axis errors, squares, sum, accumulation, leading
+one, mantissa, logarithm, difference and dB product, so the register of a
+layer takes its new value 11 clocks after the layer's 4,096th cell is
+written to the output buffer. The pipeline and the accumulators run on the
+unit clock, which the pipeline keeps enabled while it holds a cell. The MER
+state is reset by either reset.
+
 Parameter epochs
 ----------------
 
@@ -235,7 +280,7 @@ Each accepted cell is written to the RAM in the cycle after it is accepted,
 and with valid held high the input takes one cell per clock. The readout of a
 symbol starts in the cycle after its half closes. Two cycles set up the
 groups, each segment then takes one set-up cycle (a skipped segment too), and
-its cells are issued one per clock. An issued cell passes through seven
+its cells are issued one per clock. An issued cell passes through eight
 registered stages:
 
 =====  ==================================================================
@@ -247,7 +292,9 @@ stage  work
 4      table data arrives
 5      position p registered
 6      address s' x nc + p, symbol RAM read when the source was received
-7      cell data arrives and is written to the output buffer
+7      cell data arrives and is registered
+8      cell scale brought back (`Cell scale`_), cell written to the output
+       buffer and to the MER pipeline
 =====  ==================================================================
 
 The output buffer holds 12 cells. A cell is issued only while the buffer has
@@ -296,9 +343,12 @@ The generator ``gen.py`` interleaves each symbol with the Python model
 (``zkmodel.interleave.frequency_interleave`` with the model's randomization
 R, loaded into the table from ``zkmodel.tables.table_contents``) and sends the received cells in the
 order zk_chest uses. The expected file holds the un-interleaved cells of every
-received segment in segment and carrier order. Every output cell is compared
-for data and for every tag field, and no further output may appear after the
-last expected cell. Input valid and output ready are random unless noted.
+received segment in segment and carrier order, with the cells of a QPSK or
+16QAM layer of a mixed group rescaled by the bit-true model
+(``zkmodel.bittrue.fdi``). Every output cell is compared for data and for
+every tag field, and no further output may appear after the last expected
+cell. At the end of every test the MER registers are compared with those of
+the bit-true model over the same stream. Input valid and output ready are random unless noted.
 Every published set with the partial flag carries a random receive choice,
 which must not change the output.
 The small build's size (``SEGMENTS`` = 1) runs as a second instance in the
@@ -333,10 +383,24 @@ full_reset             ``i_rst_n`` mid-symbol with the output stalled, table rea
 full_reset_mid         ``i_rst_n`` right after a cell in mid-symbol, a table read in the first
                        cycle after it, then streaming again
 random                 random modes, layer shapes, epochs, missing segments and flags
+mer_mixed              mode 1, 64QAM, 16QAM and QPSK layers of 4, 4 and 5 segments in one
+                       mixed group, noisy points on the 64QAM scale at 31, 24 and 15 dB,
+                       CSI 0 on one cell in 16, one invalid symbol
+mer_partial            mode 2, partial reception with QPSK on segment 0 (own scale) and a
+                       mixed group of 16QAM and 64QAM, at 14, 21 and 28 dB
+mer_single             mode 3, one coherent group of two 16QAM layers, at 19 and 26 dB
 small_*                the same at the small-build size: partial reception in each mode, a
                        13-segment set whose cells from other segments leave invalid, table,
-                       datapath and full resets, and random
+                       datapath and full resets, random, and the MER of a 16QAM layer at
+                       22 dB (``small_mer``)
 =====================  ======================================================================
+
+In the mer tests the generator also checks that the model's register of every
+layer lies within 0.5 dB of the MER of the unquantized noise. The model gives
+30.94, 24.18 and 15.02 dB in ``mer_mixed``, 13.91, 21.00 and 27.99 dB in
+``mer_partial``, 19.05 and 26.07 dB in ``mer_single`` and 22.09 dB in
+``small_mer``, and the RTL registers equal the model's in every test (``make
+test BENCH=zk_fdi``).
 
 A datapath reset drops the symbols not yet read out, so the bench accepts
 any prefix of the cells expected before a reset and requires every cell after

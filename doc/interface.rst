@@ -779,9 +779,56 @@ Measurements (0x060 to 0x078)
    * - ``SFO[31:0]``
      - resampler ratio minus 1, signed, times 2^32, sign-extended from 24 bits
    * - ``MER_A..C[15:0]``
-     - MER of the layer in dB, unsigned 8.8 format, from zk_chest
+     - MER of the layer in dB, unsigned 8.8 format, measured by zk_fdi (`MER`_)
 
 Each of these is one word, so a read never mixes two updates.
+
+MER
+~~~
+
+The MER of a layer is measured on its equalized data cells (the 20-bit cells
+of doc/chest.rst, 8-bit I and Q and 4-bit CSI) after frequency
+deinterleaving, where every cell is on the scale of its own layer's
+modulation (doc/fdi.rst, Cell scale). A cell counts when its layer's
+modulation in the parameter set of its symbol is QPSK, 16QAM or 64QAM, its
+valid flag is set and its CSI is above 0. The valid flag is clear in the
+first three symbols after a reset and on a cell whose source segment was not
+received. DQPSK layers are not measured. The reference points are the layer's own grid, the odd levels l G
+on each axis with G = 32 and \|l\| up to 1 for QPSK, G = 32 and \|l\| up to 3
+for 16QAM, and G = 16 and \|l\| up to 7 for 64QAM. For each axis value v
+
+.. code-block:: text
+
+    l = clamp(2 floor(v / (2 G)) + 1, -lmax, lmax)
+    e = v - l G
+
+and the cells of a layer are taken in groups of 4,096 in the order in which
+they leave zk_fdi (layer A, B, C within each symbol, each layer's cells in
+transmitted order), with
+
+.. code-block:: text
+
+    Σe = sum of e_I^2 + e_Q^2 over the 4,096 cells
+
+At the end of each group the register of the layer is replaced with
+
+.. code-block:: text
+
+    n   = floor(log2 Σe)
+    f   = floor(Σe 2^(6 - n)) - 64                              (0 to 63)
+    Lg  = 256 n + round(256 log2(1 + (f + 0.5) / 64))
+    MER = clamp(((C - Lg) 771 + 128) >> 8, 0, 65535)            (>> is a floor shift)
+
+or with 65535 when Σe = 0. C = round(256 log2(4096 Pref)) for the mean power
+Pref of the grid: 5888 for QPSK (Pref = 2,048), 6482 for 16QAM (10,240) and
+6500 for 64QAM (10,752), taken for the modulation of the group's last cell.
+771 is 256 x 10 log10(2) rounded. The register therefore holds
+10 log10(4096 Pref / Σe), the ratio of the grid's mean power to the mean
+error power, in dB times 256, to within 0.03 dB. ``i_rst_n`` and
+``CTRL.DP_RESET`` clear the accumulation and set every register to 0, and a
+register stays 0 until its layer's first 4,096 counted cells. A parameter
+change does not restart the accumulation. The 8-bit cell limits the
+measurable MER to about 48 dB for 64QAM.
 
 TMCC_INFO (0x080)
 ~~~~~~~~~~~~~~~~~

@@ -788,7 +788,10 @@ the tag goes through verify.
        (``tuser`` bit 2 is the error flag)
    * - ``chain.json``
      - case, lock sample, mode, GI and T0 of zk_sync, codewords per layer,
-       the received frames whose tags were seen and the TS frames written
+       the received frames whose tags were seen, the TS frames written, and
+       the ``MER_A..C`` registers of the bit-true zk_fdi at the end
+       (``mer``) with every value each register took (``mer_history``),
+       ``null`` where an undefined cell entered the measurement
 
 The chain differs from the RTL, or cannot be made exact, in these places.
 

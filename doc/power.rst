@@ -94,15 +94,16 @@ zk_tmcc                       1,672   0      a TMCC or AC item, a commit, the in
                                              GI lock, the parsing, a switch and its events, a commit waiting
                                              without frame timing, readings due to be cleared, a table
                                              request
-zk_chest                      10,346  0      an input carrier or one held in the input register, the step
-                                             and equalizer tokens, the output FIFO, the profile, the MER
-                                             pipeline, a cell, job or path output
-zk_fdi                        1,661   0      an input cell, the input register, a full half, the readout,
-                                             an output cell, a table request
+zk_chest                      4,600   0      an input carrier or one held in the input register, the step
+                                             and equalizer tokens, the output FIFO, the profile, a cell,
+                                             job or path output
+zk_fdi                        2,183   0      an input cell, the input register, a full half, the readout,
+                                             the scale stage, the MER pipeline, an output cell, a table
+                                             request
 zk_tdi                        1,969   0      an input cell, the input register, the issue gap, the
                                              pipeline, a bank access, a configuration load or restart, an
                                              output cell, a layer restart, the table clear, a table request
-zk_demap                      1,720   0      an input cell, the input register, stage 1, the
+zk_demap                      1,711   0      an input cell, the input register, stage 1, the
                                              previous-symbol read, the soft pipeline, the line, the
                                              serializer, an output step, a layer restart, a table request
 zk_demap front, per layer     47      0      a cell of the layer in the input register, a restart of the
@@ -209,7 +210,10 @@ The rows come from ``make test-long BENCH=zk_demod:power_partial`` (25,684,377
 clocks) and ``power_partial_qpsk12`` (26,642,841 clocks), both run to their
 end on this release's final RTL, with the held input carrier in zk_chest's
 gate activity. Every count equals that of the earlier run before the zk_rs
-decoder resets and the zk_pilot and zk_chest fixes.
+decoder resets and the zk_pilot and zk_chest fixes. The MER has since moved
+from zk_chest's gate to zk_fdi's with the cell scale stage (403 flops out of
+zk_chest, 522 into zk_fdi, 9 out of zk_demap), and these tests were not run
+again after that change.
 
 =======================================================  =============
 measurement                                              value

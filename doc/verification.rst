@@ -777,22 +777,6 @@ zk_chest
    * - ``chest/zk_chest_equalize.sv`` 319-321
      - 1, 2
      - Return arm.
-   * - ``chest/zk_chest_mer.sv`` 34-35, 40-41
-     - 0, 4
-     - Clamp of the decided level to the outermost point. The 8-bit cell
-       keeps the level within +-7 for 64QAM and +-3 for 16QAM, so the clamp
-       is unreachable by design.
-   * - ``chest/zk_chest_mer.sv`` 49
-     - 0, 1
-     - Negative cell in the default arm of the modulation case, which holds
-       the three codes that the type does not name. That arm ran twice, in
-       ``sdr_11_50_static``, both times on a cell of 0 or more.
-   * - ``chest/zk_chest_mer.sv`` 243
-     - 1, 1
-     - MER register saturation for a value above 0xFFFF, which is
-       unreachable by design: C is at most 6,500 and Lg is never negative, so
-       the value is at most 19,576. Line 241, an error sum of 0, is reached
-       by ``mer_exact``.
    * - ``chest/zk_chest_profile.sv`` 414-417
      - 1, 2
      - Return arm (saturation).
@@ -820,7 +804,13 @@ zk_fdi
    * - place
      - lines, branches
      - reason
-   * - ``fdi/zk_fdi_order.sv`` 181
+   * - ``fdi/zk_fdi_mer.sv`` 54-57
+     - 2, 1
+     - Default arm of the modulation case, which holds the three codes that
+       the type does not name. Only QPSK, 16QAM and 64QAM cells enter the
+       measurement, which an assertion checks. The row was set when the MER
+       moved from zk_chest to zk_fdi and has not been measured since.
+   * - ``fdi/zk_fdi_order.sv`` 196
      - 1, 1
      - Default arm.
    * - ``fdi/zk_fdi_table.sv`` 66
@@ -1394,13 +1384,15 @@ built yet.
        because with the reset value of 4 zk_sync loses lock during the
        10 dB fade.
    * - mixed coherent groups
-     - In a coherent group that mixes modulations every cell is on the
-       64QAM scale, so ``MER_A`` to ``MER_C`` are measured against the
-       64QAM grid and read far below the true MER. When another layer's
-       change makes a group mixed or single, the cells of a streaming
-       layer still inside zk_tdi keep the old scale for up to the
-       interleaving delay; this is not tested. The 16QAM step of 33 on
-       that scale puts the thresholds 0.4 LSB from the exact ones.
+     - zk_chest equalizes every cell of a coherent group that mixes
+       modulations on the 64QAM scale, and zk_fdi brings the cells of a
+       QPSK or 16QAM layer back to their own scale, so these cells are
+       rounded twice. The ±127 limit of the 64QAM scale leaves such QPSK
+       cells within ±55, 1.7 times a point, against 4 times in a group of
+       QPSK alone. The BER cost of either was not measured, and the BER of
+       a layer in a mixed group was not measured. A streaming layer whose
+       group another layer's switch makes mixed or single keeps its own
+       scale through zk_tdi, which no top-level test has run yet.
    * - low input level
      - At an input 12 dB below normal with a fixed block exponent
        (``zk_chest:level_down``) the 11-bit data storage costs 5.6 dB of

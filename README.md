@@ -195,7 +195,7 @@ matter when the block is integrated are these.
 | coverage | measured before this release's zk_pilot and zk_chest fixes, with the hole tests run one at a time; arms whose body is a `return` have no Verilator counter and count as not hit |
 | BER and GI lock | QPSK 1/2 misses the BER target in the bit-true model, because zk_sync's model loses GI lock near 5 dB C/N at the default `LOCK_HYSTERESIS` and the chain does not reacquire. Each crossing rests on one set of seeds, and a layer of a mixed coherent group was not measured |
 | CSI | CSI clamps at 15 on 25% of QPSK cells at the BER point, and after a lasting 12 dB level step the averaged reference takes 78 symbols to come within 1 dB |
-| mixed coherent groups | `MER_A` to `MER_C` read far below the true MER, and a streaming layer's cells inside zk_tdi keep the old scale after another layer's change for up to the interleaving delay (not tested) |
+| mixed coherent groups | QPSK and 16QAM cells of a mixed group are rounded twice (on the 64QAM scale in zk_chest, on their own in zk_fdi), at a BER cost that was not measured, and no top-level test has yet run a streaming layer across another layer's switch of its group |
 | low input level | 12 dB below normal input costs 5.6 dB of SDR against the double-precision estimator |
 | long echoes | SDR on the 0/500 and 5:3:2 profiles meets its target but is low for 64QAM |
 | first frame after a start | a layer loses its first frame when four or more sync bytes after its frame-start byte are wrong (not tested) |
