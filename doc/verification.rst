@@ -143,7 +143,8 @@ budget is the cycle watchdog of the bench's longest test.
      - every output cell and tag for one, two and three layers, partial
        reception, split coherent and differential groups, epoch and mode
        switches, missing segments, table writes refused while in use, both
-       resets, and small-build sizes
+       resets, and small-build sizes, the cells of mixed groups brought back
+       to their own scale, and the MER registers against the bit-true model
      - 1 M
    * - ``zk_tdi``
      - every carrier exactly D symbols late for every mode and interleaving
