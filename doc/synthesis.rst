@@ -83,6 +83,9 @@ them, ``make synth UNITS=zk_pilot`` gave 78,828 cells, 40,269 um2 and 842 ps
 (``u_in.o_high_re`` to ``u_estimate.u_cordic.x_r``), and ``make synth
 UNITS=zk_chest`` 55,341 cells, 57,246 um2 and 620 ps on the same worst path,
 both with no failing endpoint. Their small builds were not synthesized again.
+These zk_chest figures still include the MER, which has since moved to
+zk_fdi, and zk_chest was not synthesized after the move. The zk_fdi row is
+from after it, on the large build only.
 
 .. list-table::
    :header-rows: 1
@@ -176,13 +179,13 @@ both with no failing endpoint. Their small builds were not synthesized again.
      - ``i_apb_psel`` to ``u_counters.o_count``
      - ``make synth UNITS=zk_regs``
    * - zk_fdi
-     - 7,930
-     - 24,598
+     - 12,476
+     - 25,195
      - 7
-     - 1,427
+     - 1,385
      - 61 / 4
-     - ``i_mode`` to ``half_meta_r``
-     - ``make synth UNITS=zk_fdi``
+     - ``i_mode`` to ``half_config_r``
+     - ``make synth UNITS=zk_fdi``, with the cell scale and the MER
    * - zk_ts
      - 31,928
      - 37,442
