@@ -251,8 +251,12 @@ MER
 ---
 
 The unit computes the ``MER_A..C`` registers by the rule of doc/interface.rst
-(MER) over its own output cells, after `Cell scale`_, in output order. A
-cell enters the measurement in stage 8 of `Timing`_, and its error passes a
+(MER) over its own output cells in output order. A rescaled cell enters it
+with four bits more than the output cell, (v M + 32) >> 6, and every other
+cell as 16 v. The second rounding of `Cell scale`_ is thus kept out of the
+MER. Its noise of 1/6 per cell would take 0.37 dB off a QPSK layer at a MER
+of 30 dB, where the mean error power is 1.9 per cell. A cell enters the
+measurement in stage 8 of `Timing`_, and its error passes a
 pipeline of input register, axis errors, squares, sum, accumulation, leading
 one, mantissa, logarithm, difference and dB product, so the register of a
 layer takes its new value 11 clocks after the layer's 4,096th cell is
@@ -397,7 +401,7 @@ small_*                the same at the small-build size: partial reception in ea
 
 In the mer tests the generator also checks that the model's register of every
 layer lies within 0.5 dB of the MER of the unquantized noise. The model gives
-30.94, 24.18 and 15.02 dB in ``mer_mixed``, 13.91, 21.00 and 27.99 dB in
+30.94, 24.12 and 14.95 dB in ``mer_mixed``, 13.91, 20.94 and 27.99 dB in
 ``mer_partial``, 19.05 and 26.07 dB in ``mer_single`` and 22.09 dB in
 ``small_mer``, and the RTL registers equal the model's in every test (``make
 test BENCH=zk_fdi``).

@@ -795,12 +795,16 @@ valid flag is set and its CSI is above 0. The valid flag is clear in the
 first three symbols after a reset and on a cell whose source segment was not
 received. DQPSK layers are not measured. The reference points are the layer's own grid, the odd levels l G
 on each axis with G = 32 and \|l\| up to 1 for QPSK, G = 32 and \|l\| up to 3
-for 16QAM, and G = 16 and \|l\| up to 7 for 64QAM. For each axis value v
+for 16QAM, and G = 16 and \|l\| up to 7 for 64QAM. Each axis is taken as a
+value u in sixteenths of the grid unit: u = 16 v for the cell's value v, and
+for a cell that zk_fdi rescales u is formed from the value before the
+rescaling rounds it, u = (w M + 32) >> 6 for the value w on the 64QAM scale
+and the factor M of doc/fdi.rst (Cell scale). Then
 
 .. code-block:: text
 
-    l = clamp(2 floor(v / (2 G)) + 1, -lmax, lmax)
-    e = v - l G
+    l = clamp(2 floor(u / (32 G)) + 1, -lmax, lmax)
+    e = u - 16 l G
 
 and the cells of a layer are taken in groups of 4,096 in the order in which
 they leave zk_fdi (layer A, B, C within each symbol, each layer's cells in
@@ -819,12 +823,13 @@ At the end of each group the register of the layer is replaced with
     Lg  = 256 n + round(256 log2(1 + (f + 0.5) / 64))
     MER = clamp(((C - Lg) 771 + 128) >> 8, 0, 65535)            (>> is a floor shift)
 
-or with 65535 when Σe = 0. C = round(256 log2(4096 Pref)) for the mean power
-Pref of the grid: 5888 for QPSK (Pref = 2,048), 6482 for 16QAM (10,240) and
-6500 for 64QAM (10,752), taken for the modulation of the group's last cell.
-771 is 256 x 10 log10(2) rounded. The register therefore holds
-10 log10(4096 Pref / Σe), the ratio of the grid's mean power to the mean
-error power, in dB times 256, to within 0.03 dB. ``i_rst_n`` and
+or with 65535 when Σe = 0. C = round(256 log2(4096 Pref)) + 2048 for the
+mean power Pref of the grid, where 2048 = 256 log2(256) accounts for the
+sixteenths: 7936 for QPSK (Pref = 2,048), 8530 for 16QAM (10,240) and 8548
+for 64QAM (10,752), taken for the modulation of the group's last cell. 771 is
+256 x 10 log10(2) rounded. The register therefore holds
+10 log10(4096 x 256 Pref / Σe), the ratio of the grid's mean power to the
+mean error power, in dB times 256, to within 0.03 dB. ``i_rst_n`` and
 ``CTRL.DP_RESET`` clear the accumulation and set every register to 0, and a
 register stays 0 until its layer's first 4,096 counted cells. A parameter
 change does not restart the accumulation. The 8-bit cell limits the

@@ -97,7 +97,7 @@ zk_tmcc                       1,672   0      a TMCC or AC item, a commit, the in
 zk_chest                      4,600   0      an input carrier or one held in the input register, the step
                                              and equalizer tokens, the output FIFO, the profile, a cell,
                                              job or path output
-zk_fdi                        2,183   0      an input cell, the input register, a full half, the readout,
+zk_fdi                        2,267   0      an input cell, the input register, a full half, the readout,
                                              the scale stage, the MER pipeline, an output cell, a table
                                              request
 zk_tdi                        1,969   0      an input cell, the input register, the issue gap, the
@@ -212,7 +212,7 @@ end on this release's final RTL, with the held input carrier in zk_chest's
 gate activity. Every count equals that of the earlier run before the zk_rs
 decoder resets and the zk_pilot and zk_chest fixes. The MER has since moved
 from zk_chest's gate to zk_fdi's with the cell scale stage (403 flops out of
-zk_chest, 522 into zk_fdi, 9 out of zk_demap), and these tests were not run
+zk_chest, 606 into zk_fdi, 9 out of zk_demap), and these tests were not run
 again after that change.
 
 =======================================================  =============

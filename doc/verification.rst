@@ -805,7 +805,7 @@ zk_fdi
    * - place
      - lines, branches
      - reason
-   * - ``fdi/zk_fdi_mer.sv`` 54-57
+   * - ``fdi/zk_fdi_mer.sv`` 55-58
      - 2, 1
      - Default arm of the modulation case, which holds the three codes that
        the type does not name. Only QPSK, 16QAM and 64QAM cells enter the

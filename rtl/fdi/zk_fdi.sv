@@ -327,18 +327,29 @@ module zk_fdi
   end
 
   // scale stage, the ram output is registered before the multiply
+  localparam int PRODUCT_W = CELL_IQ_W + SCALE_W + 1;
+
   zk_cell_t scale_cell_r;
   zk_tag_t scale_tag_r;
   zk_fdi_class_t scale_class_r;
   zk_cell_t scaled_cell;
+  logic signed [MER_IQ_W-1:0] fine_i;
+  logic signed [MER_IQ_W-1:0] fine_q;
 
-  function automatic logic signed [CELL_IQ_W-1:0] rescale(input logic signed [CELL_IQ_W-1:0] value,
-                                                          input logic [SCALE_W-1:0] factor);
-    localparam int PRODUCT_W = CELL_IQ_W + SCALE_W + 1;
-    logic signed [PRODUCT_W-1:0] product;
-    product = PRODUCT_W'(value) * PRODUCT_W'($signed({1'b0, factor})) +
-        $signed(PRODUCT_W'(1 << (SCALE_SHIFT - 1)));
-    return CELL_IQ_W'(product >>> SCALE_SHIFT);
+  function automatic logic signed [PRODUCT_W-1:0] scale_product(
+      input logic signed [CELL_IQ_W-1:0] value, input logic [SCALE_W-1:0] factor);
+    return PRODUCT_W'(value) * PRODUCT_W'($signed({1'b0, factor}));
+  endfunction
+
+  // the cell rounded to its grid, and with MER_FRAC_W more bits for the mer
+  function automatic logic signed [CELL_IQ_W-1:0] coarse(
+      input logic signed [PRODUCT_W-1:0] product);
+    return CELL_IQ_W'((product + $signed(PRODUCT_W'(1 << (SCALE_SHIFT - 1)))) >>> SCALE_SHIFT);
+  endfunction
+
+  function automatic logic signed [MER_IQ_W-1:0] fine(input logic signed [PRODUCT_W-1:0] product);
+    localparam int FINE_SHIFT = SCALE_SHIFT - MER_FRAC_W;
+    return MER_IQ_W'((product + $signed(PRODUCT_W'(1 << (FINE_SHIFT - 1)))) >>> FINE_SHIFT);
   endfunction
 
   always_ff @(posedge clk) begin
@@ -358,13 +369,22 @@ module zk_fdi
   end
 
   logic [SCALE_W-1:0] scale_factor;
+  logic signed [PRODUCT_W-1:0] product_i;
+  logic signed [PRODUCT_W-1:0] product_q;
+
   assign scale_factor = (scale_class_r.modulation == MOD_QPSK) ? SCALE_QPSK : SCALE_16QAM;
+  assign product_i = scale_product(scale_cell_r.i, scale_factor);
+  assign product_q = scale_product(scale_cell_r.q, scale_factor);
 
   always_comb begin
     scaled_cell = scale_cell_r;
+    fine_i = MER_IQ_W'(scale_cell_r.i) <<< MER_FRAC_W;
+    fine_q = MER_IQ_W'(scale_cell_r.q) <<< MER_FRAC_W;
     if (scale_class_r.rescale) begin
-      scaled_cell.i = rescale(scale_cell_r.i, scale_factor);
-      scaled_cell.q = rescale(scale_cell_r.q, scale_factor);
+      scaled_cell.i = coarse(product_i);
+      scaled_cell.q = coarse(product_q);
+      fine_i = fine(product_i);
+      fine_q = fine(product_q);
     end
   end
 
@@ -378,8 +398,8 @@ module zk_fdi
       .i_clk       (clk),
       .i_rst_n     (dp_rst_n),
       .i_valid     (mer_take),
-      .i_cell_i    (scaled_cell.i),
-      .i_cell_q    (scaled_cell.q),
+      .i_cell_i    (fine_i),
+      .i_cell_q    (fine_q),
       .i_modulation(scale_class_r.modulation),
       .i_layer     (scale_tag_r.layer),
       .o_mer       (o_mer),

@@ -7,53 +7,54 @@ module zk_fdi_mer
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                        i_valid,
-    input logic signed [CELL_IQ_W-1:0] i_cell_i,
-    input logic signed [CELL_IQ_W-1:0] i_cell_q,
-    input zk_mod_e                     i_modulation,
-    input zk_layer_e                   i_layer,
+    input logic                       i_valid,
+    input logic signed [MER_IQ_W-1:0] i_cell_i,
+    input logic signed [MER_IQ_W-1:0] i_cell_q,
+    input zk_mod_e                    i_modulation,
+    input zk_layer_e                  i_layer,
 
     output logic [MER_VALUE_W-1:0] o_mer [LAYERS_MAX],
     output logic                   o_busy
 );
 
-  localparam int AXIS_W = CELL_IQ_W + 1;
-  localparam int SQUARE_W = 2 * CELL_IQ_W - 2;
+  localparam int AXIS_W = MER_IQ_W + 1;
+  localparam int SQUARE_W = 2 * MER_IQ_W - 2;
   localparam int ERR_W = SQUARE_W + 1;
   localparam int ACC_W = ERR_W + MER_CELLS_LOG2;
   localparam int TALLY_W = MER_CELLS_LOG2;
   localparam int INDEX_W = $clog2(ACC_W);
   localparam int MANT_W = 6;
-  localparam int LG_W = 14;
+  localparam int LG_W = 15;
   localparam int DIFF_W = LG_W + 1;
   localparam int DB_W = 25;
 
   typedef logic signed [AXIS_W-1:0] axis_t;
 
   // distance to the nearest grid point on one axis
-  function automatic axis_t axis_error(input logic signed [CELL_IQ_W-1:0] value,
+  function automatic axis_t axis_error(input logic signed [MER_IQ_W-1:0] value,
                                        input zk_mod_e modulation);
     axis_t wide;
     axis_t level;
     axis_t error;
     wide = AXIS_W'(value);
-    // an 8-bit value keeps the level within the outermost points, so no clamp is needed
+    // a value within the 8-bit cell range keeps the level within the outermost points, so
+    // no clamp is needed
     case (modulation)
       MOD_64QAM: begin
-        level = ((wide >>> 5) <<< 1) + axis_t'(1);
-        error = wide - (level <<< 4);
+        level = ((wide >>> (5 + MER_FRAC_W)) <<< 1) + axis_t'(1);
+        error = wide - (level <<< (4 + MER_FRAC_W));
       end
       MOD_16QAM: begin
-        level = ((wide >>> 6) <<< 1) + axis_t'(1);
-        error = wide - (level <<< 5);
+        level = ((wide >>> (6 + MER_FRAC_W)) <<< 1) + axis_t'(1);
+        error = wide - (level <<< (5 + MER_FRAC_W));
       end
       MOD_DQPSK, MOD_QPSK, MOD_NONE: begin
         level = wide[AXIS_W-1] ? -axis_t'(1) : axis_t'(1);
-        error = wide - (level <<< 5);
+        error = wide - (level <<< (5 + MER_FRAC_W));
       end
       default: begin
         level = wide[AXIS_W-1] ? -axis_t'(1) : axis_t'(1);
-        error = wide - (level <<< 5);
+        error = wide - (level <<< (5 + MER_FRAC_W));
       end
     endcase
     return error;
@@ -68,8 +69,8 @@ module zk_fdi_mer
     return index;
   endfunction
 
-  function automatic logic [12:0] mer_constant(input zk_mod_e modulation);
-    logic [12:0] constant;
+  function automatic logic [MER_C_W-1:0] mer_constant(input zk_mod_e modulation);
+    logic [MER_C_W-1:0] constant;
     case (modulation)
       MOD_16QAM: constant = MER_C_16QAM;
       MOD_64QAM: constant = MER_C_64QAM;
@@ -81,8 +82,8 @@ module zk_fdi_mer
 
   // input register
   logic in_valid_r;
-  logic signed [CELL_IQ_W-1:0] in_i_r;
-  logic signed [CELL_IQ_W-1:0] in_q_r;
+  logic signed [MER_IQ_W-1:0] in_i_r;
+  logic signed [MER_IQ_W-1:0] in_q_r;
   zk_mod_e in_mod_r;
   zk_layer_e in_layer_r;
 
@@ -264,7 +265,7 @@ module zk_fdi_mer
     end
   end
 
-  // register per layer, C is at most 6,500 and Lg is never negative, so no value passes 65535
+  // register per layer, C is at most 8,548 and Lg is never negative, so no value passes 65535
   logic [MER_VALUE_W-1:0] mer_r[LAYERS_MAX];
   logic signed [DB_W-1:0] db_rounded;
   assign db_rounded = (db_r + signed'(DB_W'(128))) >>> 8;

@@ -68,15 +68,19 @@ package zk_fdi_pkg;
   localparam logic [SCALE_W-1:0] SCALE_QPSK = 10'd447;
   localparam logic [SCALE_W-1:0] SCALE_16QAM = 10'd999;
 
-  // mer over 2^MER_CELLS_LOG2 cells of a layer
+  // mer over 2^MER_CELLS_LOG2 cells of a layer, on values with MER_FRAC_W bits below the
+  // cell's own grid
   localparam int MER_CELLS_LOG2 = 12;
+  localparam int MER_FRAC_W = 4;
+  localparam int MER_IQ_W = CELL_IQ_W + MER_FRAC_W;
   localparam int MER_VALUE_W = 16;
   localparam int MER_LOG_W = 8;
 
-  // round(256 log2(4096 Pref)) for the mean grid power Pref
-  localparam logic [12:0] MER_C_QPSK = 13'd5888;
-  localparam logic [12:0] MER_C_16QAM = 13'd6482;
-  localparam logic [12:0] MER_C_64QAM = 13'd6500;
+  // round(256 log2(4096 Pref)) for the mean grid power Pref, plus 256 x 8 for the fraction
+  localparam int MER_C_W = 14;
+  localparam logic [MER_C_W-1:0] MER_C_QPSK = 14'd7936;
+  localparam logic [MER_C_W-1:0] MER_C_16QAM = 14'd8530;
+  localparam logic [MER_C_W-1:0] MER_C_64QAM = 14'd8548;
   localparam logic [9:0] MER_DB_PER_LOG2 = 10'd771;
 
   // round(256 log2(1 + (f + 0.5) / 64))

@@ -204,13 +204,16 @@ def scale_and_mer(ck):
     # the scale factors are KQ ratios of doc/chest.rst, the MER constants those of the mean grid power
     ck.check(fdi.SCALE == {1: round(1024 * 7723 / 17697), 2: round(1024 * 17270 / 17697)},
              f"scale factors {fdi.SCALE}")
-    ck.check(fdi.MER_C == {1: 5888, 2: 6482, 3: 6500}, f"MER C {fdi.MER_C}")
+    ck.check(fdi.MER_C == {1: 7936, 2: 8530, 3: 8548}, f"MER C {fdi.MER_C}")
     ck.check(fdi.rescale_value(73, 447) == 32 and fdi.rescale_value(-73, 447) == -32,
              "a QPSK point on the 64QAM scale")
+    ck.check(fdi.fine_value(73, 447) == 510 and fdi.fine_value(-73, 447) == -510,
+             "a QPSK point on the 64QAM scale, in sixteenths")
     ck.check(fdi.mer_register(0, 1) == 65535, "MER of a zero error sum")
     for mod in (1, 2, 3):
         for mer_db in (12.0, 20.5, 31.0):
-            pref = fdi.GRID[mod][2]
+            # the error sum is in 1/256 of the grid unit squared
+            pref = fdi.GRID[mod][2] * 256
             total = int(round(4096 * pref / 10 ** (mer_db / 10)))
             got = fdi.mer_register(total, mod) / 256
             exact = 10 * math.log10(4096 * pref / total)

@@ -28,7 +28,7 @@ function automatic void power_gate_counts(output longint cycles[POWER_GATES],
   cycles[10] = dut.u_demap.u_line.g_line[2].u_line.g_array.u_write_cg.u_count.count;
   flops[10] = 1440;  // u_demap.u_line.g_line[2].u_line.g_array.u_write_cg
   cycles[11] = dut.u_fdi.u_gate.u_cg.u_count.count;
-  flops[11] = 2183;  // u_fdi.u_gate.u_cg
+  flops[11] = 2267;  // u_fdi.u_gate.u_cg
   cycles[12] = dut.u_fft.u_collect_gate.u_cg.u_count.count;
   flops[12] = 99;  // u_fft.u_collect_gate.u_cg
   cycles[13] = dut.u_fft.u_control_gate.u_cg.u_count.count;

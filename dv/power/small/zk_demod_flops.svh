@@ -16,7 +16,7 @@ function automatic void power_gate_counts(output longint cycles[POWER_GATES],
   cycles[4] = dut.u_demap.u_line.g_line[0].u_line.g_array.u_write_cg.u_count.count;
   flops[4] = 1440;  // u_demap.u_line.g_line[0].u_line.g_array.u_write_cg
   cycles[5] = dut.u_fdi.u_gate.u_cg.u_count.count;
-  flops[5] = 2129;  // u_fdi.u_gate.u_cg
+  flops[5] = 2213;  // u_fdi.u_gate.u_cg
   cycles[6] = dut.u_fft.u_collect_gate.u_cg.u_count.count;
   flops[6] = 93;  // u_fft.u_collect_gate.u_cg
   cycles[7] = dut.u_fft.u_control_gate.u_cg.u_count.count;

@@ -22,12 +22,15 @@ TABLE_MODE_STRIDE = 512
 # round(1024 KQ / KQ(64QAM)) with the KQ of doc/chest.rst
 SCALE_SHIFT = 10
 SCALE = {MOD_QPSK: 447, MOD_16QAM: 999}
+# the MER takes each axis with this many bits below the cell's own grid
+MER_FRAC = 4
 
 # grid step, largest level and mean grid power per modulation
 GRID = {MOD_QPSK: (32, 1, 2048), MOD_16QAM: (32, 3, 10240), MOD_64QAM: (16, 7, 10752)}
 MER_CELLS = 4096
 MER_DB_STEP = 771
-MER_C = {m: int(math.floor(256 * math.log2(4096 * g[2]) + 0.5)) for m, g in GRID.items()}
+MER_C = {m: int(math.floor(256 * math.log2(4096 * g[2]) + 0.5)) + 256 * 2 * MER_FRAC
+         for m, g in GRID.items()}
 LOG_MANT = [int(math.floor(256 * math.log2(1 + (f + 0.5) / 64) + 0.5)) for f in range(64)]
 
 
@@ -70,6 +73,12 @@ def rescale_value(value, factor):
     return (value * factor + (1 << (SCALE_SHIFT - 1))) >> SCALE_SHIFT
 
 
+def fine_value(value, factor):
+    """The rescaled axis in 1/16 of the grid unit, as the MER takes it."""
+    shift = SCALE_SHIFT - MER_FRAC
+    return (value * factor + (1 << (shift - 1))) >> shift
+
+
 def signed8(value):
     return value - 256 if value & 0x80 else value
 
@@ -104,7 +113,8 @@ def mer_register(total, modulation):
 
 
 def axis_error(value, modulation):
-    step, top = GRID[modulation][0], GRID[modulation][1]
+    """Error of an axis value in 1/16 of the grid unit."""
+    step, top = GRID[modulation][0] << MER_FRAC, GRID[modulation][1]
     level = max(-top, min(top, 2 * (value // (2 * step)) + 1))
     return value - level * step
 
@@ -169,12 +179,18 @@ def deinterleave(half, rand, segments=SEGMENTS_MAX):
             else:
                 data = 0
             modulation = half.pset.layers[owner[s]].modulation
+            fields = cell_fields(data)
+            fine = None if fields is None else (fields[0] << MER_FRAC, fields[1] << MER_FRAC)
             if mixed and modulation in SCALE and not (half.pset.partial and s == 0):
                 data = rescale_cell(data, SCALE[modulation])
+                if fields is not None:
+                    fine = (fine_value(fields[0], SCALE[modulation]),
+                            fine_value(fields[1], SCALE[modulation]))
             first = layer_first and j == 0
             out.append((data, dict(symbol_start=int(not out), frame_start=int(first and bool(half.frame_start)),
                                    symbol=half.symbol, carrier=s * nc + j, segment=s, layer=owner[s],
-                                   epoch=half.epoch, impulse=half.impulse, valid=int(half.valid and ok))))
+                                   epoch=half.epoch, impulse=half.impulse, valid=int(half.valid and ok),
+                                   mer_values=fine)))
     return out
 
 
@@ -213,9 +229,9 @@ class Fdi:
             if fields is None:
                 self.mer_known[layer] = False
                 continue
-            i, q, csi = fields
-            if csi == 0:
+            if fields[2] == 0:
                 continue
+            i, q = tag["mer_values"]
             self.mer_sum[layer] += axis_error(i, modulation) ** 2 + axis_error(q, modulation) ** 2
             self.mer_count[layer] += 1
             if self.mer_count[layer] == MER_CELLS:
