@@ -793,13 +793,14 @@ modulation (doc/fdi.rst, Cell scale). A cell counts when its layer's
 modulation in the parameter set of its symbol is QPSK, 16QAM or 64QAM, its
 valid flag is set and its CSI is above 0. The valid flag is clear in the
 first three symbols after a reset and on a cell whose source segment was not
-received. DQPSK layers are not measured. The reference points are the layer's own grid, the odd levels l G
-on each axis with G = 32 and \|l\| up to 1 for QPSK, G = 32 and \|l\| up to 3
-for 16QAM, and G = 16 and \|l\| up to 7 for 64QAM. Each axis is taken as a
-value u in sixteenths of the grid unit: u = 16 v for the cell's value v, and
-for a cell that zk_fdi rescales u is formed from the value before the
-rescaling rounds it, u = (w M + 32) >> 6 for the value w on the 64QAM scale
-and the factor M of doc/fdi.rst (Cell scale). Then
+received. DQPSK layers are not measured. The reference points are the
+layer's own grid, the odd levels l G on each axis with G = 32 and \|l\| up
+to 1 for QPSK, G = 32 and \|l\| up to 3 for 16QAM, and G = 16 and \|l\| up
+to 7 for 64QAM. Each axis is taken as a value u in sixteenths of the grid
+unit: u = 16 v for the cell's value v, and for a cell that zk_fdi rescales u
+is formed from the value before the rescaling rounds it, u = (w M + 32) >> 6
+(a floor shift) for the value w on the 64QAM scale and the factor M of
+doc/fdi.rst (Cell scale). Then
 
 .. code-block:: text
 
