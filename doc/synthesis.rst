@@ -179,11 +179,11 @@ from after it, on the large build only.
      - ``i_apb_psel`` to ``u_counters.o_count``
      - ``make synth UNITS=zk_regs``
    * - zk_fdi
-     - 12,476
-     - 25,195
+     - 14,356
+     - 25,417
      - 7
-     - 1,385
-     - 61 / 4
+     - 1,325
+     - 64 / 10
      - ``i_mode`` to ``half_config_r``
      - ``make synth UNITS=zk_fdi``, with the cell scale and the MER
    * - zk_ts
