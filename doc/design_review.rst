@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported the faults they could show.
 A second reading of the plan and the requirements added the findings from
 DR-14 on. A review of the relative CSI, the two partial flags and the timing of
-the units, made after they were built, added DR-24 on. Each row gives the failing case, its severity, the fix now in the
+the units, made after they were built, added DR-24 on. The BER runs of the model
+added DR-38. Each row gives the failing case, its severity, the fix now in the
 specification, and the test or run that covers it. A finding whose test does
 not exist yet says so, and the test is in the test plan
 (doc/verification.rst).
@@ -420,3 +421,21 @@ not exist yet says so, and the test is in the test plan
        delay-profile width. The first eight reports of a new width now set
        a new reference (doc/sync.rst), and both pass at -149 and +150
        samples. ``zk_sync`` ``width_change`` covers the rule.
+   * - DR-38 GI lock at low C/N
+     - In AWGN at 4.8 dB, mode 1, GI 1/8, the C/N at which QPSK 1/2 crosses
+       the BER target, single blocks of the tracking correlation fail at
+       random, because the leading edge of the correlation moves by about
+       G/10 from block to block. Four failed blocks in a row ended the GI
+       lock every few hundred symbols at the reset ``LOCK_HYSTERESIS`` of 4,
+       so the bit-true QPSK 1/2 BER had no crossing.
+     - high
+     - The lock monitor keeps a failure score, raised by a failed block and
+       lowered by a good one, and the lock is lost at 4 h, or at 16 h while
+       frame or SP lock holds. A real loss is still detected within
+       (Lf + 1) K L samples (doc/sync.rst, Lock monitor and Time to detect
+       a loss).
+     - ``zk_sync`` and ``zk_sync_small``: ``noisy_lock`` holds lock in
+       noise that fails single blocks, ``lock_loss`` and ``lock_loss_held``
+       detect a change of mode and GI within the bound without and with
+       frame lock. The sync-only model run, ``make ber`` and ``make
+       csi-fade`` (doc/model.rst).

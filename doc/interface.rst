@@ -739,7 +739,9 @@ These go straight to the units and take effect at once.
    * - ``LOCK_HYSTERESIS[3:0]``
      - RW
      - 4
-     - consecutive failures before GI lock is lost
+     - h of the GI lock monitor. GI lock is lost when its failure score
+       reaches 4 h, or 16 h while frame or SP lock is held
+       (doc/sync.rst, Lock monitor)
    * - ``LOCK_HYSTERESIS[7:4]``
      - RW
      - 4

@@ -62,7 +62,9 @@ port                       dir   type / width     meaning
 ``i_force_gi_en``          in    1                search only the forced GI
 ``i_force_gi``             in    ``zk_gi_e``
 ``i_gi_threshold``         in    8                correlation threshold T, unsigned 0.8
-``i_lock_hysteresis``      in    4                consecutive failed blocks before GI lock is lost (0 acts as 1)
+``i_lock_hysteresis``      in    4                h, failure score limit of the lock monitor (0 acts as 1)
+``i_frame_lock``           in    1                ``STATUS.FRAME_LOCK`` (zk_tmcc)
+``i_sp_lock``              in    1                ``STATUS.SP_LOCK`` (zk_pilot)
 ``i_impulse_threshold``    in    8                impulse threshold, unsigned 4.4
 ``i_move_margin``          in    4                window moves smaller than or equal to this are not made
 ``i_offset_valid``         in    1                integer carrier offset from zk_pilot
@@ -417,23 +419,84 @@ Lock monitor
 ~~~~~~~~~~~~
 
 While locked, the correlator keeps running with the accepted mode and GI (the
-tracking correlator) and every block is checked as during the search, with pk
-compared with the pk of the last block that passed the threshold. A lasting
-jump of the peak, such as a transmitter handover that delays the first path,
-therefore fails one block and not every later one. The window follows the
-paths through the reports of zk_chest, and T0 stays where the acceptance put
-it. A block that fails increments a failure count, a block that passes clears
-it, so in the small build a loss takes K times as many periods as the
-count. When the count reaches ``i_lock_hysteresis`` (0 acts as 1), the
-lock is lost: ``o_gi_lock`` falls, the loops, window offset and impulse hold
-are cleared, and the search restarts with the first allowed hypothesis at the
-next sample. There is one correlator, used for the search and then for
-tracking. While locked, only the tracking correlator, its block sums and its
-block check run. The search group (the hypothesis, the confirmation count, the
-first-period flag and the period, guard, tolerance and block geometry derived
-from the hypothesis) sits behind its own clock gate, which is enabled for 64
-clocks after every sample while unlocked and on the block that loses the lock,
-so it stops clocking once GI lock is reached (DR-11).
+tracking correlator) and every block is checked as during the search. A block
+is good when it passes the threshold and its pk is within tol = (G >> 2) + 2
+of the reference, measured cyclically, and every other block fails. The
+reference is the pk of the last block that passed the threshold, starting with
+the accepting block. A lasting jump of the peak, such as a transmitter
+handover that delays the first path, therefore fails one block and not every
+later one. The window follows the paths through the reports of zk_chest, and
+T0 stays where the acceptance put it.
+
+The decision is taken on a failure score F rather than on a run of failed
+blocks, because near the C/N at which QPSK 1/2 still decodes single blocks
+fail at random, mostly where the leading edge of the correlation moves by
+about G/10 from block to block, and a short run of failures comes every few
+hundred symbols (doc/model.rst, Lock monitor at low C/N). F is 0 at
+acceptance. A good block lowers it by one, down
+to 0, and a failed block raises it by one. The lock is lost at the failed
+block that brings F to the limit
+
+.. code-block:: text
+
+    Lf = 4 h     while neither i_frame_lock nor i_sp_lock is high
+    Lf = 16 h    while either is high
+
+with h = ``i_lock_hysteresis`` (0 acts as 1). Both inputs are sampled at the
+decision. ``i_frame_lock`` is ``STATUS.FRAME_LOCK`` of zk_tmcc and
+``i_sp_lock`` is ``STATUS.SP_LOCK`` of zk_pilot. Either proves that the FFT
+windows hold symbols of the locked mode at a usable timing, so a loss needs
+four times the evidence while one of them holds. Neither can hold the GI lock
+up by itself, because both fall when the GI lock falls and zk_pilot drops the
+SP lock within a few symbols of a real loss. At the reset value h = 4 the
+limits are 16 and 64 blocks. F never exceeds 16 h - 1 and is 8 bits wide.
+
+When the lock is lost, ``o_gi_lock`` falls, the loops, window offset and
+impulse hold are cleared, and the search restarts with the first allowed
+hypothesis at the next sample. There is one correlator, used for the search
+and then for tracking. While locked, only the tracking correlator, its block
+sums and its block check run. The search group (the hypothesis, the
+confirmation count, the first-period flag and the period, guard, tolerance and
+block geometry derived from the hypothesis) sits behind its own clock gate,
+which is enabled for 64 clocks after every sample while unlocked and on the
+block that loses the lock, so it stops clocking once GI lock is reached
+(DR-11).
+
+Time to detect a loss
+~~~~~~~~~~~~~~~~~~~~~
+
+A real loss, such as a change of mode or GI, the signal going away or a
+jump of the timing by more than tol that does not settle, makes every later
+block fail. The block in which the change happens can still pass. From any
+score, the lock is then lost on the Lf-th failed block at the latest, so
+``o_gi_lock`` falls at most
+
+.. code-block:: text
+
+    D = (Lf + 1) K L recovered samples
+
+after the first sample of the changed signal, plus two samples for the
+pipeline. Recovered samples equal input samples up to the window slips. K is the number of periods per block (see Search) and L the period
+of the locked hypothesis. A block that still passes by chance after the
+change (its peak above the threshold and within tol of the reference) lowers
+F by one and so adds two blocks to D. A change to another mode leaves the
+correlation at the old N without a peak, so no block passes. The bound in
+symbols of the locked signal is (Lf + 1) K, at the reset value of
+``LOCK_HYSTERESIS``:
+
+=======================  =====================  =====================
+build and guard          no frame or SP lock    frame or SP lock
+=======================  =====================  =====================
+large, every guard       17 symbols             65 symbols
+small, G of 16 or fewer  136 symbols            520 symbols
+small, G of 32 or more   68 symbols             260 symbols
+=======================  =====================  =====================
+
+In samples D is the symbol count times L. In the large build with frame or
+SP lock that is 166,400, 149,760, 141,440 and 137,280 samples in mode 1 for
+GI 1/4 to 1/32, twice as many in mode 2 and four times as many in mode 3. In
+time a symbol count is the same in both builds, so 65 symbols are 20.5 ms in
+mode 1 at GI 1/4 and 82 ms in mode 3.
 
 Window generation
 ~~~~~~~~~~~~~~~~~
