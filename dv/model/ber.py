@@ -222,24 +222,27 @@ def run_one(name, cn_db, seed, symbols, bittrue):
     hi = dp_shift + dp.size - EDGE_SYMBOLS * per_symbol
     out = dict(config=name, cn_db=cn_db, seed=seed, symbols=symbols, bits=0, dp_errors=0,
                sinc8_errors=0, bt_bits=0, bt_errors=0, double_model=DOUBLE_MODEL)
+    spans = [(lo, hi)]
     if bittrue:
-        lo, hi = bittrue_errors(out, spec, cfg, sent, first_frame, per_symbol, lo, hi)
-    if hi - lo < per_symbol * 20:
-        raise RuntimeError(f"{name} {cn_db} dB seed {seed}: common span of {hi - lo} bits")
-    reference = sent[lo:hi]
-    out["bits"] = int(hi - lo)
-    out["dp_errors"] = int(np.count_nonzero(dp[lo - dp_shift:hi - dp_shift] != reference))
-    out["sinc8_errors"] = int(np.count_nonzero(dp8[lo - dp_shift:hi - dp_shift] != reference))
+        spans = bittrue_errors(out, spec, cfg, sent, first_frame, per_symbol, lo, hi)
+    bits = sum(b - a for a, b in spans)
+    if bits < per_symbol * 20:
+        raise RuntimeError(f"{name} {cn_db} dB seed {seed}: common span of {bits} bits")
+    out["bits"] = int(bits)
+    for key, decoded in (("dp_errors", dp), ("sinc8_errors", dp8)):
+        out[key] = int(sum(np.count_nonzero(decoded[a - dp_shift:b - dp_shift] != sent[a:b])
+                           for a, b in spans))
     return out
 
 
 def bittrue_errors(out, spec, cfg, sent, first_frame, per_symbol, dp_lo, dp_hi):
-    """Errors of the bit-true chain over its span shared with the
-    double-precision receiver, which is returned."""
+    """Errors of the bit-true chain over its spans shared with the
+    double-precision receiver, one span per lock of zk_sync, which are
+    returned."""
 
-    # bit-true chain. Its first decoded byte carries the frame tag of
-    # DECODE_SYMBOL, whose bits were sent two symbols (the bit interleaver)
-    # before that frame's place in the sent stream.
+    # bit-true chain. The first decoded byte of the first lock carries the
+    # frame tag of DECODE_SYMBOL, whose bits were sent two symbols (the bit
+    # interleaver) before that frame's place in the sent stream.
     chain.Writer = NoFile
     kept = RangeCells()
     bt_chest.equalize = kept.equalize
@@ -250,31 +253,46 @@ def bittrue_errors(out, spec, cfg, sent, first_frame, per_symbol, dp_lo, dp_hi):
     finally:
         bt_chest.equalize = EQUALIZE
         bt_chest.Chest.output = OUTPUT
-    data, tags, defined = result["decoded"][0]
-    if not tags[0].frame_start:
-        raise RuntimeError("the bit-true stream does not start on a frame tag")
     frame_bits = cfg.tsp_per_frame(0) * P.RS_BYTES * 8
-    bt_shift = ((DECODE_SYMBOL // P.SYMBOLS_PER_FRAME - first_frame) * frame_bits
-                - 2 * per_symbol)
-    bt = np.unpackbits(np.asarray(data, np.uint8))
-    bt_defined = np.repeat(np.asarray(defined, bool), 8)
-    known = np.nonzero(bt_defined)[0]
-    start = known[0] + 2 * per_symbol
-    found = offset_of(bt[start:start + 20000], sent, required=False)
-    if found is not None and found - start != bt_shift:
-        raise RuntimeError(f"bit-true stream found at {found - start}, its tag says {bt_shift}")
-    bt_lo = bt_shift + start
-    bt_hi = bt_shift + known[-1] - per_symbol
-
-    lo, hi = max(dp_lo, bt_lo), min(dp_hi, bt_hi)
-    if not bt_defined[lo - bt_shift:hi - bt_shift].all():
-        raise RuntimeError("undefined bit-true bits inside the scored span")
+    spans = []
+    bits = errors = 0
+    for number, segment in enumerate(result["segments"]):
+        if segment["decoded"][0] is None:
+            continue
+        data, tags, defined = segment["decoded"][0]
+        if not tags[0].frame_start:
+            raise RuntimeError(f"the bit-true stream of lock {number} does not start on a frame tag")
+        # the first lock decodes from DECODE_SYMBOL, a later one whole frames after it
+        if result["segments"][0]["first_frame"] is None:
+            raise RuntimeError("the first lock of zk_sync decoded nothing")
+        frames_later = segment["first_frame"] - result["segments"][0]["first_frame"]
+        bt_shift = ((DECODE_SYMBOL // P.SYMBOLS_PER_FRAME + frames_later - first_frame)
+                    * frame_bits - 2 * per_symbol)
+        bt = np.unpackbits(np.asarray(data, np.uint8))
+        bt_defined = np.repeat(np.asarray(defined, bool), 8)
+        known = np.nonzero(bt_defined)[0]
+        if known.size == 0:
+            continue
+        start = known[0] + 2 * per_symbol
+        found = offset_of(bt[start:start + 20000], sent, required=False)
+        if found is not None and found - start != bt_shift:
+            raise RuntimeError(f"bit-true stream of lock {number} found at {found - start}, "
+                               f"its tag says {bt_shift}")
+        lo = max(dp_lo, bt_shift + start)
+        hi = min(dp_hi, bt_shift + known[-1] - per_symbol)
+        if hi <= lo:
+            continue
+        if not bt_defined[lo - bt_shift:hi - bt_shift].all():
+            raise RuntimeError("undefined bit-true bits inside the scored span")
+        spans.append((lo, hi))
+        bits += hi - lo
+        errors += np.count_nonzero(bt[lo - bt_shift:hi - bt_shift] != sent[lo:hi])
     out["bittrue_model"] = BITTRUE_MODEL
-    out["bt_bits"] = int(hi - lo)
-    out["bt_errors"] = int(np.count_nonzero(bt[lo - bt_shift:hi - bt_shift] != sent[lo:hi]))
+    out["bt_bits"] = int(bits)
+    out["bt_errors"] = int(errors)
     out["ranges"] = ranges(kept.cells, cfg.layers[0].modulation)
     out["sync_losses"] = len(result["summary"]["sync_losses"])
-    return lo, hi
+    return spans
 
 
 def load(path):
@@ -405,9 +423,10 @@ def report(runs):
                 lines.append(f"    {cn:6.2f} dB  {bits:>10} bits  {errors:>7} errors  "
                              f"BER {errors / bits:.2e}")
     lines += range_lines(runs)
-    # the chain is forced once, so after a loss of GI lock the rest of the run decodes as noise
+    # a loss of GI lock restarts the chain, so its run is listed with any failed decode
     for r in runs:
-        if r.get("bt_bits") and current(r, "bittrue") and r["bt_errors"] > FAILED * r["bt_bits"]:
+        if r.get("bt_bits") and current(r, "bittrue") and (
+                r["bt_errors"] > FAILED * r["bt_bits"] or r.get("sync_losses", 1)):
             losses = r.get("sync_losses")
             lines.append(f"{r['config']} {r['cn_db']} dB seed {r['seed']}: bit-true BER "
                          f"{r['bt_errors'] / r['bt_bits']:.2e}, "

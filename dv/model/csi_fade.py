@@ -34,11 +34,9 @@ FADE_SYMBOLS = 8
 FADE_DB = -10.0
 # the fade's cells leave the deinterleaver up to 95 I + 28 = 408 symbols after they arrive,
 # and errors are counted in spans of 50 symbols' bits to show where they fall
-# the GI correlation fails through the fade, and with the reset hysteresis of 4 zk_sync drops
-# its lock there, so the fade case holds the lock through 15 failures
 CASES = {
-    "fade": dict(interleave=1, symbols=1060, lock_hysteresis=15),
-    "awgn": dict(interleave=0, symbols=ber.BITTRUE_SYMBOLS, lock_hysteresis=4),
+    "fade": dict(interleave=1, symbols=1060),
+    "awgn": dict(interleave=0, symbols=ber.BITTRUE_SYMBOLS),
 }
 
 
@@ -63,7 +61,8 @@ def run_one(kind, rule, cn_db, seed):
     per_symbol = int(cfg.cells_per_symbol(0) * cfg.layers[0].bits()
                      * P.RATE_FRACTION[cfg.layers[0].rate])
     with tempfile.TemporaryDirectory() as folder:
-        result = chain.run(spec, folder, lock_hysteresis=CASES[kind]["lock_hysteresis"])
+        result = chain.run(spec, folder)
+    # after a loss of lock only the first lock's bytes are scored, and the loss is reported
     data, _, defined = result["decoded"][0]
     decoded = np.unpackbits(np.asarray(data, np.uint8))
     known = np.nonzero(np.repeat(np.asarray(defined, bool), 8))[0]

@@ -162,17 +162,21 @@ for hysteresis in (4, 1):
     label = f"echo 0/500 at GI 1/4, hysteresis {hysteresis}"
     result = zs.Sync(force_mode=0, force_gi=0, lock_hysteresis=hysteresis).run(ei, eq)
     if starts_ok(result, mode_code, gi_code, first_guard, label) is not None:
-        c.check(not result.losses, f"{label}: losses {result.losses}")
+        c.check(not result.losses and not result.failed_blocks,
+                f"{label}: losses {result.losses}, failed blocks {len(result.failed_blocks)}")
         c.check(len(result.hypotheses) <= 2, f"{label}: {len(result.hypotheses)} hypotheses")
 
-# timing on the peak alone wanders over the plateau and loses the lock
+# timing on the peak alone wanders over the plateau and fails most blocks
 plain = zs.Sync(force_mode=0, force_gi=0, lock_hysteresis=4)
 edge_guard = zs.EDGE_GUARD
 zs.EDGE_GUARD = 1 << 20
 peak_only = plain.run(ei, eq)
 zs.EDGE_GUARD = edge_guard
-c.check(not peak_only.locks or peak_only.losses or len(peak_only.hypotheses) > 2,
-        "echo 0/500 at GI 1/4 is locked on the peak alone, so it does not exercise the edge")
+locked_blocks = (ei.size - peak_only.locks[0]["sample"]) // length if peak_only.locks else 0
+c.check(not peak_only.locks or peak_only.losses or len(peak_only.hypotheses) > 2
+        or 2 * len(peak_only.failed_blocks) >= locked_blocks,
+        f"echo 0/500 at GI 1/4 on the peak alone fails {len(peak_only.failed_blocks)} of "
+        f"{locked_blocks} blocks, so it does not exercise the edge")
 
 # a single path at GI 1/8 (G = 256) also takes the edge, which stays near
 # the peak of the triangle
@@ -248,7 +252,47 @@ result = hold.run(i, q, window_done=handover)
 moves = result.move[result.move != 0].tolist()
 c.check(not result.losses and moves == [guard >> 3], f"handover: losses {result.losses}, moves {moves}")
 strict = zs.Sync(force_mode=0, force_gi=3, lock_hysteresis=1).run(i, q)
-c.check(len(strict.losses) == 1, f"handover with a hysteresis of 1: losses {strict.losses}")
+c.check(not strict.losses and len(strict.failed_blocks) == 1
+        and 0 <= strict.failed_blocks[0] - (jump + 2) < 2 * length,
+        f"handover with a hysteresis of 1: losses {strict.losses}, failed blocks "
+        f"{strict.failed_blocks} against the jump at {jump + 2}")
+
+# a change of mode and GI is a real loss: every block after it fails, and the
+# lock falls within (Lf + 1) L samples of it, Lf = 4 h or 16 h while held
+i1, q1, first_guard = ofdm(0, 0, 30)
+i2, q2, _ = ofdm(1, 1, 80)
+change = i1.size + 2
+i = np.concatenate((i1, i2))
+q = np.concatenate((q1, q2))
+length = zs.sizes(0, 0)[2]
+for held, limit in ((False, zs.SCORE_LIMIT), (True, zs.SCORE_LIMIT_HELD)):
+    hysteresis = 4 if not held else 1
+    result = zs.Sync(force_mode=None, lock_hysteresis=hysteresis).run(
+        i, q, held=(lambda: True) if held else None)
+    bound = (limit * hysteresis + 1) * length + 2
+    label = f"change of mode and GI, {'held' if held else 'not held'}, hysteresis {hysteresis}"
+    c.check(len(result.losses) == 1 and 0 <= result.losses[0] - change < bound,
+            f"{label}: losses {result.losses} against the change at {change}, bound {bound}")
+    c.check(len(result.locks) == 2 and (result.locks[1]["mode"], result.locks[1]["gi"]) == (1, 1),
+            f"{label}: locks {[(l['mode'], l['gi']) for l in result.locks]}")
+    before = [b for b in result.failed_blocks if b < change]
+    c.check(not before, f"{label}: failed blocks before the change {before}")
+
+# noisy lock: at -2 dB SNR at the sample rate (-0.4 dB C/N over the 1,405 carriers)
+# single blocks fail at GI 1/8, four in a row among them, which a count of failures
+# in a row would take as a loss
+i, q, first_guard = ofdm(0, 1, 300, cn_db=-2.0)
+length = zs.sizes(0, 1)[2]
+result = zs.Sync(force_mode=0, force_gi=1, lock_hysteresis=4).run(i, q)
+failed = result.failed_blocks
+run = longest = 1 if failed else 0
+for a, b in zip(failed, failed[1:]):
+    run = run + 1 if b - a == length else 1
+    longest = max(longest, run)
+c.check(result.locks and not result.losses, f"noisy lock: losses {result.losses}")
+c.check(longest >= 4, f"noisy lock: {len(failed)} failed blocks, at most {longest} in a row, "
+        "so a count of failures in a row would also hold")
+print(f"noisy lock: {len(failed)} failed blocks, at most {longest} in a row, no loss")
 
 # impulse: 20 dB burst inside one window
 i, q, first_guard = ofdm(0, 1, 14)

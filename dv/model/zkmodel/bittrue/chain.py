@@ -211,6 +211,58 @@ class RsLayer:
         self.word = None
 
 
+def decode_segment(steps, table, vit_replay, vit_writer, rs_in_writer, rs_writer, packets,
+                   byte_count):
+    """Viterbi and zk_rs over one segment's steps per layer, as after a restart
+    of every layer. Codewords are added to packets and bytes are numbered on
+    from byte_count. Returns (data, tags, defined) or None per layer."""
+    decoded = []
+    for layer in range(3):
+        if not steps[layer]:
+            decoded.append(None)
+            continue
+
+        # viterbi; a block holding an undefined step is marked undefined
+        g1 = [s[0] for s in steps[layer]]
+        g2 = [s[1] for s in steps[layer]]
+        fs = [s[2] for s in steps[layer]]
+        ep = [s[3] for s in steps[layer]]
+        data, tags = bt_vit.decode_layer(g1, g2, fs, ep, layer=layer)
+        known = np.array([s[4] for s in steps[layer]], bool)
+        defined = np.ones(data.size, bool)
+        for block in range(data.size // bt_vit.BYTES_PER_BLOCK):
+            lo = block * bt_vit.DECODED
+            span = known[max(lo - bt_vit.WARMUP, 0):lo + bt_vit.DECODED + bt_vit.TAIL]
+            if not span.all():
+                defined[block * bt_vit.BYTES_PER_BLOCK:(block + 1) * bt_vit.BYTES_PER_BLOCK] = False
+        base = byte_count[layer]
+        for k, (byte, tag) in enumerate(zip(data, tags)):
+            vit_writer.row(layer, base + k, f"{int(byte):02x}", int(tag.frame_start), tag.epoch,
+                           int(defined[k]))
+            rs_in_writer.row(layer, base + k, f"{int(byte):02x}", int(tag.frame_start), tag.epoch)
+        byte_count[layer] += data.size
+        decoded.append((data, tags, defined))
+
+        # rs
+        unit = RsLayer(int(table["TABLE_ED_SEED"][0][1]))
+        tag_frames = iter([s[5] for s in steps[layer] if s[2]])
+        replayed = vit_replay[layer][base:] if vit_replay is not None else []
+        for k, (byte, tag, ok) in enumerate(zip(data, tags, defined)):
+            frame = next(tag_frames) if tag.frame_start else None
+            # open bytes decide the lock at sync positions, so the RTL's are used
+            if not ok and k < len(replayed):
+                byte = replayed[k]
+            unit.byte(byte, tag.frame_start, tag.epoch, not ok, frame)
+        first = len(packets[layer])
+        for n, word in enumerate(unit.codewords):
+            for k, byte in enumerate(word["packet"]):
+                rs_writer.row(layer, first + n, k, f"{int(byte):02x}", int(k == 0),
+                              int(k == P.TSP_BYTES - 1), int(word["frame_start"]), word["epoch"],
+                              int(word["error"]), int(not word["undefined"]))
+        packets[layer].extend(unit.codewords)
+    return decoded
+
+
 def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_QPSK,
                                                bt_demap.MOD_16QAM, bt_demap.MOD_64QAM),
         path_selection=True, cfo_words=0, sfo_words=0, path_reports=None,
@@ -224,7 +276,10 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_
     filters). run_symbols, when given, keeps only that many symbols of the
     case's samples, which are those of the whole case, noise included. vit_replay,
     when given, holds per layer the bytes the RTL's zk_vit sent, and zk_rs
-    takes them in place of the chain's bytes that came from open cells."""
+    takes them in place of the chain's bytes that came from open cells. After
+    a loss of GI lock every unit starts again at the next lock, and
+    "segments" holds the decoded bytes of each lock with the received frame
+    of its first frame tag."""
     if build != "large":
         raise ValueError("the chain is assembled for the large build only")
     spec = load_case(case)
@@ -255,40 +310,50 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_
         i_in, q_in, cfo_words, sfo_words)
     windows = []
     fft_writer = Writer(out, "fft.txt", "symbol carrier re im exp impulse move")
-
-    # units
     table = apb.all_tables(cfg)
-    pilot_tables = bt_pilot.Tables()
-    for index, data in table["TABLE_PILOT_POS"]:
-        pilot_tables.write(bt_pilot.TABLE_PILOT_POS, index, data)
-    for index, data in table["TABLE_PILOT_REF"]:
-        pilot_tables.write(bt_pilot.TABLE_PILOT_REF, index, data)
-    pilot = bt_pilot.Pilot(pilot_tables)
-    pilot.frame_valid = True
-    pilot.param_sets = [EMPTY_SET, pset]
-    # the committed set takes effect at the first frame boundary of the forced timing
-    pilot.epoch = 1
-    chest = bt_chest.Chest(mode, [[m for m, _, _, _ in EMPTY_SET[1]], [m for m, _, _, _ in pset[1]]],
-                           gi=gi, path_selection=path_selection,
-                           groups=[(s[0], [n for _, _, _, n in s[1]]) for s in (EMPTY_SET, pset)])
-    fdi = bt_fdi.Fdi()
-    for index, data in table["TABLE_CARRIER_RAND"]:
-        fdi.table_request(True, index, data)
-    fdi.mode = mode - 1
-    fdi.published = [bt_fdi.ParamSet(0, [bt_fdi.LayerParam(*l) for l in EMPTY_SET[1]]),
-                     bt_fdi.ParamSet(pset[0], [bt_fdi.LayerParam(*l) for l in pset[1]])]
-    tdi = bt_tdi.Tdi()
-    for index, data in table["TABLE_TDI_DELAY"]:
-        tdi.table_access(True, index, data)
     tdi_sets = [EMPTY_SET, pset]
-    demap = bt_demap.Demap(3, built=tuple(demap_built), mode=mode - 1)
-    for index, data in table["TABLE_QAM64_DELAY"]:
-        demap.table(True, bt_demap.TABLE_QAM64_DELAY, index, data)
-    for index, data in table["TABLE_DQPSK_MAP"]:
-        demap.table(True, bt_demap.TABLE_DQPSK_MAP, index, data)
-    for layer, (modulation, rate, _, segments) in enumerate(pset[1]):
-        demap.set_param(1, layer, modulation, rate, segments)
-    demap.set_partial(1, pset[0])
+
+    def units():
+        """The units after a commit of the forced set and frame timing."""
+        pilot_tables = bt_pilot.Tables()
+        for index, data in table["TABLE_PILOT_POS"]:
+            pilot_tables.write(bt_pilot.TABLE_PILOT_POS, index, data)
+        for index, data in table["TABLE_PILOT_REF"]:
+            pilot_tables.write(bt_pilot.TABLE_PILOT_REF, index, data)
+        pilot = bt_pilot.Pilot(pilot_tables)
+        pilot.frame_valid = True
+        pilot.param_sets = [EMPTY_SET, pset]
+        # the committed set takes effect at the first frame boundary of the forced timing
+        pilot.epoch = 1
+        chest = bt_chest.Chest(mode, [[m for m, _, _, _ in EMPTY_SET[1]],
+                                      [m for m, _, _, _ in pset[1]]],
+                               gi=gi, path_selection=path_selection,
+                               groups=[(s[0], [n for _, _, _, n in s[1]])
+                                       for s in (EMPTY_SET, pset)])
+        fdi = bt_fdi.Fdi()
+        for index, data in table["TABLE_CARRIER_RAND"]:
+            fdi.table_request(True, index, data)
+        fdi.mode = mode - 1
+        fdi.published = [bt_fdi.ParamSet(0, [bt_fdi.LayerParam(*l) for l in EMPTY_SET[1]]),
+                         bt_fdi.ParamSet(pset[0], [bt_fdi.LayerParam(*l) for l in pset[1]])]
+        tdi = bt_tdi.Tdi()
+        for index, data in table["TABLE_TDI_DELAY"]:
+            tdi.table_access(True, index, data)
+        demap = bt_demap.Demap(3, built=tuple(demap_built), mode=mode - 1)
+        for index, data in table["TABLE_QAM64_DELAY"]:
+            demap.table(True, bt_demap.TABLE_QAM64_DELAY, index, data)
+        for index, data in table["TABLE_DQPSK_MAP"]:
+            demap.table(True, bt_demap.TABLE_DQPSK_MAP, index, data)
+        for layer, (modulation, rate, _, count) in enumerate(pset[1]):
+            demap.set_param(1, layer, modulation, rate, count)
+        demap.set_partial(1, pset[0])
+        # tdi_frames holds the frame numbers of each layer's frame starts out of zk_tdi
+        return dict(pilot=pilot, chest=chest, fdi=fdi, tdi=tdi, demap=demap,
+                    steps=[[] for _ in range(3)], frames=[], tdi_frames=[[] for _ in range(4)],
+                    defined_run={}, windows=0, losses=len(recovered.losses))
+
+    # one segment per lock, each started as firmware commits the forced timing again
+    segments = [units()]
 
     pilot_writer = Writer(out, "pilot.txt", "symbol carrier re im kind segment layer frame_start "
                                             "impulse exp epoch")
@@ -298,14 +363,12 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_
                                         "valid i q csi")
     tdi_writer = Writer(out, "tdi.txt", "symbol cell layer frame_start epoch valid i q csi")
     llr_writer = Writer(out, "llr.txt", "layer step frame_start epoch g1 g2 defined")
-    steps = [[] for _ in range(3)]
-    frame_list = []
-    # frame numbers of each layer's frame starts out of zk_tdi
-    tdi_frames = [[] for _ in range(4)]
-    defined_run = {}
     reports = []
 
     def to_tdi(cells):
+        unit = segments[-1]
+        tdi, demap, steps = unit["tdi"], unit["demap"], unit["steps"]
+        tdi_frames, defined_run = unit["tdi_frames"], unit["defined_run"]
         for data, tag in cells:
             i, q, csi, defined = data if data is not None else (None, None, None, False)
             shown = (i, q, csi) if defined else (None, None, None)
@@ -320,7 +383,7 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_
                            btag["epoch"], int(btag["valid"]), *map(cell_text, shown))
             if btag["frame_start"]:
                 started = tdi_frames[btag["layer"]]
-                started.append(frame_list[len(started)])
+                started.append(unit["frames"][len(started)])
             # an undefined cell enters the demapper as an erasure and stays marked
             known = ti is not None and tcsi is not None and tdef
             # a step takes bits of cells up to the longest bit delay back, so it is
@@ -335,12 +398,20 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_
                 llr_writer.row(layer, len(steps[layer]) - 1, int(fs), epoch, g1, g2, int(span))
 
     def window_done(s, impulse, move):
+        # a loss of GI lock restarts every layer, and the units start again at the new lock
+        if len(recovered.losses) != segments[-1]["losses"]:
+            if segments[-1]["fdi"].filling is not None:
+                to_tdi(segments[-1]["fdi"].close())
+            segments.append(units())
+        unit = segments[-1]
+        pilot, chest, fdi = unit["pilot"], unit["chest"], unit["fdi"]
         symbol = first + (int(recovered.input_index[s]) - 2) // length
-        if not windows:
+        if not unit["windows"]:
             pilot.force(symbol % P.SYMBOLS_PER_FRAME)
+        unit["windows"] += 1
         windows.append((symbol, s))
         if symbol % P.SYMBOLS_PER_FRAME == 0:
-            frame_list.append(symbol // P.SYMBOLS_PER_FRAME)
+            unit["frames"].append(symbol // P.SYMBOLS_PER_FRAME)
         wi = recovered.i[s:s + size]
         wq = recovered.q[s:s + size]
         carriers, re, im, exp = bt_fft.symbol(wi, wq, mode)
@@ -373,9 +444,11 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_
         return [(s + size + length // 2, report["first"], report["last"], narrow)]
 
     replay = path_reports is not None
-    sync.track(recovered, path_reports if replay else (), window_done)
-    if fdi.filling is not None:
-        to_tdi(fdi.close())
+    sync.track(recovered, path_reports if replay else (), window_done,
+               held=lambda: segments[-1]["losses"] == len(recovered.losses)
+               and segments[-1]["pilot"].sp_lock)
+    if segments[-1]["fdi"].filling is not None:
+        to_tdi(segments[-1]["fdi"].close())
     if not recovered.locks:
         raise RuntimeError("zk_sync model found no lock")
     summary["sync_lock"] = recovered.locks[0]
@@ -383,6 +456,7 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_
     summary["path_reports"] = reports
     summary["window_moves"] = [(windows[k][0], int(recovered.move[s])) for k, (_, s) in enumerate(windows)
                                if recovered.move[s]]
+    summary["segments"] = len(segments)
     td_writer = Writer(out, "sync.txt", "sample input_sample i q symbol_start impulse move")
     for s in np.nonzero(recovered.lock)[0]:
         td_writer.row(s, recovered.input_index[s], recovered.i[s], recovered.q[s],
@@ -394,56 +468,19 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_
     # viterbi per layer; a block holding an undefined step is marked undefined
     vit_writer = Writer(out, "vit.txt", "layer byte data frame_start epoch defined")
     rs_in_writer = Writer(out, "rs_in.txt", "layer byte data frame_start epoch")
-    decoded = []
-    for layer in range(3):
-        if not steps[layer]:
-            decoded.append(None)
-            continue
-        g1 = [s[0] for s in steps[layer]]
-        g2 = [s[1] for s in steps[layer]]
-        fs = [s[2] for s in steps[layer]]
-        ep = [s[3] for s in steps[layer]]
-        data, tags = bt_vit.decode_layer(g1, g2, fs, ep, layer=layer)
-        known = np.array([s[4] for s in steps[layer]], bool)
-        defined = np.ones(data.size, bool)
-        for block in range(data.size // bt_vit.BYTES_PER_BLOCK):
-            lo = block * bt_vit.DECODED
-            span = known[max(lo - bt_vit.WARMUP, 0):lo + bt_vit.DECODED + bt_vit.TAIL]
-            if not span.all():
-                defined[block * bt_vit.BYTES_PER_BLOCK:(block + 1) * bt_vit.BYTES_PER_BLOCK] = False
-        for k, (byte, tag) in enumerate(zip(data, tags)):
-            vit_writer.row(layer, k, f"{int(byte):02x}", int(tag.frame_start), tag.epoch,
-                           int(defined[k]))
-            rs_in_writer.row(layer, k, f"{int(byte):02x}", int(tag.frame_start), tag.epoch)
-        decoded.append((data, tags, defined))
-    vit_writer.close()
-    rs_in_writer.close()
-
-    # rs per layer
     rs_writer = Writer(out, "rs_out.txt", "layer packet byte data packet_start packet_end "
                                           "frame_start epoch error defined")
-    packets = []
-    for layer in range(3):
-        if decoded[layer] is None:
-            packets.append([])
-            continue
-        data, tags, defined = decoded[layer]
-        unit = RsLayer(int(table["TABLE_ED_SEED"][0][1]))
-        tag_frames = iter([s[5] for s in steps[layer] if s[2]])
-        replayed = vit_replay[layer] if vit_replay is not None else []
-        for k, (byte, tag, ok) in enumerate(zip(data, tags, defined)):
-            frame = next(tag_frames) if tag.frame_start else None
-            # open bytes decide the lock at sync positions, so the RTL's are used
-            if not ok and k < len(replayed):
-                byte = replayed[k]
-            unit.byte(byte, tag.frame_start, tag.epoch, not ok, frame)
-        for n, word in enumerate(unit.codewords):
-            for k, byte in enumerate(word["packet"]):
-                rs_writer.row(layer, n, k, f"{int(byte):02x}", int(k == 0),
-                              int(k == P.TSP_BYTES - 1), int(word["frame_start"]), word["epoch"],
-                              int(word["error"]), int(not word["undefined"]))
-        packets.append(unit.codewords)
+    packets = [[] for _ in range(3)]
+    byte_count = [0, 0, 0]
+    segment_decoded = []
+    for unit in segments:
+        segment_decoded.append(decode_segment(unit["steps"], table, vit_replay, vit_writer,
+                                              rs_in_writer, rs_writer, packets, byte_count))
+        segment_decoded[-1].append(next((s[5] for s in unit["steps"][0] if s[2]), None))
+    vit_writer.close()
+    rs_in_writer.close()
     rs_writer.close()
+    decoded = segment_decoded[0][:3]
 
     # multiplex frames: received frame r carries multiplex frame r - 1 - Dmax
     lag = cfg.max_ti_frames()
@@ -476,7 +513,8 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_
     ts_writer.close()
     summary["layer_codewords"] = [len(packets[l]) for l in range(3)]
     summary["ts_frames"] = sorted(ts_frames)
-    summary["frame_tags"] = frame_list
+    summary["frame_tags"] = [f for unit in segments for f in unit["frames"]]
     (out / "chain.json").write_text(json.dumps(summary, indent=1, default=str))
     return dict(summary=summary, cfg=cfg, sent=sent, decoded=decoded, packets=packets,
-                ts_frames=ts_frames, windows=windows, steps=steps, lag=lag)
+                ts_frames=ts_frames, windows=windows, steps=segments[0]["steps"], lag=lag,
+                segments=[dict(decoded=d[:3], first_frame=d[3]) for d in segment_decoded])

@@ -28,6 +28,9 @@ GOOD_PERIODS = 3
 NOISY_GUARD = 32
 NOISY_LAST_PERIOD = 8
 EDGE_GUARD = 256
+# failure score limits of the lock monitor, times LOCK_HYSTERESIS
+SCORE_LIMIT = 4
+SCORE_LIMIT_HELD = 16
 CORDIC_ANGLES = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1)
 BUILDS = {"large": (11, 13, 512), "small": (8, 10, 64)}
 # zk_gi_e codes 0 to 3 are GI 1/4, 1/8, 1/16 and 1/32
@@ -167,12 +170,20 @@ def fractional_word(z, n):
 
 
 # power average and impulse flags
-def block_average(q_i, q_q, threshold, build="large"):
-    """Per 64-sample block: A after the block, A before it and its flag."""
-    run_limit = BUILDS[build][2]
+def block_energy(q_i, q_q):
     blocks = q_i.size // BLOCK
     pw = (q_i[:blocks * BLOCK] ** 2 + q_q[:blocks * BLOCK] ** 2).reshape(blocks, BLOCK)
-    energy = pw.sum(axis=1)
+    return pw.sum(axis=1)
+
+
+def block_average(q_i, q_q, threshold, build="large"):
+    """Per 64-sample block: A after the block, A before it and its flag."""
+    return energy_average(block_energy(q_i, q_q), threshold, build)
+
+
+def energy_average(energy, threshold, build="large"):
+    run_limit = BUILDS[build][2]
+    blocks = energy.size
     after = np.zeros(blocks, np.int64)
     before = np.zeros(blocks, np.int64)
     flagged = np.zeros(blocks, bool)
@@ -197,6 +208,53 @@ def block_average(q_i, q_q, threshold, build="large"):
             run = 0
         after[b] = average
     return after, before, flagged
+
+
+def period_result(m, thr, guard, length, edge=None):
+    """(pk, passed, index of the peak, peak) of one period's magnitudes m.
+    edge is the previous block's (pk, peak), used on long guards."""
+    peak = int(np.argmax(m))
+    pk = peak
+
+    # leading edge on long guards
+    if edge is not None and guard >= EDGE_GUARD:
+        previous_pk, previous_peak = edge
+        order = (previous_pk - (length >> 1) + np.arange(length)) % length
+        reached = m[order] >= previous_peak >> 1
+        if reached.any():
+            pk = int((order[int(np.argmax(reached))] + (guard >> 1)) % length)
+    return pk, int(m[peak]) >= thr, peak, int(m[peak])
+
+
+def cyclic_near(a, b, length, tol):
+    d = (a - b) % length
+    if d > length // 2:
+        d -= length
+    return abs(d) <= tol
+
+
+class LockMonitor:
+    """Failure score of the tracking blocks (doc/sync.rst, Lock monitor)."""
+
+    def __init__(self, guard, length, hysteresis, reference):
+        self.length = length
+        self.tol = (guard >> 2) + 2
+        self.hysteresis = max(hysteresis, 1)
+        self.reference = reference
+        self.score = 0
+
+    def block(self, pk, passed, held=False):
+        """Takes one block and returns (good, lost). held is frame or SP
+        lock at the decision."""
+        good = passed and cyclic_near(pk, self.reference, self.length, self.tol)
+        if passed:
+            self.reference = pk
+        if good:
+            self.score = max(self.score - 1, 0)
+            return True, False
+        self.score += 1
+        limit = (SCORE_LIMIT_HELD if held else SCORE_LIMIT) * self.hysteresis
+        return False, self.score >= limit
 
 
 def report_fields(report):
@@ -246,18 +304,21 @@ class Sync:
         gis = [self.force_gi] if self.force_gi is not None else list(SEARCH_GI_ORDER)
         return [(m, g) for m in modes for g in gis]
 
-    def run(self, i, q, cfo_words=0, sfo_words=0, path_reports=(), window_done=None):
+    def run(self, i, q, cfo_words=0, sfo_words=0, path_reports=(), window_done=None,
+            held=None):
         """Run from a reset. path_reports holds (recovered sample, first,
         last) or (recovered sample, first, last, narrow) and is taken while
         locked. window_done(start, impulse, move) is
         called at the last sample of every window and returns more reports,
-        each for a later sample."""
+        each for a later sample. held(), when given, tells the lock monitor
+        at each decision whether frame or SP lock holds, otherwise neither
+        does."""
         out = Result()
         out.i, out.q, out.input_index, out.slip = datapath(i, q, cfo_words, sfo_words)
-        self.track(out, path_reports, window_done)
+        self.track(out, path_reports, window_done, held)
         return out
 
-    def track(self, out, path_reports=(), window_done=None):
+    def track(self, out, path_reports=(), window_done=None, held=None):
         count = out.i.size
         q_i, q_q = quantize(out.i), quantize(out.q)
         avg_after, _, flagged = block_average(q_i, q_q, self.impulse_threshold, self.build)
@@ -303,25 +364,12 @@ class Sync:
                 c_re = wrap(pre_re[idx + 1] - pre_re[low], 28)
                 c_im = wrap(pre_im[idx + 1] - pre_im[low], 28)
                 m = magnitude(c_re, c_im)
-                peak = int(np.argmax(m))
                 thr = (self.gi_threshold * average_before(last - 1)) >> (14 - g)
-                pk = peak
-
-                # leading edge on long guards
-                if edge is not None and guard >= EDGE_GUARD:
-                    previous_pk, previous_peak = edge
-                    order = (previous_pk - (length >> 1) + np.arange(length)) % length
-                    reached = m[order] >= previous_peak >> 1
-                    if reached.any():
-                        pk = int((order[int(np.argmax(reached))] + (guard >> 1)) % length)
-                return (pk, int(m[peak]) >= thr, (int(c_re[peak]), int(c_im[peak])),
-                        int(m[peak]))
+                pk, passed, peak, value = period_result(m, thr, guard, length, edge)
+                return pk, passed, (int(c_re[peak]), int(c_im[peak])), value
 
             def near(a, b):
-                d = (a - b) % length
-                if d > length // 2:
-                    d -= length
-                return abs(d) <= tol
+                return cyclic_near(a, b, length, tol)
 
             # search periods
             first = s0 + guard
@@ -368,7 +416,8 @@ class Sync:
             w0 = guard - (guard >> 3)
             z = cordic(c_pk[0], c_pk[1])
             out.locks.append({"sample": first, "mode": mode, "gi": gi, "t0": t0,
-                              "cordic": z, "cfo_step": fractional_word(z, n)})
+                              "cordic": z, "cfo_step": fractional_word(z, n), "start": s0,
+                              "pk": pk, "peak": peak})
             offset = 0
             target = 0
             bias = 0
@@ -377,10 +426,9 @@ class Sync:
             # flagged blocks that ended before lock are held for the first window
             ended = np.nonzero(flagged[:first // BLOCK])[0]
             held = bool(np.any(ended * BLOCK + BLOCK - 1 >= hold_from))
-            failures = 0
+            monitor = LockMonitor(guard, length, self.lock_hysteresis, pk)
             in_window = 0
             window_start = None
-            previous_peak = pk
             pending_move = None
             s = first
             period_first = first
@@ -436,14 +484,10 @@ class Sync:
                     period_first += length
                     pk, passed, _, peak = result
                     edge = (pk, peak)
-                    if passed and near(pk, previous_peak):
-                        failures = 0
-                    else:
-                        failures += 1
+                    good, lost = monitor.block(pk, passed, bool(held()) if held else False)
+                    if not good:
                         out.failed_blocks.append(s - 1)
-                    if passed:
-                        previous_peak = pk
-                    if failures >= self.lock_hysteresis:
+                    if lost:
                         out.losses.append(s - 1)
                         hold_from = s
                         slot = 0
