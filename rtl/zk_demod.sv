@@ -294,6 +294,8 @@ module zk_demod
       .i_force_gi         (force_set.gi),
       .i_gi_threshold     (zk_sync_pkg::GI_THRESHOLD_RESET),
       .i_lock_hysteresis  (tuning.lock_hysteresis.gi),
+      .i_frame_lock       (frame_lock),
+      .i_sp_lock          (sp_lock),
       .i_impulse_threshold(tuning.impulse_threshold),
       .i_move_margin      (zk_sync_pkg::MOVE_MARGIN_RESET),
       .i_offset_valid     (offset_valid),

@@ -37,6 +37,10 @@ package zk_sync_pkg;
 
   // search and lock
   localparam int CONFIRM_PERIODS = 3;
+  // failure score limits of the lock monitor, hysteresis times 4 or, with frame or SP lock, 16
+  localparam int SCORE_W = 8;
+  localparam int SCORE_LIMIT_LOG2 = 2;
+  localparam int SCORE_HELD_LOG2 = 4;
   // periods summed per decision, more for the shortest guards
   localparam int AVERAGE_LOG2 = SMALL_BUILD ? 3 : 0;
   localparam int AVERAGE_LONG_LOG2 = SMALL_BUILD ? 2 : 0;

@@ -15,6 +15,7 @@ module zk_sync_search
     input  logic         [ENERGY_W-1:0] i_average,
     input  logic         [         7:0] i_threshold,
     input  logic         [         3:0] i_hysteresis,
+    input  logic                        i_held,
     input  logic                        i_force_mode_en,
     input  zk_mode_e                    i_force_mode,
     input  logic                        i_force_gi_en,
@@ -39,7 +40,6 @@ module zk_sync_search
   localparam int HYP_W = 4;
   localparam int THRESHOLD_W = ENERGY_W + 8;
   localparam int CONFIRM_W = 2;
-  localparam int FAIL_W = 4;
   localparam int BLOCK_W = (AVERAGE_LOG2 > 0) ? AVERAGE_LOG2 : 1;
   localparam int AVERAGE_ADDR_W = $clog2(AVERAGE_DEPTH);
   localparam int COMPARE_W = ((THRESHOLD_W > AVERAGE_W) ? THRESHOLD_W : AVERAGE_W) + AVERAGE_LOG2 + 1;
@@ -65,8 +65,11 @@ module zk_sync_search
   logic [PERIOD_W-1:0] reference_r;
   logic first_period_r;
   logic [CONFIRM_W-1:0] confirm_r;
-  logic [FAIL_W-1:0] fail_r;
-  logic [FAIL_W-1:0] fail_limit;
+  logic [SCORE_W-1:0] score_r;
+  logic [SCORE_W-1:0] score_up;
+  logic [SCORE_W-1:0] score_limit;
+  logic [3:0] hysteresis;
+  logic held_r;
   logic [THRESHOLD_W-1:0] threshold_r;
   logic [THRESHOLD_W-1:0] scaled;
 
@@ -151,8 +154,7 @@ module zk_sync_search
   logic [3:0] hyp_g_log2;
   logic stale;
 
-  assign lose = (state_r == SEARCH_LOCKED) && end_b_r && !good_b_r
-      && (fail_r + FAIL_W'(1'b1) >= fail_limit);
+  assign lose = (state_r == SEARCH_LOCKED) && end_b_r && !good_b_r && (score_up >= score_limit);
 
   // the geometry registers follow hyp_r one clock later
   assign hyp_n_log2 = 4'(unsigned'(FFT_LOG2_MIN)) + 4'(hyp_r[3:2]);
@@ -438,18 +440,22 @@ module zk_sync_search
       pass_b_r <= pass_a_r;
       good_b_r <= pass_a_r && near;
       pos_b_r  <= pos_a_r;
+      held_r   <= i_held;
     end
   end
 
-  // stage c, decisions
-  assign fail_limit = (i_hysteresis == '0) ? FAIL_W'(1'b1) : i_hysteresis;
+  // stage c, failure score and decisions
+  assign hysteresis = (i_hysteresis == '0) ? 4'd1 : i_hysteresis;
+  assign score_limit = held_r ? (SCORE_W'(hysteresis) << SCORE_HELD_LOG2) :
+      (SCORE_W'(hysteresis) << SCORE_LIMIT_LOG2);
+  assign score_up = score_r + SCORE_W'(1'b1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r     <= SEARCH_WAIT;
       pc_r        <= '0;
       block_r     <= '0;
-      fail_r      <= '0;
+      score_r     <= '0;
       reference_r <= '0;
       o_restart   <= 1'b0;
       o_accept    <= 1'b0;
@@ -480,7 +486,7 @@ module zk_sync_search
                 state_r <= SEARCH_LOCKED;
                 o_lock <= 1'b1;
                 o_accept <= 1'b1;
-                fail_r <= '0;
+                score_r <= '0;
                 o_timing <= (pos_b_r == period_r - PERIOD_W'(1'b1)) ? '0 : pos_b_r + PERIOD_W'(1'b1);
               end
             end else if (pass_b_r && first_period_r) begin
@@ -497,7 +503,7 @@ module zk_sync_search
           if (end_b_r && pass_b_r) reference_r <= pos_b_r;
           if (end_b_r) begin
             if (good_b_r) begin
-              fail_r <= '0;
+              if (score_r != '0) score_r <= score_r - SCORE_W'(1'b1);
             end else if (lose) begin
               state_r   <= SEARCH_RUN;
               o_lock    <= 1'b0;
@@ -506,7 +512,7 @@ module zk_sync_search
               block_r   <= '0;
               o_restart <= 1'b1;
             end else begin
-              fail_r <= fail_r + FAIL_W'(1'b1);
+              score_r <= score_up;
             end
           end
         end
@@ -551,6 +557,12 @@ module zk_sync_search
       (state_r != SEARCH_WAIT) |-> (int'(period_r) <= AVERAGE_DEPTH));
   a_fetch_before_sample :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_r |-> !i_valid);
+  a_score_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      score_r < SCORE_W'(unsigned'(15 << SCORE_HELD_LOG2)));
+  a_loss_at_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_lost |-> $past(end_b_r && !good_b_r && score_up >= score_limit));
   a_block_start_on_restart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_restart |-> (block_r == '0));
 `endif

@@ -17,6 +17,11 @@ RMS = 2047 / 5
 SEG_CARRIERS = 108
 # windows after lock before slips are counted, as in tb_zk_sync.sv
 SETTLE_WINDOWS = 12
+# lock monitor at the bench's LOCK_HYSTERESIS of 4: score limits without and with frame or SP
+# lock
+LOCK_HYSTERESIS = 4
+SCORE_LIMIT = 4
+SCORE_LIMIT_HELD = 16
 
 
 def sizes(build, mode):
@@ -66,6 +71,21 @@ def resample(x, ppm, taps=32, beta=7.0):
     return out
 
 
+def periods_per_block(build, g):
+    """Periods summed per decision in zk_sync_search."""
+    if build == "large":
+        return 1
+    return 8 if g <= 16 else 4
+
+
+def loss_samples(build, mode, gi, held):
+    """Bound on the samples from a real loss to the fall of the GI lock."""
+    n, _ = sizes(build, mode)
+    g = guard(n, gi)
+    limit = LOCK_HYSTERESIS * (SCORE_LIMIT_HELD if held else SCORE_LIMIT)
+    return (limit + 1) * periods_per_block(build, g) * (n + g)
+
+
 def search_samples(build, mode, gi, forced_mode=None, forced_gi=None):
     """Samples the search may take before it accepts (mode, gi), with margin."""
     total = 0
@@ -77,14 +97,17 @@ def search_samples(build, mode, gi, forced_mode=None, forced_gi=None):
                 continue
             n, _ = sizes(build, m)
             length = n + guard(n, g)
-            # periods summed per decision in zk_sync_search
-            block = 1 if build == "large" else (8 if guard(n, g) <= 16 else 4)
+            block = periods_per_block(build, guard(n, g))
             if (m, g) == (mode, gi):
                 return total + guard(n, g) + (4 * block + 2) * length
             # a rejected hypothesis normally ends on its second block
             total += guard(n, g) + (2 * block if block > 1 else 3) * length
     raise ValueError("hypothesis not searched")
 
+
+# C/N at the sample rate and symbols after lock of noisy_lock
+NOISY_CN = {"large": -2.0, "small": -2.0}
+NOISY_SYMBOLS = {"large": 300, "small": 300}
 
 TESTS = {}
 for _m in range(3):
@@ -102,6 +125,12 @@ TESTS.update({
     # the same with i_rst_n
     "reset": dict(mode=0, gi=0, dp_reset=1, full_reset=1),
     "lock_loss": dict(mode=0, gi=0, switch=(1, 1)),
+    # the same with frame lock (1) or SP lock (2) held until the GI lock falls
+    "lock_loss_held": dict(mode=0, gi=0, switch=(1, 1), held=1),
+    "lock_loss_sp": dict(mode=0, gi=0, switch=(1, 1), held=2),
+    # noise that fails single blocks of the lock monitor, four in a row among them
+    "noisy_lock": dict(mode=0, gi=1, cn=NOISY_CN, force_mode=0, force_gi=1,
+                       extra_symbols=NOISY_SYMBOLS),
     "window_move": dict(mode=0, gi=1, path=1, extra_symbols=12),
     # reports alternating between whole-band and narrow profiles, with two real steps
     "width_change": dict(mode=0, gi=1, path=3, extra_symbols=26),
@@ -131,12 +160,18 @@ def main():
     g = guard(n, gi)
     length = n + g
     cn = spec.get("cn", 20.0)
+    if isinstance(cn, dict):
+        cn = cn[build]
     ppm = spec.get("ppm", 0.0)
     forced_mode = spec.get("force_mode")
     forced_gi = spec.get("force_gi")
 
     # fractional carrier offset within 0.4 of a carrier spacing
     cfo_carriers = rng.uniform(-0.4, 0.4)
+    if "switch" in spec:
+        # the second signal's spacing may be finer, and the bench models no integer offset
+        ratio = sizes(build, spec["switch"][0])[0] / sizes(build, spec["mode"])[0]
+        cfo_carriers = float(np.clip(cfo_carriers, -0.45 / ratio, 0.45 / ratio))
     cfo = cfo_carriers / n
     first = int(rng.integers(0, length))
     delay_line = 1 << (13 if build == "large" else 10)
@@ -147,13 +182,15 @@ def main():
     if spec.get("pilot"):
         # about seven slips after the loops have settled
         need += SETTLE_WINDOWS * length + int(7e6 / abs(ppm))
-    nsym = need // length + 2 + spec.get("extra_symbols", 3)
+    extra = spec.get("extra_symbols", 3)
+    nsym = need // length + 2 + (extra[build] if isinstance(extra, dict) else extra)
     cfg = dict(mode=mode, gi=gi, n_log2=log2, guard=g, first=first, pilot=spec.get("pilot", 0),
                force_mode_en=int(forced_mode is not None), force_mode=forced_mode or 0,
                force_gi_en=int(forced_gi is not None), force_gi=forced_gi or 0,
                dp_reset_at=-1, switch_at=-1, mode2=0, gi2=0, impulse_at=-1, impulse_len=0, level_at=-1,
                path=spec.get("path", 0), ppm_x100=int(round(ppm * 100)), handover_at=-1,
-               handover=0, full_reset=spec.get("full_reset", 0))
+               handover=0, full_reset=spec.get("full_reset", 0), held=spec.get("held", 0),
+               noisy=int("noisy" in name))
 
     x = ofdm(rng, build, mode, gi, nsym)
     x = np.concatenate([x[length - first:length], x])
@@ -163,7 +200,8 @@ def main():
         l2 = n2 + guard(n2, gi2)
         cfg["switch_at"] = x.size
         cfg.update(mode2=mode2, gi2=gi2)
-        nsym2 = ((2 if build == "small" else 1) * search_samples(build, mode2, gi2) + 8 * length) // l2 + 4
+        nsym2 = ((2 if build == "small" else 1) * search_samples(build, mode2, gi2) + 8 * length
+                 + loss_samples(build, mode, gi, spec.get("held", 0))) // l2 + 4
         x = np.concatenate([x, ofdm(rng, build, mode2, gi2, nsym2)])
     if spec.get("dp_reset"):
         cfg["dp_reset_at"] = x.size

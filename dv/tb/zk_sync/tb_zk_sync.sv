@@ -11,6 +11,7 @@ module tb_zk_sync;
   localparam int PILOT_DELAY = 2;
   localparam int RESAMPLER_DELAY = 2;
   localparam int SETTLE_WINDOWS = 12;
+  localparam int LOCK_HYSTERESIS = 4;
   // 1 ppm of the ratio word
   localparam int SFO_TOLERANCE = 4295;
   // width change, one report a window: whole -6, eight narrow reports reading about 10
@@ -59,6 +60,12 @@ module tb_zk_sync;
   logic signed [RATIO_W-1:0] sfo_word;
   logic slip_insert;
   logic slip_skip;
+  logic frame_lock;
+  logic sp_lock;
+
+  // frame lock (held 1) or SP lock (held 2) of the later stages, which fall with the GI lock
+  assign frame_lock = (cfg_held == 1) && gi_lock;
+  assign sp_lock = (cfg_held == 2) && gi_lock;
 
   zk_sync u_dut (
       .i_clk              (clk),
@@ -73,7 +80,9 @@ module tb_zk_sync;
       .i_force_gi_en      (force_gi_en),
       .i_force_gi         (force_gi),
       .i_gi_threshold     (GI_THRESHOLD_RESET),
-      .i_lock_hysteresis  (4'd4),
+      .i_lock_hysteresis  (4'(LOCK_HYSTERESIS)),
+      .i_frame_lock       (frame_lock),
+      .i_sp_lock          (sp_lock),
       .i_impulse_threshold(8'h80),
       .i_move_margin      (MOVE_MARGIN_RESET),
       .i_offset_valid     (offset_valid),
@@ -114,6 +123,8 @@ module tb_zk_sync;
   int cfg_dp_reset_at;
   int cfg_full_reset;
   int cfg_switch_at;
+  int cfg_held;
+  int cfg_noisy;
   int cfg_mode2;
   int cfg_gi2;
   int cfg_impulse_at;
@@ -160,6 +171,8 @@ module tb_zk_sync;
         "path": cfg_path = value;
         "handover_at": cfg_handover_at = value;
         "handover": cfg_handover = value;
+        "held": cfg_held = value;
+        "noisy": cfg_noisy = value;
         "ppm_x100": cfg_ppm_x100 = value;
         "cfo_word": cfg_cfo_word = value;
         "sfo_word": cfg_sfo_word = value;
@@ -210,6 +223,11 @@ module tb_zk_sync;
   int skips;
   int locks;
   int losses;
+  int loss_fed;
+  // blocks failed by the lock monitor, watched to show that a noisy case is noisy
+  int failed_blocks;
+  int failed_run;
+  int failed_longest;
   int windows;
   int last_start;
   int last_move;
@@ -385,8 +403,18 @@ module tb_zk_sync;
         end
         $display("lock %0d at input %0d: mode %0d GI %0d", locks, fed, int'(mode) + 1, int'(gi));
       end
+      if (u_dut.u_search.end_b_r && gi_lock) begin
+        if (!u_dut.u_search.good_b_r) begin
+          failed_blocks++;
+          failed_run++;
+          if (failed_run > failed_longest) failed_longest = failed_run;
+        end else begin
+          failed_run = 0;
+        end
+      end
       if (!gi_lock && lock_q) begin
         losses++;
+        if (losses == 1) loss_fed = fed;
         $display("lock lost at input %0d", fed);
       end
       if (td_valid) begin
@@ -412,6 +440,26 @@ module tb_zk_sync;
       if (td_valid || sample_strobe) $fatal(1, "sample presented in reset");
     end
   end
+
+  // the loss must come within (Lf + 1) K L samples of the change, plus the resampler delay and
+  // two samples of pipeline
+  task automatic check_loss_bound();
+    int length;
+    int periods;
+    int limit;
+    int bound;
+    length = (1 << cfg_n_log2) + cfg_guard;
+    if (!SMALL_BUILD) periods = 1;
+    else if (cfg_guard <= (1 << SHORT_GUARD_LOG2)) periods = 1 << AVERAGE_LOG2;
+    else periods = 1 << AVERAGE_LONG_LOG2;
+    limit = LOCK_HYSTERESIS << ((cfg_held != 0) ? SCORE_HELD_LOG2 : SCORE_LIMIT_LOG2);
+    bound = (limit + 1) * periods * length + RESAMPLER_DELAY + 2;
+    if (loss_fed - cfg_switch_at > bound) begin
+      $fatal(1, "loss %0d samples after the change, bound %0d", loss_fed - cfg_switch_at, bound);
+    end
+    $display("loss %0d samples after the change, bound %0d (limit %0d blocks of %0d periods)",
+             loss_fed - cfg_switch_at, bound, limit, periods);
+  endtask
 
   task automatic check_start();
     int  spacing;
@@ -625,8 +673,15 @@ module tb_zk_sync;
     if (cfg_switch_at >= 0) begin
       if (losses == 0) $fatal(1, "lock not lost after the signal changed");
       if (exp_mode != cfg_mode2) $fatal(1, "no lock on the second signal");
+      check_loss_bound();
     end else if (losses != 0) begin
       $fatal(1, "lock lost %0d times", losses);
+    end
+    $display("lock monitor: %0d failed blocks, at most %0d in a row", failed_blocks,
+             failed_longest);
+    if (cfg_noisy != 0 && failed_longest < 4) begin
+      $fatal(1, "noisy case fails at most %0d blocks in a row, so it does not load the score",
+             failed_longest);
     end
     if (cfg_pilot != 0) check_tracking();
     if (cfg_path == 3) begin
