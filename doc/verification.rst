@@ -911,25 +911,27 @@ zk_sync
    * - place
      - lines, branches
      - reason
-   * - ``sync/zk_sync_corr.sv`` 180, 183
+   * - ``sync/zk_sync_corr.sv`` 181-184
      - 1, 1
-     - Return arm (saturation).
-   * - ``sync/zk_sync_corr.sv`` 321-324
+     - Saturation. The function was a return arm without a counter and now
+       assigns in each arm and returns once. The coverage run was not
+       repeated since, so the reach of these arms is not measured.
+   * - ``sync/zk_sync_corr.sv`` 324-327
      - 0, 4
      - Saturation.
-   * - ``sync/zk_sync_farrow.sv`` 76-78, 81
+   * - ``sync/zk_sync_farrow.sv`` 77-82
      - 3, 2
-     - Return arm (saturation).
-   * - ``sync/zk_sync_farrow.sv`` 128-129
+     - Saturation, a former return arm, not measured since (as above).
+   * - ``sync/zk_sync_farrow.sv`` 131-132
      - 2, 1
      - Default arm.
-   * - ``sync/zk_sync_loops.sv`` 46-48, 51
+   * - ``sync/zk_sync_loops.sv`` 47-52
      - 3, 2
-     - Return arm (saturation).
-   * - ``sync/zk_sync_search.sv`` 204, 513-514
+     - Saturation, a former return arm, not measured since (as above).
+   * - ``sync/zk_sync_search.sv`` 206, 519-520
      - 3, 2
      - Default arm.
-   * - ``sync/zk_sync_search.sv`` 484
+   * - ``sync/zk_sync_search.sv`` 490
      - 0, 1
      - Lock confirmed with the peak at the last sample of the period, where
        the timing wraps to 0. Not met by the benches' start positions.

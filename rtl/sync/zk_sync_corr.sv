@@ -176,11 +176,14 @@ module zk_sync_corr
   // quantize to 8 bits
   function automatic logic signed [Q_W-1:0] quantize(input logic signed [SAMPLE_W-1:0] value);
     logic signed [SAMPLE_W:0] rounded;
+    logic signed [Q_W-1:0] result;
     rounded = ((SAMPLE_W + 1)'(value) + (SAMPLE_W + 1)'(8)) >>> 4;
     if (rounded > (SAMPLE_W + 1)'(127)) begin
-      return 8'sd127;
+      result = 8'sd127;
+    end else begin
+      result = $signed(rounded[Q_W-1:0]);
     end
-    return $signed(rounded[Q_W-1:0]);
+    return result;
   endfunction
 
   assign pop = !busy_r && (fifo_count_r != '0);

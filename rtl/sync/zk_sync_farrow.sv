@@ -73,12 +73,15 @@ module zk_sync_farrow
   endfunction
 
   function automatic logic signed [SAMPLE_W-1:0] sat12(input logic signed [OUT_W-1:0] value);
+    logic signed [SAMPLE_W-1:0] result;
     if (value > OUT_W'(2047)) begin
-      return 12'sd2047;
+      result = 12'sd2047;
     end else if (value < -OUT_W'(2048)) begin
-      return -12'sd2048;
+      result = -12'sd2048;
+    end else begin
+      result = $signed(value[SAMPLE_W-1:0]);
     end
-    return $signed(value[SAMPLE_W-1:0]);
+    return result;
   endfunction
 
   assign coef_i = coefficients(taps_r[0].i, taps_r[1].i, taps_r[2].i, taps_r[3].i);

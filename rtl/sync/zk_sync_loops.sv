@@ -43,12 +43,15 @@ module zk_sync_loops
   logic signed [RATIO_W-1:0] ratio_prop_r;
 
   function automatic logic signed [FREQ_W-1:0] sat24(input logic signed [WIDE_W-1:0] value);
+    logic signed [FREQ_W-1:0] result;
     if (value > WORD_MAX) begin
-      return FREQ_W'(WORD_MAX);
+      result = FREQ_W'(WORD_MAX);
     end else if (value < WORD_MIN) begin
-      return FREQ_W'(WORD_MIN);
+      result = FREQ_W'(WORD_MIN);
+    end else begin
+      result = $signed(value[FREQ_W-1:0]);
     end
-    return $signed(value[FREQ_W-1:0]);
+    return result;
   endfunction
 
   assign take_angle = i_angle_valid && i_lock;
