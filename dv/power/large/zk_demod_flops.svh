@@ -102,7 +102,7 @@ function automatic void power_gate_counts(output longint cycles[POWER_GATES],
   cycles[47] = dut.u_sync.u_search.u_search_gate.u_cg.u_count.count;
   flops[47] = 48;  // u_sync.u_search.u_search_gate.u_cg
   cycles[48] = dut.u_sync.u_track_gate.u_cg.u_count.count;
-  flops[48] = 558;  // u_sync.u_track_gate.u_cg
+  flops[48] = 563;  // u_sync.u_track_gate.u_cg
   cycles[49] = dut.u_sync.u_window_gate.u_cg.u_count.count;
   flops[49] = 185;  // u_sync.u_window_gate.u_cg
   cycles[50] = dut.u_tdi.u_gate.u_cg.u_count.count;

@@ -78,7 +78,7 @@ function automatic void power_gate_counts(output longint cycles[POWER_GATES],
   cycles[35] = dut.u_sync.u_search.u_search_gate.u_cg.u_count.count;
   flops[35] = 50;  // u_sync.u_search.u_search_gate.u_cg
   cycles[36] = dut.u_sync.u_track_gate.u_cg.u_count.count;
-  flops[36] = 570;  // u_sync.u_track_gate.u_cg
+  flops[36] = 575;  // u_sync.u_track_gate.u_cg
   cycles[37] = dut.u_sync.u_window_gate.u_cg.u_count.count;
   flops[37] = 185;  // u_sync.u_window_gate.u_cg
   cycles[38] = dut.u_tdi.u_gate.u_cg.u_count.count;
