@@ -46,7 +46,10 @@ Loss of lock
 ------------
 
 Each lock detector counts consecutive failures and declares a loss only after
-the programmed number. A loss restarts every later stage. Pruning is lifted
+the programmed number, except the GI lock. Its monitor keeps a failure score
+that failed blocks raise and good blocks lower, and a loss needs four times
+the score while frame or SP lock holds (doc/sync.rst, Lock monitor). A loss
+restarts every later stage. Pruning is lifted
 while any required stage is below lock.
 
 A loss of stage 1 reaches the later stages through ``STATUS.GI_LOCK``.
@@ -94,7 +97,7 @@ measures.
 When the first path jumps later in mid-stream, as at a transmitter handover,
 the GI correlation jumps with it. The lock monitor compares each block's
 position with the previous passing block's, so the jump costs one failed
-block, which the lock hysteresis absorbs. zk_chest's next report after the time interpolation
+block, which the failure score absorbs. zk_chest's next report after the time interpolation
 has flushed the old pilots (four symbols) gives the new first path, and the
 window moves once. At GI 1/32 in mode 1 (G = 64) a path that moves 40 samples
 late asks for want = 40 - 8 = 32, which the upper bound limits to 8, so the

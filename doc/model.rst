@@ -496,11 +496,11 @@ model sources that made it (``zkmodel`` for the double-precision receiver,
 fingerprint matches the sources as they are enter the summary. Results are
 kept in ``build/ber/runs.jsonl`` and summarized in ``build/ber/ber.txt``.
 
-Each bit-true run also records how often the zk_sync model lost GI lock, and
-the summary lists every bit-true run whose BER is above 10^-2. The chain
-forces the frame timing once, at its first window, and does not follow a loss
-of lock, so the rest of such a run decodes at a BER near 0.5. The run is
-counted in full.
+Each bit-true run also records how often the zk_sync model lost GI lock.
+After a loss the chain starts again at the next lock (see `Bit-true chain`_),
+and the run is scored over the decoded span of every lock, the
+double-precision receiver over the same bits. The summary lists every
+bit-true run that lost lock or whose BER is above 10^-2.
 
 The results of ``make ber`` on this tree are below (model fingerprints
 d5aae0afa09c and 0a4a8c033b5e). The requirement is a bit-true crossing of
@@ -704,6 +704,34 @@ Values not in the reference documents
    * - AC content
      - all ones
 
+Lock monitor at low C/N
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``python3 dv/model/sync_lock.py`` runs the zk_sync model alone over long
+AWGN runs: the transmitter (13 segments of QPSK 1/2, one frame per seed), the
+channel, the 12-bit samples, the model's own search with mode and GI forced,
+and then the bit-true correlator, power average and lock monitor at the reset
+values. The loops stay open as in the chain. Neither frame nor SP lock is
+given to the monitor, so the lower limit of 16 blocks applies. The default C/N
+of 3.77 dB is 1 dB below the double-precision QPSK 1/2 crossing of ``make
+ber``. The results below come from ``python3 dv/model/sync_lock.py --out
+build/sync_lock`` (20,000 locked symbols per run).
+
+=================  ============  =============  ===============  ======
+mode and GI        symbols       failed blocks  highest score    losses
+=================  ============  =============  ===============  ======
+mode 1, GI 1/4     20,000        343            3 of 16          0
+mode 1, GI 1/8     20,000        1,733          6 of 16          0
+mode 1, GI 1/16    20,000        45             2 of 16          0
+mode 1, GI 1/32    20,000        773            5 of 16          0
+mode 3, GI 1/32    20,000        1,209          4 of 16          0
+=================  ============  =============  ===============  ======
+
+The guards of 256 samples or more are timed from the leading edge of the
+correlation, which moves more than the peak, so GI 1/8 in mode 1 and GI 1/32
+in mode 3 fail the most blocks. Under the former rule, four failed blocks in
+a row ended the lock, and such runs came every few hundred symbols at GI 1/8.
+
 Bit-true chain
 --------------
 
@@ -732,6 +760,16 @@ of the chain's bytes decoded from open cells (``vit_replay``).
 ``run_symbols`` limits the run to the first symbols of the
 case's samples, which keep the noise of the whole case. The tables are those
 of ``apb.all_tables``.
+
+A loss of GI lock restarts every layer, and firmware that forces the frame
+timing commits it again once GI lock is back (doc/acquisition.rst, Loss of
+lock). The chain therefore starts every unit after zk_sync again from its
+state after the commit, at the first window of the next lock, which then
+decodes from its second frame boundary as the first lock does. The bytes of
+each lock are returned apart (``segments``), and the files hold them one
+after the other. The lock monitor of the chain's zk_sync is given the SP lock
+of the chain's zk_pilot. Frame lock is low, as in the RTL while the frame
+timing is forced.
 
 zk_rs follows the lock and frame rules of doc/rs.rst. Each layer's stream
 starts on its frame-start byte, which ends the hunt whatever its value and
@@ -804,6 +842,12 @@ The chain differs from the RTL, or cannot be made exact, in these places.
   strobe, the output delay and null packets sent for late ones are not
   modelled.
 * zk_tmcc is not in the chain, since the frame timing and set are forced.
+* The chain's zk_pilot decides the SP lock of a symbol at the end of its
+  window, and the lock monitor reads it there, earlier than the RTL's, whose
+  FFT takes most of a symbol. Only a change of the SP lock near a block's end
+  is read differently. After a loss the RTL keeps the symbol index, the
+  epoch and the tables until the new commit, while the chain starts new
+  units, which is the same only for the data they pass.
 * Bytes decoded from open cells are not the RTL's, and on sync positions
   they decide zk_rs's lock. The boundary tests therefore replay the RTL's
   zk_vit bytes at open positions into the chain's zk_rs, and ``rs_in.txt``
@@ -828,6 +872,11 @@ coarse timing and window spacing for forced and searched mode and GI, the
 window moves +6, none and -16 for reports of +6, +6 and -10, an impulse that
 flags only its own window, and the fractional frequency step at lock. The
 leading-edge timing is checked on a 1:1 echo 500 samples late at GI 1/4 in
-mode 1 (lock with the coarse timing on the first path and no loss, with a
-lock hysteresis of 4 and of 1), where timing on the peak alone loses the
-lock, and on a single path at G = 256 and 128.
+mode 1 (lock with the coarse timing on the first path and no failed block,
+with a lock hysteresis of 4 and of 1), where timing on the peak alone fails
+at least half of the blocks, and on a single path at G = 256 and 128. The
+lock monitor is checked on a handover at GI 1/32 (one failed block, no loss
+at a hysteresis of 1), on a change from mode 1 GI 1/4 to mode 2 GI 1/8 (the
+loss within (Lf + 1) L samples of it, with the lower limit at a hysteresis
+of 4 and the held limit at 1) and on 300 symbols at -2 dB SNR at the sample
+rate, which fail single blocks and four in a row without a loss.

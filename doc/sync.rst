@@ -442,8 +442,8 @@ block that brings F to the limit
     Lf = 4 h     while neither i_frame_lock nor i_sp_lock is high
     Lf = 16 h    while either is high
 
-with h = ``i_lock_hysteresis`` (0 acts as 1). Both inputs are sampled at the
-decision. ``i_frame_lock`` is ``STATUS.FRAME_LOCK`` of zk_tmcc and
+with h = ``i_lock_hysteresis`` (0 acts as 1). Both inputs are sampled as each
+block ends. ``i_frame_lock`` is ``STATUS.FRAME_LOCK`` of zk_tmcc and
 ``i_sp_lock`` is ``STATUS.SP_LOCK`` of zk_pilot. Either proves that the FFT
 windows hold symbols of the locked mode at a usable timing, so a loss needs
 four times the evidence while one of them holds. Neither can hold the GI lock
@@ -582,14 +582,17 @@ The bench ``dv/tb/zk_sync`` (large build) and ``dv/tb/zk_sync_small`` (small
 build) drive signals made by ``dv/tb/zk_sync/gen.py``: OFDM symbols with
 random QPSK on the active carriers (13 segments, or about one segment in the
 small build) and a cyclic prefix, a carrier offset of up to 0.4 carrier
-spacings, a sampling-rate offset (Kaiser-windowed sinc resampling), and AWGN
-at C/N 20 dB (10 dB in ``low_cn``), quantized to 12 bits. Strobes are 24 to
+spacings (less where a change to a finer carrier spacing would take it past
+half a spacing), a sampling-rate offset (Kaiser-windowed sinc resampling), and
+AWGN at C/N 20 dB (10 dB in ``low_cn``, -2 dB in ``noisy_lock``), quantized to
+12 bits. The C/N of the bench is the SNR at the sample rate. Strobes are 24 to
 27 clocks apart, near the minimum spacing, to fit the CI time. zk_pilot's
 estimates are modelled in the bench from the true offsets: at every window
 start it measures the true CFO and SFO words minus the words in use and
 reports them two windows later, and it reports no integer offset (the
 generator keeps the offset below half a carrier). zk_chest's path reports are
-likewise set by the bench.
+likewise set by the bench, and so are frame and SP lock, which follow the GI
+lock where a test holds them.
 
 The bench checks the following.
 
@@ -625,34 +628,43 @@ forces              ``o_mode`` and ``o_gi`` never show an hypothesis outside the
 resets              ``i_dp_rst_n`` or ``i_rst_n`` right after a sample: lock falls, nothing is
                     presented, a sample in the first cycle after the reset is taken, and the
                     unit locks again with timing
-lock loss           a change of mode and GI mid-stream loses lock and locks to the new signal
+lock loss           a change of mode and GI mid-stream loses lock within D of the change (Time
+                    to detect a loss) and locks to the new signal, in ``lock_loss`` without
+                    frame or SP lock, in ``lock_loss_held`` with frame lock and in
+                    ``small_lock_loss_sp`` with SP lock held until the GI lock falls
+noisy lock          ``noisy_lock``, mode 1 GI 1/8 at -2 dB SNR at the sample rate for 300
+                    symbols: no loss, and at least four failed blocks in a row among the
+                    failures, which the former count of failures in a row took as a loss
 impulse             a 20 dB burst inside a window flags that window and no window away from it
 level step          a lasting 12 dB step is flagged, and no window starting more than 512 (64)
                     blocks plus one symbol after it is flagged
 ==================  ==============================================================================
 
-The benches hold 28 tests (``zk_sync``) and 25 (``zk_sync_small``). The
+The benches hold 30 tests (``zk_sync``) and 27 (``zk_sync_small``). The
 results below come from ``python3 dv/run_tests.py zk_sync zk_sync_small`` on
-the tree that added ``width_change`` and ``small_width_change``, run on a
-shared machine, so no run time is given. The large bench's ``reset`` test
-came from a separate change merged with it and was not part of that run, so
-the figures below do not include it.
+the tree that added the failure score, run on a shared machine, so no run
+time is given.
 
 ===========  ===================================================================================
 build        result
 ===========  ===================================================================================
-large        27 of 27 tests pass. Coarse timing error -82 to +75 samples over all modes
+large        30 of 30 tests pass. Coarse timing error -82 to +82 samples over all modes
              and guards. With one path the leading-edge timing of guards of 256 samples
              or more moves by up to a tenth of G from the peak, which the window
              placement from zk_chest then corrects. CFO acquisition error at most 190
-             in 2^-24 cycles per sample (long echo) and 51 otherwise. Ratio word within
+             in 2^-24 cycles per sample (long echo) and 74 otherwise. Ratio word within
              1 of the truth at +-100 ppm. Net slips 8 (+100 ppm, mode 1), -9 (-100 ppm,
-             mode 1) and 9 (+100 ppm, mode 3) against 8.7, -8.5 and 9.3 expected.
-small        25 of 25 tests pass. Coarse timing error -1 to +15 samples. CFO acquisition error
+             mode 1) and 9 (+100 ppm, mode 3) against 8.7, -8.5 and 9.3 expected. Losses
+             40,944 samples after the change in ``lock_loss`` (bound 43,524) and 165,686 in
+             ``lock_loss_held`` (bound 166,404). ``noisy_lock`` failed 124 blocks, at most
+             7 in a row, without a loss.
+small        27 of 27 tests pass. Coarse timing error -1 to +15 samples. CFO acquisition error
              at most 292 in 2^-24 cycles per sample, at most 0.9% of the carrier spacing of
-             the test's mode. Lock
+             the test's mode, and 901 (1.4%) at -2 dB in ``small_noisy_lock``. Lock
              from 9,481 input samples (mode 1 GI 1/32) to 80,713 (mode 3 GI 1/4) in the
              detection tests, including the 1,024 samples that fill the delay line. Ratio word
              within 1 of the truth at +-100 ppm. Net slips -8, 14 and 8 against -8.5, 13.8 and
-             8.6 expected.
+             8.6 expected. Losses 20,891 samples after the change in ``small_lock_loss``
+             (bound 21,764) and 82,381 in ``small_lock_loss_sp`` (bound 83,204).
+             ``small_noisy_lock`` failed 21 blocks, at most 4 in a row, without a loss.
 ===========  ===================================================================================
