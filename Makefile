@@ -11,7 +11,7 @@ VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint.vlt
 # top is wired each unit is linted alone, so the other modules count as unused
 SLANG := slang --quiet -Weverything -Werror -Wno-unused-package-parameter -Wno-unused-package-typedef -Wno-unused-package-subroutine -Wno-unused-wildcard-import -Wno-unused-def
 
-.PHONY: all lint lint-unit test test-long test-xinit coverage elab power-flops mutants formal formal-ci synth pnr pnr-report gate clean
+.PHONY: all lint lint-unit test test-long test-xinit coverage elab power-flops mutants formal formal-ci synth pnr pnr-report gate sync-lock clean
 
 all: lint test elab
 
@@ -133,3 +133,10 @@ ber:
 .PHONY: csi-fade
 csi-fade:
 	python3 dv/model/csi_fade.py --out build/csi_fade --jobs 2
+
+# GI lock of the zk_sync model over 20,000 symbols 1 dB below the QPSK 1/2
+# crossing, in mode 1 at every guard and mode 3 at GI 1/32; model only, a few
+# minutes on two cores
+.PHONY: sync-lock
+sync-lock:
+	python3 dv/model/sync_lock.py --out build/sync_lock --jobs 2

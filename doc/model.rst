@@ -714,8 +714,8 @@ and then the bit-true correlator, power average and lock monitor at the reset
 values. The loops stay open as in the chain. Neither frame nor SP lock is
 given to the monitor, so the lower limit of 16 blocks applies. The default C/N
 of 3.77 dB is 1 dB below the double-precision QPSK 1/2 crossing of ``make
-ber``. The results below come from ``python3 dv/model/sync_lock.py --out
-build/sync_lock`` (20,000 locked symbols per run).
+ber``. The results below come from ``make sync-lock`` (``python3
+dv/model/sync_lock.py --out build/sync_lock``, 20,000 locked symbols per run).
 
 =================  ============  =============  ===============  ======
 mode and GI        symbols       failed blocks  highest score    losses

@@ -433,9 +433,9 @@ blocks, because near the C/N at which QPSK 1/2 still decodes single blocks
 fail at random, mostly where the leading edge of the correlation moves by
 about G/10 from block to block, and a short run of failures comes every few
 hundred symbols (doc/model.rst, Lock monitor at low C/N). F is 0 at
-acceptance. A good block lowers it by one, down
-to 0, and a failed block raises it by one. The lock is lost at the failed
-block that brings F to the limit
+acceptance. A good block lowers it by one, down to 0, and a failed block
+raises it by one. The lock is lost at the failed block that brings F to the
+limit
 
 .. code-block:: text
 
@@ -476,8 +476,9 @@ score, the lock is then lost on the Lf-th failed block at the latest, so
     D = (Lf + 1) K L recovered samples
 
 after the first sample of the changed signal, plus two samples for the
-pipeline. Recovered samples equal input samples up to the window slips. K is the number of periods per block (see Search) and L the period
-of the locked hypothesis. A block that still passes by chance after the
+pipeline. Recovered samples equal input samples up to the window slips. K is
+the number of periods per block (see Search) and L the period of the locked
+hypothesis. A block that still passes by chance after the
 change (its peak above the threshold and within tol of the reference) lowers
 F by one and so adds two blocks to D. A change to another mode leaves the
 correlation at the old N without a peak, so no block passes. The bound in

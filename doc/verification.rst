@@ -1392,9 +1392,9 @@ built yet.
        (DR-33), so a lasting input-level change that the block exponent
        does not follow shifts every cell's CSI until the average takes
        it up; a 12 dB step takes 78 symbols to come within 1 dB. ``make
-       csi-fade`` rests on one seed and sets ``LOCK_HYSTERESIS`` to 15,
-       because with the reset value of 4 zk_sync loses lock during the
-       10 dB fade.
+       csi-fade`` rests on one seed. Its fade case runs at the reset
+       values and keeps GI lock through the 10 dB fade, and its AWGN case
+       was not run again after the lock monitor changed.
    * - mixed coherent groups
      - In a coherent group that mixes modulations every cell is on the
        64QAM scale, so ``MER_A`` to ``MER_C`` are measured against the
@@ -1542,8 +1542,11 @@ built yet.
    * - lock hysteresis at G = 256
      - With one path at G = 256 the leading edge moves by more than the
        position tolerance in about 3% of blocks (6 of 192 at C/N 30 dB
-       in the bit-true model), so ``LOCK_HYSTERESIS`` = 1 would lose
-       lock there. The reset value of 4 holds.
+       in the bit-true model), and in 9% at 3.77 dB. The failure score
+       takes each failure back at the next good block, and over 20,000
+       symbols at 3.77 dB it reached 6 of its limit of 16 at the reset
+       value (doc/model.rst, Lock monitor at low C/N). Lower values of
+       ``LOCK_HYSTERESIS`` were not run at that C/N.
    * - long-echo SDR
      - The shifted eight-column filter reaches 11.7 dB (0/500) and 15.2
        dB (5:3:2) static at C/N 20 dB, within 1 dB of the floating-point

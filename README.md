@@ -70,6 +70,7 @@ other targets run outside CI.
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each on a copy of the tree |
 | `make coverage` | line, branch and cover-point coverage over the CI tests |
 | `make ber`, `make csi-fade` | BER measurements on the model (hours of CPU) |
+| `make sync-lock` | GI lock of the zk_sync model over long AWGN runs at low C/N (minutes) |
 | `make synth` | synthesis of each unit and the top for ASAP7, timed at the slow corner |
 | `make pnr UNIT=<unit>` | one unit through the OpenROAD flow and the checks of `syn/pnr_report.py` |
 | `make gate` | a zk_vit or zk_rs netlist replayed from X in Icarus against its RTL bench |
@@ -164,7 +165,8 @@ column names the design budget that the test checks.
 | zk_demap clocks per 64QAM cell | design budget of 12 | 9.97, and 11.96 with six delayed branches | `make test` (`zk_demap` `throughput_64qam`, `throughput_64qam_six`) |
 | 2 ms sink stall | design review case DR-09, no loss at the worst configuration | no loss in zk_ts at the worst configuration and at 13 segments 64QAM 7/8 | `make test` (`zk_ts` `stall_2ms_mixed`, `stall_2ms`) |
 | LLRs changed by the +-127 cell limit at the BER target points | design limit of 1% (doc/demap.rst) | 0.09%, 0.32% and 0.03% | `make ber` |
-| BER over a 10 dB flat fade of eight symbols, QPSK 1/2, I = 4, C/N 4.9 dB | none | 4.0x10^-4 with the averaged CSI reference against 7.3x10^-4 with the per-symbol one, one seed | `make csi-fade` |
+| BER over a 10 dB flat fade of eight symbols, QPSK 1/2, I = 4, C/N 4.9 dB | none | 4.0x10^-4 with the averaged CSI reference against 7.3x10^-4 with the per-symbol one, one seed, GI lock kept through the fade at the reset values (the AWGN case of the target was not run again after the lock monitor changed) | `make csi-fade` |
+| GI lock at 3.77 dB, 1 dB below the double-precision QPSK 1/2 crossing, AWGN, reset values | design review case DR-38, no loss over 20,000 locked symbols in mode 1 at every guard and in mode 3 at GI 1/32 | no loss in any of the five, highest failure score 6 of its limit of 16 (mode 1 GI 1/8, 1,733 failed blocks) | `make sync-lock` |
 | synthesis at the slow corner | one clock of 390.1 MHz (2,563 ps) on both builds | every unit of both builds meets it before placement and passes the memory check, least slack 451 ps (zk_sync, small build); zk_pilot and zk_chest (large) meet it with 842 and 620 ps after their fixes. Neither top was synthesized on this tree: the small top met it with 624 ps before zk_chest was time-shared, the large top with 777 ps before path selection | `make synth` |
 | layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met by zk_regs (large) alone: no DRC violation, 847 ps setup slack at WC and 15.4 ps hold slack at BC. zk_tmcc (large) routed with no DRC violation and 960 ps of setup slack at WC, and misses hold by 2.6 ps at WC and 1.8 ps at BC in the first of its two attempts (the second stopped at the hold repair's buffer limit). zk_vit was stopped in detailed routing, the small zk_ts failed its hold repair, and no other unit was laid out | `make pnr` |
 | gate-level simulation | the netlist passes one top-level test and leaves reset from X with every control output known | not met. The zk_vit netlists of both builds pass one bench test each with every output known and equal to the RTL. Both zk_rs netlists fail, because packet-ring pointer bits stay unknown through reset in the netlist, which makes `o_byte_ready` and two `o_locked` bits unknown in the large build. No top-level test has run on a netlist | `make gate` |
@@ -203,7 +205,7 @@ matter when the block is integrated are these.
 | DQPSK to coherent switch | the delay-profile jobs of the first three symbols after such a switch have absent columns. With the switched layer on 4 of 13 segments the cells equal the model (`zk_chest` `dqpsk_to_coherent`), and on 12 the jobs report false last paths near 512 samples that shift the filter (`dqpsk_to_coherent_wide` fails) |
 | coherent to DQPSK switch | for the last three coherent symbols of a segment that turns DQPSK (or leaves a coherent layer), doc/chest.rst leaves the absent columns out of the filter, so most of those cells are 0 with CSI 0 and a few at the segment's edge carry wrong values with CSI up to 7. The RTL equals the model, and `zk_chest` `coherent_to_dqpsk` fails its point check |
 | window moves | at start-up the window can move twice where once would do, and a first path more than about 43 samples from G/8 can be read as its alias |
-| lock hysteresis | `LOCK_HYSTERESIS` = 1 would lose lock with one path at G = 256, and the reset value of 4 holds |
+| lock hysteresis | the GI lock decides on a failure score whose limit is 4 or 16 times `LOCK_HYSTERESIS`, so a real loss takes up to 17 symbols to detect, or 65 while frame or SP lock holds (four times as many periods in the small build); values below the reset value of 4 were not run at low C/N |
 | FFT pruning | pruned outputs follow the pruning rule of doc/fft.rst rather than the unpruned transform, and the ten bins around DC reached 55.8 dB in a model probe |
 | power | zk_pilot's gate stays open while zk_chest paces its output, and the power count is valid only with `i_test_mode` low |
 | small build | the top tests run samples 48 clocks apart rather than 384 and without time interleaving, and a set without a partial-reception segment gives no configuration error |
