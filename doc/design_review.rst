@@ -31,9 +31,9 @@ not exist yet says so, and the test is in the test plan
        cells on the fixed grid. ``zk_demod`` ``main_16qam34`` and
        ``main_64qam78`` decode 13 segments at 20 and 26 dB. ``make ber``
        measures the share of LLRs changed by the cell limit against the 1%
-       of doc/demap.rst, and the BER target, which QPSK 1/2 misses through
-       losses of GI lock (doc/verification.rst, Known issues). The
-       noiseless two-path 64QAM chain test is not run.
+       of doc/demap.rst, and the BER target, which all three
+       configurations meet (doc/model.rst). The noiseless two-path 64QAM
+       chain test is not run.
    * - DR-02 first path
      - With the 0/500-sample 1:1 profile at GI 1/4 the GI correlation is flat,
        so the window sat about 250 samples late and the first path leaked into
@@ -437,5 +437,8 @@ not exist yet says so, and the test is in the test plan
      - ``zk_sync`` and ``zk_sync_small``: ``noisy_lock`` holds lock in
        noise that fails single blocks, ``lock_loss`` and ``lock_loss_held``
        detect a change of mode and GI within the bound without and with
-       frame lock. The sync-only model run, ``make ber`` and ``make
-       csi-fade`` (doc/model.rst).
+       frame lock. ``make sync-lock`` (no loss over 20,000 symbols at
+       3.77 dB in mode 1 at every guard and mode 3 at GI 1/32), ``make
+       ber`` (no loss in 16 bit-true runs, QPSK 1/2 0.15 dB above the
+       double-precision crossing) and ``make csi-fade`` (lock kept through
+       the 10 dB fade at the reset values), doc/model.rst.

@@ -503,10 +503,13 @@ double-precision receiver over the same bits. The summary lists every
 bit-true run that lost lock or whose BER is above 10^-2.
 
 The results of ``make ber`` on this tree are below (model fingerprints
-d5aae0afa09c and 0a4a8c033b5e). The requirement is a bit-true crossing of
+d5aae0afa09c and 413354769d45). Two ``ber.py`` processes of one job each ran
+on the same folder, the second with ``--seed-base 900000``, and were stopped
+once every crossing held 500 errors on each side. The summary was then
+written with ``--rounds 0``. The requirement is a bit-true crossing of
 BER 2x10^-4 at most 0.5 dB above the double-precision one. The unshifted
 ``sinc8`` estimator gave the same errors as the path-selected one in every
-run.
+run. None of the 16 bit-true runs lost GI lock.
 
 .. list-table::
    :header-rows: 1
@@ -519,39 +522,38 @@ run.
      - BER at the target point
    * - QPSK 1/2
      - double precision
-     - 4.77 dB
-     - 4.6 dB (507), 4.8 dB (531)
+     - 4.74 dB
+     - 4.6 dB (769), 4.8 dB (1,039)
      -
    * - QPSK 1/2
      - bit-true
-     - none
-     - 4.8 dB (529,227), 5.0 dB (648,997), 5.2 dB (512,938)
-     - 0.35 at 5.2 dB, target missed
+     - 4.90 dB, 0.15 dB above
+     - 4.8 dB (1,160), 5.0 dB (1,087)
+     - 8.98x10^-5 at 5.2 dB (263 in 2,930,304 bits)
    * - 16QAM 3/4
      - double precision
-     - 13.76 dB
-     - 13.75 dB (926), 13.8 dB (739)
+     - 13.77 dB
+     - 13.75 dB (1,425), 13.8 dB (739)
      -
    * - 16QAM 3/4
      - bit-true
-     - 13.95 dB, 0.18 dB above
-     - 13.8 dB (1,236), 14.2 dB (979)
-     - 1.11x10^-4 at 14.2 dB (979 in 8,790,912 bits)
+     - 13.93 dB, 0.16 dB above
+     - 13.8 dB (1,236), 14.2 dB (866)
+     - 9.85x10^-5 at 14.2 dB (866 in 8,790,912 bits)
    * - 64QAM 7/8
      - double precision
-     - 21.44 dB
-     - 21.0 dB (2,978), 21.5 dB (1,885)
+     - 21.47 dB
+     - 21.0 dB (2,978), 21.5 dB (4,150)
      -
    * - 64QAM 7/8
      - bit-true
-     - 21.64 dB, 0.20 dB above
-     - 21.5 dB (2,232), 21.9 dB (778)
+     - 21.65 dB, 0.18 dB above
+     - 21.5 dB (4,635), 21.9 dB (778)
      - 1.01x10^-4 at 21.9 dB (778 in 7,692,048 bits)
 
-Three of the four bit-true QPSK 1/2 runs (4.8, 5.0 and 5.2 dB) lost GI lock
-and decoded as noise from there (doc/verification.rst, Known issues), so the
-QPSK 1/2 bit-true BER has no crossing. The fourth (5.0 dB) made 196 errors in
-1,465,152 bits.
+Before the lock monitor decided on a failure score, three of the four
+bit-true QPSK 1/2 runs lost GI lock at 4.8 to 5.2 dB and the QPSK 1/2
+bit-true BER had no crossing (DR-38).
 
 Viterbi errors come in events, so the error counts overstate the number of
 independent outcomes. One 600-symbol double-precision run per configuration,
@@ -560,8 +562,8 @@ per event for QPSK 1/2 at 4.8 dB, 16QAM 3/4 at 13.8 dB and 64QAM 7/8 at
 21.5 dB (events split at gaps of more than 32 error-free bits). The bracket
 point with the fewest events (778 errors at 21.9 dB, about 57 events) thus
 has a relative error of about 13% in its BER. Each crossing above is therefore good to
-about 0.05 dB, which is small against the 0.3 dB by which 16QAM 3/4 and
-64QAM 7/8 stay inside the margin.
+about 0.05 dB, which is small against the 0.3 dB or more by which every
+configuration stays inside the margin.
 
 DR-01 figures at the target points are below. doc/demap.rst allows 1% of the
 LLRs to be changed by the limit.
@@ -569,13 +571,10 @@ LLRs to be changed by the limit.
 =============  =======  ========  =========  ========  ======  ======  =======  ==========
 configuration  C/N      cells     at +-127   cell RMS  CSI 15  LLR 0   LLR +-7  changed
 =============  =======  ========  =========  ========  ======  ======  =======  ==========
-QPSK 1/2       5.2 dB   29,952    0.27%      39.2      26.0%   5.6%    8.5%     0.09%
-16QAM 3/4      14.2 dB  59,904    2.56%      73.2      12.4%   2.1%    32.9%    0.32%
+QPSK 1/2       5.2 dB   59,904    0.28%      39.1      26.7%   5.7%    8.9%     0.10%
+16QAM 3/4      14.2 dB  59,904    2.50%      73.2      13.3%   2.1%    33.3%    0.30%
 64QAM 7/8      21.9 dB  29,952    0.85%      73.7      0.3%    0.8%    46.5%    0.03%
 =============  =======  ========  =========  ========  ======  ======  =======  ==========
-
-The QPSK cells come from the first 24 symbols of epoch 1 of the 5.2 dB run,
-before its loss of lock.
 
 Self-tests
 ----------

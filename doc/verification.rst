@@ -1348,39 +1348,34 @@ built yet.
    * - item
      - reason
    * - BER measurement
-     - ``make ber`` on this tree misses the BER target for QPSK 1/2 and
-       meets it for 16QAM 3/4 (0.18 dB) and 64QAM 7/8 (0.20 dB), see
-       doc/model.rst and README. Three of the four bit-true QPSK 1/2
-       runs (4.8, 5.0 and 5.2 dB) lost GI lock (next row), so the
-       bit-true BER is 0.36, 0.22 and 0.35 there and has no crossing,
-       against a double-precision crossing of 4.77 dB. Every bracket
-       point holds at least 500 bit errors, which at 5 to 14 bits per
-       Viterbi error event are 57 events or more. Each crossing rests on
-       one set of seeds. ``make csi-fade`` measured the bit-true BER of
-       QPSK 1/2 in AWGN at 4.9 dB with both CSI rules on the same bits
-       and noise: 2.24x10^-4 (330 errors) with the averaged reference
-       against 2.33x10^-4 (344 errors) with the per-symbol one, one seed,
-       before the zk_sync rule for a change of delay-profile width and the
-       zk_chest rule for pilots never stored entered the model. The
-       double-precision receiver uses zk_chest's shifted eight-column
-       filter, so the 0.5 dB margin covers the fixed-point loss only. The
-       BER of a layer in a mixed coherent group was not measured.
+     - ``make ber`` on this tree meets the BER target for QPSK 1/2
+       (0.15 dB), 16QAM 3/4 (0.16 dB) and 64QAM 7/8 (0.18 dB), see
+       doc/model.rst and README. Every bracket point holds at least 500
+       bit errors, which at 5 to 14 bits per Viterbi error event are 57
+       events or more. Each crossing rests on one set of seeds per
+       process. ``make csi-fade`` measured the bit-true BER of QPSK 1/2
+       in AWGN at 4.9 dB with both CSI rules on the same bits and noise:
+       2.24x10^-4 (330 errors) with the averaged reference against
+       2.33x10^-4 (344 errors) with the per-symbol one, one seed, before
+       the zk_sync rule for a change of delay-profile width, the zk_chest
+       rule for pilots never stored and the failure score of the lock
+       monitor entered the model. The double-precision receiver uses
+       zk_chest's shifted eight-column filter, so the 0.5 dB margin
+       covers the fixed-point loss only. The BER of a layer in a mixed
+       coherent group was not measured.
    * - GI lock at low C/N
-     - In ``make ber`` the zk_sync model, at the reset value 4 of
-       ``LOCK_HYSTERESIS``, lost GI lock once in each of three of the
-       four QPSK 1/2 runs in AWGN at 4.8 to 5.2 dB (mode 1, GI 1/8), 350
-       to 570 symbols after lock. No 16QAM or 64QAM run lost lock. The
-       chain is forced once and does not follow the loss, so the rest of
-       each run decoded as noise. Outside ``make ber``, the 5.2 dB run
-       repeated with ``LOCK_HYSTERESIS`` 15 kept lock and made 106 errors
-       in 1,474,911 bits (7.2x10^-5), and two 500-symbol QPSK 1/2 runs at
-       4.8 and 5.0 dB with the reset value lost lock once at 5.0 dB
-       (8,579 errors in 341,952 bits). The cause was not examined further and
-       no RTL run was made on these samples, so it is not known whether
-       the RTL loses lock there too.
+     - Before the failure score (DR-38) the zk_sync model lost GI lock in
+       three of the four QPSK 1/2 runs of ``make ber`` at 4.8 to 5.2 dB.
+       On this tree none of the 16 bit-true runs of ``make ber`` lost
+       lock, and ``make sync-lock`` kept lock over 20,000 symbols at
+       3.77 dB in mode 1 at every guard and in mode 3 at GI 1/32 with
+       neither frame nor SP lock held. The RTL was not run at the top on
+       the samples of a point that lost lock before, and the top-level
+       ``lock_loss`` test, whose noise lasts 16 symbols, was not run
+       against the new detection bound (65 symbols while SP lock holds).
    * - DR-01 range
-     - At the BER target points 0.27%, 2.56% and 0.85% of QPSK, 16QAM
-       and 64QAM cell axis values sit at +-127, and 0.09%, 0.32% and
+     - At the BER target points 0.28%, 2.50% and 0.85% of QPSK, 16QAM
+       and 64QAM cell axis values sit at +-127, and 0.10%, 0.30% and
        0.03% of the LLRs differ from those of the same cells without the
        limit (``make ber``). doc/demap.rst allows 1%.
    * - CSI clamp and reference

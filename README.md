@@ -150,9 +150,9 @@ column names the design budget that the test checks.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| BER 2x10^-4 after Viterbi, QPSK 1/2, mode 1 GI 1/8, AWGN | at most 0.5 dB above the double-precision model | missed. Three of the four bit-true runs lost GI lock in the zk_sync model and decoded as noise from there (BER 0.36, 0.22 and 0.35 at 4.8, 5.0 and 5.2 dB), so the bit-true BER has no crossing, against the double-precision crossing of 4.77 dB (507 and 531 errors either side) | `make ber` |
-| the same, 16QAM 3/4 | the same | met. Bit-true crossing 13.95 dB against 13.76 dB (0.18 dB), 1,236 and 979 errors either side (926 and 739 in double precision) | `make ber` |
-| the same, 64QAM 7/8 | the same | met. Bit-true crossing 21.64 dB against 21.44 dB (0.20 dB), 2,232 and 778 errors either side (2,978 and 1,885 in double precision) | `make ber` |
+| BER 2x10^-4 after Viterbi, QPSK 1/2, mode 1 GI 1/8, AWGN | at most 0.5 dB above the double-precision model | met. Bit-true crossing 4.90 dB against 4.74 dB (0.15 dB), 1,160 and 1,087 errors either side (769 and 1,039 in double precision), no loss of GI lock in any bit-true run | `make ber` |
+| the same, 16QAM 3/4 | the same | met. Bit-true crossing 13.93 dB against 13.77 dB (0.16 dB), 1,236 and 866 errors either side (1,425 and 739 in double precision) | `make ber` |
+| the same, 64QAM 7/8 | the same | met. Bit-true crossing 21.65 dB against 21.47 dB (0.18 dB), 4,635 and 778 errors either side (2,978 and 4,150 in double precision) | `make ber` |
 | SDR, 1:1 0/50, mode 1 GI 1/4, C/N 20 dB | within 1 dB of the floating-point model of the same estimator | 24.69 against 24.70 dB static, 19.12 against 19.12 dB at 39.5 Hz Doppler | `make test` (`zk_chest` `sdr_11_50_*`) |
 | SDR, 1:1 0/500 | the same | 11.68 against 11.68 dB static, 12.06 against 12.06 dB at 39.5 Hz | `make test` (`zk_chest` `sdr_11_500_*`) |
 | SDR, 5:3:2 0/250/500 | the same | 15.18 against 15.18 dB static, 20.27 against 20.27 dB at 39.5 Hz | `make test` (`zk_chest` `sdr_532_*`) |
@@ -164,7 +164,7 @@ column names the design budget that the test checks.
 | FFT with the delay-profile IFFT job | design budget of 25%, 25,344 / 50,688 / 101,376 | 19,989 / 39,825 / 91,811 with the N/4 job, pruned 10,726 / 23,301 / 49,132 with the narrow job | `make test` (`zk_fft` `job`, `job_narrow`) |
 | zk_demap clocks per 64QAM cell | design budget of 12 | 9.97, and 11.96 with six delayed branches | `make test` (`zk_demap` `throughput_64qam`, `throughput_64qam_six`) |
 | 2 ms sink stall | design review case DR-09, no loss at the worst configuration | no loss in zk_ts at the worst configuration and at 13 segments 64QAM 7/8 | `make test` (`zk_ts` `stall_2ms_mixed`, `stall_2ms`) |
-| LLRs changed by the +-127 cell limit at the BER target points | design limit of 1% (doc/demap.rst) | 0.09%, 0.32% and 0.03% | `make ber` |
+| LLRs changed by the +-127 cell limit at the BER target points | design limit of 1% (doc/demap.rst) | 0.10%, 0.30% and 0.03% | `make ber` |
 | BER over a 10 dB flat fade of eight symbols, QPSK 1/2, I = 4, C/N 4.9 dB | none | 4.0x10^-4 with the averaged CSI reference against 7.3x10^-4 with the per-symbol one, one seed, GI lock kept through the fade at the reset values (the AWGN case of the target was not run again after the lock monitor changed) | `make csi-fade` |
 | GI lock at 3.77 dB, 1 dB below the double-precision QPSK 1/2 crossing, AWGN, reset values | design review case DR-38, no loss over 20,000 locked symbols in mode 1 at every guard and in mode 3 at GI 1/32 | no loss in any of the five, highest failure score 6 of its limit of 16 (mode 1 GI 1/8, 1,733 failed blocks) | `make sync-lock` |
 | synthesis at the slow corner | one clock of 390.1 MHz (2,563 ps) on both builds | every unit of both builds meets it before placement and passes the memory check, least slack 451 ps (zk_sync, small build); zk_pilot and zk_chest (large) meet it with 842 and 620 ps after their fixes. Neither top was synthesized on this tree: the small top met it with 624 ps before zk_chest was time-shared, the large top with 777 ps before path selection | `make synth` |
@@ -174,12 +174,11 @@ column names the design budget that the test checks.
 | CI run time | about half an hour | not met. 50 minutes on the shared 8-core machine beside a layout, at a load of 12 to 19 (lint, elab, flop tables, proofs, 418 tests, 40 mutants) | `.ci/run` |
 
 The BER figures come from `make ber` on this release's model, with the
-leading-edge timing in its zk_sync and the averaged CSI reference
-(doc/model.rst). QPSK 1/2 misses the target because the zk_sync model lost GI
-lock in AWGN at the default `LOCK_HYSTERESIS` of 4 in three of its four
-bit-true runs, and the chain does not reacquire. With `LOCK_HYSTERESIS` at 15
-the 5.2 dB run kept lock and gave 7.2x10^-5, as a diagnostic only. Whether the
-RTL loses lock on the same samples was not run.
+leading-edge timing and the failure-score lock monitor in its zk_sync and the
+averaged CSI reference (doc/model.rst). Two processes of one job each ran on
+the same results folder and were stopped once every crossing held 500 errors
+on each side. Whether the RTL keeps lock on the samples of the QPSK 1/2 points
+that lost it under the former rule was not run.
 Without path selection the unshifted filter gives
 -0.34 dB of SDR on the 0/500 profile and 3.59 dB on the 5:3:2 profile
 (`zk_chest` `fixed_11_500_static`, `fixed_532_static`).
@@ -195,7 +194,7 @@ matter when the block is integrated are these.
 | layout and timing | of the units only zk_regs has passed `make pnr`, and the large top was last synthesized before path selection |
 | gate level | both zk_rs netlists leave outputs unknown because packet-ring pointer bits stay X through reset in the netlist (in the large build `o_byte_ready` and two `o_locked` bits), and no top-level test has run on a netlist |
 | coverage | measured before this release's zk_pilot and zk_chest fixes, with the hole tests run one at a time; arms whose body is a `return` have no Verilator counter and count as not hit |
-| BER and GI lock | QPSK 1/2 misses the BER target in the bit-true model, because zk_sync's model loses GI lock near 5 dB C/N at the default `LOCK_HYSTERESIS` and the chain does not reacquire. Each crossing rests on one set of seeds, and a layer of a mixed coherent group was not measured |
+| BER and GI lock | each crossing rests on one set of seeds per process, a layer of a mixed coherent group was not measured, and the top-level `lock_loss` test (16 noise symbols) was not run against the failure score, whose bound with SP lock held is 65 symbols |
 | CSI | CSI clamps at 15 on 25% of QPSK cells at the BER point, and after a lasting 12 dB level step the averaged reference takes 78 symbols to come within 1 dB |
 | mixed coherent groups | `MER_A` to `MER_C` read far below the true MER, and a streaming layer's cells inside zk_tdi keep the old scale after another layer's change for up to the interleaving delay (not tested) |
 | low input level | 12 dB below normal input costs 5.6 dB of SDR against the double-precision estimator |
