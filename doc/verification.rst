@@ -1356,10 +1356,9 @@ built yet.
        process. ``make csi-fade`` measured the bit-true BER of QPSK 1/2
        in AWGN at 4.9 dB with both CSI rules on the same bits and noise:
        2.24x10^-4 (330 errors) with the averaged reference against
-       2.33x10^-4 (344 errors) with the per-symbol one, one seed, before
-       the zk_sync rule for a change of delay-profile width, the zk_chest
-       rule for pilots never stored and the failure score of the lock
-       monitor entered the model. The double-precision receiver uses
+       2.33x10^-4 (344 errors) with the per-symbol one, one seed, the
+       same counts before and after the failure score of the lock monitor
+       entered the model. The double-precision receiver uses
        zk_chest's shifted eight-column filter, so the 0.5 dB margin
        covers the fixed-point loss only. The BER of a layer in a mixed
        coherent group was not measured.
@@ -1387,9 +1386,8 @@ built yet.
        (DR-33), so a lasting input-level change that the block exponent
        does not follow shifts every cell's CSI until the average takes
        it up; a 12 dB step takes 78 symbols to come within 1 dB. ``make
-       csi-fade`` rests on one seed. Its fade case runs at the reset
-       values and keeps GI lock through the 10 dB fade, and its AWGN case
-       was not run again after the lock monitor changed.
+       csi-fade`` rests on one seed. It runs at the reset values, and
+       the fade case keeps GI lock through the 10 dB fade.
    * - mixed coherent groups
      - In a coherent group that mixes modulations every cell is on the
        64QAM scale, so ``MER_A`` to ``MER_C`` are measured against the
