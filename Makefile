@@ -77,8 +77,7 @@ mutants:
 	python3 dv/mutants/run.py
 
 # every proof runs, and any failed, undecided or broken task fails the target at the end;
-# PROOFS picks some (CI leaves out the zk_ts pool and zk_tdi proofs, which take most of an hour,
-# and the zk_ts hold proof, which would take CI past ten minutes)
+# PROOFS picks some (CI leaves out the zk_ts pool and zk_tdi proofs, which take most of an hour)
 PROOFS ?= $(wildcard formal/*/*.sby)
 FORMAL_CI := formal/vit/vit.sby formal/tmcc/tmcc_switch.sby formal/ts/ts_sender.sby formal/ts/ts_input.sby \
   formal/fft/order.sby formal/mutants/m07.sby

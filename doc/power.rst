@@ -31,9 +31,7 @@ which only the unit benches and the zk_demod tests exercise.
 ``zk_idle_cg`` is the group gate. It enables its ``zk_cg`` while ``i_rst_n``
 is low, in every clock with ``i_activity`` set, and in the first clock after
 each edge of the group's datapath reset, so that the synchronous resets take
-effect and a group held in reset then stops. ``HOLD`` (default 0) keeps the
-gate open that many clocks after the last activity. Only the zk_ts queue uses
-it.
+effect and a group held in reset then stops.
 
 ======================  ====  ======================================================
 port                    dir   meaning
@@ -56,86 +54,84 @@ Flop counts are those of the large build (``make power-flops``). Where a term
 names a busy output of a submodule, that output is the OR of the submodule's
 state and pipeline valids and is given in the submodule's source.
 
-============================  ======  =====  ==============================================================
-gate                          flops   HOLD   activity
-============================  ======  =====  ==============================================================
-zk_sync NCO                   305     0      an input sample outside reset, the lookup and multiply steps
-zk_sync Farrow                167     0      a mixed sample, the state machine, the Horner valids, a slip
-                                             pulse
-zk_sync Farrow coefficients   120     0      the coefficient state
-zk_sync Farrow pipeline       688     0      a sample entering or moving in the Horner pipeline
-zk_sync correlator            44      0      a resampled sample, a restart, the input FIFO, the 12 slot
-                                             steps, the output valid
-zk_sync correlator steps      510     0      per register group, its own slot step (eight gates: FIFO
-                                             write, pop, delay read, multiply, product, sum, magnitude,
-                                             result)
-zk_sync track                 558     0      a correlator output or busy slot, the impulse check, the
-                                             search pipeline and pulses, stale geometry
-zk_sync search group          48      0      a block end while searching, the block that loses the lock,
-                                             stale geometry or hypothesis
-zk_sync CORDIC                82      0      an accepted lock, the iterations, the result valid
-zk_sync loops                 204     0      a CORDIC angle, a lock loss, the update and apply flags, an
-                                             offset, CFO or SFO report
-zk_sync window                164     0      a sample position, the window pipeline, a lock loss, a path
-                                             report
-zk_fft collect                99      0      an input sample, the buffer write, a window closed by the
-                                             enable
-zk_fft engine                 1,143   0      a start, the engine's passes
-zk_fft symbol readout         299     0      a start, the readout
-zk_fft job readout            299     0      a start, the readout
-zk_fft control                218     0      a full collect buffer, an overrun, an engine start or done, a
-                                             job allocation, load or start, a readout done
-zk_pilot                      7,696   0      an input carrier, busy, a phase other than idle, a held first
-                                             carrier, the input and output pipelines, any output valid or
-                                             report, an edge of ``i_frame_valid`` or ``i_gi_lock``, a frame
-                                             load or force, a table request
-zk_tmcc                       1,672   0      a TMCC or AC item, a commit, the input pacing, the detection
-                                             and frame pipelines, the frame pulses, a search due to a lost
-                                             GI lock, the parsing, a switch and its events, a commit waiting
-                                             without frame timing, readings due to be cleared, a table
-                                             request
-zk_chest                      10,346  0      an input carrier or one held in the input register, the step
-                                             and equalizer tokens, the output FIFO, the profile, the MER
-                                             pipeline, a cell, job or path output
-zk_fdi                        1,661   0      an input cell, the input register, a full half, the readout,
-                                             an output cell, a table request
-zk_tdi                        1,969   0      an input cell, the input register, the issue gap, the
-                                             pipeline, a bank access, a configuration load or restart, an
-                                             output cell, a layer restart, the table clear, a table request
-zk_demap                      1,720   0      an input cell, the input register, stage 1, the
-                                             previous-symbol read, the soft pipeline, the line, the
-                                             serializer, an output step, a layer restart, a table request
-zk_demap front, per layer     47      0      a cell of the layer in the input register, a restart of the
-                                             layer
-zk_vit                        1,542   0      an input step, a restart, a launch, the decode, the
-                                             traceback, the output buffer
-zk_vit ring, per layer        65      0      a write, read, launch, consume or restart of the layer
-zk_rs                         2,674   0      an input byte, the deinterleaver registers and a restart in
-                                             progress, the descrambler output, a finished syndrome, the
-                                             Berlekamp-Massey step, a packet sent, ready or waiting for its
-                                             verdict, the read pipeline and output FIFO, a decoder event, a
-                                             switch, a table request
-zk_rs deinterleaver, per      126     0      a byte of the layer in the input register, a restart of the
-layer                                        layer
-zk_ts timer                   94      0      a recovered sample, a frame start, a slot taken
-zk_ts queue                   3,099   1      a packet start, a word to write, a read, a purge, a pending
-                                             base, a packet kept through a datapath reset
-zk_ts control                 206     0      an input byte, a word to write, a drop, the sender, the slot
-                                             map, a table request, a frame due
-zk_regs APB group             419     0      ``i_apb_psel``, a transfer in progress, a table-bus request,
-                                             a slot-map switch
-zk_regs counters              384     0      an event or a clear
-zk_regs TMCC capture          207     0      a TMCC frame, a release or clear, the capture flag
-zk_regs AC capture            332     0      an AC item, a release or clear, the capture flag
-``zk_spram`` arrays           15,713  0      a write (array) or a read (read data register)
-============================  ======  =====  ==============================================================
+============================  ======  ==============================================================
+gate                          flops   activity
+============================  ======  ==============================================================
+zk_sync NCO                   305     an input sample outside reset, the lookup and multiply steps
+zk_sync Farrow                167     a mixed sample, the state machine, the Horner valids, a slip
+                                      pulse
+zk_sync Farrow coefficients   120     the coefficient state
+zk_sync Farrow pipeline       688     a sample entering or moving in the Horner pipeline
+zk_sync correlator            44      a resampled sample, a restart, the input FIFO, the 12 slot
+                                      steps, the output valid
+zk_sync correlator steps      510     per register group, its own slot step (eight gates: FIFO
+                                      write, pop, delay read, multiply, product, sum, magnitude,
+                                      result)
+zk_sync track                 558     a correlator output or busy slot, the impulse check, the
+                                      search pipeline and pulses, stale geometry
+zk_sync search group          48      a block end while searching, the block that loses the lock,
+                                      stale geometry or hypothesis
+zk_sync CORDIC                82      an accepted lock, the iterations, the result valid
+zk_sync loops                 204     a CORDIC angle, a lock loss, the update and apply flags, an
+                                      offset, CFO or SFO report
+zk_sync window                164     a sample position, the window pipeline, a lock loss, a path
+                                      report
+zk_fft collect                99      an input sample, the buffer write, a window closed by the
+                                      enable
+zk_fft engine                 1,143   a start, the engine's passes
+zk_fft symbol readout         299     a start, the readout
+zk_fft job readout            299     a start, the readout
+zk_fft control                218     a full collect buffer, an overrun, an engine start or done, a
+                                      job allocation, load or start, a readout done
+zk_pilot                      7,696   an input carrier, busy, a phase other than idle, a held first
+                                      carrier, the input and output pipelines, any output valid or
+                                      report, an edge of ``i_frame_valid`` or ``i_gi_lock``, a frame
+                                      load or force, a table request
+zk_tmcc                       1,672   a TMCC or AC item, a commit, the input pacing, the detection
+                                      and frame pipelines, the frame pulses, a search due to a lost
+                                      GI lock, the parsing, a switch and its events, a commit waiting
+                                      without frame timing, readings due to be cleared, a table
+                                      request
+zk_chest                      10,346  an input carrier or one held in the input register, the step
+                                      and equalizer tokens, the output FIFO, the profile, the MER
+                                      pipeline, a cell, job or path output
+zk_fdi                        1,661   an input cell, the input register, a full half, the readout,
+                                      an output cell, a table request
+zk_tdi                        1,969   an input cell, the input register, the issue gap, the
+                                      pipeline, a bank access, a configuration load or restart, an
+                                      output cell, a layer restart, the table clear, a table request
+zk_demap                      1,720   an input cell, the input register, stage 1, the
+                                      previous-symbol read, the soft pipeline, the line, the
+                                      serializer, an output step, a layer restart, a table request
+zk_demap front, per layer     47      a cell of the layer in the input register, a restart of the
+                                      layer
+zk_vit                        1,542   an input step, a restart, a launch, the decode, the
+                                      traceback, the output buffer
+zk_vit ring, per layer        65      a write, read, launch, consume or restart of the layer
+zk_rs                         2,674   an input byte, the deinterleaver registers and a restart in
+                                      progress, the descrambler output, a finished syndrome, the
+                                      Berlekamp-Massey step, a packet sent, ready or waiting for its
+                                      verdict, the read pipeline and output FIFO, a decoder event, a
+                                      switch, a table request
+zk_rs deinterleaver, per      126     a byte of the layer in the input register, a restart of the
+layer                                 layer
+zk_ts timer                   94      a recovered sample, a frame start, a slot taken
+zk_ts queue                   3,099   a packet start, a word to write, a read, a purge, a pending
+                                      base, a packet kept through a datapath reset
+zk_ts control                 206     an input byte, a word to write, a drop, the sender, the slot
+                                      map, a table request, a frame due
+zk_regs APB group             419     ``i_apb_psel``, a transfer in progress, a table-bus request,
+                                      a slot-map switch
+zk_regs counters              384     an event or a clear
+zk_regs TMCC capture          207     a TMCC frame, a release or clear, the capture flag
+zk_regs AC capture            332     an AC item, a release or clear, the capture flag
+``zk_spram`` arrays           15,713  a write (array) or a read (read data register)
+============================  ======  ==============================================================
 
-The zk_ts queue holds one clock because a datapath reset rewrites its lists
-around the packet still being sent, and that packet can be released in the
-clock before. Every other gate follows its unit's pending work. A level that
-a unit follows without other work (the GI lock in zk_pilot and zk_tmcc,
-frame tracking in zk_tmcc) counts as activity until the clock that applies
-it has passed.
+Every gate follows its unit's pending work, with no clock after the last of
+it. A level that a unit follows without other work (the GI lock in zk_pilot
+and zk_tmcc, frame tracking in zk_tmcc) counts as activity until the clock
+that applies it has passed.
 
 The front state of zk_demap and the lock, frame and pointer state of the
 zk_rs deinterleaver have a gate per layer. The zk_rs layer gates sit under
@@ -146,7 +142,7 @@ so they are clocked whenever the unit works on any layer. The layer arrays
 their own layer.
 
 The interrupt, lock-edge and DP_RESET registers of zk_regs, the reset-edge
-and hold flops of the gates and the top-level control run on ``i_clk`` and
+flops of the gates and the top-level control run on ``i_clk`` and
 count as enabled on every clock.
 
 Flop count
@@ -171,8 +167,8 @@ any difference.
 =========  ======  ============  =====
 build      flops   on ``i_clk``  gates
 =========  ======  ============  =====
-large      55,947  255           63
-small      40,206  231           49
+large      55,947  254           63
+small      40,206  230           49
 =========  ======  ============  =====
 
 Measurement

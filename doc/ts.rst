@@ -605,12 +605,13 @@ the same with the clock gate's own latch model in place of an open gate
 with the gate model: every word read is the next word of the packet the
 reader takes, and every place a list holds keeps the words written so far of
 the packet its flags name. It holds without a bound (k-induction, depth 8 of
-the global clock) with the queue's gate and its hold clock in place, and
-``pool_miss`` must fail, a gate that may stay shut while a packet is written.
-``words_ahead`` must fail too, every word read expected from the packet one
-ahead, which shows that the word check is reached.
-``formal/ts/ts_pool_hold.sby`` proves the ``pool_gated`` properties with the
-hold count of the queue's gate free, so none of them needs the hold clock.
+the global clock) with the queue's gate in place, and ``pool_miss`` must
+fail, a gate that may stay shut while a packet is written. ``words_ahead``
+must fail too, every word read expected from the packet one ahead, which
+shows that the word check is reached. The queue's gate is open only in the
+clocks of a list move, a word write, a read, a discard or a DP reset edge,
+with no clock after the last of them, and ``pool_gated`` covers DP reset with
+a packet kept or discarded under that gate.
 The end-to-end property of the whole unit rests on the three proofs and the
 bench. The framing and accounting rules also stand as concurrent assertions at
 the end of ``zk_ts_sender`` (``a_packet_length`` to ``a_late_counted``), which

@@ -1107,9 +1107,12 @@ after the first: ``zk_chest_profile``, ``zk_demap_soft``, ``zk_idle_cg``,
 ``zk_ts_queue``, the switch handling of ``zk_vit`` and ``zk_vit_ring``, and
 the sync hunt of ``zk_rs_deint``. It takes only lines whose text is unique in
 their file. No row fell in ``zk_chest_span`` or ``zk_demap_line``. M39 did
-not build and left the table, and M45 was drawn in its place. M45 survived
-``zk_ts:idle_enables`` until that test also checked the enables of zk_ts's
-three clock gates. M38 widens a cast in ``zk_demap_soft`` from 17 to 19 bits
+not build and left the table, and M45 was drawn in its place. M45 left when
+its line went with the hold count of ``zk_idle_cg``, and M46 was drawn from
+``zk_idle_cg`` in its place (``draw.py --refill``). M46 stops every group
+gate after reset, so ``zk_ts:idle_enables``, whose watchdog starts only after
+the table load, runs into the wall-clock limit, and the row names
+``zk_tdi:table``, whose watchdog fires. M38 widens a cast in ``zk_demap_soft`` from 17 to 19 bits
 where no value of 8-bit cells can reach the upper bits (a diagonal is at most
 32,768 in magnitude, checked exhaustively for every cell pair), and it is
 waived with that reason. It is the one waiver of the two allowed.
@@ -1119,9 +1122,8 @@ Formal
 
 ``make formal`` runs each ``.sby`` file under ``formal/`` and fails at the
 end on any failed, undecided or broken task. The proofs run with the clock
-gates open (``formal/common/zk_cg_open.sv``), except the ``gated`` and
-``pool_gated`` tasks of ``formal/ts/ts_input.sby`` and
-``formal/ts/ts_pool_hold.sby``. Those read the simulation model of zk_cg (a
+gates open (``formal/common/zk_cg_open.sv``), except the ``gated``,
+``pool_gated`` and ``pool_miss`` tasks of ``formal/ts/ts_input.sby``. Those read the simulation model of zk_cg (a
 latch open while the clock is low, and an AND) through
 ``formal/common/zk_cg_real.sv`` and run with ``multiclock on``, so a gated
 group that misses a clock it needs fails the proof. Elsewhere gating is
@@ -1133,9 +1135,12 @@ must reach its cover-like failure, or the proof would be vacuous.
 Times are the process time of each task in one run of ``make formal-ci``
 held to two cores (``taskset -c 4,5``) on the shared machine, where sby runs
 the tasks of a file side by side, so they include waiting for the other
-task. The ``ts_queue.sby`` and ``ts_pool_hold.sby`` times come from runs of
-those files outside ``make formal``, ``ts_queue.sby`` on two cores and
-``ts_pool_hold.sby`` on one. ``tdi.sby`` was not run with this tree.
+task. The ``ts_queue.sby`` times come from a run of that file outside ``make
+formal`` on two cores. After the hold clock of the zk_ts queue gate was
+removed, the ``gated``, ``pool_gated`` and ``pool_miss`` tasks of
+``ts_input.sby`` were run again one at a time beside one other proof and
+took 4 s, 253 s and 19 s of process time (``pool_miss`` failing at step 7, as
+it must). ``tdi.sby`` was not run with this tree.
 
 .. list-table::
    :header-rows: 1
@@ -1231,8 +1236,8 @@ those files outside ``make formal``, ``ts_queue.sby`` on two cores and
      - as ``gated``, and every word read is the next word of the packet the
        reader takes, with the read addresses and the RAM's contents (each
        place a list holds keeps the words written so far of the packet its
-       flags name), so the queue with its gate, hold clock included, reads
-       and writes every packet whole
+       flags name), so the queue with its gate reads and writes every packet
+       whole
      - unbounded (k-induction, depth 8 steps of the global clock)
      - 250 s
    * - ``formal/ts/ts_input.sby`` ``pool_miss``
@@ -1252,11 +1257,6 @@ those files outside ``make formal``, ``ts_queue.sby`` on two cores and
        (step 472)
      - 400 and 500 steps (abc bmc3)
      - 42 and 59 s
-   * - ``formal/ts/ts_pool_hold.sby`` ``free_hold``
-     - as ``pool_gated``, with the hold count of the queue's gate free, so
-       the gate may give or leave out the clock after each move
-     - unbounded (k-induction, depth 8 steps of the global clock)
-     - 142 s
    * - ``formal/ts/ts_queue.sby`` ``lists``
      - the zk_ts packet pool, at two layers and three places, keeps every
        layer's packets in order and its head and full flags right under a
@@ -1310,12 +1310,9 @@ port.
 Two deliberate test faults, each applied to a copy of ``zk_ts.sv``, checked
 the ``gated`` task before the read path was added. With ``drop_r`` taken out
 of the activity of the main gate, ``gated`` failed at step 7 while ``prove``
-passed on the same copy. With the hold clock of the queue's gate removed
-(``HOLD`` 0), ``gated`` passed. The ``pool_gated`` task now runs the queue's
-gate with its hold clock, and ``ts_pool_hold.sby`` leaves the hold count free
-(which includes a count that stays 0) and passes, so none of the proved
-properties of the pool, including DP reset with a packet kept or dropped,
-needs the hold clock. The drop, pairing and write rules also stand as
+passed on the same copy. The queue's gate gives no clock after its last
+move, and ``pool_gated`` proves the pool with that gate, DP reset with a
+packet kept or dropped included. The drop, pairing and write rules also stand as
 concurrent assertions at the end of ``zk_ts`` (``a_drop_only_full`` to
 ``a_pend_held``). The packet numbers of the harness have no counterpart in
 the RTL, so in simulation the order and contents of the packets are the
@@ -1327,8 +1324,7 @@ assertion in ``zk_regs_counters``.
 added, and has not been run whole since. CI runs ``make formal-ci``, the
 zk_vit, zk_tmcc, zk_ts sender, zk_ts input, zk_fft order and mutant proofs.
 It leaves to ``make formal`` the zk_ts pool and zk_tdi proofs, which take
-most of an hour, and ``ts_pool_hold.sby``, which would take CI past ten
-minutes.
+most of an hour.
 With ``pool_gated``, ``words_ahead`` and the DP reset of the sender proof,
 ``make formal-ci`` took 8 minutes 59 s held to two cores on the shared
 machine, the run that gave the times above.
@@ -1653,7 +1649,7 @@ built yet.
      - Every proof but the ``gated`` and ``pool_gated`` tasks of
        ``ts_input.sby`` and ``ts_pool_hold.sby`` runs with the clock gates
        open. Those cover the input side and the pool of zk_ts with their
-       gates, the queue gate's hold clock included, but the sender, slot
+       gates, but the sender, slot
        timer and slot map are cut there, so a gating fault in them or in any
        other unit is found in simulation only. The zk_ts pool and zk_tdi
        proofs are not run in CI because they take most of an hour.

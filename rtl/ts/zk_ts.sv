@@ -324,10 +324,7 @@ module zk_ts
       .o_busy           (sender_busy)
   );
 
-  // The timer runs on recovered samples and frame starts, the queue on its list
-  // moves and reads. The queue holds one clock past its last move, because a
-  // datapath reset rewrites the lists from the place still in flight, and that
-  // place can be released in the clock before.
+  // the timer runs on recovered samples and frame starts, the queue on its list moves and reads
   zk_idle_cg u_timer_gate (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
@@ -337,9 +334,7 @@ module zk_ts
       .o_clk     (timer_clk)
   );
 
-  zk_idle_cg #(
-      .HOLD(1)
-  ) u_queue_gate (
+  zk_idle_cg u_queue_gate (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_dp_rst_n(dp_rst_n),
