@@ -331,47 +331,68 @@ over the whole run and fail above 4.05 (``make test BENCH=zk_tdi``).
 Formal
 ------
 
-``formal/tdi/tdi.sby`` runs bounded model checks of a reduced store with
-SymbiYosys (smtbmc with bitwuzla). The harness ``formal/tdi/tdi_harness.sv``
-builds zk_tdi with two segments of two carriers in mode 2, regions of 12
-cells and three banks of 8 cells. Segment 0 belongs to an inactive layer, and
-segment 1 is streamed, so its lines start in bank 1 and can cross into bank 2.
-The harness loads two free delay factors over the table bus, takes a free
-interleave code, and streams free cell data. One carrier and one symbol are
-chosen freely, and only that cell carries a free marker value. The pointer and
-cell RAMs start with arbitrary contents. At every output transfer it asserts:
+``formal/tdi/tdi.sby`` checks a reduced zk_tdi with SymbiYosys. The harness
+``formal/tdi/tdi_harness.sv`` builds it with two segments of two carriers in
+mode 2, regions of 12 cells and three banks of 8 cells. Segment 0 belongs to
+an inactive layer, and segment 1 is streamed, so its lines start in bank 1 and
+can cross into bank 2. After reset the harness loads two free delay factors
+(0 to 127) over the table bus and takes a free interleave code (0 to 3), so
+every delay of the reduced store from 0 to 12 symbols occurs, and so does a
+region that overflows. Input valid and output ready are free in every cycle.
+The pointer and table RAMs start with arbitrary contents.
 
-- the valid flag is set exactly when the region does not overflow and the
-  carrier's age has reached its D;
-- a valid output equal to the marker is the watched carrier, exactly D symbols
-  after the watched symbol, so the cell is read out once and exactly its
-  delay later;
-- the watched carrier's valid output at that symbol equals the marker.
+The cell banks are cut from the proof, and the harness gives their read data
+from a model that keeps one watched cell. The solver picks the watched carrier
+and, at any time, one cell of that carrier, and only that cell has the trace
+bit (bit 0 of the cell) set. The cell data never steers zk_tdi and every bit
+of a cell takes the same path, so one bit traces the cells and the other bits
+are left out of the proof. The model keeps the trace bit of the watched cell
+at the place the address rule gives it (Store layout), and every other cell
+read returns the bit clear.
 
-Another carrier writing into the watched line would overwrite the marker and
-fail the last assertion, so the check also shows that no two carriers share a
-cell. The proof reads the RTL with ``SYNTHESIS`` defined, so the RTL's own
-concurrent assertions are checked in simulation only.
+As each cell is taken at the input, the harness forms the output the rules
+give for it and queues it, because every input cell gives one output in
+order. The output is valid when the region does not overflow and the cell's
+symbol has reached its D. Its trace bit is set only for the first later cell
+of the watched carrier whose line pointer, counted by the harness, is the
+watched cell's again, which is D symbols later. With D = 0 or an overflowing
+region the watched cell leaves with its own trace bit. At every output
+transfer the harness asserts that the valid flag and the trace bit are the
+queued ones. It also asserts that the trace bit is never stored anywhere but
+at the watched cell's place, that no bank is enabled while it sleeps, and that
+nothing leaves before the stream starts. A cell of another carrier written into
+the watched line would clear the trace bit before its read, so together the
+checks show that each cell is read once, exactly its delay later, and that no
+two carriers share a cell. The proof reads the RTL with ``SYNTHESIS``
+defined, so the RTL's own concurrent assertions are checked in simulation
+only. The queued outputs have no counterpart in the RTL, so in simulation the
+same rules are the bench's own comparison of every output cell, beside
+``a_pointer_below_delay`` and ``a_no_access_asleep`` at the end of zk_tdi.
 
-The first output leaves at step 41 and one more every four steps without
-stalls.
+Without stalls the first output leaves at step 41 and one more every four
+steps. The tasks are bounded model checks with abc bmc3. Times are wall-clock
+times on the shared machine, each task run alone beside one other proof.
 
-============  ===========================================  ==========  ======  ======================
-task          choices                                      expected    depth   result
-============  ===========================================  ==========  ======  ======================
-steady        no stalls, I = 2, 4 or 8, every D up to 8,   pass        136     pass, 149 s
-              watched symbol 0 to 3, overflowing regions
-stall         free input valid and output ready, I = 2     pass        56      pass, 414 s
-              or 4, D up to 4, watched symbol 0 or 1      
-sanity        as stall, expecting one symbol more delay    fail        60      fails at step 41
-reach         as steady, latest watched output (symbol     fail        136     fails at step 133
-              3, D = 8) asserted never to appear
-============  ===========================================  ==========  ======  ======================
+=======  =============================================  ========  =====  ============================
+task     choices                                        expected  depth  result
+=======  =============================================  ========  =====  ============================
+steady   no stalls                                      pass      150    pass, 112 s
+free     free input valid and output ready              pass      59     pass, 318 s
+late     as steady, the watched cell expected one       fail      100    fails at step 58, 26 s
+         delay later
+reach    as steady, the watched cell asserted never to  fail      150    fails at step 138, 20 s
+         leave at delay 12
+stall    free stalls, the watched cell asserted never   fail      90     fails at step 58, 34 s
+         to leave at a delay of 2 or more after an
+         idle input and a stalled output while it
+         waited in its line
+=======  =============================================  ========  =====  ============================
 
-Depth 136 covers the first 24 outputs (symbols 0 to 11), which contain the
-watched output for every choice of the steady task, as the reach task shows.
-Depth 56 covers only the first four outputs (symbols 0 and 1). Under stalls
-the proof therefore checks the valid flags and the undelayed cells, and a
-delayed cell under stalls is checked by simulation only. Each task runs as
-``sby -d <work folder> tdi.sby <task>`` from ``formal/tdi``, and the figures
-above were measured that way on a shared machine.
+An output is checked in the step after it leaves. Depth 150 covers outputs
+0 to 26 (to symbol 13), so ``steady`` checks the watched cell at every delay
+D up to 12 for input symbols 0 to 12 - D. Depth 59 covers the first five
+outputs (to carrier 0 of symbol 2) under any stalls, so ``free`` sees a
+delayed cell only at delay 2 from symbol 0 and otherwise checks the valid
+flags and the undelayed cells. A cell delayed longer under backpressure is
+checked by simulation only. No unbounded proof was obtained
+(doc/verification.rst, Formal).

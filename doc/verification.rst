@@ -1140,7 +1140,9 @@ formal`` on two cores. After the hold clock of the zk_ts queue gate was
 removed, the ``gated``, ``pool_gated`` and ``pool_miss`` tasks of
 ``ts_input.sby`` were run again one at a time beside one other proof and
 took 4 s, 253 s and 19 s of process time (``pool_miss`` failing at step 7, as
-it must). ``tdi.sby`` was not run with this tree.
+it must). The ``tdi.sby`` times are the wall-clock times of each task run
+alone from ``formal/tdi`` (``sby -f -d <work folder> tdi.sby <task>``) beside
+one other proof on the shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -1268,19 +1270,30 @@ it must). ``tdi.sby`` was not run with this tree.
      - 20 steps
      - 425 s
    * - ``formal/tdi/tdi.sby`` ``steady``
-     - every cell of a reduced zk_tdi (largest delay 12 symbols) comes out
-       exactly its delay later, no two carriers share an address, with no
-       stalls and delays up to 8. Depth 136 reaches output symbol 11, so the
-       watched cell is checked at every delay up to 8 symbols for input
-       symbols 0 to 3. Delays 9 to 12 are outside the task.
-     - 136 steps
-     - not run
-   * - ``formal/tdi/tdi.sby`` ``stall``
-     - the same with free valid/ready and delays up to 4. Depth 56 reaches
-       output symbols 0 and 1 only, so no delayed cell leaves within the
-       bound, and the task checks the valid flags and undelayed cells.
-     - 56 steps
-     - not run
+     - a reduced zk_tdi (regions of 12 cells across two banks, every delay
+       from 0 to 12 symbols and overflowing regions, one watched cell picked
+       at any time) with no stalls: every output has the valid flag the
+       rules give, the watched cell leaves once, exactly its delay later,
+       and is stored at one place only, and no sleeping bank is enabled.
+       Depth 150 reaches output 26 (symbol 13), so the watched cell is
+       checked at every delay D up to 12 for input symbols 0 to 12 - D.
+     - 150 steps (abc bmc3)
+     - 112 s
+   * - ``formal/tdi/tdi.sby`` ``free``
+     - the same with free input valid and output ready. Depth 59 reaches
+       the first five outputs (to carrier 0 of symbol 2), so the only
+       delayed cell that leaves within the bound is one of delay 2 from
+       symbol 0, and the task checks the valid flags and undelayed cells
+       otherwise.
+     - 59 steps (abc bmc3)
+     - 318 s
+   * - ``formal/tdi/tdi.sby`` ``late``, ``reach``, ``stall``
+     - must fail: the watched cell expected one delay later (step 58), the
+       watched cell leaving at delay 12 (step 138), and leaving at a delay
+       of 2 or more after an idle input and a stalled output while it
+       waited in its line (step 58, free stalls)
+     - 100, 150 and 90 steps (abc bmc3)
+     - 26, 20 and 34 s
    * - ``formal/fft/order.sby``
      - zk_fft's pruned pass order visits and writes exactly the blocks and
        outputs that reach the carrier range, for 16- and 32-point transforms
@@ -1323,11 +1336,25 @@ assertion in ``zk_regs_counters``.
 ``ts_queue.sby`` (42 minutes for ``lists``), before ``ts_input.sby`` was
 added, and has not been run whole since. CI runs ``make formal-ci``, the
 zk_vit, zk_tmcc, zk_ts sender, zk_ts input, zk_fft order and mutant proofs.
-It leaves to ``make formal`` the zk_ts pool and zk_tdi proofs, which take
-most of an hour.
+It leaves to ``make formal`` the zk_ts pool proof, which takes most of an
+hour, and the zk_tdi proof, whose five tasks take 510 s run one at a time and
+would take ``make formal-ci`` well past its 9 minutes.
 With ``pool_gated``, ``words_ahead`` and the DP reset of the sender proof,
 ``make formal-ci`` took 8 minutes 59 s held to two cores on the shared
 machine, the run that gave the times above.
+
+The zk_tdi proof is bounded. Two unbounded attempts with abc pdr on the
+properties of ``steady`` under free stalls were stopped without a result. The
+first found the watched output by counting outputs and left the watched
+cell's place to the solver. After shorter runs of all checks together it ran
+for 15 minutes on the trace checks and 6 minutes on the valid flags. The
+second queued the expected outputs at the input, as the harness now does, and
+ran for 20 minutes on the trace checks with the place left to the solver,
+another 20 minutes with the place given by the address rule, and 6 minutes
+on the valid flags. k-induction was not tried. The output buffer keeps any contents for as long
+as the output stalls, so the step would need invariants that tie every cell
+in flight (input register, nine pipeline stages, output buffer, pointer RAM
+and the store model) to the harness's queue.
 
 Known issues
 ------------
@@ -1652,7 +1679,17 @@ built yet.
        gates, but the sender, slot
        timer and slot map are cut there, so a gating fault in them or in any
        other unit is found in simulation only. The zk_ts pool and zk_tdi
-       proofs are not run in CI because they take most of an hour.
+       proofs are not run in CI because of their run time (Formal).
+   * - zk_tdi proof bounded
+     - The zk_tdi proof is a bounded model check (Formal). Without stalls it
+       reaches every delay of the reduced store, but with free stalls its
+       59 steps reach delayed cells of delay 2 only, so cells delayed
+       longer under backpressure are checked by the zk_tdi bench alone. The
+       harness traces one bit of the cell (bit 0), and the other bits rest
+       on their taking the same path, which the bench checks on every
+       output cell. The queued outputs and the store model exist in the
+       harness only, so zk_tdi carries no concurrent assertion of these
+       rules, and in simulation they are the bench's own comparison.
    * - zk_ts proof properties without concurrent assertions
      - The DP reset and stream rules that ``ts_sender.sby`` proves (no first
        byte presented after a clock of DP reset, ``o_ts_tvalid`` high from a

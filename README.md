@@ -209,4 +209,4 @@ matter when the block is integrated are these.
 | small build | the top tests run samples 48 clocks apart rather than 384 and without time interleaving, and a set without a partial-reception segment gives no configuration error |
 | top-level test plan | the CI top tests run mode 1 (mode 2 on the small build) with I = 0, countdown switches at the top run at I = 0, the impulse runs on QPSK layers only, and TMCC frame-lock loss and a wrong current set for two frames are tested in the zk_tmcc bench only |
 | table values | several table contents of the model (TMCC and AC positions and randomization in modes 2 and 3, pilot PRBS seeds per segment) are the model's own construction (doc/model.rst), and the energy-dispersal PRBS is not clocked during sync bytes, which the reference documents at hand do not settle |
-| formal | all proofs but one run with the clock gates open, and the zk_ts pool and zk_tdi proofs are left out of CI for their run time |
+| formal | all proofs but three zk_ts tasks run with the clock gates open, the zk_ts pool and zk_tdi proofs are left out of CI for their run time, and the zk_tdi proof is bounded (150 steps without stalls, 59 with free stalls) |
