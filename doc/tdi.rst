@@ -377,7 +377,7 @@ times on the shared machine, each task run alone beside one other proof.
 task     choices                                        expected  depth  result
 =======  =============================================  ========  =====  ============================
 steady   no stalls                                      pass      150    pass, 112 s
-free     free input valid and output ready              pass      59     pass, 318 s
+free     free input valid and output ready              pass      59     pass, 353 s
 late     as steady, the watched cell expected one       fail      100    fails at step 58, 26 s
          delay later
 reach    as steady, the watched cell asserted never to  fail      150    fails at step 138, 20 s

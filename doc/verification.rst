@@ -1286,7 +1286,7 @@ one other proof on the shared machine.
        symbol 0, and the task checks the valid flags and undelayed cells
        otherwise.
      - 59 steps (abc bmc3)
-     - 318 s
+     - 353 s
    * - ``formal/tdi/tdi.sby`` ``late``, ``reach``, ``stall``
      - must fail: the watched cell expected one delay later (step 58), the
        watched cell leaving at delay 12 (step 138), and leaving at a delay
@@ -1337,7 +1337,7 @@ assertion in ``zk_regs_counters``.
 added, and has not been run whole since. CI runs ``make formal-ci``, the
 zk_vit, zk_tmcc, zk_ts sender, zk_ts input, zk_fft order and mutant proofs.
 It leaves to ``make formal`` the zk_ts pool proof, which takes most of an
-hour, and the zk_tdi proof, whose five tasks take 510 s run one at a time and
+hour, and the zk_tdi proof, whose five tasks take 545 s run one at a time and
 would take ``make formal-ci`` well past its 9 minutes.
 With ``pool_gated``, ``words_ahead`` and the DP reset of the sender proof,
 ``make formal-ci`` took 8 minutes 59 s held to two cores on the shared
