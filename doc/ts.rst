@@ -609,9 +609,9 @@ the global clock) with the queue's gate in place, and ``pool_miss`` must
 fail, a gate that may stay shut while a packet is written. ``words_ahead``
 must fail too, every word read expected from the packet one ahead, which
 shows that the word check is reached. The queue's gate is open only in the
-clocks of a list move, a word write, a read, a discard or a DP reset edge,
-with no clock after the last of them, and ``pool_gated`` covers DP reset with
-a packet kept or discarded under that gate.
+clocks of its activity (doc/power.rst) and at an edge of DP reset, with no
+clock after them, and ``pool_gated`` covers DP reset with a packet kept or
+discarded under that gate.
 The end-to-end property of the whole unit rests on the three proofs and the
 bench. The framing and accounting rules also stand as concurrent assertions at
 the end of ``zk_ts_sender`` (``a_packet_length`` to ``a_late_counted``), which
