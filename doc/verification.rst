@@ -1348,9 +1348,9 @@ properties of ``steady`` under free stalls were stopped without a result. The
 first found the watched output by counting outputs and left the watched
 cell's place to the solver. After shorter runs of all checks together it ran
 for 15 minutes on the trace checks and 6 minutes on the valid flags. The
-second queued the expected outputs at the input, as the harness now does, and
-ran for 20 minutes on the trace checks with the place left to the solver,
-another 20 minutes with the place given by the address rule, and 6 minutes
+second queued the expected outputs at the input, as the harness now does. It
+ran for 20 minutes on the trace checks with the place left to the solver and
+for 43 minutes with the place given by the address rule, and for 37 minutes
 on the valid flags. k-induction was not tried. The output buffer keeps any contents for as long
 as the output stalls, so the step would need invariants that tie every cell
 in flight (input register, nine pipeline stages, output buffer, pointer RAM
