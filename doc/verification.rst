@@ -1446,50 +1446,14 @@ built yet.
        erased first symbol holds 816 bytes or more (mode 3, 13 segments
        at 7/8). Not tested. The bit-true model's zk_rs takes the
        frame-start byte in hunt in the same way (doc/model.rst).
-   * - pilots never stored
-     - zk_chest leaves out a pilot that it never stored and takes no
-       delay-profile job until the three symbols before the arriving one
-       stored pilots over its range (doc/chest.rst). The job rule looks at
-       whole symbols only. When a layer changes from DQPSK to a coherent
-       modulation at a switch, its segments hold no stored pilots for three
-       symbols while the others do, and the jobs of those symbols have
-       absent columns there. ``zk_chest:dqpsk_to_coherent`` (A on 4
-       segments from DQPSK to 64QAM at symbol 9, B on 9 segments of 64QAM)
-       passes: every cell of the symbols around the switch, including the
-       three DQPSK output symbols before it and the three 64QAM ones after
-       it that interpolate A's columns from the new pilots alone, equals
-       the model, and the reports stay at 0 to 12 samples.
-       ``zk_chest:dqpsk_to_coherent_wide`` (A on 12 segments, B on 1) fails.
-       Its jobs of symbols 9 to 11 hold a quarter, a half and three
-       quarters of A's columns and report last paths of 524, 524 and 512 samples for a
-       0/12-sample channel, q becomes 12, and cell 9889 of output symbol 7
-       is (127, 76) against the transmitted (80, 16). The RTL equals the
-       model there, because the rule as written takes these jobs, so the
-       sentence of doc/chest.rst that the rule keeps out jobs with absent
-       columns does not hold. ``hier_partial_switch`` and
-       ``hier_partial_leave`` were run again after this rule, which takes
-       the first whole-band job after leaving partial reception three
-       symbols later, and pass with the same steps (-149 and +150
-       samples, 36.8 M clocks each).
-   * - absent columns in the filter
-     - ``zk_chest:coherent_to_dqpsk`` fails its point check. When a segment
-       is coherent in output symbol d but not in d + 3 (layer A on 4
-       segments from 64QAM to DQPSK at symbol 9), its columns are absent
-       for d = 6 to 8, and doc/chest.rst takes H from the present columns
-       only. The RTL, the generator's model and the separate bit-true model
-       give 1,146 of A's 1,152 cells of those symbols as (0, 0) with CSI 0,
-       and the point check wants cell 7872 (symbol 6, segment 3, first cell)
-       near its transmitted point (80, 16). With the point check off every
-       cell, job and report equals the model, and the check of the CSI
-       scale then fails (mean CSI 12.73 near the mean channel power),
-       because those cells count among the cells near the mean. The
-       chapter's rule, not the RTL, is at fault. At the top such cells are
-       erasures for the last three symbols of the changed layer before its
-       restart, and the same happens to a segment that moves from a
-       coherent layer to a DQPSK one. The other 6 cells, at the lower edge
-       of A's region, take variant 2 with column j0 absent, so H is
-       -L/4096 times the column below, and both models and the RTL give
-       them the opposite sign of the transmitted point with CSI 3 and 7.
+   * - zk_chest at a modulation change, top level
+     - The held columns, the variant 2 condition and the segment rule of
+       the delay-profile jobs (doc/chest.rst) are checked by the
+       ``zk_chest`` bench (``dqpsk_to_coherent``,
+       ``dqpsk_to_coherent_wide``, ``coherent_to_dqpsk``) against the
+       generator's model and the separate bit-true model. No ``zk_demod``
+       test of a change between DQPSK and a coherent modulation has been
+       run with them.
    * - zk_chest reference on the free clock
      - The pilot sum and count, the CSI reference pipeline (``ref_*``) and
        ``csi_base_r`` in ``rtl/chest/zk_chest.sv`` (about 155 flops) are

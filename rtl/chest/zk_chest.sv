@@ -55,7 +55,7 @@ module zk_chest
     output logic o_busy
 );
 
-  localparam int WORD_W = 1 + 2 * Y_W;
+  localparam int WORD_W = $bits(zk_chest_word_t);
   localparam int STAGES = 6;
   localparam int COL_STAGES = 5;
   localparam int EQ_STAGES = 25;
@@ -101,10 +101,11 @@ module zk_chest
   logic [1:0] col_we;
   logic col_re;
   logic [COL_AW-1:0] col_addr;
-  logic [2*P_W-1:0] col_wdata;
+  zk_chest_p_t col_wdata;
   logic [1:0] capture_mode_shift;
   logic step_busy;
   logic profile_idle;
+  logic profile_capture;
   logic [SHIFT_W-1:0] filter_shift;
   logic capture;
   logic capture_pruned;
@@ -141,6 +142,7 @@ module zk_chest
       .i_fd_exp        (i_fd_exp),
       .i_credit        (credit),
       .i_profile_idle  (profile_idle),
+      .i_profile_capture(profile_capture),
       .i_shift         (filter_shift),
       .o_capture       (capture),
       .o_capture_pruned(capture_pruned),
@@ -161,9 +163,10 @@ module zk_chest
   );
 
   // data delay, one bank per symbol
-  logic [WORD_W-1:0] data_wdata;
+  zk_chest_word_t data_wdata;
   logic [WORD_W-1:0] data_rdata [4];
-  assign data_wdata = {step_nxt.in_data, step_nxt.in_y};
+  assign data_wdata.data = step_nxt.in_data;
+  assign data_wdata.y = step_nxt.in_y;
 
   for (genvar bank = 0; bank < 4; bank++) begin : g_data
     zk_spram #(
@@ -233,9 +236,9 @@ module zk_chest
   );
 
   // data word, registered at the RAM output and held to stage 4
-  logic [WORD_W-1:0] word_r;
+  zk_chest_word_t word_r;
   always_ff @(posedge clk) begin
-    if (valid_r[0] && token_r.has_out) word_r <= data_rdata[read_bank_r];
+    if (valid_r[0] && token_r.has_out) word_r <= zk_chest_word_t'(data_rdata[read_bank_r]);
   end
 
   // output bookkeeping in token order
@@ -246,7 +249,7 @@ module zk_chest
   zk_segment_t rank_segment_r;
   logic [8:0] rank_r;
   logic [8:0] rank;
-  logic [12:0] cell_index;
+  zk_carrier_t cell_index;
 
   zk_param_set_t out_set;
   zk_mod_e layer_mod;
@@ -262,9 +265,10 @@ module zk_chest
 
   // a mixed coherent group takes the 64QAM scale, the finest grid
   assign out_mod = (out_coherent && out_group_mixed) ? MOD_64QAM : layer_mod;
-  assign out_cell = valid_r[4] && token_r.has_out && token_r.out_whole && word_r[WORD_W-1];
+  assign out_cell = valid_r[4] && token_r.has_out && token_r.out_whole && word_r.data;
   assign rank = (sym_pending_r || rank_segment_r != token_r.out_segment) ? '0 : rank_r + 1'b1;
-  assign cell_index = ((13'(token_r.out_segment) * 13'd96) << token_r.mode_shift) + 13'(rank);
+  assign cell_index = ((CARRIER_W'(token_r.out_segment) * CARRIER_W'(SEG_DATA_CARRIERS_MODE1)) <<
+      token_r.mode_shift) + CARRIER_W'(rank);
 
   always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
@@ -316,9 +320,15 @@ module zk_chest
   always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       acc_active_r <= 1'b0;
+      acc_segment_r <= '0;
+      acc_impulse_r <= 1'b0;
       use_loaded_r <= 1'b0;
     end else begin
-      if (valid_r[2] && token_r.has_in) acc_active_r <= !token_r.in_last;
+      if (valid_r[2] && token_r.has_in) begin
+        acc_active_r  <= !token_r.in_last;
+        acc_segment_r <= token_r.in_segment;
+        acc_impulse_r <= token_r.in_impulse;
+      end
       if (valid_r[4] && token_r.col.first) use_loaded_r <= 1'b0;
       else if (out_cell) use_loaded_r <= 1'b1;
     end
@@ -327,8 +337,6 @@ module zk_chest
   always_ff @(posedge clk) begin
     if (valid_r[2] && token_r.has_in) begin
       acc_r <= acc_sum;
-      acc_segment_r <= token_r.in_segment;
-      acc_impulse_r <= token_r.in_impulse;
       acc_exp_r <= token_r.in_exp;
       // a finished segment is committed when the next one starts
       if (acc_restart && acc_active_r && !acc_impulse_r &&
@@ -429,7 +437,11 @@ module zk_chest
       use_sum_r <= seg_sum_r[SEG_IDX_W'(token_r.out_segment)];
       use_exp_r <= seg_exp_r[SEG_IDX_W'(token_r.out_segment)];
     end
-    if (use_load) use_segment_r <= token_r.out_segment;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n) use_segment_r <= '0;
+    else if (use_load) use_segment_r <= token_r.out_segment;
   end
 
   // the latched power is valid one token later, so the shift is formed from the mux
@@ -498,7 +510,7 @@ module zk_chest
   always_ff @(posedge clk) begin
     if (valid_r[4]) begin
       meta_r <= meta;
-      y_r <= word_r[2*Y_W-1:0];
+      y_r <= word_r.y;
     end
   end
 
@@ -603,10 +615,12 @@ module zk_chest
       .i_capture       (capture),
       .i_capture_pruned(capture_pruned),
       .o_idle          (profile_idle),
+      .o_capturing     (profile_capture),
       .o_shift         (filter_shift),
       .i_col_valid     (valid_r[4] && token_r.col.has_col && token_r.col.capture),
       .i_col_index     (token_r.col.column),
       .i_col_present   (token_r.col.present),
+      .i_col_segment_first(token_r.col.segment_first),
       .i_col_t         (column_t),
       .o_job_valid     (o_job_valid),
       .i_job_ready     (i_job_ready),

@@ -11,10 +11,10 @@ module zk_chest_column
     input logic i_rst_n,
     input logic i_test_mode,
 
-    input logic [       1:0] i_col_we,
-    input logic              i_col_re,
-    input logic [COL_AW-1:0] i_col_addr,
-    input logic [ 2*P_W-1:0] i_col_wdata,
+    input logic        [       1:0] i_col_we,
+    input logic                     i_col_re,
+    input logic        [COL_AW-1:0] i_col_addr,
+    input zk_chest_p_t              i_col_wdata,
 
     // stages 0 to 4 of the column part of the one token between them
     input logic          i_valid[STAGES],
@@ -35,6 +35,8 @@ module zk_chest_column
 
   // pilot columns, two banks
   logic [2*P_W-1:0] col_rdata[2];
+  zk_chest_p_t pilot_last;
+  zk_chest_p_t pilot_prev;
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_column
     zk_spram #(
@@ -57,17 +59,15 @@ module zk_chest_column
   logic signed [P_W-1:0] last_im_r;
   logic signed [P_W-1:0] prev_re_r;
   logic signed [P_W-1:0] prev_im_r;
-  logic [2*P_W-1:0] pilot_last;
-  logic [2*P_W-1:0] pilot_prev;
-  assign pilot_last = i_token.bank_last ? col_rdata[1] : col_rdata[0];
-  assign pilot_prev = i_token.bank_last ? col_rdata[0] : col_rdata[1];
+  assign pilot_last = zk_chest_p_t'(i_token.bank_last ? col_rdata[1] : col_rdata[0]);
+  assign pilot_prev = zk_chest_p_t'(i_token.bank_last ? col_rdata[0] : col_rdata[1]);
 
   always_ff @(posedge i_clk) begin
     if (i_valid[0] && i_token.present) begin
-      last_re_r <= $signed(pilot_last[2*P_W-1-:P_W]);
-      last_im_r <= $signed(pilot_last[P_W-1:0]);
-      prev_re_r <= $signed(pilot_prev[2*P_W-1-:P_W]);
-      prev_im_r <= $signed(pilot_prev[P_W-1:0]);
+      last_re_r <= pilot_last.re;
+      last_im_r <= pilot_last.im;
+      prev_re_r <= pilot_prev.re;
+      prev_im_r <= pilot_prev.im;
     end
   end
 
@@ -118,14 +118,16 @@ module zk_chest_column
   function automatic logic signed [T_W-1:0] weigh(input logic signed [A_W-1:0] value,
                                                   input logic [2:0] weight);
     logic signed [T_W-1:0] wide;
+    logic signed [T_W-1:0] weighted;
     wide = T_W'(value);
     case (weight)
-      3'd1: return wide;
-      3'd2: return wide <<< 1;
-      3'd3: return wide + (wide <<< 1);
-      3'd4: return wide <<< 2;
-      default: return '0;
+      3'd1: weighted = wide;
+      3'd2: weighted = wide <<< 1;
+      3'd3: weighted = wide + (wide <<< 1);
+      3'd4: weighted = wide <<< 2;
+      default: weighted = '0;
     endcase
+    return weighted;
   endfunction
 
   zk_chest_t_t term_last_r;
@@ -176,12 +178,12 @@ module zk_chest_column
     if (window_update) window_r <= window_nxt;
   end
 
-  // filter variant
+  // filter variant, whose taps never fall on an absent column except the centre tap of 3
   logic [1:0] variant;
   always_comb begin
     if (present_nxt == '1) variant = 2'd0;
     else if (present_nxt[3] && present_nxt[4]) variant = 2'd1;
-    else if (present_nxt[2]) variant = 2'd2;
+    else if (present_nxt[2] && present_nxt[3]) variant = 2'd2;
     else variant = 2'd3;
   end
 

@@ -64,6 +64,18 @@ package zk_chest_pkg;
     logic signed [Y_W-1:0] im;
   } zk_chest_y_t;
 
+  // data delay RAM word
+  typedef struct packed {
+    logic        data;
+    zk_chest_y_t y;
+  } zk_chest_word_t;
+
+  // pilot column RAM word
+  typedef struct packed {
+    logic signed [P_W-1:0] re;
+    logic signed [P_W-1:0] im;
+  } zk_chest_p_t;
+
   typedef struct packed {
     logic signed [T_W-1:0] re;
     logic signed [T_W-1:0] im;
@@ -84,6 +96,7 @@ package zk_chest_pkg;
     logic                  first;
     logic                  has_col;
     logic                  present;
+    logic                  segment_first;
     logic [1:0]            age;
     logic                  bank_last;
     logic signed [EXP_W:0] shift_last;

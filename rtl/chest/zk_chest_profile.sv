@@ -20,12 +20,14 @@ module zk_chest_profile
     input  logic               i_capture,
     input  logic               i_capture_pruned,
     output logic               o_idle,
+    output logic               o_capturing,
     output logic [SHIFT_W-1:0] o_shift,
 
     // time-interpolated columns leaving stage 4
     input logic                       i_col_valid,
     input logic        [COLUMN_W-1:0] i_col_index,
     input logic                       i_col_present,
+    input logic                       i_col_segment_first,
     input zk_chest_t_t                i_col_t,
 
     // ifft job to zk_fft and its result
@@ -85,7 +87,12 @@ module zk_chest_profile
   assign pruned_job = SMALL || i_capture_pruned;
 
   always_ff @(posedge i_clk) begin
-    if (i_capture) begin
+    if (!i_rst_n) begin
+      log2_r <= '0;
+      size_r <= '0;
+      first_col_r <= '0;
+      count_r <= '0;
+    end else if (i_capture) begin
       log2_r <= pruned_job ? 4'(unsigned'(JOB_LOG2_PRUNED)) + 4'(i_mode_shift) :
           4'(unsigned'(JOB_LOG2_WHOLE)) + 4'(i_mode_shift);
       size_r <= pruned_job ? BIN_W'(unsigned'(1 << JOB_LOG2_PRUNED)) << i_mode_shift :
@@ -132,6 +139,31 @@ module zk_chest_profile
   assign col_in_job = (i_col_index >= first_col_r) && (col_offset < count_r);
   assign col_write  = (state_r == PROF_CAPTURE) && i_col_valid && col_in_job;
   assign col_done   = col_write && (col_offset == count_r - 1'b1);
+
+  // A job is dropped before it is sent when one of its segments has present and absent columns,
+  // because such gaps alias the paths into false ones, or when no column is present.
+  logic group_start;
+  logic group_present_r;
+  logic job_mixed_r;
+  logic job_any_r;
+  logic job_mixed;
+  logic job_drop;
+
+  assign group_start = (col_offset == '0) || i_col_segment_first;
+  assign job_mixed = job_mixed_r || (!group_start && (i_col_present != group_present_r));
+  assign job_drop = job_mixed || !(job_any_r || i_col_present);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_capture) begin
+      group_present_r <= 1'b0;
+      job_mixed_r <= 1'b0;
+      job_any_r <= 1'b0;
+    end else if (col_write) begin
+      group_present_r <= i_col_present;
+      job_mixed_r <= job_mixed;
+      job_any_r <= job_any_r || i_col_present;
+    end
+  end
 
   // job output through a two-entry buffer behind the RAM read
   logic [BIN_W-1:0] send_k_r;
@@ -338,7 +370,9 @@ module zk_chest_profile
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_capture) begin
+    if (!i_rst_n) begin
+      ref_bin_r <= '0;
+    end else if (i_capture) begin
       ref_bin_r <= BIN_W'(((pruned_job ? unsigned'(3 << JOB_LOG2_PRUNED) :
           unsigned'(3 << JOB_LOG2_WHOLE)) << i_mode_shift) >>
                           ({2'b00, i_gi} + 4'(unsigned'(GI_SHIFT_BASE))));
@@ -450,7 +484,7 @@ module zk_chest_profile
     end else begin
       case (state_r)
         PROF_IDLE:    if (i_capture) state_r <= PROF_CAPTURE;
-        PROF_CAPTURE: if (col_done) state_r <= PROF_SEND;
+        PROF_CAPTURE: if (col_done) state_r <= job_drop ? PROF_IDLE : PROF_SEND;
         PROF_SEND:    if (send_done) state_r <= PROF_RECEIVE;
         PROF_RECEIVE: begin
           if (recv_zero_end) state_r <= PROF_IDLE;
@@ -465,9 +499,10 @@ module zk_chest_profile
     end
   end
 
-  assign o_idle  = (state_r == PROF_IDLE);
+  assign o_idle = (state_r == PROF_IDLE);
+  assign o_capturing = (state_r == PROF_CAPTURE);
   assign o_shift = shift_r;
-  assign o_busy  = (state_r != PROF_IDLE) || o_path_valid;
+  assign o_busy = (state_r != PROF_IDLE) || o_path_valid;
 
 `ifndef SYNTHESIS
   logic [BIN_W-1:0] job_sent_r;

@@ -6,7 +6,7 @@ localparam int POWER_GATES = 63;
 function automatic void power_gate_counts(output longint cycles[POWER_GATES],
                                           output longint flops[POWER_GATES]);
   cycles[0] = dut.u_chest.u_gate.u_cg.u_count.count;
-  flops[0] = 5003;  // u_chest.u_gate.u_cg
+  flops[0] = 4994;  // u_chest.u_gate.u_cg
   cycles[1] = dut.u_demap.g_front[0].u_front_gate.u_cg.u_count.count;
   flops[1] = 47;  // u_demap.g_front[0].u_front_gate.u_cg
   cycles[2] = dut.u_demap.g_front[1].u_front_gate.u_cg.u_count.count;

@@ -145,18 +145,18 @@ TESTS = {
     "leave_pruned": test(48, 28, 45.0, [(0, 1.0), (12, 0.5)], [("qpsk", 13)], 6, guard=30,
                          switch=(14, None)),
     # layer A changes from DQPSK to 64QAM at the epoch of symbol 9 while B stays coherent: the
-    # three output symbols before it take jobs with A's columns absent, and the three after it
-    # interpolate A's columns from the pilots of the new epoch alone
+    # jobs of the three output symbols before it have A's columns partly present and are dropped,
+    # and the three after it interpolate A's columns from the pilots of the new epoch alone
     "dqpsk_to_coherent": test(49, 18, 45.0, [(0, 1.0), (12, 0.5)], [("dqpsk", 4), ("64qam", 9)], 6,
                               mod_switch=(9, 0, "64qam")),
-    # the same change with A on twelve segments and B on one: the jobs of symbols 9 to 11 hold a
-    # quarter to three quarters of A's columns, whose gaps alias the paths by a quarter of the job,
-    # and the false last path shifts the filter of the next output symbols
+    # the same change with A on twelve segments and B on one: the jobs of symbols 9 to 11 would
+    # hold a quarter to three quarters of A's columns, whose gaps alias the paths by a quarter of
+    # the job into a false last path, so they are dropped
     "dqpsk_to_coherent_wide": test(51, 18, 45.0, [(0, 1.0), (12, 0.5)], [("dqpsk", 12), ("64qam", 1)],
                                    6, mod_switch=(9, 0, "64qam")),
-    # layer A changes from 64QAM to DQPSK at the epoch of symbol 9: A's columns are absent for
-    # the last three 64QAM output symbols, so their estimate holds only what the present columns
-    # give
+    # layer A changes from 64QAM to DQPSK at the epoch of symbol 9: the last three 64QAM output
+    # symbols hold A's columns from the pilots before the change, and the jobs of symbols 13 to 15,
+    # whose held columns run out, are dropped
     "coherent_to_dqpsk": test(50, 18, 45.0, [(0, 1.0), (12, 0.5)], [("64qam", 4), ("64qam", 9)], 6,
                               mod_switch=(9, 0, "dqpsk")),
     # static_high over ten symbols, run with o_busy checked after every symbol start
@@ -192,7 +192,7 @@ def variant_of(present):
         return 0
     if present[3] and present[4]:
         return 1
-    if present[2]:
+    if present[2] and present[3]:
         return 2
     return 3
 
@@ -448,7 +448,9 @@ def main():
     col_car = 3 * np.arange(ncol)
     col_ok = (col_car < K)
     col_car = np.minimum(col_car, K - 1)
-    col_present = col_ok & coherent_car[:, col_car] & in_range[:, col_car]
+    col_stored = col_ok & coherent_car[:, col_car] & in_range[:, col_car]
+    col_in_range = col_ok & in_range[:, col_car]
+    col_segment = segment[col_car]
     int_taps = {(var, p): rom.taps(var, p) for var in range(4) for p in range(3)}
     shifted = {(q, var, p): rom.shifted_taps(var, p, q) for q in range(rom.SHIFTS)
                for var in range(4) for p in range(3)}
@@ -466,14 +468,14 @@ def main():
         t_im = np.zeros(ncol, np.int64)
         t_float = np.zeros(ncol, complex)
         present = np.zeros(ncol, bool)
-        for j in np.nonzero(col_present[m])[0]:
+        for j in np.nonzero(col_in_range[m])[0]:
             c = 3 * j
             a = (d + 3 - j) % 4
             pl, pp = m - a, m - a - 4
-            # a pilot never stored is left out like an impulse pilot, and a column with neither
-            # pilot stored is absent
-            kept_l = pl >= first_symbol and col_present[pl, j]
-            kept_p = pp >= first_symbol and col_present[pp, j]
+            # a pilot never stored is left out like an impulse pilot, so the column holds the
+            # other one, and a column with neither pilot stored is absent
+            kept_l = pl >= first_symbol and col_stored[pl, j]
+            kept_p = pp >= first_symbol and col_stored[pp, j]
             if not (kept_l or kept_p):
                 continue
             present[j] = True
@@ -527,11 +529,22 @@ def main():
         return h_re, h_im, h_float
 
     # profile job of a symbol, bit-true and in double precision, sized by the range of m
-    def profile_job(t_re, t_im, t_float, thr, m):
+    def job_geometry(m):
         if ranges[m][0] == 0 and not small:
-            job_size, job_first, job_count = 512 << mu, 0, 13 * S // 3 + 1
-        else:
-            job_size, job_first, job_count = 64 << mu, 2 * S, S // 3
+            return 512 << mu, 0, 13 * S // 3 + 1
+        return 64 << mu, 2 * S, S // 3
+
+    def job_kept(present, m):
+        """A job runs only when each of its segments has all or none of its columns present,
+        and at least one column is present."""
+        _, job_first, job_count = job_geometry(m)
+        cols = range(job_first, job_first + job_count)
+        mixed = any(present[j] != present[j - 1] and col_segment[j] == col_segment[j - 1]
+                    for j in cols[1:])
+        return not mixed and any(present[j] for j in cols)
+
+    def profile_job(t_re, t_im, t_float, thr, m):
+        job_size, job_first, job_count = job_geometry(m)
         narrow = int(ranges[m][0] != 0 and not small)
         job_scale = 32 if narrow else 4
         ref_bin = fchest.reference_bin(job_size, cfg["gi"])
@@ -631,9 +644,9 @@ def main():
                 t_re, t_im, t_float, present = time_columns(d, first_symbol)
                 h_re, h_im, hest = frequency(d, t_re, t_im, t_float, present, q_bit, q_float)
                 # the job of d is taken at the start of d + 3 and reported before d + 4 starts,
-                # when the three symbols before d + 3 stored pilots over its range
+                # unless its columns are partly present in a segment or all absent
                 m = d + LAG_SYMBOLS
-                if all(pilot_count[n] > 0 and ranges[n][0] <= ranges[m][0] for n in range(m - 3, m)):
+                if job_kept(present, m):
                     job = profile_job(t_re, t_im, t_float, int(threshold[m]), m)
                     job["symbol"] = m
                     job["shift"] = q_bit

@@ -317,31 +317,41 @@ class Chest:
             return []
         d_sym = self.past(LAG)
         if self.path_selection and self.due is None and d_sym.valid and self.arrived > 2 * LAG \
-                and self.stored_before(self.past(0)):
+                and self.job_kept():
             self.take_job(arrival)
         return self.output()
 
-    def stored_before(self, newest):
-        """The three symbols before the newest stored pilots over its whole range."""
-        return all(self.past(back) is not None and self.past(back).pilot
-                   and self.past(back).c0 <= newest.c0 for back in range(1, 4))
-
     def present(self, j, newest):
-        if not (newest.c0 <= 3 * j <= newest.c1 and newest.coherent.get(3 * j, False)):
+        if not newest.c0 <= 3 * j <= newest.c1:
             return False
         # a column with neither pilot stored is absent
         a = (newest.symbol - j) % 4
         return any(src is not None and j in src.pilot for src in (self.past(a), self.past(a + 4)))
 
+    def job_geometry(self):
+        """Size, first column and column count of the job while d + 3 is the newest."""
+        newest = self.past(0)
+        if self.small:
+            return self.size // 4, 2 * self.S, self.S // 3
+        if newest.c0 == 0:
+            return self.size // 4, 0, 13 * self.S // 3 + 1
+        return self.size // 32, 2 * self.S, self.S // 3
+
+    def job_kept(self):
+        """A job is dropped when one of its segments has present and absent columns, or when
+        none of its columns is present."""
+        newest = self.past(0)
+        _, first, count = self.job_geometry()
+        cols = range(first, first + count)
+        pres = {j: self.present(j, newest) for j in cols}
+        segment = {j: newest.carriers[3 * j].segment for j in cols}
+        mixed = any(pres[j] != pres[j - 1] and segment[j] == segment[j - 1] for j in cols[1:])
+        return not mixed and any(pres.values())
+
     def job_points(self):
         """Job of output symbol d while d + 3 is the newest: (M, re, im)."""
         d_sym, newest = self.past(LAG), self.past(0)
-        if self.small:
-            size, first, count = self.size // 4, 2 * self.S, self.S // 3
-        elif newest.c0 == 0:
-            size, first, count = self.size // 4, 0, 13 * self.S // 3 + 1
-        else:
-            size, first, count = self.size // 32, 2 * self.S, self.S // 3
+        size, first, count = self.job_geometry()
         re = np.zeros(size, np.int64)
         im = np.zeros(size, np.int64)
         for k in range(min(count, size)):
@@ -407,7 +417,7 @@ class Chest:
         valid = int(d_sym.valid and self.arrived > 2 * LAG)
         lo, hi = max(d_sym.c0, newest.c0), min(d_sym.c1, newest.c1)
 
-        # columns present for d: inside the range of d + 3 and coherent there
+        # columns present for d: inside the range of d + 3 with a pilot stored
         def present(j):
             return self.present(j, newest)
 
@@ -450,7 +460,7 @@ class Chest:
                     variant = 0
                 elif pres[3] and pres[4]:
                     variant = 1
-                elif pres[2]:
+                elif pres[2] and pres[3]:
                     variant = 2
                 else:
                     variant = 3
