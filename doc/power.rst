@@ -94,7 +94,7 @@ zk_tmcc                       1,672   0      a TMCC or AC item, a commit, the in
                                              GI lock, the parsing, a switch and its events, a commit waiting
                                              without frame timing, readings due to be cleared, a table
                                              request
-zk_chest                      10,346  0      an input carrier or one held in the input register, the step
+zk_chest                      5,149   0      an input carrier or one held in the input register, the step
                                              and equalizer tokens, the output FIFO, the profile, the MER
                                              pipeline, a cell, job or path output
 zk_fdi                        1,661   0      an input cell, the input register, a full half, the readout,
@@ -171,8 +171,8 @@ any difference.
 =========  ======  ============  =====
 build      flops   on ``i_clk``  gates
 =========  ======  ============  =====
-large      55,947  255           63
-small      40,206  231           49
+large      50,595  100           63
+small      34,854  76            49
 =========  ======  ============  =====
 
 Measurement
@@ -207,9 +207,12 @@ Results
 
 The rows come from ``make test-long BENCH=zk_demod:power_partial`` (25,684,377
 clocks) and ``power_partial_qpsk12`` (26,642,841 clocks), both run to their
-end on this release's final RTL, with the held input carrier in zk_chest's
-gate activity. Every count equals that of the earlier run before the zk_rs
-decoder resets and the zk_pilot and zk_chest fixes.
+end with the held input carrier in zk_chest's gate activity. Every count
+equals that of the earlier run before the zk_rs decoder resets and the
+zk_pilot and zk_chest fixes. Both runs predate the move of zk_chest's CSI
+reference flops (155 in either build) from ``i_clk`` onto the unit's gated
+clock, which lowers the flop-cycles of both cases, and they have not been
+rerun since.
 
 =======================================================  =============
 measurement                                              value

@@ -1454,20 +1454,12 @@ built yet.
        generator's model and the separate bit-true model. No ``zk_demod``
        test of a change between DQPSK and a coherent modulation has been
        run with them.
-   * - zk_chest reference on the free clock
-     - The pilot sum and count, the CSI reference pipeline (``ref_*``) and
-       ``csi_base_r`` in ``rtl/chest/zk_chest.sv`` (about 155 flops) are
-       clocked by ``i_clk``, not by the unit's gated clock, so they are
-       clocked in every cycle while the unit is idle, and ``ref_busy_r``,
-       ``ref_average_r`` and ``ref_seen_r`` have no enable.
-       ``dv/power/flops.py`` counts a flop on ``i_clk`` as enabled in every
-       clock, but doc/power.rst does not list these among the flops on
-       ``i_clk``, and whether the committed flop table was generated after
-       they moved there was not checked. In simulation a flop on the gated clock
-       that reads one of them sees its value after the edge. The only
-       such read, ``csi_base_r`` into the equalizer, never falls in the
-       clock in which ``csi_base_r`` changes, so no result depends on it.
-       Found by reading the code, no test.
+   * - power figures before the reference move
+     - The pilot sum and count, the CSI reference pipeline and
+       ``csi_base_r`` of zk_chest moved from ``i_clk`` onto the unit's
+       gated clock, and the flop tables of ``make power-flops`` follow.
+       The flop-cycle figures of doc/power.rst, Results, were measured
+       before the move and ``power_partial`` has not been rerun since.
    * - long tests not run
      - ``make test-long`` was not run in full on one tree.
        Most long runs predate this release's merged tree (the table

@@ -67,9 +67,10 @@ module zk_chest
   logic dp_rst_n;
   assign dp_rst_n = i_rst_n && i_dp_rst_n;
 
-  // unit clock, while a carrier or a profile sample arrives, a carrier waits in the input
-  // register, a token is in the step pipeline or the equalizer, the MER pipeline runs or an
-  // output is offered
+  // The unit clock runs while a carrier or a profile sample arrives, a carrier waits in the
+  // input register, a token is in the step pipeline or the equalizer, the MER pipeline runs or
+  // an output is offered. Every flop of the unit is on clk. Only the gate and the assertions
+  // use i_clk, because the gate must see the activity that restarts a stopped clk.
   logic clk;
   logic activity;
   logic mer_busy;
@@ -379,7 +380,7 @@ module zk_chest
   assign ref_commit = valid_r[2] && token_r.has_in && token_r.in_last &&
       !token_r.in_impulse && (pilot_sum != '0);
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (valid_r[2] && token_r.has_in) begin
       pilot_acc_r   <= pilot_sum;
       pilot_count_r <= pilot_count;
@@ -405,13 +406,13 @@ module zk_chest
   assign ref_rounded = CSI_BASE_W'((ref_average_r + CSI_REF_W'(2 ** (CSI_REF_FRAC - 1))) >>>
       CSI_REF_FRAC);
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       ref_busy_r    <= '0;
       ref_average_r <= '0;
       ref_seen_r    <= '0;
     end else begin
-      ref_busy_r <= {ref_busy_r[1:0], ref_commit};
+      if (ref_commit || ref_busy_r != '0) ref_busy_r <= {ref_busy_r[1:0], ref_commit};
       if (ref_busy_r[2]) begin
         ref_average_r <= ref_average_r + ref_step;
         if (ref_seen_r != 3'(unsigned'(CSI_REF_SHIFT))) ref_seen_r <= ref_seen_r + 1'b1;
@@ -420,7 +421,7 @@ module zk_chest
   end
 
   // CSI base of the output symbol, formed at its first step
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (valid_r[4] && token_r.col.first) begin
       csi_base_r <= ref_rounded - (CSI_BASE_W'(token_r.out_exp) <<< 4) -
           CSI_BASE_W'(CSI_BASE_OFFSET);
