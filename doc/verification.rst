@@ -1097,7 +1097,9 @@ zk_regs, 30 in all. Rows M10 and M11 left when zk_chest was split into step and
 column modules, because the line of M10 was gone and the text of M11 had changed,
 and M31 and M32 were drawn for zk_chest in their place (``draw.py --refill``).
 Rows M16 and M22 were redrawn as M33 and M34 because their lines left the
-RTL. ``dv/mutants/run.py`` applies each row to a copy of the tree and runs its
+RTL. Rows M09 and M32 left when the named widths and the shared rounding
+function of ``zk_chest_step`` changed their text, and M46 and M47 were drawn
+for zk_chest in their place (``draw.py --refill``). ``dv/mutants/run.py`` applies each row to a copy of the tree and runs its
 test, finding the line by its text when its number has moved. A row counts as killed only when the test fails or its watchdog fires.
 A build error or a wall-clock time-out is not a kill. A row that survived its
 first test names the test that was added or found to catch it.
@@ -1112,7 +1114,13 @@ not build and left the table, and M45 was drawn in its place. M45 survived
 three clock gates. M38 widens a cast in ``zk_demap_soft`` from 17 to 19 bits
 where no value of 8-bit cells can reach the upper bits (a diagonal is at most
 32,768 in magnitude, checked exhaustively for every cell pair), and it is
-waived with that reason. It is the one waiver of the two allowed.
+waived with that reason. M46 survived ``zk_chest:static_high``. It widens the
+enable of zk_chest's ``power_r`` from ``valid_r[1] && token_r.has_in`` to
+``||``, and the extra loads write either the squares of the token that reads
+``power_r`` in its ``valid_r[2]`` clock or values that no clock reads, because
+the squares change only in the ``valid_r[0]`` clock of a token and tokens are
+``STEP_CLOCKS`` apart. It is waived with that reason, which was argued from
+the RTL and not proved, and it is the second of the two waivers allowed.
 
 Formal
 ------

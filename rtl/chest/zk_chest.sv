@@ -268,8 +268,8 @@ module zk_chest
   assign out_mod = (out_coherent && out_group_mixed) ? MOD_64QAM : layer_mod;
   assign out_cell = valid_r[4] && token_r.has_out && token_r.out_whole && word_r.data;
   assign rank = (sym_pending_r || rank_segment_r != token_r.out_segment) ? '0 : rank_r + 1'b1;
-  assign cell_index = ((CARRIER_W'(token_r.out_segment) * CARRIER_W'(SEG_DATA_CARRIERS_MODE1)) <<
-      token_r.mode_shift) + CARRIER_W'(rank);
+  assign cell_index = ((CARRIER_W'(token_r.out_segment) *
+      CARRIER_W'(unsigned'(SEG_DATA_CARRIERS_MODE1))) << token_r.mode_shift) + CARRIER_W'(rank);
 
   always_ff @(posedge clk) begin
     if (!dp_rst_n) begin

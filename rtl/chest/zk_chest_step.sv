@@ -118,8 +118,8 @@ module zk_chest_step
       default: start_mode_shift = 2'd2;
     endcase
     band_last = BAND_LAST_MODE1 << accept_mode_shift_r;
-    addr_base = SMALL ? (CENTER_FIRST_MODE1 << mode_shift_r) - CARRIER_W'(SMALL_MARGIN) : '0;
-    col_base  = SMALL ? (CENTER_COLUMN_MODE1 << mode_shift_r) - J_W'(SMALL_MARGIN / 3) : '0;
+    addr_base = SMALL ? (CENTER_FIRST_MODE1 << mode_shift_r) - CARRIER_W'(unsigned'(SMALL_MARGIN)) : '0;
+    col_base  = SMALL ? (CENTER_COLUMN_MODE1 << mode_shift_r) - J_W'(unsigned'(SMALL_MARGIN / 3)) : '0;
   end
   assign o_capture_mode_shift = start_mode_shift;
 
@@ -215,13 +215,13 @@ module zk_chest_step
         ST_PREP2: begin
           state_r <= ST_RUN;
           slot_r  <= slot_r + 1'b1;
-          if (fill_r != SLOT_W'(SLOTS - 1)) fill_r <= fill_r + 1'b1;
+          if (fill_r != SLOT_W'(unsigned'(SLOTS - 1))) fill_r <= fill_r + 1'b1;
         end
         ST_RUN: begin
           if (step && step_carrier == sym_last_r) state_r <= ST_DRAIN;
         end
         ST_DRAIN: begin
-          if (step && drain_r == DRAIN_W'(LAG - 1)) state_r <= ST_IDLE;
+          if (step && drain_r == DRAIN_W'(unsigned'(LAG - 1))) state_r <= ST_IDLE;
         end
         default:  state_r <= ST_IDLE;
       endcase
@@ -234,7 +234,7 @@ module zk_chest_step
   // the divide by three of the first carrier takes the two prepare clocks
   always_ff @(posedge i_clk) begin
     if (state_r == ST_PREP1) begin
-      third_r <= THIRD_W'(in_tag_r.carrier) * THIRD_W'(THIRD_RECIP);
+      third_r <= THIRD_W'(in_tag_r.carrier) * THIRD_W'(unsigned'(THIRD_RECIP));
     end
   end
 
@@ -317,7 +317,7 @@ module zk_chest_step
 
   assign accept_start = o_fd_ready && i_fd_valid && i_fd_tag.symbol_start;
   assign slot_accept_d = slot_r[1:0] - 2'd2;
-  assign accept_d_valid = valid_h[slot_accept_d] && (fill_r >= SLOT_W'(6));
+  assign accept_d_valid = valid_h[slot_accept_d] && (fill_r >= SLOT_W'(unsigned'(6)));
 
   assign o_capture = accept_start && i_profile_idle && accept_d_valid;
   assign o_capture_pruned = (i_fd_tag.carrier != '0);
@@ -373,8 +373,8 @@ module zk_chest_step
   zk_segment_t out_segment;
   zk_chest_step_t step_nxt;
 
-  assign slot_d = slot_r - SLOT_W'(3);
-  assign have_d = fill_r >= SLOT_W'(4);
+  assign slot_d = slot_r - SLOT_W'(unsigned'(3));
+  assign have_d = fill_r >= SLOT_W'(unsigned'(4));
   assign out_carrier = $signed({1'b0, step_r}) - (I_W + 1)'(LAG);
   assign out_segment = seen_segment_r[LAG-1];
   assign range_first = $signed({2'b0, first_h[slot_d]});
@@ -388,7 +388,7 @@ module zk_chest_step
   assign read_column = column_r - 1'b1;
   assign col_age = symbol_h[slot_r[1:0]][1:0] - read_column[1:0];
   assign slot_last = slot_r - SLOT_W'(col_age);
-  assign slot_prev = slot_last - SLOT_W'(4);
+  assign slot_prev = slot_last - SLOT_W'(unsigned'(4));
 
   // pilots kept for the column being read, carrier 3 j and the column before it
   zk_carrier_t col_carrier;
@@ -399,7 +399,7 @@ module zk_chest_step
   logic kept_prev;
   logic left_last;
   logic left_prev;
-  assign col_carrier = step_carrier - CARRIER_W'(COL_READ_LAG);
+  assign col_carrier = step_carrier - CARRIER_W'(unsigned'(COL_READ_LAG));
   assign col_segment = seen_segment_r[COL_READ_LAG-1];
   assign col_prev_segment = seen_segment_r[COL_READ_LAG+2];
   assign col_in_range = seen_r[COL_READ_LAG-1];
@@ -475,7 +475,7 @@ module zk_chest_step
     // a segment leaves whole only when both d and the newest symbol cover the band
     step_nxt.out_whole = ((first_h[slot_d] == '0) && (first_h[slot_r] == '0)) ||
         (out_segment == '0);
-    step_nxt.out_valid = valid_h[slot_d[1:0]] && (fill_r == SLOT_W'(SLOTS - 1));
+    step_nxt.out_valid = valid_h[slot_d[1:0]] && (fill_r == SLOT_W'(unsigned'(SLOTS - 1)));
     step_nxt.out_impulse = impulse_h[slot_d];
     step_nxt.out_frame = frame_h[slot_d[1:0]];
     step_nxt.out_frame_number = frame_number_h[slot_d[1:0]];
