@@ -207,12 +207,10 @@ Results
 
 The rows come from ``make test-long BENCH=zk_demod:power_partial`` (25,684,377
 clocks) and ``power_partial_qpsk12`` (26,642,841 clocks), both run to their
-end with the held input carrier in zk_chest's gate activity. Every count
-equals that of the earlier run before the zk_rs decoder resets and the
-zk_pilot and zk_chest fixes. Both runs predate the move of zk_chest's CSI
-reference flops (155 in either build) from ``i_clk`` onto the unit's gated
-clock, which lowers the flop-cycles of both cases, and they have not been
-rerun since.
+end on the RTL in which zk_chest's CSI reference flops run on the unit's
+gated clock. Against the runs before that move, 100 flops instead of 255 stay
+on ``i_clk``, and the flop-cycles per symbol fall by 8.8 M in full decoding
+and by 11.2 M in partial reception. The zk_tdi counts are unchanged.
 
 =======================================================  =============
 measurement                                              value
@@ -220,23 +218,23 @@ measurement                                              value
 idle after ``i_rst_n`` with DP_RESET set                 no gate enabled
 idle under DP_RESET, input stopped                       no gate enabled
 idle after DP_RESET, input stopped                       no gate enabled
-full decoding, 64QAM 7/8, flop-cycles per symbol         584,318,946
-full decoding, QPSK 1/2, flop-cycles per symbol          325,746,507
-partial reception, flop-cycles per symbol                97,991,755
-partial over 64QAM 7/8 full decoding (target 35 %)       16.8 %
-partial over QPSK 1/2 full decoding                      30.1 %
+full decoding, 64QAM 7/8, flop-cycles per symbol         575,521,442
+full decoding, QPSK 1/2, flop-cycles per symbol          316,949,003
+partial reception, flop-cycles per symbol                86,823,503
+partial over 64QAM 7/8 full decoding (target 35 %)       15.1 %
+partial over QPSK 1/2 full decoding                      27.4 %
 zk_tdi accesses per symbol, I = 4, 64QAM full decoding   6,188
 zk_tdi accesses per symbol, I = 4, partial reception     476
 zk_tdi accesses, partial over full (target 10 %)         7.7 %
 =======================================================  =============
 
 ``power_partial_qpsk12`` applies the same 35 % to the lighter 13-segment QPSK
-1/2 reference and passes with 30.1 %. In partial reception the sample-rate
+1/2 reference and passes with 27.4 %. In partial reception the sample-rate
 groups run only for the clocks a sample takes (the NCO 7 of 32 clocks, the
 correlator control 13 of 32, each correlator step and the zk_ts timer 1 of
 32), and the largest shares there are the zk_sync track group (558 flops,
 34.4 % of clocks), the Farrow pipeline (688, 21.9 %), the zk_fft engine (1,143,
-14.1 %), zk_chest (5,003, 2.4 %) and zk_pilot (7,696, 2.3 %). In 64QAM 7/8
+14.1 %), zk_chest (5,149, 2.4 %) and zk_pilot (7,696, 2.3 %). In 64QAM 7/8
 decoding most enabled flop-cycles are in zk_vit (83.0 % of clocks), zk_fdi
 (49.4 %), zk_demap (48.0 %), zk_tdi (46.1 %), zk_chest (24.4 %) and zk_pilot
 (17.4 %), and zk_rs is enabled in 3.8 % of clocks. zk_pilot's gate stays open

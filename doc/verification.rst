@@ -434,12 +434,12 @@ keep its trees.
        after start-up, 36.8 M clocks each.
    * - ``power_partial``
      - pass
-     - this release's final RTL, after the zk_pilot and zk_chest fixes.
-       16.8% of the flop-cycles and 7.7% of the zk_tdi accesses, no gate
-       enabled in the idle states, 25.7 M clocks.
+     - this release's final RTL, with zk_chest's CSI reference flops on
+       its gated clock. 15.1% of the flop-cycles and 7.7% of the zk_tdi
+       accesses, no gate enabled in the idle states, 25.7 M clocks.
    * - ``power_partial_qpsk12``
      - pass
-     - the same tree, 30.1% against its own 35% check, 26.6 M clocks.
+     - the same tree, 27.4% against its own 35% check, 26.6 M clocks.
    * - ``path_echo813``
      - pass
      - previous release's starting RTL. Slots 0 to 99 of frame 1 equal (18
@@ -1462,12 +1462,6 @@ built yet.
        generator's model and the separate bit-true model. No ``zk_demod``
        test of a change between DQPSK and a coherent modulation has been
        run with them.
-   * - power figures before the reference move
-     - The pilot sum and count, the CSI reference pipeline and
-       ``csi_base_r`` of zk_chest moved from ``i_clk`` onto the unit's
-       gated clock, and the flop tables of ``make power-flops`` follow.
-       The flop-cycle figures of doc/power.rst, Results, were measured
-       before the move and ``power_partial`` has not been rerun since.
    * - long tests not run
      - ``make test-long`` was not run in full on one tree.
        Most long runs predate this release's merged tree (the table
@@ -1511,9 +1505,9 @@ built yet.
        dB (5:3:2) static at C/N 20 dB, within 1 dB of the floating-point
        estimator as required, but low for 64QAM on such echoes.
    * - power controls
-     - ``power_partial`` passes with 16.8% of the flop-cycles and 7.7% of
+     - ``power_partial`` passes with 15.1% of the flop-cycles and 7.7% of
        the zk_tdi accesses of 13-segment 64QAM 7/8 decoding, and
-       ``power_partial_qpsk12`` with 30.1% against the lighter QPSK 1/2
+       ``power_partial_qpsk12`` with 27.4% against the lighter QPSK 1/2
        reference. zk_pilot's gate stays open while zk_chest paces its
        output phase at one carrier per eight clocks, so its flops are
        clocked in 17.4% of the clocks of 64QAM decoding (doc/power.rst).

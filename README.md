@@ -115,8 +115,8 @@ one of them.
 | small build, partial reception of the center segment in mode 2 GI 1/16, multiplex frame 1 compared whole | `small_main_mode2` |
 
 These run in `make test-long`. The long runs were made test by test, and
-only `power_partial` and `power_partial_qpsk12` on the tree of this release
-before the last zk_chest changes. The last column gives the tree of each result as
+only `power_partial` and `power_partial_qpsk12` on the final tree of this
+release. The last column gives the tree of each result as
 doc/verification.rst records it.
 
 | feature | tests | result |
@@ -129,7 +129,7 @@ doc/verification.rst records it.
 | the unit boundaries equal to the bit-true chain in mode 1 and mode 2 | `boundary_qpsk12`, `boundary_qpsk23_offsets`, `boundary_mode2` | pass, this release |
 | path selection on a transmitter handover | `path_handover` | pass, this release |
 | path selection on the 1:1 0/500 echo and on an 813-sample echo in mode 3 | `path_echo500`, `path_echo813` | pass, previous release |
-| partial-reception power count and idle gates, 32 clocks a sample | `power_partial`, `power_partial_qpsk12` | pass, before the last zk_chest changes |
+| partial-reception power count and idle gates, 32 clocks a sample | `power_partial`, `power_partial_qpsk12` | pass, final tree |
 | zk_vit occupancy at nominal spacing | `throughput_64qam78` | pass, previous release |
 | time interleaving in mode 2 at I = 2, with bank sleep | `hier_mode2_ti` | pass, previous release |
 | a two-symbol impulse at I = 4 recovered error-free | `hier_impulse_i4` | pass, previous release |
@@ -157,7 +157,7 @@ column names the design budget that the test checks.
 | SDR, 5:3:2 0/250/500 | the same | 15.18 against 15.18 dB static, 20.27 against 20.27 dB at 39.5 Hz | `make test` (`zk_chest` `sdr_532_*`) |
 | zk_vit occupancy, 13 segments 64QAM 7/8 GI 1/32 | at most 65%, no TS buffer overflow | 58.60% at the configuration's input rate | `make test` (`zk_vit` `occupancy`) |
 | the same in the chain at nominal spacing | at most 65%, no TS buffer overflow | 58.62% over 2,676 blocks, no drop or overrun (previous release) | `make test-long` (`throughput_64qam78`) |
-| partial-reception power, large build | at most 35% of the enabled flop-cycles and 10% of the zk_tdi accesses of full 13-segment 64QAM decoding | 16.8% (98.0 M against 584.3 M flop-cycles per symbol) and 7.7% (476 against 6,188 accesses at I = 4), no gate enabled in the idle states, measured before zk_chest's CSI reference flops left `i_clk` | `make test-long` (`power_partial`) |
+| partial-reception power, large build | at most 35% of the enabled flop-cycles and 10% of the zk_tdi accesses of full 13-segment 64QAM decoding | 15.1% (86.8 M against 575.5 M flop-cycles per symbol) and 7.7% (476 against 6,188 accesses at I = 4), no gate enabled in the idle states | `make test-long` (`power_partial`) |
 | FFT SQNR against double precision | at least 55 dB | 66.2 to 67.0 dB over the whole band, 60.6 dB or more on pruned ranges, 62.8 dB or more for IFFT jobs | `make test` (`zk_fft`, `zk_fft_small`) |
 | FFT busy clocks per symbol, modes 1 / 2 / 3 | design budget of 20% of a GI 1/32 symbol, 20,275 / 40,550 / 81,101 | 13,786 / 27,478 / 63,069, pruned 10,177 / 21,973 / 46,524 | `make test` (`zk_fft` `busy`, `busy_pruned`) |
 | FFT with the delay-profile IFFT job | design budget of 25%, 25,344 / 50,688 / 101,376 | 19,989 / 39,825 / 91,811 with the N/4 job, pruned 10,726 / 23,301 / 49,132 with the narrow job | `make test` (`zk_fft` `job`, `job_narrow`) |
@@ -204,7 +204,7 @@ matter when the block is integrated are these.
 | window moves | at start-up the window can move twice where once would do, and a first path more than about 43 samples from G/8 can be read as its alias |
 | lock hysteresis | `LOCK_HYSTERESIS` = 1 would lose lock with one path at G = 256, and the reset value of 4 holds |
 | FFT pruning | pruned outputs follow the pruning rule of doc/fft.rst rather than the unpruned transform, and the ten bins around DC reached 55.8 dB in a model probe |
-| power | zk_pilot's gate stays open while zk_chest paces its output, the power count is valid only with `i_test_mode` low, and the flop-cycle figures predate the move of zk_chest's CSI reference flops onto its gated clock |
+| power | zk_pilot's gate stays open while zk_chest paces its output, and the power count is valid only with `i_test_mode` low |
 | small build | the top tests run samples 48 clocks apart rather than 384 and without time interleaving, and a set without a partial-reception segment gives no configuration error |
 | top-level test plan | the CI top tests run mode 1 (mode 2 on the small build) with I = 0, countdown switches at the top run at I = 0, the impulse runs on QPSK layers only, and TMCC frame-lock loss and a wrong current set for two frames are tested in the zk_tmcc bench only |
 | table values | several table contents of the model (TMCC and AC positions and randomization in modes 2 and 3, pilot PRBS seeds per segment) are the model's own construction (doc/model.rst), and the energy-dispersal PRBS is not clocked during sync bytes, which the reference documents at hand do not settle |
