@@ -1459,9 +1459,13 @@ built yet.
        the delay-profile jobs (doc/chest.rst) are checked by the
        ``zk_chest`` bench (``dqpsk_to_coherent``,
        ``dqpsk_to_coherent_wide``, ``coherent_to_dqpsk``) against the
-       generator's model and the separate bit-true model. No ``zk_demod``
-       test of a change between DQPSK and a coherent modulation has been
-       run with them.
+       generator's model and the separate bit-true model. At the top the
+       countdown switches of layer A between 64QAM 3/4 and DQPSK 1/2 with
+       B streaming (``zk_demod`` ``hier_switch_a_dqpsk`` and
+       ``hier_switch_a_coherent``) were each run once with these rules on
+       the bench that adds them, before that bench was part of this tree.
+       Both passed, with expected packets 2,139 and 2,233 to 5,479 equal to
+       the model and none errored (55.7 M clocks each).
    * - long tests not run
      - ``make test-long`` was not run in full on one tree.
        Most long runs predate this release's merged tree (the table

@@ -200,7 +200,7 @@ matter when the block is integrated are these.
 | long echoes | SDR on the 0/500 and 5:3:2 profiles meets its target but is low for 64QAM |
 | first frame after a start | a layer loses its first frame when four or more sync bytes after its frame-start byte are wrong (not tested) |
 | change of receive choice | a `PARTIAL_RX` commit written after symbol 0 of the new frame leaves that symbol pruned (doc/interface.rst forbids that timing), and leaving partial reception with a DQPSK center segment is not run at the top |
-| DQPSK and coherent switches | the held columns and the delay-profile job rule at a change between DQPSK and a coherent modulation are checked in the `zk_chest` bench (`dqpsk_to_coherent`, `dqpsk_to_coherent_wide`, `coherent_to_dqpsk`), not yet at the top |
+| DQPSK and coherent switches | the held columns and the delay-profile job rule at a change between DQPSK and a coherent modulation are checked in the `zk_chest` bench (`dqpsk_to_coherent`, `dqpsk_to_coherent_wide`, `coherent_to_dqpsk`), and the top tests of such switches of layer A ran once each (doc/verification.rst) |
 | window moves | at start-up the window can move twice where once would do, and a first path more than about 43 samples from G/8 can be read as its alias |
 | lock hysteresis | `LOCK_HYSTERESIS` = 1 would lose lock with one path at G = 256, and the reset value of 4 holds |
 | FFT pruning | pruned outputs follow the pruning rule of doc/fft.rst rather than the unpruned transform, and the ten bins around DC reached 55.8 dB in a model probe |
