@@ -435,12 +435,12 @@ keep its trees.
        after start-up, 36.8 M clocks each.
    * - ``power_partial``
      - pass
-     - this release's final RTL, after the zk_pilot and zk_chest fixes.
-       16.8% of the flop-cycles and 7.7% of the zk_tdi accesses, no gate
-       enabled in the idle states, 25.7 M clocks.
+     - this release's final RTL, with zk_chest's CSI reference flops on
+       its gated clock. 15.1% of the flop-cycles and 7.7% of the zk_tdi
+       accesses, no gate enabled in the idle states, 25.7 M clocks.
    * - ``power_partial_qpsk12``
      - pass
-     - the same tree, 30.1% against its own 35% check, 26.6 M clocks.
+     - the same tree, 27.4% against its own 35% check, 26.6 M clocks.
    * - ``path_echo813``
      - pass
      - previous release's starting RTL. Slots 0 to 99 of frame 1 equal (18
@@ -1182,7 +1182,9 @@ zk_regs, 30 in all. Rows M10 and M11 left when zk_chest was split into step and
 column modules, because the line of M10 was gone and the text of M11 had changed,
 and M31 and M32 were drawn for zk_chest in their place (``draw.py --refill``).
 Rows M16 and M22 were redrawn as M33 and M34 because their lines left the
-RTL. ``dv/mutants/run.py`` applies each row to a copy of the tree and runs its
+RTL. Rows M09 and M32 left when the named widths and the shared rounding
+function of ``zk_chest_step`` changed their text, and M46 and M47 were drawn
+for zk_chest in their place (``draw.py --refill``). ``dv/mutants/run.py`` applies each row to a copy of the tree and runs its
 test, finding the line by its text when its number has moved. A row counts as killed only when the test fails or its watchdog fires.
 A build error or a wall-clock time-out is not a kill. A row that survived its
 first test names the test that was added or found to catch it.
@@ -1200,7 +1202,13 @@ the table load, runs into the wall-clock limit, and the row names
 ``zk_tdi:table``, whose watchdog fires. M38 widens a cast in ``zk_demap_soft`` from 17 to 19 bits
 where no value of 8-bit cells can reach the upper bits (a diagonal is at most
 32,768 in magnitude, checked exhaustively for every cell pair), and it is
-waived with that reason. It is the one waiver of the two allowed.
+waived with that reason. M46 survived ``zk_chest:static_high``. It widens the
+enable of zk_chest's ``power_r`` from ``valid_r[1] && token_r.has_in`` to
+``||``, and the extra loads write either the squares of the token that reads
+``power_r`` in its ``valid_r[2]`` clock or values that no clock reads, because
+the squares change only in the ``valid_r[0]`` clock of a token and tokens are
+``STEP_CLOCKS`` apart. It is waived with that reason, which was argued from
+the RTL and not proved, and it is the second of the two waivers allowed.
 
 Formal
 ------
@@ -1549,64 +1557,18 @@ built yet.
        erased first symbol holds 816 bytes or more (mode 3, 13 segments
        at 7/8). Not tested. The bit-true model's zk_rs takes the
        frame-start byte in hunt in the same way (doc/model.rst).
-   * - pilots never stored
-     - zk_chest leaves out a pilot that it never stored and takes no
-       delay-profile job until the three symbols before the arriving one
-       stored pilots over its range (doc/chest.rst). The job rule looks at
-       whole symbols only. When a layer changes from DQPSK to a coherent
-       modulation at a switch, its segments hold no stored pilots for three
-       symbols while the others do, and the jobs of those symbols have
-       absent columns there. ``zk_chest:dqpsk_to_coherent`` (A on 4
-       segments from DQPSK to 64QAM at symbol 9, B on 9 segments of 64QAM)
-       passes: every cell of the symbols around the switch, including the
-       three DQPSK output symbols before it and the three 64QAM ones after
-       it that interpolate A's columns from the new pilots alone, equals
-       the model, and the reports stay at 0 to 12 samples.
-       ``zk_chest:dqpsk_to_coherent_wide`` (A on 12 segments, B on 1) fails.
-       Its jobs of symbols 9 to 11 hold a quarter, a half and three
-       quarters of A's columns and report last paths of 524, 524 and 512 samples for a
-       0/12-sample channel, q becomes 12, and cell 9889 of output symbol 7
-       is (127, 76) against the transmitted (80, 16). The RTL equals the
-       model there, because the rule as written takes these jobs, so the
-       sentence of doc/chest.rst that the rule keeps out jobs with absent
-       columns does not hold. ``hier_partial_switch`` and
-       ``hier_partial_leave`` were run again after this rule, which takes
-       the first whole-band job after leaving partial reception three
-       symbols later, and pass with the same steps (-149 and +150
-       samples, 36.8 M clocks each).
-   * - absent columns in the filter
-     - ``zk_chest:coherent_to_dqpsk`` fails its point check. When a segment
-       is coherent in output symbol d but not in d + 3 (layer A on 4
-       segments from 64QAM to DQPSK at symbol 9), its columns are absent
-       for d = 6 to 8, and doc/chest.rst takes H from the present columns
-       only. The RTL, the generator's model and the separate bit-true model
-       give 1,146 of A's 1,152 cells of those symbols as (0, 0) with CSI 0,
-       and the point check wants cell 7872 (symbol 6, segment 3, first cell)
-       near its transmitted point (80, 16). With the point check off every
-       cell, job and report equals the model, and the check of the CSI
-       scale then fails (mean CSI 12.73 near the mean channel power),
-       because those cells count among the cells near the mean. The
-       chapter's rule, not the RTL, is at fault. At the top such cells are
-       erasures for the last three symbols of the changed layer before its
-       restart, and the same happens to a segment that moves from a
-       coherent layer to a DQPSK one. The other 6 cells, at the lower edge
-       of A's region, take variant 2 with column j0 absent, so H is
-       -L/4096 times the column below, and both models and the RTL give
-       them the opposite sign of the transmitted point with CSI 3 and 7.
-   * - zk_chest reference on the free clock
-     - The pilot sum and count, the CSI reference pipeline (``ref_*``) and
-       ``csi_base_r`` in ``rtl/chest/zk_chest.sv`` (about 155 flops) are
-       clocked by ``i_clk``, not by the unit's gated clock, so they are
-       clocked in every cycle while the unit is idle, and ``ref_busy_r``,
-       ``ref_average_r`` and ``ref_seen_r`` have no enable.
-       ``dv/power/flops.py`` counts a flop on ``i_clk`` as enabled in every
-       clock, but doc/power.rst does not list these among the flops on
-       ``i_clk``, and whether the committed flop table was generated after
-       they moved there was not checked. In simulation a flop on the gated clock
-       that reads one of them sees its value after the edge. The only
-       such read, ``csi_base_r`` into the equalizer, never falls in the
-       clock in which ``csi_base_r`` changes, so no result depends on it.
-       Found by reading the code, no test.
+   * - zk_chest at a modulation change, top level
+     - The held columns, the variant 2 condition and the segment rule of
+       the delay-profile jobs (doc/chest.rst) are checked by the
+       ``zk_chest`` bench (``dqpsk_to_coherent``,
+       ``dqpsk_to_coherent_wide``, ``coherent_to_dqpsk``) against the
+       generator's model and the separate bit-true model. At the top the
+       countdown switches of layer A between 64QAM 3/4 and DQPSK 1/2 with
+       B streaming (``zk_demod`` ``hier_switch_a_dqpsk`` and
+       ``hier_switch_a_coherent``) were each run once with these rules on
+       the bench that adds them, before that bench was part of this tree.
+       Both passed, with expected packets 2,139 and 2,233 to 5,479 equal to
+       the model and none errored (55.7 M clocks each).
    * - long tests not run
      - ``make test-long`` was not run in full on one tree.
        Most long runs predate this release's merged tree (the table
@@ -1653,9 +1615,9 @@ built yet.
        dB (5:3:2) static at C/N 20 dB, within 1 dB of the floating-point
        estimator as required, but low for 64QAM on such echoes.
    * - power controls
-     - ``power_partial`` passes with 16.8% of the flop-cycles and 7.7% of
+     - ``power_partial`` passes with 15.1% of the flop-cycles and 7.7% of
        the zk_tdi accesses of 13-segment 64QAM 7/8 decoding, and
-       ``power_partial_qpsk12`` with 30.1% against the lighter QPSK 1/2
+       ``power_partial_qpsk12`` with 27.4% against the lighter QPSK 1/2
        reference. zk_pilot's gate stays open while zk_chest paces its
        output phase at one carrier per eight clocks, so its flops are
        clocked in 17.4% of the clocks of 64QAM decoding (doc/power.rst).
