@@ -11,7 +11,7 @@ VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint.vlt
 # top is wired each unit is linted alone, so the other modules count as unused
 SLANG := slang --quiet -Weverything -Werror -Wno-unused-package-parameter -Wno-unused-package-typedef -Wno-unused-package-subroutine -Wno-unused-wildcard-import -Wno-unused-def
 
-.PHONY: all lint lint-unit test test-long test-xinit coverage elab power-flops mutants formal formal-ci synth pnr pnr-report gate clean
+.PHONY: all lint lint-unit test test-long test-xinit coverage elab power-flops mutants formal formal-ci synth pnr pnr-report gate sync-lock clean
 
 all: lint test elab
 
@@ -77,8 +77,7 @@ mutants:
 	python3 dv/mutants/run.py
 
 # every proof runs, and any failed, undecided or broken task fails the target at the end;
-# PROOFS picks some (CI leaves out the zk_ts pool and zk_tdi proofs, which take most of an hour,
-# and the zk_ts hold proof, which would take CI past ten minutes)
+# PROOFS picks some (CI leaves out the zk_ts pool and zk_tdi proofs, which take most of an hour)
 PROOFS ?= $(wildcard formal/*/*.sby)
 FORMAL_CI := formal/vit/vit.sby formal/tmcc/tmcc_switch.sby formal/ts/ts_sender.sby formal/ts/ts_input.sby \
   formal/fft/order.sby formal/mutants/m07.sby
@@ -133,3 +132,10 @@ ber:
 .PHONY: csi-fade
 csi-fade:
 	python3 dv/model/csi_fade.py --out build/csi_fade --jobs 2
+
+# GI lock of the zk_sync model over 20,000 symbols 1 dB below the QPSK 1/2
+# crossing, in mode 1 at every guard and mode 3 at GI 1/32; model only, a few
+# minutes on two cores
+.PHONY: sync-lock
+sync-lock:
+	python3 dv/model/sync_lock.py --out build/sync_lock --jobs 2

@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported the faults they could show.
 A second reading of the plan and the requirements added the findings from
 DR-14 on. A review of the relative CSI, the two partial flags and the timing of
-the units, made after they were built, added DR-24 on. Each row gives the failing case, its severity, the fix now in the
+the units, made after they were built, added DR-24 on. The BER runs of the model
+added DR-38. Each row gives the failing case, its severity, the fix now in the
 specification, and the test or run that covers it. A finding whose test does
 not exist yet says so, and the test is in the test plan
 (doc/verification.rst).
@@ -30,9 +31,9 @@ not exist yet says so, and the test is in the test plan
        cells on the fixed grid. ``zk_demod`` ``main_16qam34`` and
        ``main_64qam78`` decode 13 segments at 20 and 26 dB. ``make ber``
        measures the share of LLRs changed by the cell limit against the 1%
-       of doc/demap.rst, and the BER target, which QPSK 1/2 misses through
-       losses of GI lock (doc/verification.rst, Known issues). The
-       noiseless two-path 64QAM chain test is not run.
+       of doc/demap.rst, and the BER target, which all three
+       configurations meet (doc/model.rst). The noiseless two-path 64QAM
+       chain test is not run.
    * - DR-02 first path
      - With the 0/500-sample 1:1 profile at GI 1/4 the GI correlation is flat,
        so the window sat about 250 samples late and the first path leaked into
@@ -270,12 +271,15 @@ not exist yet says so, and the test is in the test plan
        +-32 and C's cells from segment 0 at 0.44 of their grid.
      - high
      - A coherent group with one modulation keeps that modulation's scale. A
-       group that mixes modulations puts every cell on the 64QAM scale, and
-       zk_demap demaps a layer of such a group with a 16QAM step of 33 and a
-       QPSK shift of 18 (doc/chest.rst, doc/demap.rst). MER in a mixed group
-       reads low (doc/verification.rst).
-     - ``zk_chest`` ``spread_layers`` and ``mixed_groups``, ``zk_demap``
-       ``mixed3_groups``, ``zk_demod`` ``hier_three_layers_mixed``
+       group that mixes modulations puts every cell on the 64QAM scale in
+       zk_chest, and zk_fdi, where a cell's layer is known, brings the cells
+       of QPSK and 16QAM layers back to their own scale and measures the MER
+       of every layer on its own grid (doc/chest.rst, doc/fdi.rst). A cell's
+       scale after zk_fdi depends only on its own layer, so a streaming
+       layer keeps it across another layer's switch.
+     - ``zk_chest`` ``spread_layers`` and ``mixed_groups``, ``zk_fdi``
+       ``mer_mixed`` and ``mer_partial``, ``zk_demap`` ``mixed3_groups``,
+       ``zk_demod`` ``hier_three_layers_mixed``
    * - DR-25 per-symbol CSI reference
      - The CSI reference is the mean pilot power of one recent clear symbol,
        so a fade longer than about two symbols lowers the reference with the
@@ -420,3 +424,24 @@ not exist yet says so, and the test is in the test plan
        delay-profile width. The first eight reports of a new width now set
        a new reference (doc/sync.rst), and both pass at -149 and +150
        samples. ``zk_sync`` ``width_change`` covers the rule.
+   * - DR-38 GI lock at low C/N
+     - In AWGN at 4.8 dB, mode 1, GI 1/8, the C/N at which QPSK 1/2 crosses
+       the BER target, single blocks of the tracking correlation fail at
+       random, because the leading edge of the correlation moves by about
+       G/10 from block to block. Four failed blocks in a row ended the GI
+       lock every few hundred symbols at the reset ``LOCK_HYSTERESIS`` of 4,
+       so the bit-true QPSK 1/2 BER had no crossing.
+     - high
+     - The lock monitor keeps a failure score, raised by a failed block and
+       lowered by a good one, and the lock is lost at 4 h, or at 16 h while
+       frame or SP lock holds. A real loss is still detected within
+       (Lf + 1) K L samples (doc/sync.rst, Lock monitor and Time to detect
+       a loss).
+     - ``zk_sync`` and ``zk_sync_small``: ``noisy_lock`` holds lock in
+       noise that fails single blocks, ``lock_loss`` and ``lock_loss_held``
+       detect a change of mode and GI within the bound without and with
+       frame lock. ``make sync-lock`` (no loss over 20,000 symbols at
+       3.77 dB in mode 1 at every guard and mode 3 at GI 1/32), ``make
+       ber`` (no loss in 16 bit-true runs, QPSK 1/2 0.15 dB above the
+       double-precision crossing) and ``make csi-fade`` (lock kept through
+       the 10 dB fade at the reset values), doc/model.rst.

@@ -32,8 +32,6 @@ module zk_chest
     output zk_cell_t o_cell_data,
     output zk_tag_t  o_cell_tag,
 
-    output logic [15:0] o_mer[LAYERS_MAX],
-
     // delay profile
                  input  logic     [          15:0] i_path_threshold,
                  output logic                      o_job_valid,
@@ -55,7 +53,7 @@ module zk_chest
     output logic o_busy
 );
 
-  localparam int WORD_W = 1 + 2 * Y_W;
+  localparam int WORD_W = $bits(zk_chest_word_t);
   localparam int STAGES = 6;
   localparam int COL_STAGES = 5;
   localparam int EQ_STAGES = 25;
@@ -67,15 +65,15 @@ module zk_chest
   logic dp_rst_n;
   assign dp_rst_n = i_rst_n && i_dp_rst_n;
 
-  // unit clock, while a carrier or a profile sample arrives, a carrier waits in the input
-  // register, a token is in the step pipeline or the equalizer, the MER pipeline runs or an
-  // output is offered
+  // The unit clock runs while a carrier or a profile sample arrives, a carrier waits in the
+  // input register, a token is in the step pipeline or the equalizer or an output is offered.
+  // Every flop of the unit is on clk. Only the gate and the assertions use i_clk, because the
+  // gate must see the activity that restarts a stopped clk.
   logic clk;
   logic activity;
-  logic mer_busy;
   logic in_valid;
 
-  assign activity = i_fd_valid || in_valid || o_busy || mer_busy || o_cell_valid || o_job_valid
+  assign activity = i_fd_valid || in_valid || o_busy || o_cell_valid || o_job_valid
       || i_prof_valid || o_path_valid;
 
   zk_idle_cg u_gate (
@@ -101,10 +99,11 @@ module zk_chest
   logic [1:0] col_we;
   logic col_re;
   logic [COL_AW-1:0] col_addr;
-  logic [2*P_W-1:0] col_wdata;
+  zk_chest_p_t col_wdata;
   logic [1:0] capture_mode_shift;
   logic step_busy;
   logic profile_idle;
+  logic profile_capture;
   logic [SHIFT_W-1:0] filter_shift;
   logic capture;
   logic capture_pruned;
@@ -141,6 +140,7 @@ module zk_chest
       .i_fd_exp        (i_fd_exp),
       .i_credit        (credit),
       .i_profile_idle  (profile_idle),
+      .i_profile_capture(profile_capture),
       .i_shift         (filter_shift),
       .o_capture       (capture),
       .o_capture_pruned(capture_pruned),
@@ -161,9 +161,10 @@ module zk_chest
   );
 
   // data delay, one bank per symbol
-  logic [WORD_W-1:0] data_wdata;
+  zk_chest_word_t data_wdata;
   logic [WORD_W-1:0] data_rdata [4];
-  assign data_wdata = {step_nxt.in_data, step_nxt.in_y};
+  assign data_wdata.data = step_nxt.in_data;
+  assign data_wdata.y = step_nxt.in_y;
 
   for (genvar bank = 0; bank < 4; bank++) begin : g_data
     zk_spram #(
@@ -233,9 +234,9 @@ module zk_chest
   );
 
   // data word, registered at the RAM output and held to stage 4
-  logic [WORD_W-1:0] word_r;
+  zk_chest_word_t word_r;
   always_ff @(posedge clk) begin
-    if (valid_r[0] && token_r.has_out) word_r <= data_rdata[read_bank_r];
+    if (valid_r[0] && token_r.has_out) word_r <= zk_chest_word_t'(data_rdata[read_bank_r]);
   end
 
   // output bookkeeping in token order
@@ -246,7 +247,7 @@ module zk_chest
   zk_segment_t rank_segment_r;
   logic [8:0] rank_r;
   logic [8:0] rank;
-  logic [12:0] cell_index;
+  zk_carrier_t cell_index;
 
   zk_param_set_t out_set;
   zk_mod_e layer_mod;
@@ -262,9 +263,10 @@ module zk_chest
 
   // a mixed coherent group takes the 64QAM scale, the finest grid
   assign out_mod = (out_coherent && out_group_mixed) ? MOD_64QAM : layer_mod;
-  assign out_cell = valid_r[4] && token_r.has_out && token_r.out_whole && word_r[WORD_W-1];
+  assign out_cell = valid_r[4] && token_r.has_out && token_r.out_whole && word_r.data;
   assign rank = (sym_pending_r || rank_segment_r != token_r.out_segment) ? '0 : rank_r + 1'b1;
-  assign cell_index = ((13'(token_r.out_segment) * 13'd96) << token_r.mode_shift) + 13'(rank);
+  assign cell_index = ((CARRIER_W'(token_r.out_segment) *
+      CARRIER_W'(unsigned'(SEG_DATA_CARRIERS_MODE1))) << token_r.mode_shift) + CARRIER_W'(rank);
 
   always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
@@ -316,9 +318,15 @@ module zk_chest
   always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       acc_active_r <= 1'b0;
+      acc_segment_r <= '0;
+      acc_impulse_r <= 1'b0;
       use_loaded_r <= 1'b0;
     end else begin
-      if (valid_r[2] && token_r.has_in) acc_active_r <= !token_r.in_last;
+      if (valid_r[2] && token_r.has_in) begin
+        acc_active_r  <= !token_r.in_last;
+        acc_segment_r <= token_r.in_segment;
+        acc_impulse_r <= token_r.in_impulse;
+      end
       if (valid_r[4] && token_r.col.first) use_loaded_r <= 1'b0;
       else if (out_cell) use_loaded_r <= 1'b1;
     end
@@ -327,8 +335,6 @@ module zk_chest
   always_ff @(posedge clk) begin
     if (valid_r[2] && token_r.has_in) begin
       acc_r <= acc_sum;
-      acc_segment_r <= token_r.in_segment;
-      acc_impulse_r <= token_r.in_impulse;
       acc_exp_r <= token_r.in_exp;
       // a finished segment is committed when the next one starts
       if (acc_restart && acc_active_r && !acc_impulse_r &&
@@ -371,7 +377,7 @@ module zk_chest
   assign ref_commit = valid_r[2] && token_r.has_in && token_r.in_last &&
       !token_r.in_impulse && (pilot_sum != '0);
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (valid_r[2] && token_r.has_in) begin
       pilot_acc_r   <= pilot_sum;
       pilot_count_r <= pilot_count;
@@ -397,13 +403,13 @@ module zk_chest
   assign ref_rounded = CSI_BASE_W'((ref_average_r + CSI_REF_W'(2 ** (CSI_REF_FRAC - 1))) >>>
       CSI_REF_FRAC);
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       ref_busy_r    <= '0;
       ref_average_r <= '0;
       ref_seen_r    <= '0;
     end else begin
-      ref_busy_r <= {ref_busy_r[1:0], ref_commit};
+      if (ref_commit || ref_busy_r != '0) ref_busy_r <= {ref_busy_r[1:0], ref_commit};
       if (ref_busy_r[2]) begin
         ref_average_r <= ref_average_r + ref_step;
         if (ref_seen_r != 3'(unsigned'(CSI_REF_SHIFT))) ref_seen_r <= ref_seen_r + 1'b1;
@@ -412,7 +418,7 @@ module zk_chest
   end
 
   // CSI base of the output symbol, formed at its first step
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk) begin
     if (valid_r[4] && token_r.col.first) begin
       csi_base_r <= ref_rounded - (CSI_BASE_W'(token_r.out_exp) <<< 4) -
           CSI_BASE_W'(CSI_BASE_OFFSET);
@@ -429,7 +435,11 @@ module zk_chest
       use_sum_r <= seg_sum_r[SEG_IDX_W'(token_r.out_segment)];
       use_exp_r <= seg_exp_r[SEG_IDX_W'(token_r.out_segment)];
     end
-    if (use_load) use_segment_r <= token_r.out_segment;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n) use_segment_r <= '0;
+    else if (use_load) use_segment_r <= token_r.out_segment;
   end
 
   // the latched power is valid one token later, so the shift is formed from the mux
@@ -498,7 +508,7 @@ module zk_chest
   always_ff @(posedge clk) begin
     if (valid_r[4]) begin
       meta_r <= meta;
-      y_r <= word_r[2*Y_W-1:0];
+      y_r <= word_r.y;
     end
   end
 
@@ -573,19 +583,6 @@ module zk_chest
   assign o_cell_data  = fifo_cell_r[rd_ptr_r];
   assign o_cell_tag   = fifo_tag_r[rd_ptr_r];
 
-  // MER of coherent cells
-  zk_chest_mer u_mer (
-      .i_clk       (clk),
-      .i_rst_n     (dp_rst_n),
-      .i_valid     (push && eq_meta.coherent && eq_cell.csi != '0 && eq_meta.tag.valid),
-      .i_cell_i    (eq_cell.i),
-      .i_cell_q    (eq_cell.q),
-      .i_modulation(eq_meta.modulation),
-      .i_layer     (eq_meta.tag.layer),
-      .o_mer       (o_mer),
-      .o_busy      (mer_busy)
-  );
-
   // delay profile and path selection
   logic profile_busy;
   logic signed [PATH_POS_W-1:0] first_path;
@@ -603,10 +600,12 @@ module zk_chest
       .i_capture       (capture),
       .i_capture_pruned(capture_pruned),
       .o_idle          (profile_idle),
+      .o_capturing     (profile_capture),
       .o_shift         (filter_shift),
       .i_col_valid     (valid_r[4] && token_r.col.has_col && token_r.col.capture),
       .i_col_index     (token_r.col.column),
       .i_col_present   (token_r.col.present),
+      .i_col_segment_first(token_r.col.segment_first),
       .i_col_t         (column_t),
       .o_job_valid     (o_job_valid),
       .i_job_ready     (i_job_ready),

@@ -5,9 +5,7 @@ Symbols are built in the frequency domain with the ISDB-T scattered pilot
 pattern and passed through a two-path channel. For every output cell the
 expected file holds its tag, the transmitted point on the cell grid, the true
 channel, the double-precision result of the same estimator (both in the units
-of the unit's channel estimate) and the bit-true cell of doc/chest.rst. The
-MER file holds the register values that the chapter's MER rule gives for the
-bit-true cells."""
+of the unit's channel estimate) and the bit-true cell of doc/chest.rst."""
 
 import argparse
 import math
@@ -32,7 +30,6 @@ MOD_CODE = {"dqpsk": 0, "qpsk": 1, "16qam": 2, "64qam": 3}
 GRID = {"qpsk": (32, 1), "16qam": (32, 3), "64qam": (16, 7)}
 NORM = {"qpsk": math.sqrt(2), "16qam": math.sqrt(10), "64qam": math.sqrt(42)}
 KQ = {"qpsk": 7723, "16qam": 17270, "64qam": 17697}
-MER_C = {"qpsk": 5888, "16qam": 6482, "64qam": 6500}
 COHERENT_OTHER = [10, 49, 53]
 DIFF_OTHER = [0, 7, 17, 29, 38, 47, 58, 66, 79, 88, 97, 105]
 # CSI 0 below 6.75 bits under the reference, checked with one bit of margin
@@ -59,8 +56,7 @@ def test(seed, nsym, cn_db, paths, layers, tol, doppler=0.0, exps="flat", impuls
 
 
 TESTS = {
-    # one flat path and no noise, every cell on its grid point, so the error sum is 0 and the
-    # MER register reads 65535
+    # one flat path and no noise, every cell on its grid point
     "mer_exact": test(49, 14, None, [(0, 1.0)], [("qpsk", 13)], 6),
     "static_high": test(1, 14, 45.0, [(0, 1.0), (12, 0.5)], [("64qam", 5), ("16qam", 4), ("qpsk", 4)], 6),
     "exponent": test(2, 14, 45.0, [(0, 1.0), (20, 0.4)], [("64qam", 13)], 6, exps="vary"),
@@ -145,18 +141,18 @@ TESTS = {
     "leave_pruned": test(48, 28, 45.0, [(0, 1.0), (12, 0.5)], [("qpsk", 13)], 6, guard=30,
                          switch=(14, None)),
     # layer A changes from DQPSK to 64QAM at the epoch of symbol 9 while B stays coherent: the
-    # three output symbols before it take jobs with A's columns absent, and the three after it
-    # interpolate A's columns from the pilots of the new epoch alone
+    # jobs of the three output symbols before it have A's columns partly present and are dropped,
+    # and the three after it interpolate A's columns from the pilots of the new epoch alone
     "dqpsk_to_coherent": test(49, 18, 45.0, [(0, 1.0), (12, 0.5)], [("dqpsk", 4), ("64qam", 9)], 6,
                               mod_switch=(9, 0, "64qam")),
-    # the same change with A on twelve segments and B on one: the jobs of symbols 9 to 11 hold a
-    # quarter to three quarters of A's columns, whose gaps alias the paths by a quarter of the job,
-    # and the false last path shifts the filter of the next output symbols
+    # the same change with A on twelve segments and B on one: the jobs of symbols 9 to 11 would
+    # hold a quarter to three quarters of A's columns, whose gaps alias the paths by a quarter of
+    # the job into a false last path, so they are dropped
     "dqpsk_to_coherent_wide": test(51, 18, 45.0, [(0, 1.0), (12, 0.5)], [("dqpsk", 12), ("64qam", 1)],
                                    6, mod_switch=(9, 0, "64qam")),
-    # layer A changes from 64QAM to DQPSK at the epoch of symbol 9: A's columns are absent for
-    # the last three 64QAM output symbols, so their estimate holds only what the present columns
-    # give
+    # layer A changes from 64QAM to DQPSK at the epoch of symbol 9: the last three 64QAM output
+    # symbols hold A's columns from the pilots before the change, and the jobs of symbols 13 to 15,
+    # whose held columns run out, are dropped
     "coherent_to_dqpsk": test(50, 18, 45.0, [(0, 1.0), (12, 0.5)], [("64qam", 4), ("64qam", 9)], 6,
                               mod_switch=(9, 0, "dqpsk")),
     # static_high over ten symbols, run with o_busy checked after every symbol start
@@ -192,7 +188,7 @@ def variant_of(present):
         return 0
     if present[3] and present[4]:
         return 1
-    if present[2]:
+    if present[2] and present[3]:
         return 2
     return 3
 
@@ -235,16 +231,6 @@ def sync_offset(powers, delays, guard):
 
 def sat_path(value):
     return min(max(value, -4096), 4095)
-
-
-def mer_value(sum_e, mod):
-    if sum_e == 0:
-        return 65535
-    n = floor_log2(sum_e)
-    f = (sum_e << 6 >> n) - 64
-    lg = 256 * n + rom.log_mantissa(f)
-    value = ((MER_C[mod] - lg) * 771 + 128) >> 8
-    return min(max(value, 0), 65535)
 
 
 def main():
@@ -448,7 +434,9 @@ def main():
     col_car = 3 * np.arange(ncol)
     col_ok = (col_car < K)
     col_car = np.minimum(col_car, K - 1)
-    col_present = col_ok & coherent_car[:, col_car] & in_range[:, col_car]
+    col_stored = col_ok & coherent_car[:, col_car] & in_range[:, col_car]
+    col_in_range = col_ok & in_range[:, col_car]
+    col_segment = segment[col_car]
     int_taps = {(var, p): rom.taps(var, p) for var in range(4) for p in range(3)}
     shifted = {(q, var, p): rom.shifted_taps(var, p, q) for q in range(rom.SHIFTS)
                for var in range(4) for p in range(3)}
@@ -466,14 +454,14 @@ def main():
         t_im = np.zeros(ncol, np.int64)
         t_float = np.zeros(ncol, complex)
         present = np.zeros(ncol, bool)
-        for j in np.nonzero(col_present[m])[0]:
+        for j in np.nonzero(col_in_range[m])[0]:
             c = 3 * j
             a = (d + 3 - j) % 4
             pl, pp = m - a, m - a - 4
-            # a pilot never stored is left out like an impulse pilot, and a column with neither
-            # pilot stored is absent
-            kept_l = pl >= first_symbol and col_present[pl, j]
-            kept_p = pp >= first_symbol and col_present[pp, j]
+            # a pilot never stored is left out like an impulse pilot, so the column holds the
+            # other one, and a column with neither pilot stored is absent
+            kept_l = pl >= first_symbol and col_stored[pl, j]
+            kept_p = pp >= first_symbol and col_stored[pp, j]
             if not (kept_l or kept_p):
                 continue
             present[j] = True
@@ -527,11 +515,22 @@ def main():
         return h_re, h_im, h_float
 
     # profile job of a symbol, bit-true and in double precision, sized by the range of m
-    def profile_job(t_re, t_im, t_float, thr, m):
+    def job_geometry(m):
         if ranges[m][0] == 0 and not small:
-            job_size, job_first, job_count = 512 << mu, 0, 13 * S // 3 + 1
-        else:
-            job_size, job_first, job_count = 64 << mu, 2 * S, S // 3
+            return 512 << mu, 0, 13 * S // 3 + 1
+        return 64 << mu, 2 * S, S // 3
+
+    def job_kept(present, m):
+        """A job runs only when each of its segments has all or none of its columns present,
+        and at least one column is present."""
+        _, job_first, job_count = job_geometry(m)
+        cols = range(job_first, job_first + job_count)
+        mixed = any(present[j] != present[j - 1] and col_segment[j] == col_segment[j - 1]
+                    for j in cols[1:])
+        return not mixed and any(present[j] for j in cols)
+
+    def profile_job(t_re, t_im, t_float, thr, m):
+        job_size, job_first, job_count = job_geometry(m)
         narrow = int(ranges[m][0] != 0 and not small)
         job_scale = 32 if narrow else 4
         ref_bin = fchest.reference_bin(job_size, cfg["gi"])
@@ -618,9 +617,6 @@ def main():
 
     def stream_rows(first_symbol):
         rows = []
-        mer_sum = {0: 0, 1: 0, 2: 0}
-        mer_count = {0: 0, 1: 0, 2: 0}
-        mer_reg = {0: 0, 1: 0, 2: 0}
         fades = 0
         wide = 0
         jobs = []
@@ -631,9 +627,9 @@ def main():
                 t_re, t_im, t_float, present = time_columns(d, first_symbol)
                 h_re, h_im, hest = frequency(d, t_re, t_im, t_float, present, q_bit, q_float)
                 # the job of d is taken at the start of d + 3 and reported before d + 4 starts,
-                # when the three symbols before d + 3 stored pilots over its range
+                # unless its columns are partly present in a segment or all absent
                 m = d + LAG_SYMBOLS
-                if all(pilot_count[n] > 0 and ranges[n][0] <= ranges[m][0] for n in range(m - 3, m)):
+                if job_kept(present, m):
                     job = profile_job(t_re, t_im, t_float, int(threshold[m]), m)
                     job["symbol"] = m
                     job["shift"] = q_bit
@@ -692,29 +688,17 @@ def main():
                 if impulse[d] or not valid:
                     cell = (cell[0], cell[1], 0)
                 layer = seg_layer[seg]
-                if valid and mod != "dqpsk" and cell[2] > 0:
-                    g, lmax = GRID[mod]
-                    err = 0
-                    for comp in cell[:2]:
-                        lev = min(max(2 * (comp // (2 * g)) + 1, -lmax), lmax)
-                        err += (comp - lev * g) ** 2
-                    mer_sum[layer] += err
-                    mer_count[layer] += 1
-                    if mer_count[layer] == 4096:
-                        mer_reg[layer] = mer_value(mer_sum[layer], mod)
-                        mer_sum[layer] = 0
-                        mer_count[layer] = 0
                 rows.append((int(first), d, seg * NC + r, seg, layer, int(impulse[d]), int(valid),
                              int(mod != "dqpsk"), int(grid_pts[d, c].real), int(grid_pts[d, c].imag),
                              ht.real, ht.imag, hf.real, hf.imag, fade, est_fade,
                              cell[0], cell[1], cell[2], near))
                 first = False
-        return rows, mer_reg, fades, jobs, wide
+        return rows, fades, jobs, wide
 
-    rows0, mer0, fades0, jobs0, wide0 = stream_rows(0)
+    rows0, fades0, jobs0, wide0 = stream_rows(0)
     wide = wide0
     if cfg["reset"] is not None:
-        rows1, mer1, fades1, jobs1, wide1 = stream_rows(restart)
+        rows1, fades1, jobs1, wide1 = stream_rows(restart)
         wide += wide1
         # a job taken at or after the symbol of the reset is dropped by it
         cut_symbol = cfg["reset"][1] if cfg["reset"][0] == "dp_idle" else int(cfg["reset"][1])
@@ -724,7 +708,7 @@ def main():
             cut_symbol += 1
         jobs = [j for j in jobs0 if j["symbol"] < cut_symbol] + jobs1
     else:
-        rows1, mer1, fades1, jobs = [], mer0, fades0, jobs0
+        rows1, fades1, jobs = [], fades0, jobs0
     with open(out / "jobs.txt", "w") as f:
         f.write(f"{len(jobs)}\n")
         for job in jobs:
@@ -736,16 +720,13 @@ def main():
                 f.write(f"{job['x_re'][k]} {job['x_im'][k]} {job['z_re'][k]} {job['z_im'][k]}\n")
     shifts = [j["report"][2] for j in jobs if j["report"] is not None]
     reports = [(j["report"][0], j["report"][1]) for j in jobs if j["report"] is not None]
-    mer = mer1 if cfg["reset"] is not None else mer0
     with open(out / "expected.txt", "w") as f:
         f.write(f"{len(rows0)} {len(rows1)} {cfg['tol'] if cfg['tol'] is not None else -1} {wide}\n")
         for r in rows0 + rows1:
             f.write(" ".join(f"{v:.6f}" if isinstance(v, float) else str(v) for v in r) + "\n")
-    (out / "mer.txt").write_text(f"{mer[0]} {mer[1]} {mer[2]}\n")
     print(f"{args.test}: mode {cfg['mode']}, carriers {ranges[0]} to {ranges[-1]}, "
           f"{len(rows0)} + {len(rows1)} cells, "
-          f"estimate fades {fades1 if cfg['reset'] else fades0}, |H|^2 >= 2^25 on {wide} cells, "
-          f"MER register {mer}")
+          f"estimate fades {fades1 if cfg['reset'] else fades0}, |H|^2 >= 2^25 on {wide} cells")
     print(f"{len(jobs)} profile jobs of {sorted(set(j['size'] for j in jobs))} points, "
           f"{len(reports)} reports, shifts {sorted(set(shifts))}, "
           f"first and last paths {sorted(set(reports))}")

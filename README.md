@@ -85,6 +85,7 @@ other targets run outside CI.
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each on a copy of the tree |
 | `make coverage` | line, branch and cover-point coverage over the CI tests |
 | `make ber`, `make csi-fade` | BER measurements on the model (hours of CPU) |
+| `make sync-lock` | GI lock of the zk_sync model over long AWGN runs at low C/N (minutes) |
 | `make synth` | synthesis of each unit and the top for ASAP7, timed at the slow corner |
 | `make pnr UNIT=<unit>` | one unit through the OpenROAD flow and the checks of `syn/pnr_report.py` |
 | `make gate` | a zk_vit or zk_rs netlist replayed from X in Icarus against its RTL bench |
@@ -162,22 +163,23 @@ column names the design budget that the test checks.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| BER 2x10^-4 after Viterbi, QPSK 1/2, mode 1 GI 1/8, AWGN | at most 0.5 dB above the double-precision model | missed. Three of the four bit-true runs lost GI lock in the zk_sync model and decoded as noise from there (BER 0.36, 0.22 and 0.35 at 4.8, 5.0 and 5.2 dB), so the bit-true BER has no crossing, against the double-precision crossing of 4.77 dB (507 and 531 errors either side) | `make ber` |
-| the same, 16QAM 3/4 | the same | met. Bit-true crossing 13.95 dB against 13.76 dB (0.18 dB), 1,236 and 979 errors either side (926 and 739 in double precision) | `make ber` |
-| the same, 64QAM 7/8 | the same | met. Bit-true crossing 21.64 dB against 21.44 dB (0.20 dB), 2,232 and 778 errors either side (2,978 and 1,885 in double precision) | `make ber` |
+| BER 2x10^-4 after Viterbi, QPSK 1/2, mode 1 GI 1/8, AWGN | at most 0.5 dB above the double-precision model | met. Bit-true crossing 4.90 dB against 4.74 dB (0.15 dB), 1,160 and 1,087 errors either side (769 and 1,039 in double precision), no loss of GI lock in any bit-true run | `make ber` |
+| the same, 16QAM 3/4 | the same | met. Bit-true crossing 13.93 dB against 13.77 dB (0.16 dB), 1,236 and 866 errors either side (1,425 and 739 in double precision) | `make ber` |
+| the same, 64QAM 7/8 | the same | met. Bit-true crossing 21.65 dB against 21.47 dB (0.18 dB), 4,635 and 778 errors either side (2,978 and 4,150 in double precision) | `make ber` |
 | SDR, 1:1 0/50, mode 1 GI 1/4, C/N 20 dB | within 1 dB of the floating-point model of the same estimator | 24.69 against 24.70 dB static, 19.12 against 19.12 dB at 39.5 Hz Doppler | `make test` (`zk_chest` `sdr_11_50_*`) |
 | SDR, 1:1 0/500 | the same | 11.68 against 11.68 dB static, 12.06 against 12.06 dB at 39.5 Hz | `make test` (`zk_chest` `sdr_11_500_*`) |
 | SDR, 5:3:2 0/250/500 | the same | 15.18 against 15.18 dB static, 20.27 against 20.27 dB at 39.5 Hz | `make test` (`zk_chest` `sdr_532_*`) |
 | zk_vit occupancy, 13 segments 64QAM 7/8 GI 1/32 | at most 65%, no TS buffer overflow | 58.60% at the configuration's input rate | `make test` (`zk_vit` `occupancy`) |
 | the same in the chain at nominal spacing | at most 65%, no TS buffer overflow | 58.62% over 2,676 blocks, no drop or overrun (previous release) | `make test-long` (`throughput_64qam78`) |
-| partial-reception power, large build | at most 35% of the enabled flop-cycles and 10% of the zk_tdi accesses of full 13-segment 64QAM decoding | 16.8% (98.0 M against 584.3 M flop-cycles per symbol) and 7.7% (476 against 6,188 accesses at I = 4), no gate enabled in the idle states | `make test-long` (`power_partial`) |
+| partial-reception power, large build | at most 35% of the enabled flop-cycles and 10% of the zk_tdi accesses of full 13-segment 64QAM decoding | 15.1% (86.8 M against 575.5 M flop-cycles per symbol) and 7.7% (476 against 6,188 accesses at I = 4), no gate enabled in the idle states | `make test-long` (`power_partial`) |
 | FFT SQNR against double precision | at least 55 dB | 66.2 to 67.0 dB over the whole band, 60.6 dB or more on pruned ranges, 62.8 dB or more for IFFT jobs | `make test` (`zk_fft`, `zk_fft_small`) |
 | FFT busy clocks per symbol, modes 1 / 2 / 3 | design budget of 20% of a GI 1/32 symbol, 20,275 / 40,550 / 81,101 | 13,786 / 27,478 / 63,069, pruned 10,177 / 21,973 / 46,524 | `make test` (`zk_fft` `busy`, `busy_pruned`) |
 | FFT with the delay-profile IFFT job | design budget of 25%, 25,344 / 50,688 / 101,376 | 19,989 / 39,825 / 91,811 with the N/4 job, pruned 10,726 / 23,301 / 49,132 with the narrow job | `make test` (`zk_fft` `job`, `job_narrow`) |
 | zk_demap clocks per 64QAM cell | design budget of 12 | 9.97, and 11.96 with six delayed branches | `make test` (`zk_demap` `throughput_64qam`, `throughput_64qam_six`) |
 | 2 ms sink stall | design review case DR-09, no loss at the worst configuration | no loss in zk_ts at the worst configuration and at 13 segments 64QAM 7/8 | `make test` (`zk_ts` `stall_2ms_mixed`, `stall_2ms`) |
-| LLRs changed by the +-127 cell limit at the BER target points | design limit of 1% (doc/demap.rst) | 0.09%, 0.32% and 0.03% | `make ber` |
-| BER over a 10 dB flat fade of eight symbols, QPSK 1/2, I = 4, C/N 4.9 dB | none | 4.0x10^-4 with the averaged CSI reference against 7.3x10^-4 with the per-symbol one, one seed | `make csi-fade` |
+| LLRs changed by the +-127 cell limit at the BER target points | design limit of 1% (doc/demap.rst) | 0.10%, 0.30% and 0.03% | `make ber` |
+| BER over a 10 dB flat fade of eight symbols, QPSK 1/2, I = 4, C/N 4.9 dB | none | 4.0x10^-4 with the averaged CSI reference against 7.3x10^-4 with the per-symbol one, one seed, GI lock kept through the fade at the reset values | `make csi-fade` |
+| GI lock at 3.77 dB, 1 dB below the double-precision QPSK 1/2 crossing, AWGN, reset values | design review case DR-38, no loss over 20,000 locked symbols in mode 1 at every guard and in mode 3 at GI 1/32 | no loss in any of the five, highest failure score 6 of its limit of 16 (mode 1 GI 1/8, 1,733 failed blocks) | `make sync-lock` |
 | synthesis at the slow corner | one clock of 390.1 MHz (2,563 ps) on both builds | every unit of both builds meets it before placement and passes the memory check, least slack 451 ps (zk_sync, small build); zk_pilot and zk_chest (large) meet it with 842 and 620 ps after their fixes. Neither top was synthesized on this tree: the small top met it with 624 ps before zk_chest was time-shared, the large top with 777 ps before path selection | `make synth` |
 | layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met by zk_regs (large) alone: no DRC violation, 847 ps setup slack at WC and 15.4 ps hold slack at BC. zk_tmcc (large) routed with no DRC violation and 960 ps of setup slack at WC, and misses hold by 2.6 ps at WC and 1.8 ps at BC in the first of its two attempts (the second stopped at the hold repair's buffer limit). zk_vit was stopped in detailed routing, the small zk_ts failed its hold repair, and no other unit was laid out | `make pnr` |
 | gate-level simulation | the netlist passes one top-level test and leaves reset from X with every control output known | not met. The zk_vit netlists of both builds pass one bench test each with every output known and equal to the RTL. Both zk_rs netlists fail, because packet-ring pointer bits stay unknown through reset in the netlist, which makes `o_byte_ready` and two `o_locked` bits unknown in the large build. No top-level test has run on a netlist | `make gate` |
@@ -185,12 +187,11 @@ column names the design budget that the test checks.
 | CI run time | about half an hour | not met. 50 minutes on the shared 8-core machine beside a layout, at a load of 12 to 19 (lint, elab, flop tables, proofs, 418 tests, 40 mutants) | `.ci/run` |
 
 The BER figures come from `make ber` on this release's model, with the
-leading-edge timing in its zk_sync and the averaged CSI reference
-(doc/model.rst). QPSK 1/2 misses the target because the zk_sync model lost GI
-lock in AWGN at the default `LOCK_HYSTERESIS` of 4 in three of its four
-bit-true runs, and the chain does not reacquire. With `LOCK_HYSTERESIS` at 15
-the 5.2 dB run kept lock and gave 7.2x10^-5, as a diagnostic only. Whether the
-RTL loses lock on the same samples was not run.
+leading-edge timing and the failure-score lock monitor in its zk_sync and the
+averaged CSI reference (doc/model.rst). Two processes of one job each ran on
+the same results folder and were stopped once every crossing held 500 errors
+on each side. Whether the RTL keeps lock on the samples of the QPSK 1/2 points
+that lost it under the former rule was not run.
 Without path selection the unshifted filter gives
 -0.34 dB of SDR on the 0/500 profile and 3.59 dB on the 5:3:2 profile
 (`zk_chest` `fixed_11_500_static`, `fixed_532_static`).
@@ -206,20 +207,19 @@ matter when the block is integrated are these.
 | layout and timing | of the units only zk_regs has passed `make pnr`, and the large top was last synthesized before path selection |
 | gate level | both zk_rs netlists leave outputs unknown because packet-ring pointer bits stay X through reset in the netlist (in the large build `o_byte_ready` and two `o_locked` bits), and no top-level test has run on a netlist |
 | coverage | the whole-suite figures come from an earlier tree and the earlier report, and the report that sums `verilator_coverage`'s output has run on nine unit benches only |
-| BER and GI lock | QPSK 1/2 misses the BER target in the bit-true model, because zk_sync's model loses GI lock near 5 dB C/N at the default `LOCK_HYSTERESIS` and the chain does not reacquire. Each crossing rests on one set of seeds, and a layer of a mixed coherent group was not measured |
+| BER and GI lock | each crossing rests on one set of seeds per process, and a layer of a mixed coherent group was not measured |
 | CSI | CSI clamps at 15 on 25% of QPSK cells at the BER point, and after a lasting 12 dB level step the averaged reference takes 78 symbols to come within 1 dB |
-| mixed coherent groups | `MER_A` to `MER_C` read far below the true MER, and a streaming layer's cells inside zk_tdi keep the old scale after another layer's change for up to the interleaving delay (not tested) |
+| mixed coherent groups | QPSK and 16QAM cells of a mixed group are rounded twice (on the 64QAM scale in zk_chest, on their own in zk_fdi), at a BER cost that was not measured, and no top-level test has yet run a streaming layer across another layer's switch of its group |
 | low input level | 12 dB below normal input costs 5.6 dB of SDR against the double-precision estimator |
 | long echoes | SDR on the 0/500 and 5:3:2 profiles meets its target but is low for 64QAM |
 | first frame after a start | a layer loses its first frame when four or more sync bytes after its frame-start byte are wrong (not tested) |
 | change of receive choice | a `PARTIAL_RX` commit written after symbol 0 of the new frame leaves that symbol pruned (doc/interface.rst forbids that timing), and leaving partial reception with a DQPSK center segment is not run at the top |
-| DQPSK to coherent switch | the delay-profile jobs of the first three symbols after such a switch have absent columns. With the switched layer on 4 of 13 segments the cells equal the model (`zk_chest` `dqpsk_to_coherent`), and on 12 the jobs report false last paths near 512 samples that shift the filter (`dqpsk_to_coherent_wide` fails) |
-| coherent to DQPSK switch | for the last three coherent symbols of a segment that turns DQPSK (or leaves a coherent layer), doc/chest.rst leaves the absent columns out of the filter, so most of those cells are 0 with CSI 0 and a few at the segment's edge carry wrong values with CSI up to 7. The RTL equals the model, and `zk_chest` `coherent_to_dqpsk` fails its point check |
+| DQPSK and coherent switches | the held columns and the delay-profile job rule at a change between DQPSK and a coherent modulation are checked in the `zk_chest` bench (`dqpsk_to_coherent`, `dqpsk_to_coherent_wide`, `coherent_to_dqpsk`), and the top tests of such switches of layer A ran once each (doc/verification.rst) |
 | window moves | at start-up the window can move twice where once would do, and a first path more than about 43 samples from G/8 can be read as its alias |
-| lock hysteresis | `LOCK_HYSTERESIS` = 1 would lose lock with one path at G = 256, and the reset value of 4 holds |
+| lock hysteresis | the GI lock decides on a failure score whose limit is 4 or 16 times `LOCK_HYSTERESIS`, so a real loss takes up to 17 symbols to detect, or 65 while frame or SP lock holds (four times as many periods in the small build); values below the reset value of 4 were not run at low C/N |
 | FFT pruning | pruned outputs follow the pruning rule of doc/fft.rst rather than the unpruned transform, and the ten bins around DC reached 55.8 dB in a model probe |
 | power | zk_pilot's gate stays open while zk_chest paces its output, and the power count is valid only with `i_test_mode` low |
 | small build | the top tests run samples 48 clocks apart rather than 384 and without time interleaving, and a set without a partial-reception segment gives no configuration error |
 | top-level test plan | the CI top tests run mode 1 (mode 2 on the small build) with I = 0, countdown switches at the top run at I = 0, the impulse runs on QPSK layers only, and TMCC frame-lock loss and a wrong current set for two frames are tested in the zk_tmcc bench only |
 | table values | several table contents of the model (TMCC and AC positions and randomization in modes 2 and 3, pilot PRBS seeds per segment) are the model's own construction (doc/model.rst), and the energy-dispersal PRBS is not clocked during sync bytes, which the reference documents at hand do not settle |
-| formal | all proofs but one run with the clock gates open, and the zk_ts pool and zk_tdi proofs are left out of CI for their run time |
+| formal | all proofs but three zk_ts tasks run with the clock gates open, the zk_ts pool and zk_tdi proofs are left out of CI for their run time, and the zk_tdi proof is bounded (150 steps without stalls, 59 with free stalls) |
