@@ -564,12 +564,13 @@ keep its trees.
        TEI set at clock 43.2 M.
    * - ``hier_switch_a_coherent``
      - pass
-     - the same tree. Expected packets 2233 to 5479 equal, countdown switch
+     - the RTL before the zk_chest rules and the package refactoring.
+       Expected packets 2233 to 5479 equal, countdown switch
        at symbol 1020, ``SLOT_SWITCH`` at 1037, no errored packet, 55.7 M
        clocks.
    * - ``hier_broadcast``
      - not run to the end
-     - the same tree, with the run starting at symbol 190 rather than 180
+     - the same RTL, with the run starting at symbol 190 rather than 180
        (the commit fell in symbol 204, index 0). ``MER_A`` 23.32 dB and
        ``MER_B`` 23.27 dB at symbol 244 against the model's 23.39 and 23.38
        dB. Aligned at expected packet 4628, B's packet 11 of multiplex
