@@ -5,6 +5,8 @@ TOPS ?= zk_demod
 FAKERAM_LIBS := $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_*.lib)
 # the clock gates instantiate the sequential library's ICG cell
 SEQ_LIB := $(firstword $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_*.lib*))
+# and the reset masks its AND gate
+SIMPLE_LIB := $(firstword $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_SIMPLE_RVT_SS_*.lib*))
 
 VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint.vlt
 # package contents are shared, so each unit uses only part of them, and until the
@@ -55,11 +57,12 @@ coverage:
 elab:
 	@test -n "$(FAKERAM_LIBS)" || { echo "elab: no ASAP7 fakeram Liberty files under FLOW_HOME"; exit 1; }
 	@test -n "$(SEQ_LIB)" || { echo "elab: no ASAP7 sequential Liberty file under FLOW_HOME"; exit 1; }
+	@test -n "$(SIMPLE_LIB)" || { echo "elab: no ASAP7 combinational Liberty file under FLOW_HOME"; exit 1; }
 	@mkdir -p build/elab
 	@set -e; for b in $(BUILDS); do for t in $(TOPS); do \
 	  echo "elab $$b $$t"; \
 	  yosys -q -l build/elab/$$b-$$t.log -p " \
-	    $(foreach l,$(SEQ_LIB) $(FAKERAM_LIBS),read_liberty -lib $(l);) \
+	    $(foreach l,$(SEQ_LIB) $(SIMPLE_LIB) $(FAKERAM_LIBS),read_liberty -lib $(l);) \
 	    read_slang -D SYNTHESIS -f rtl/zk_demod_$$b.f --top $$t; \
 	    hierarchy -top $$t; proc; flatten; opt_clean; \
 	    select -assert-none t:\$$dlatch* t:\$$adlatch* t:\$$dlatchsr* t:\$$sr; \

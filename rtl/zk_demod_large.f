@@ -4,6 +4,7 @@ rtl/pkg/zk_regs_pkg.sv
 rtl/common/zk_spram.sv
 rtl/common/zk_cg.sv
 rtl/common/zk_idle_cg.sv
+rtl/common/zk_reset_mask.sv
 rtl/regs/zk_regs_counters.sv
 rtl/regs/zk_regs_capture.sv
 rtl/regs/zk_regs.sv

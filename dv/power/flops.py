@@ -24,10 +24,11 @@ def liberty_files():
         raise SystemExit("flops: FLOW_HOME is not set")
     lib = pathlib.Path(home) / "platforms" / "asap7" / "lib" / "NLDM"
     seq = sorted(lib.glob("asap7sc7p5t_SEQ_RVT_SS_*.lib*"))
+    simple = sorted(lib.glob("asap7sc7p5t_SIMPLE_RVT_SS_*.lib*"))
     rams = sorted(lib.glob("fakeram7_*.lib"))
-    if not seq or not rams:
-        raise SystemExit(f"flops: no ASAP7 sequential or fakeram Liberty files under {lib}")
-    return [seq[0], *rams]
+    if not seq or not simple or not rams:
+        raise SystemExit(f"flops: no ASAP7 sequential, combinational or fakeram Liberty files under {lib}")
+    return [seq[0], simple[0], *rams]
 
 
 def netlist(build, work):

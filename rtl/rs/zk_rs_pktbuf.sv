@@ -216,6 +216,14 @@ module zk_rs_pktbuf
       end
     end
 
+    logic [ RING_ADDR_W-1:0] write_ptr_nxt;
+    logic [ RING_ADDR_W-1:0] read_ptr_nxt;
+    logic [ RING_ADDR_W-1:0] written_nxt;
+    logic [ RING_ADDR_W-1:0] write_ptr_reset;
+    logic [ RING_ADDR_W-1:0] read_ptr_reset;
+    logic [ RING_ADDR_W-1:0] written_reset;
+    logic [RING_COUNT_W-1:0] reserved_reset;
+
     // a codeword cut short by a restart gives back the places it took
     always_comb begin
       reserved_nxt = reserved_r[layer_index];
@@ -225,33 +233,71 @@ module zk_rs_pktbuf
         reserved_nxt = reserved_nxt - RING_COUNT_W'(written_r[layer_index]);
     end
 
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        write_ptr_r[layer_index] <= '0;
-        read_ptr_r[layer_index]  <= '0;
-        reserved_r[layer_index]  <= '0;
-        written_r[layer_index]   <= '0;
-      end else begin
-        if (i_reserve[layer_index] || read_hit || i_abandon[layer_index]) begin
-          reserved_r[layer_index] <= reserved_nxt;
-        end
-        if (i_abandon[layer_index]) begin
-          write_ptr_r[layer_index] <= (write_ptr_r[layer_index] >= written_r[layer_index]) ?
-              write_ptr_r[layer_index] - written_r[layer_index] :
-              write_ptr_r[layer_index] + RING_ADDR_W'(unsigned'(RING_DEPTH)) - written_r[layer_index];
-          written_r[layer_index] <= '0;
-        end else if (write_hit) begin
-          write_ptr_r[layer_index] <= (write_ptr_r[layer_index] == RING_ADDR_W'(unsigned'(RING_DEPTH - 1))) ?
-              '0 : write_ptr_r[layer_index] + RING_ADDR_W'(unsigned'(1));
-          written_r[layer_index] <= written_r[layer_index] + RING_ADDR_W'(unsigned'(1));
-        end else if (last_hit) begin
-          written_r[layer_index] <= '0;
-        end
-        if (read_hit) begin
-          read_ptr_r[layer_index] <= (read_ptr_r[layer_index] == RING_ADDR_W'(unsigned'(RING_DEPTH - 1))) ?
-              '0 : read_ptr_r[layer_index] + RING_ADDR_W'(unsigned'(1));
-        end
+    always_comb begin
+      write_ptr_nxt = write_ptr_r[layer_index];
+      written_nxt   = written_r[layer_index];
+      if (i_abandon[layer_index]) begin
+        write_ptr_nxt = (write_ptr_r[layer_index] >= written_r[layer_index]) ?
+            write_ptr_r[layer_index] - written_r[layer_index] :
+            write_ptr_r[layer_index] + RING_ADDR_W'(unsigned'(RING_DEPTH)) - written_r[layer_index];
+        written_nxt = '0;
+      end else if (write_hit) begin
+        write_ptr_nxt = (write_ptr_r[layer_index] == RING_ADDR_W'(unsigned'(RING_DEPTH - 1))) ?
+            '0 : write_ptr_r[layer_index] + RING_ADDR_W'(unsigned'(1));
+        written_nxt = written_r[layer_index] + RING_ADDR_W'(unsigned'(1));
+      end else if (last_hit) begin
+        written_nxt = '0;
       end
+    end
+
+    always_comb begin
+      read_ptr_nxt = read_ptr_r[layer_index];
+      if (read_hit) begin
+        read_ptr_nxt = (read_ptr_r[layer_index] == RING_ADDR_W'(unsigned'(RING_DEPTH - 1))) ?
+            '0 : read_ptr_r[layer_index] + RING_ADDR_W'(unsigned'(1));
+      end
+    end
+
+    // The ring counters take their synchronous reset through library gates. Mapped into the
+    // next-state logic, the reset can become a select on the counter's own bit, which then
+    // stays unknown through reset in a gate-level simulation started from X.
+    zk_reset_mask #(
+        .WIDTH(RING_ADDR_W)
+    ) u_write_ptr_reset (
+        .i_rst_n(i_rst_n),
+        .i_data (write_ptr_nxt),
+        .o_data (write_ptr_reset)
+    );
+
+    zk_reset_mask #(
+        .WIDTH(RING_ADDR_W)
+    ) u_read_ptr_reset (
+        .i_rst_n(i_rst_n),
+        .i_data (read_ptr_nxt),
+        .o_data (read_ptr_reset)
+    );
+
+    zk_reset_mask #(
+        .WIDTH(RING_ADDR_W)
+    ) u_written_reset (
+        .i_rst_n(i_rst_n),
+        .i_data (written_nxt),
+        .o_data (written_reset)
+    );
+
+    zk_reset_mask #(
+        .WIDTH(RING_COUNT_W)
+    ) u_reserved_reset (
+        .i_rst_n(i_rst_n),
+        .i_data (reserved_nxt),
+        .o_data (reserved_reset)
+    );
+
+    always_ff @(posedge i_clk) begin
+      write_ptr_r[layer_index] <= write_ptr_reset;
+      read_ptr_r[layer_index]  <= read_ptr_reset;
+      written_r[layer_index]   <= written_reset;
+      reserved_r[layer_index]  <= reserved_reset;
     end
 
     assign o_room[layer_index] = reserved_r[layer_index] < RING_COUNT_W'(unsigned'(RING_DEPTH));

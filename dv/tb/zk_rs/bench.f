@@ -3,6 +3,7 @@ rtl/pkg/zk_pkg.sv
 rtl/common/zk_spram.sv
 rtl/common/zk_cg.sv
 rtl/common/zk_idle_cg.sv
+rtl/common/zk_reset_mask.sv
 rtl/rs/zk_rs_pkg.sv
 rtl/rs/zk_rs_deint.sv
 rtl/rs/zk_rs_descramble.sv
