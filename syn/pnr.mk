@@ -8,11 +8,15 @@ export SDC_FILE = $(REPO)/syn/pnr.sdc
 ifeq ($(DESIGN_NICKNAME),zk_ts_small)
 export CORE_UTILIZATION ?= 20
 endif
+# Detailed routing time grows with the core area, power grid and rows included, rather
+# than with the cells, so zk_tmcc gets a tall core just above its two macros instead of
+# a low utilization.
 ifeq ($(DESIGN_NICKNAME),zk_tmcc_large)
-export CORE_UTILIZATION ?= 25
+export CORE_UTILIZATION ?= 50
+export CORE_ASPECT_RATIO ?= 2
 endif
 export CORE_UTILIZATION ?= 40
-export CORE_ASPECT_RATIO = 1
+export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
@@ -21,11 +25,7 @@ export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
 export SKIP_LAST_GASP = 1
 
-# hold is repaired after clock tree synthesis and global routing only, so those
-# repairs leave a margin for the detailed route's parasitics. At 20 ps the repair
-# of zk_tmcc ran into the buffer limit (3,314 buffers) at clock tree synthesis.
-# zk_regs lost 10 ps of hold slack in detailed routing on a gated-clock path at 8 ps
-ifeq ($(DESIGN_NICKNAME),zk_regs_large)
-export HOLD_SLACK_MARGIN ?= 20
-endif
-export HOLD_SLACK_MARGIN ?= 8
+# Hold is repaired after clock tree synthesis and global routing only, so both repairs
+# aim above the constraint by a margin for the wires of the detailed route, which took
+# about 10 ps on a gated-clock path of zk_regs.
+export HOLD_SLACK_MARGIN ?= 15

@@ -5,16 +5,23 @@ set clk_period 2563
 set input_delay_max 513
 set output_delay_max 513
 
-# an input can change no sooner than a neighbouring flop's clock-to-output at BC
-# (about 35 ps) plus a short wire, and a receiving flop's hold is taken as zero
-set input_delay_min 50
-set output_delay_min 0
+# the clocks of this block and of a neighbouring unit can differ by this much at a port
+set block_skew 40
+
+# An input can change no sooner than a neighbouring flop's clock-to-output at BC (about
+# 35 ps) plus a short wire, less the skew between the two blocks. A receiving flop's hold
+# is taken as zero, so an output must hold for the skew.
+set input_delay_min [expr {50 - $block_skew}]
+set output_delay_min [expr {-$block_skew}]
 
 create_clock -name clk -period $clk_period [get_ports i_clk]
 
-# jitter of the clock source and the skew between this block's clock tree and a neighbour's,
-# for setup and hold alike
-set_clock_uncertainty 50 [get_clocks clk]
+# Setup allows for the jitter of the clock source and the skew to a neighbouring block.
+# Hold is checked on one clock edge, so jitter drops out, and the propagated clock already
+# gives the skew inside the block. The hold figure stands for on-chip variation between two
+# branches of the tree. The skew to a neighbour is in the port delays above.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 10 [get_clocks clk]
 
 # The neighbouring units hang on the same clock tree as this block's flops, so the port
 # delays are taken from the clock at one of this block's own flop clock pins (the first by
