@@ -370,23 +370,31 @@ setting                     value       reason
 ``CORNERS``                 WC BC       slow and fast corner in every timing step
 ``TNS_END_PERCENT``         100         every failing endpoint is repaired
 ``SKIP_LAST_GASP``          1           saves run time, every unit has setup slack
-``HOLD_SLACK_MARGIN``       8 ps        hold repair ends before detailed routing
+``HOLD_SLACK_MARGIN``       15 ps       hold repair ends before detailed routing
 ``GDS_ALLOW_EMPTY``         ``fake.*``  the fakeram macros have no layout
 ==========================  ==========  ==============================================
 
-zk_tmcc of the large build is given 25 %, because at 40 % its core is lower
-than its ``fakeram7_2048x39`` macros, as for zk_ts of the small build (Results). zk_regs of the large build has a hold margin of
-20 ps (Results).
+zk_ts of the small build is given 20 %, because at 40 % its core is lower than
+its ``fakeram7_2048x39`` macros (Results). zk_tmcc of the large build is given
+50 % at an aspect ratio of 2, a core just taller than those macros, because
+detailed routing time follows the core area (Flow findings).
 
 The constraints differ from those of ``make synth`` in three ways. The clock
-has 50 ps of uncertainty for setup and hold, which stands for source jitter
-and the skew between this block's clock tree and a neighbour's. The minimum
-input delay is 50 ps, about the fastest clock-to-output of an ASAP7 flop at
-BC plus a short wire. Both resets are timed as data inputs with the same
-delays as every other input, because ``i_rst_n`` comes from the integrator's
-reset synchronizer on ``i_clk`` and ``i_dp_rst_n`` from a zk_regs flop, and the
-flow buffers them after placement. The maximum delays stay at 513 ps on each
-side, so paths between units are budgeted the same way as in synthesis.
+has 50 ps of uncertainty for setup, which stands for source jitter and for the
+skew between this block's clock tree and a neighbour's, and 10 ps for hold,
+which stands for on-chip variation between two branches of the tree. Jitter
+does not enter a hold check, which launches and captures on one edge, and the
+propagated clock gives the skew inside the block. The skew to a neighbour
+(40 ps) is taken off the minimum port delays instead. The minimum input delay
+is 10 ps, about the fastest clock-to-output of an ASAP7 flop at BC plus a
+short wire (50 ps) less that skew, and the minimum output delay is -40 ps, a
+receiving flop with zero hold clocked 40 ps late. Every port therefore has the
+same hold check as with 50 ps of uncertainty and delays of 50 and 0 ps. Both
+resets are timed as data inputs with the same delays as every other input,
+because ``i_rst_n`` comes from the integrator's reset synchronizer on ``i_clk``
+and ``i_dp_rst_n`` from a zk_regs flop, and the flow buffers them after
+placement. The maximum delays stay at 513 ps on each side, so paths between
+units are budgeted the same way as in synthesis.
 
 The port delays are taken from the clock at one of the block's own flop clock
 pins (``-reference_pin``, the first register clock pin by name), because the
@@ -418,12 +426,66 @@ than 1 ps, when a DRC violation remains or when a net is unrouted. ``make
 pnr-report UNIT=<unit> PNR_WORK=<dir>`` runs the same checks on a flow run in
 another directory. The power is with the flow's default switching activity.
 
+Flow findings
+~~~~~~~~~~~~~
+
+The hold figures below were measured on the placed zk_fft of a ``make pnr
+UNIT=zk_fft`` run on this release's tree, by an OpenROAD script run by hand
+(not a make target) that repeats the flow's clock tree synthesis and its hold
+repair with an 8 ps margin. The routing figures come from the logs of the same
+run.
+
+With 50 ps of hold uncertainty, 1,223 endpoints failed hold after clock tree
+synthesis. Most were register paths of one or two gates (FIFO entries, the
+butterfly registers, a register that feeds itself), and the repair inserted
+1,361 buffers. With the hold constraints above, 71 endpoints failed, all of
+them macro data and address pins and input ports, and the repair inserted 95
+buffers. zk_vit, under the earlier constraints, had 2,590 failing endpoints
+and took 2,971 buffers at this step, and zk_tmcc ran into the flow's buffer
+limit at 3,314. The failing macro pin of zk_tmcc was not examined again.
+
+The macros sit late on the clock tree. The flow builds their clock as a tree
+of its own, with up to four macros on one leaf buffer within a cluster
+diameter of up to 333 um, and then balances it against the gated branches
+with delay buffers. At BC the register clock pins of zk_fft see 457 ps and
+the macro clock pins up to 614 ps, so a path from a register into a macro
+must take up to the 157 ps of skew plus the 50 ps hold window of the fakeram
+Liberty view.
+That leaf net is long, so its delay changes most between the placement
+estimate and global routing. The macro data pins, repaired to +8 ps after
+clock tree synthesis, stood at -64 ps with the global-route parasitics, and
+the repair there took 403 more buffers before it met the margin. One macro per
+leaf buffer (``-macro_clustering_size 1``) made clock tree synthesis crash
+with a segmentation fault, and two per leaf within 50 um left the skew at
+159 ps, so the macro clock keeps the flow's clustering.
+
+Detailed routing is slow for the size of the core, not for congestion or pin
+access. Global routing of zk_fft used 2.6 % of the routing resources with no
+overflow on any layer. Pin access took 19 minutes on one thread, and the
+first tenth of the router's first iteration took another 10 minutes on four
+threads and ended with no violation. The core is 330 um square for 3,300 um2
+of standard cells, and every tile of the router carries the power grid and
+the empty rows (6.1 million V1 shapes of the M1 and M2 rails, 7,493 tap
+cells). A smaller core is therefore the remedy, not a wider halo, lower
+placement density or other pin-access settings.
+
+The fakeram7 pins are squares of 24 nm on M4 along one edge, and in zk_fft
+and zk_vit the macro placer put every pin on an M4 track. The LEFs block M1
+to M4 only, so the router may run M5 to M7 across the macros, where the M5 and
+M6 straps of the grid land on the macros' M4 rails. A pin escapes on M4 into
+the 4 um channel beside its macro and rises to M5, and the channels need not
+carry the wires out along the macro. Where the 1,707 violations of zk_vit
+sat was not found, because its earlier run was stopped before the router
+wrote a report, and the zk_vit run of this tree was stopped in global routing
+to free its threads.
+
 Results
 ~~~~~~~
 
 zk_tmcc of the large build was laid out with ``make pnr UNIT=zk_tmcc`` on a
-copy of this release's tree before zk_chest's change, with the constraints
-above but without ``HOLD_SLACK_MARGIN``, on 4 threads of the shared machine
+copy of this release's tree before zk_chest's change, with 50 ps of hold
+uncertainty and port delays of 50 and 0 ps and without ``HOLD_SLACK_MARGIN``,
+on 4 threads of the shared machine
 (about 3 hours, most of it in detailed routing). It routed with no DRC
 violation and meets setup at both corners, but ``syn/pnr_report.py`` fails it
 on hold: -2.6 ps at WC (an input port, ``i_force[40]``, to
@@ -439,11 +501,12 @@ repair inserted 3,314 buffers, reached the flow's buffer limit and ended with
 the error RSZ-0060, while the worst hold endpoint, the data input
 ``wd_in[1]`` of the ``u_detect.u_previous`` macro, stayed at -6.0 ps (TNS
 -23.5 ps) from the first buffer to the last. After two attempts zk_tmcc is
-listed with the first attempt's figures. The margin is now 8 ps, untried on
-zk_tmcc.
+listed with the first attempt's figures until a run after the flow changes
+above.
 
 zk_regs of the large build, with no macros, was laid out with ``make pnr
-UNIT=zk_regs`` and the 8 ps margin on a copy of this release's tree before the
+UNIT=zk_regs``, the hold constraints of zk_tmcc and an 8 ps margin on a copy
+of this release's tree before the
 zk_pilot and zk_chest fixes, which do not touch it, in about an hour on 4
 threads of the shared machine. It routed with no DRC violation and meets
 setup with 862 ps at WC, and the global-route repair found no hold endpoint
@@ -592,140 +655,73 @@ shared machine the runs took 24 and 61 minutes.
      - 896
      - passes
 
-The small build's zk_rs replay fails. It was run by ``make gate UNIT=zk_rs BUILD=small`` on
-the small build's ``single`` test (seed 101) three times. The first run used
-the netlist of the tree before ``zk_rs_pktbuf`` presented 0 on ``o_pkt_data``
-and ``o_pkt_tag`` while its FIFO is empty (the FIFO entries have no reset).
-The second followed that change, and the third followed the reset of the
-decoder's working registers described below. In every run no output that was
-known in the netlist differed from the RTL.
+Two groups of zk_rs registers are reset for this check. The decoder's working
+registers (the Berlekamp-Massey cells ``u_bm.delta_r``, ``theta_r``,
+``gamma_r`` and ``k_r``, and the Chien and Forney terms) are reset by
+``i_dp_rst_n`` (doc/rs.rst). The RTL loads them from the syndromes when a
+codeword starts, but in the netlist that load is merged with the iteration
+logic, and at the first start two bits of ``delta_r`` became unknown and the
+unknown spread to the verdict. The packet-ring counters of ``zk_rs_pktbuf``
+(``write_ptr_r``, ``read_ptr_r``, ``written_r`` and ``reserved_r``) take their
+synchronous reset through ``zk_reset_mask``, which under ``SYNTHESIS`` puts
+one ``AND2x2_ASAP7_75t_R`` cell per bit behind the next state. ABC had mapped
+the reset of such a bit into its next-state logic as (~q | a) & (q | b), a
+select on the bit's own value q. In reset both a and b are 0, but the cell
+models give an unknown result for an unknown q, so a few counter bits stayed
+unknown through reset, the first write made the whole write pointer unknown,
+and the bytes after each sync byte were read from unknown addresses. Masking
+the next state with the reset in plain RTL, or clocking the pointers only
+when they move, left other bits unknown in a trial synthesis, because ABC
+restructures such a mask with the rest of the cone. A library cell is kept
+as it is. Neither cause is a dependence of the RTL on an uninitialized value,
+since a four-state Icarus run of the elaborated RTL from X, made by hand
+before these changes, passed the comparison with every output known.
+
+Both zk_rs netlists were synthesized by ``make synth UNITS=zk_rs`` and
+``BUILD=small make synth UNITS=zk_rs`` at commit 51031a7 and replayed by
+``make gate UNIT=zk_rs`` (``three``, seed 2) and ``make gate UNIT=zk_rs
+BUILD=small`` (``single``, seed 101).
 
 .. list-table::
    :header-rows: 1
 
-   * - netlist
-     - cells
-     - clocks compared
-     - bytes
-     - control output unknown (clocks)
-     - data or tag unknown, valid low (clocks)
-     - data or tag unknown, valid high (clocks)
-     - result
-   * - before the FIFO change
-     - 36,808
-     - 43,582
-     - 12,220
-     - 1
-     - 26,007
-     - 17,448
-     - fails
-   * - after the FIFO change
-     - 37,155
-     - 43,582
-     - 12,220
-     - 1
-     - 0
-     - 17,448
-     - fails
-   * - with the decoder registers reset
-     - 38,301
-     - 43,582
-     - 12,220
-     - 0
-     - 0
-     - 17,444
-     - fails
-
-The unknown values were traced by printing, at chosen clocks, every flop of
-the netlist whose output was unknown, in the Icarus run of the same trace.
-Two causes were found. Neither is a dependence of the RTL on an
-uninitialized value. On the RTL from before the change below, a four-state
-Icarus run of the elaborated design (Yosys ``proc`` and ``flatten`` of
-``zk_rs`` with the same macro models), started from X on the same trace,
-passes the comparison with every output known, and the ``zk_rs_small`` bench
-passes with the initial-state seeds 7 and 1234 of ``--reset-seed``. These
-runs were made by hand and are not a make target.
-
-The first cause was in the decoder. The Berlekamp-Massey cells
-(``u_bm.delta_r``, ``theta_r``, ``gamma_r``, ``k_r``) had no reset, because
-the RTL loads every cell from the syndromes when a codeword starts. In the
-netlist that load is merged with the iteration logic. At the first start
-(clock 13,690), with every syndrome known, two bits of ``delta_r`` became
-unknown, and the unknown spread to 104 bits of ``theta_r``, the locator, the
-Chien search and the verdict. The Chien terms and the Forney terms are loaded
-the same way. All of these registers are now reset by ``i_dp_rst_n``
-(doc/rs.rst). On the resynthesized netlist they are known from reset, and
-the first verdict on ``o_corrected`` and ``o_uncorrectable`` is known and
-equal to the RTL. A second run of that netlist by hand, with a monitor on
-``o_pkt_tag``, found the tag (error flag included) known and equal to the RTL
-in all 17,533 clocks in which the RTL had ``o_pkt_valid`` high.
-
-The second cause remains. A few bits of the packet-ring counters of
-``zk_rs_pktbuf`` stay unknown through reset although the RTL resets them
-(``write_ptr_r`` bits 0 and 7 and ``read_ptr_r`` bit 1 in the first
-netlists, ``write_ptr_r`` bit 0, ``read_ptr_r`` bit 1 and ``written_r`` bit 1
-in the third). ABC maps the next state of such a bit as (~q | a) & (q | b),
-a select on the bit's own value q. In reset both a and b are 0, but the cell
-models give an unknown result for an unknown q, so the bit never leaves X.
-The first write of the ring then makes the whole write pointer unknown, and
-from the first packet on the bytes after the sync byte are read from unknown
-addresses. The RTL cannot rule out this mapping. In a trial synthesis of
-``zk_rs_pktbuf`` alone with the same ABC script, clocking the pointers only
-when they move, or masking their next state with the reset, left other bits
-unknown. Two ways remain untried: keeping the synchronous reset of these
-flops out of the logic that ABC restructures, which is a change to the flow,
-and addressing the ring from the byte positions that the deinterleaver
-already knows instead of from counters.
-
-The third run took 15 minutes. Its four fewer unknown clocks are the sync
-byte of the first packet, whose tag is now known.
-
-The large build's zk_rs replay fails too. It was run once by
-``make gate UNIT=zk_rs`` on the netlist of ``make synth UNITS=zk_rs`` from this
-release's tree (77,503 cells), with the ``three`` test, and took 80 minutes on
-the shared machine. An earlier run, on the netlist from before the FIFO
-change, had been stopped a third of the way through.
-
-.. list-table::
-   :header-rows: 1
-
-   * - netlist
-     - cells
+   * - build
+     - netlist cells
      - clocks compared
      - clocks before the first byte
      - bytes
      - control output unknown (clocks)
      - data or tag unknown (clocks)
      - known output differs (clocks)
+     - run time
      - result
-   * - large build, this tree
-     - 77,503
-     - 100,700
-     - 27,896
-     - 30,456
-     - 73,594
+   * - small
+     - 37,936
+     - 43,582
+     - 13,721
+     - 12,220
      - 0
      - 0
-     - fails
+     - 0
+     - 27 min
+     - passes
+   * - large
+     - 77,967
+     - LARGE_CLOCKS
+     - LARGE_BEFORE
+     - LARGE_BYTES
+     - LARGE_CTRL
+     - LARGE_DATA
+     - LARGE_DIFF
+     - LARGE_TIME
+     - LARGE_RESULT
 
-Every output was known and equal to the RTL up to trace clock 27,110, after
-all three layers had locked and 785 clocks before the first output byte. At
-clock 27,111 ``o_byte_ready`` became unknown, and in the next two clocks two of
-the three ``o_locked`` bits did too. They stayed unknown to the end of the
-trace, so every one of the last 73,594 clocks is counted as a control output
-unknown, and the data and tag counts cover only the clocks before.
-
-The cause is the one left in the small build. Two short Icarus runs of the same
-netlist and trace, made by hand with a VCD dump of the netlist (not a make
-target), show that ten clocks after reset ends the ring counters of
-``zk_rs_pktbuf`` already hold unknown bits: ``write_ptr_r`` bit 0 of layer 0
-and bits 0 and 1 of layer 1, ``read_ptr_r`` bit 1 of layer 1, ``written_r``
-bit 1 of layer 0, and ``reserved_r`` bit 9 of layer 0 and bit 1 of layer 1.
-By trace clock 27,100 all of layer 1's write pointer is unknown. The unknown
-bits of layer 1's ``reserved_r`` then move upward, bits 6, 7 and 8 in the ten
-clocks up to 27,110, until the ring's room flag (``reserved_r`` against the
-ring depth) and with it ``o_byte_ready`` become unknown at 27,111. From there
-the deinterleaver's registers (``u_deint``) and ``o_locked`` follow.
+Before the ring counters were reset this way, the small build's replay had
+17,444 clocks with packet data or tag unknown while ``o_pkt_valid`` was high,
+and the large build's had ``o_byte_ready`` and two ``o_locked`` bits unknown
+from trace clock 27,111, through the ring's room flag, to the end (73,594
+clocks). In every earlier run no output that was known in the netlist
+differed from the RTL.
 
 Not run
 -------

@@ -15,6 +15,11 @@ ifeq ($(DESIGN_NICKNAME),zk_tmcc_large)
 export CORE_UTILIZATION ?= 50
 export CORE_ASPECT_RATIO ?= 2
 endif
+# zk_vit puts its ten macros in one row, so its core is wide and just taller than them
+ifeq ($(DESIGN_NICKNAME),zk_vit_large)
+export CORE_UTILIZATION ?= 60
+export CORE_ASPECT_RATIO ?= 0.65
+endif
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN = 2
