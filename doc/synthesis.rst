@@ -707,14 +707,14 @@ BUILD=small`` (``single``, seed 101).
      - passes
    * - large
      - 77,967
-     - LARGE_CLOCKS
-     - LARGE_BEFORE
-     - LARGE_BYTES
-     - LARGE_CTRL
-     - LARGE_DATA
-     - LARGE_DIFF
-     - LARGE_TIME
-     - LARGE_RESULT
+     - --
+     - --
+     - --
+     - --
+     - --
+     - --
+     - --
+     - not finished
 
 Before the ring counters were reset this way, the small build's replay had
 17,444 clocks with packet data or tag unknown while ``o_pkt_valid`` was high,
