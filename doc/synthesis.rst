@@ -112,11 +112,11 @@ both with no failing endpoint. Their small builds were not synthesized again.
      - ``u_in.o_low_im`` to ``u_estimate.u_cordic.y_r``
      - ``make synth UNITS=zk_pilot``
    * - zk_rs
-     - 77,503
-     - 20,680
+     - 77,967
+     - 20,700
      - 3
-     - 1,308
-     - 66 / 5
+     - 1,302
+     - 50 / 4
      - ``u_deint.in_tag_r`` to ``o_byte_ready``
      - ``make synth UNITS=zk_rs``
    * - zk_sync
@@ -272,10 +272,10 @@ from an earlier tree.
      - ``i_gi_threshold`` to ``u_search.threshold_r``
      - ``BUILD=small make synth UNITS=zk_sync``
    * - zk_rs
-     - 38,301
-     - 8,498
+     - 37,936
+     - 8,476
      - 1
-     - 1,459
+     - 1,412
      - ``u_deint.g_layer[0].layer_pos_r`` to ``o_byte_ready``
      - ``BUILD=small make synth UNITS=zk_rs``
    * - zk_tdi
@@ -726,16 +726,19 @@ differed from the RTL.
 Not run
 -------
 
-The layouts of zk_sync and zk_tdi were not run. On the shared machine the
-detailed routing of zk_vit alone took hours, and one layout runs at a time to
-stay within memory (zk_vit's router held 9 GB). The flow's synthesis of zk_sync
-for its layout has run (42,839 cells, 5 macros), so ``make pnr UNIT=zk_sync``
-continues from the floorplan. No other unit and neither top was laid out.
+zk_sync, zk_chest, zk_fdi, zk_demap, zk_ts, zk_rs, zk_tdi, zk_pilot and both
+tops were not laid out on this tree, nor was any unit of the small build. The
+detailed routing of one macro-heavy block takes hours on the shared machine
+and its router holds 10 GB or more, so two layouts at most run side by side.
+zk_tdi (388 macros) and zk_pilot (past 40,000 cells, to be laid out at a
+reduced size) were not started. zk_vit was not run again with its new core.
 
-The gate-level simulation covers zk_vit with one bench test per build, which
-pass, and zk_rs with one test of each build, which fail. No other
-unit's netlist and no top-level test was simulated at gate level, and timing
-was not annotated.
+The gate-level simulation covers zk_vit with one bench test per build and
+zk_rs with one test per build. No other unit's netlist and no top netlist was
+simulated at gate level, and timing was not annotated. The small top was not
+synthesized for a gate-level run, because its synthesis took 92 minutes on an
+earlier tree and could not run beside two layouts within the machine's
+memory.
 
 Neither top was synthesized on this tree, so both zk_demod rows are from
 earlier trees. Every unit of both builds was synthesized and timed on it.
