@@ -376,8 +376,10 @@ setting                     value       reason
 
 zk_ts of the small build is given 20 %, because at 40 % its core is lower than
 its ``fakeram7_2048x39`` macros (Results). zk_tmcc of the large build is given
-50 % at an aspect ratio of 2, a core just taller than those macros, because
-detailed routing time follows the core area (Flow findings).
+50 % at an aspect ratio of 2 (a core of 93 by 185 um, just taller than those
+macros) and zk_vit 60 % at 0.65 (309 by 200 um, over one row of ten macros),
+because the router's work follows the core rather than the logic (Flow
+findings).
 
 The constraints differ from those of ``make synth`` in three ways. The clock
 has 50 ps of uncertainty for setup, which stands for source jitter and for the
@@ -430,7 +432,7 @@ Flow findings
 ~~~~~~~~~~~~~
 
 The hold figures below were measured on the placed zk_fft of a ``make pnr
-UNIT=zk_fft`` run on this release's tree, by an OpenROAD script run by hand
+UNIT=zk_fft`` run at commit 3a5512f, by an OpenROAD script run by hand
 (not a make target) that repeats the flow's clock tree synthesis and its hold
 repair with an 8 ps margin. The routing figures come from the logs of the same
 run.
@@ -442,7 +444,13 @@ butterfly registers, a register that feeds itself), and the repair inserted
 them macro data and address pins and input ports, and the repair inserted 95
 buffers. zk_vit, under the earlier constraints, had 2,590 failing endpoints
 and took 2,971 buffers at this step, and zk_tmcc ran into the flow's buffer
-limit at 3,314. The failing macro pin of zk_tmcc was not examined again.
+limit at 3,314. With the new constraints and a 15 ps margin, zk_tmcc had 454
+failing endpoints and took 737 buffers (Results). Its worst endpoint there, a
+data pin of the same ``u_detect.u_previous`` macro, stayed at -25.2 ps for
+over 100 buffers while the repair worked through other endpoints, and was then
+repaired. The earlier stall at -6.0 ps fits the same order of work cut off by
+the buffer limit. At global routing only 23 endpoints of zk_tmcc were below
+the margin, the worst at 13.9 ps of slack, and took one buffer each.
 
 The macros sit late on the clock tree. The flow builds their clock as a tree
 of its own, with up to four macros on one leaf buffer within a cluster
@@ -450,24 +458,26 @@ diameter of up to 333 um, and then balances it against the gated branches
 with delay buffers. At BC the register clock pins of zk_fft see 457 ps and
 the macro clock pins up to 614 ps, so a path from a register into a macro
 must take up to the 157 ps of skew plus the 50 ps hold window of the fakeram
-Liberty view.
-That leaf net is long, so its delay changes most between the placement
-estimate and global routing. The macro data pins, repaired to +8 ps after
-clock tree synthesis, stood at -64 ps with the global-route parasitics, and
+Liberty view. That leaf net is long, so its delay changes most between the placement
+estimate and global routing. Under the earlier constraints the macro data
+pins, repaired to +8 ps after clock tree synthesis, stood at -64 ps with the global-route parasitics, and
 the repair there took 403 more buffers before it met the margin. One macro per
 leaf buffer (``-macro_clustering_size 1``) made clock tree synthesis crash
 with a segmentation fault, and two per leaf within 50 um left the skew at
 159 ps, so the macro clock keeps the flow's clustering.
 
-Detailed routing is slow for the size of the core, not for congestion or pin
-access. Global routing of zk_fft used 2.6 % of the routing resources with no
-overflow on any layer. Pin access took 19 minutes on one thread, and the
-first tenth of the router's first iteration took another 10 minutes on four
-threads and ended with no violation. The core is 330 um square for 3,300 um2
-of standard cells, and every tile of the router carries the power grid and
-the empty rows (6.1 million V1 shapes of the M1 and M2 rails, 7,493 tap
-cells). A smaller core is therefore the remedy, not a wider halo, lower
-placement density or other pin-access settings.
+Detailed routing is slow for the amount of logic, not for congestion. Global
+routing of zk_fft used 2.6 % of the routing resources with no overflow on any
+layer. Pin access took 4 minutes on four threads in global routing and 19
+minutes in detailed routing, where it kept to one thread. The first tenth of the router's
+first iteration took 10 minutes on four threads and ended with no violation,
+and the run reached 40 % after 57 minutes with 2,279 violations and 11 GB of
+memory. The core is 330 um square for 3,300 um2 of standard cells, and every
+router tile carries the power grid and the rows of that core, mostly empty
+(6.1 million V1 shapes of the M1 and M2 rails, 7,493 tap cells). The cores of
+zk_tmcc and zk_vit were therefore made smaller, each just large enough for its
+macros, rather than the halo widened or the placement density lowered. How
+much that shortens detailed routing was not measured on a finished run.
 
 The fakeram7 pins are squares of 24 nm on M4 along one edge, and in zk_fft
 and zk_vit the macro placer put every pin on an M4 track. The LEFs block M1
@@ -476,8 +486,8 @@ M6 straps of the grid land on the macros' M4 rails. A pin escapes on M4 into
 the 4 um channel beside its macro and rises to M5, and the channels need not
 carry the wires out along the macro. Where the 1,707 violations of zk_vit
 sat was not found, because its earlier run was stopped before the router
-wrote a report, and the zk_vit run of this tree was stopped in global routing
-to free its threads.
+wrote a report, and a zk_vit run at commit 991e9f9 (the same flow) was
+stopped in global routing to free its threads.
 
 Results
 ~~~~~~~
@@ -529,59 +539,126 @@ routing, 80 % through with 1,707 violations left and 12.8 GB of memory, after
 are the flow's own, after global routing, over both corners together, and
 ``syn/pnr_report.py`` has not checked it.
 
+zk_fft of the large build ran with ``make pnr UNIT=zk_fft NUM_CORES=4`` on
+commit 3a5512f, with the earlier hold constraints (50 ps of uncertainty) and
+an 8 ps margin, and gave the figures of the flow findings above. After global
+routing it had 33,170 instances (7,493 of them tap cells), 44,058 um2 at 40 %
+utilization, and a worst slack of 627 ps for setup and 6.4 ps for hold over
+both corners, by the flow's own report. Its detailed routing was ended from
+outside the flow by a termination signal after 57 minutes of the first
+iteration, 40 % through with 2,279 violations and 11 GB of memory, so it has
+no routed result and counts as its first attempt.
+
+The third zk_tmcc run, the first after the flow changes, ran with ``make pnr
+UNIT=zk_tmcc NUM_CORES=1`` at commit e7caa8d, on a core of 93 by 185 um
+(17,173 um2). Clock tree synthesis left
+454 endpoints below the 15 ps margin and took 737 hold buffers, and global
+routing 23 more, with no overflow on any layer (7.3 % of the resources used).
+After global routing it had 15,810 instances and a worst slack of 1,043 ps for
+setup and 15.2 ps for hold over both corners, by the flow's own report.
+Its detailed routing had not finished when these results were collected, so
+it has no routed result yet and is not checked by ``syn/pnr_report.py``.
+
+zk_vit ran with ``make pnr UNIT=zk_vit NUM_CORES=4`` at commit 4893ca8, on a
+core of 309 by 200 um (61,805 um2, against 92,700 um2 at 40 %), where the
+macro placer set its ten macros in one row along the lower edge. Clock tree
+synthesis left 105 endpoints below the margin and took 182 hold buffers, and
+global routing 7 more, with no overflow (4.1 % of the resources used). After
+global routing it had 25,886 instances and a worst slack of 606 ps for setup
+and 15.9 ps for hold over both corners, by the flow's own report. Its detailed
+routing had not finished when these results were collected.
+
 .. list-table::
    :header-rows: 1
 
    * - block
      - build
+     - size
      - cells
      - macros
      - WC setup slack (ps)
      - BC hold slack (ps)
      - area (um2)
-     - utilization
      - DRC
      - result
+     - tree
    * - zk_tmcc
      - large
+     - full
      - 17,033
      - 2
      - 960
      - -1.8 (WC -2.6)
      - 32,819
-     - 25.7 %
      - 0
-     - fails on hold (first of two attempts)
+     - fails on hold (first attempt)
+     - before zk_chest's change, 50 ps hold uncertainty
    * - zk_regs
      - large
+     - full
      - 12,946
      - 0
      - 847
      - 15.4 (WC 38.5)
      - 3,326
-     - 46.9 %
      - 0
      - passes (second attempt)
+     - before the zk_pilot and zk_chest fixes, 50 ps hold uncertainty
    * - zk_vit
      - large
+     - full
      - 30,606 after global routing
      - 10
      - 158 (worst of both corners)
      - -2 (worst of both corners)
      - 37,530
-     - 40.5 %
      - not routed
-     - stopped in detailed routing
+     - stopped in detailed routing (first attempt)
+     - earlier port delays from the ideal clock
    * - zk_ts
      - small
+     - full
      - 7,228 after placement
      - 2
      - --
      - --
      - --
      - --
-     - --
-     - fails in clock tree synthesis
+     - fails in clock tree synthesis (second attempt)
+     - earlier port delays from the ideal clock
+   * - zk_fft
+     - large
+     - full
+     - 33,170 after global routing
+     - 12
+     - 627 (worst of both corners)
+     - 6.4 (worst of both corners)
+     - 44,058
+     - not routed
+     - stopped in detailed routing (first attempt)
+     - 3a5512f
+   * - zk_tmcc
+     - large
+     - full
+     - 15,810 after global routing
+     - 2
+     - 1,043 (worst of both corners)
+     - 15.2 (worst of both corners)
+     - 8,789
+     - not routed
+     - in detailed routing (third run)
+     - e7caa8d
+   * - zk_vit
+     - large
+     - full
+     - 25,886 after global routing
+     - 10
+     - 606 (worst of both corners)
+     - 15.9 (worst of both corners)
+     - 37,312
+     - not routed
+     - in detailed routing (second attempt)
+     - 4893ca8
 
 zk_ts of the small build was run twice with ``make pnr UNIT=zk_ts
 BUILD=small``. At 40 % utilization the core (135 um square) was lower than
@@ -680,7 +757,9 @@ before these changes, passed the comparison with every output known.
 Both zk_rs netlists were synthesized by ``make synth UNITS=zk_rs`` and
 ``BUILD=small make synth UNITS=zk_rs`` at commit 51031a7 and replayed by
 ``make gate UNIT=zk_rs`` (``three``, seed 2) and ``make gate UNIT=zk_rs
-BUILD=small`` (``single``, seed 101).
+BUILD=small`` (``single``, seed 101). Both pass, with every output known and
+equal to the RTL in every clock after reset. The run times are on the shared
+machine.
 
 .. list-table::
    :header-rows: 1
@@ -707,14 +786,14 @@ BUILD=small`` (``single``, seed 101).
      - passes
    * - large
      - 77,967
-     - --
-     - --
-     - --
-     - --
-     - --
-     - --
-     - --
-     - not finished
+     - 100,700
+     - 27,896
+     - 30,456
+     - 0
+     - 0
+     - 0
+     - 52 min
+     - passes
 
 Before the ring counters were reset this way, the small build's replay had
 17,444 clocks with packet data or tag unknown while ``o_pkt_valid`` was high,

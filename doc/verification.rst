@@ -1605,35 +1605,27 @@ built yet.
        large package rather than from the small file list.
    * - timing and layout
      - zk_regs of the large build is the only block that has passed
-       ``make pnr`` (second attempt, 20 ps hold margin, 15.4 ps of hold
-       slack at BC after routing). zk_tmcc of the
-       large build routed with no DRC violation and meets setup, and fails
-       on hold by -2.6 ps at WC and -1.8 ps at BC, because hold is not
-       repaired after detailed routing. Its second attempt, with a hold
-       margin of 20 ps, stopped in clock tree synthesis at the flow's
-       buffer limit, so zk_tmcc is listed with the first attempt's figures. The zk_vit layout was stopped in
-       its first detailed-routing iteration, and zk_ts of the small build
-       failed its hold repair, both with the earlier port delays from the
-       ideal clock. zk_sync, zk_tdi, zk_chest and the other units were not
-       laid out. Two attempts lost hold in detailed routing, which the flow
-       does not repair, so a block needs a hold margin sized for its clock
-       gates and macros. Neither top was synthesized again on this tree. The
-       gate-level check (``make gate``) covers zk_vit with one bench test
-       per build (doc/synthesis.rst).
+       ``make pnr`` (second attempt, 15.4 ps of hold slack at BC after
+       routing). zk_tmcc failed on hold in its first attempt and stopped
+       at the hold repair's buffer limit in its second. Both ran with
+       50 ps of hold uncertainty, which made nearly every short register
+       path a hold endpoint. The hold uncertainty is now 10 ps, with the
+       skew to a neighbour in the port delays, and zk_tmcc and zk_vit have
+       cores just large enough for their macros, because detailed routing
+       spends its time on the mostly empty core. Under these settings
+       zk_tmcc (third run) and zk_vit (second attempt) met hold and setup
+       after global routing, and their detailed routing had not finished
+       when these results were collected. zk_fft was stopped in detailed
+       routing under the earlier settings. zk_sync, zk_tdi, zk_pilot,
+       zk_chest and the other units were not laid out, and neither top was
+       synthesized again on this tree (doc/synthesis.rst).
    * - gate level
      - ``make gate`` runs one zk_vit bench test on its netlist per
        build, and every output is known and equal to the RTL's in
-       every clock after reset. The zk_rs replay of the small build
-       fails. Its verdict and tag are known and equal to the RTL's, but
-       the packet bytes after the first sync byte are unknown, because
-       three bits of the packet-ring pointers stay X through reset in the
-       netlist, where the synthesized next-state logic selects on the
-       bit's own value (doc/synthesis.rst). The RTL resets them, and an
-       all-X Icarus run of the RTL passes. The large zk_rs replay fails
-       the same way: from 785 clocks before the first output byte,
-       ``o_byte_ready`` and two ``o_locked`` bits stay unknown, because
-       unknown bits of the ring's reserved count reach its room flag. No
-       known output differed from the RTL. No top-level test has run on a
+       every clock after reset. The small build's zk_rs netlist passes
+       the same check, and so does the large build's, after the
+       packet-ring counters were given a reset through library gates that
+       synthesis keeps (doc/synthesis.rst). No top-level test has run on a
        synthesized netlist.
    * - coverage
      - ``make coverage`` passes on the measured units, with every CI test

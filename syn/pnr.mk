@@ -8,14 +8,15 @@ export SDC_FILE = $(REPO)/syn/pnr.sdc
 ifeq ($(DESIGN_NICKNAME),zk_ts_small)
 export CORE_UTILIZATION ?= 20
 endif
-# Detailed routing time grows with the core area, power grid and rows included, rather
-# than with the cells, so zk_tmcc gets a tall core just above its two macros instead of
-# a low utilization.
+# The router spends its time and memory on the power grid and rows of the whole core,
+# which in these blocks is mostly empty, so zk_tmcc gets a tall core just above its two
+# macros instead of a low utilization.
 ifeq ($(DESIGN_NICKNAME),zk_tmcc_large)
 export CORE_UTILIZATION ?= 50
 export CORE_ASPECT_RATIO ?= 2
 endif
-# zk_vit puts its ten macros in one row, so its core is wide and just taller than them
+# the macro placer sets the ten macros of zk_vit in one row, so its core is wide and
+# just taller than them
 ifeq ($(DESIGN_NICKNAME),zk_vit_large)
 export CORE_UTILIZATION ?= 60
 export CORE_ASPECT_RATIO ?= 0.65
