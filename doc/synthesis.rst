@@ -115,11 +115,11 @@ from after it, on the large build only.
      - ``u_in.o_low_im`` to ``u_estimate.u_cordic.y_r``
      - ``make synth UNITS=zk_pilot``
    * - zk_rs
-     - 77,503
-     - 20,680
+     - 77,967
+     - 20,700
      - 3
-     - 1,308
-     - 66 / 5
+     - 1,302
+     - 50 / 4
      - ``u_deint.in_tag_r`` to ``o_byte_ready``
      - ``make synth UNITS=zk_rs``
    * - zk_sync
@@ -275,10 +275,10 @@ from an earlier tree.
      - ``i_gi_threshold`` to ``u_search.threshold_r``
      - ``BUILD=small make synth UNITS=zk_sync``
    * - zk_rs
-     - 38,301
-     - 8,498
+     - 37,936
+     - 8,476
      - 1
-     - 1,459
+     - 1,412
      - ``u_deint.g_layer[0].layer_pos_r`` to ``o_byte_ready``
      - ``BUILD=small make synth UNITS=zk_rs``
    * - zk_tdi
@@ -373,23 +373,33 @@ setting                     value       reason
 ``CORNERS``                 WC BC       slow and fast corner in every timing step
 ``TNS_END_PERCENT``         100         every failing endpoint is repaired
 ``SKIP_LAST_GASP``          1           saves run time, every unit has setup slack
-``HOLD_SLACK_MARGIN``       8 ps        hold repair ends before detailed routing
+``HOLD_SLACK_MARGIN``       15 ps       hold repair ends before detailed routing
 ``GDS_ALLOW_EMPTY``         ``fake.*``  the fakeram macros have no layout
 ==========================  ==========  ==============================================
 
-zk_tmcc of the large build is given 25 %, because at 40 % its core is lower
-than its ``fakeram7_2048x39`` macros, as for zk_ts of the small build (Results). zk_regs of the large build has a hold margin of
-20 ps (Results).
+zk_ts of the small build is given 20 %, because at 40 % its core is lower than
+its ``fakeram7_2048x39`` macros (Results). zk_tmcc of the large build is given
+50 % at an aspect ratio of 2 (a core of 93 by 185 um, just taller than those
+macros) and zk_vit 60 % at 0.65 (309 by 200 um, over one row of ten macros),
+because the router's work follows the core rather than the logic (Flow
+findings).
 
 The constraints differ from those of ``make synth`` in three ways. The clock
-has 50 ps of uncertainty for setup and hold, which stands for source jitter
-and the skew between this block's clock tree and a neighbour's. The minimum
-input delay is 50 ps, about the fastest clock-to-output of an ASAP7 flop at
-BC plus a short wire. Both resets are timed as data inputs with the same
-delays as every other input, because ``i_rst_n`` comes from the integrator's
-reset synchronizer on ``i_clk`` and ``i_dp_rst_n`` from a zk_regs flop, and the
-flow buffers them after placement. The maximum delays stay at 513 ps on each
-side, so paths between units are budgeted the same way as in synthesis.
+has 50 ps of uncertainty for setup, which stands for source jitter and for the
+skew between this block's clock tree and a neighbour's, and 10 ps for hold,
+which stands for on-chip variation between two branches of the tree. Jitter
+does not enter a hold check, which launches and captures on one edge, and the
+propagated clock gives the skew inside the block. The skew to a neighbour
+(40 ps) is taken off the minimum port delays instead. The minimum input delay
+is 10 ps, about the fastest clock-to-output of an ASAP7 flop at BC plus a
+short wire (50 ps) less that skew, and the minimum output delay is -40 ps, a
+receiving flop with zero hold clocked 40 ps late. Every port therefore has the
+same hold check as with 50 ps of uncertainty and delays of 50 and 0 ps. Both
+resets are timed as data inputs with the same delays as every other input,
+because ``i_rst_n`` comes from the integrator's reset synchronizer on ``i_clk``
+and ``i_dp_rst_n`` from a zk_regs flop, and the flow buffers them after
+placement. The maximum delays stay at 513 ps on each side, so paths between
+units are budgeted the same way as in synthesis.
 
 The port delays are taken from the clock at one of the block's own flop clock
 pins (``-reference_pin``, the first register clock pin by name), because the
@@ -421,12 +431,74 @@ than 1 ps, when a DRC violation remains or when a net is unrouted. ``make
 pnr-report UNIT=<unit> PNR_WORK=<dir>`` runs the same checks on a flow run in
 another directory. The power is with the flow's default switching activity.
 
+Flow findings
+~~~~~~~~~~~~~
+
+The hold figures below were measured on the placed zk_fft of a ``make pnr
+UNIT=zk_fft`` run at commit 3a5512f, by an OpenROAD script run by hand
+(not a make target) that repeats the flow's clock tree synthesis and its hold
+repair with an 8 ps margin. The routing figures come from the logs of the same
+run.
+
+With 50 ps of hold uncertainty, 1,223 endpoints failed hold after clock tree
+synthesis. Most were register paths of one or two gates (FIFO entries, the
+butterfly registers, a register that feeds itself), and the repair inserted
+1,361 buffers. With the hold constraints above, 71 endpoints failed, all of
+them macro data and address pins and input ports, and the repair inserted 95
+buffers. zk_vit, under the earlier constraints, had 2,590 failing endpoints
+and took 2,971 buffers at this step, and zk_tmcc ran into the flow's buffer
+limit at 3,314. With the new constraints and a 15 ps margin, zk_tmcc had 454
+failing endpoints and took 737 buffers (Results). Its worst endpoint there, a
+data pin of the same ``u_detect.u_previous`` macro, stayed at -25.2 ps for
+over 100 buffers while the repair worked through other endpoints, and was then
+repaired. The earlier stall at -6.0 ps fits the same order of work cut off by
+the buffer limit. At global routing only 23 endpoints of zk_tmcc were below
+the margin, the worst at 13.9 ps of slack, and took one buffer each.
+
+The macros sit late on the clock tree. The flow builds their clock as a tree
+of its own, with up to four macros on one leaf buffer within a cluster
+diameter of up to 333 um, and then balances it against the gated branches
+with delay buffers. At BC the register clock pins of zk_fft see 457 ps and
+the macro clock pins up to 614 ps, so a path from a register into a macro
+must take up to the 157 ps of skew plus the 50 ps hold window of the fakeram
+Liberty view. That leaf net is long, so its delay changes most between the placement
+estimate and global routing. Under the earlier constraints the macro data
+pins, repaired to +8 ps after clock tree synthesis, stood at -64 ps with the global-route parasitics, and
+the repair there took 403 more buffers before it met the margin. One macro per
+leaf buffer (``-macro_clustering_size 1``) made clock tree synthesis crash
+with a segmentation fault, and two per leaf within 50 um left the skew at
+159 ps, so the macro clock keeps the flow's clustering.
+
+Detailed routing is slow for the amount of logic, not for congestion. Global
+routing of zk_fft used 2.6 % of the routing resources with no overflow on any
+layer. Pin access took 4 minutes on four threads in global routing and 19
+minutes in detailed routing, where it kept to one thread. The first tenth of the router's
+first iteration took 10 minutes on four threads and ended with no violation,
+and the run reached 40 % after 57 minutes with 2,279 violations and 11 GB of
+memory. The core is 330 um square for 3,300 um2 of standard cells, and every
+router tile carries the power grid and the rows of that core, mostly empty
+(6.1 million V1 shapes of the M1 and M2 rails, 7,493 tap cells). The cores of
+zk_tmcc and zk_vit were therefore made smaller, each just large enough for its
+macros, rather than the halo widened or the placement density lowered. How
+much that shortens detailed routing was not measured on a finished run.
+
+The fakeram7 pins are squares of 24 nm on M4 along one edge, and in zk_fft
+and zk_vit the macro placer put every pin on an M4 track. The LEFs block M1
+to M4 only, so the router may run M5 to M7 across the macros, where the M5 and
+M6 straps of the grid land on the macros' M4 rails. A pin escapes on M4 into
+the 4 um channel beside its macro and rises to M5, and the channels need not
+carry the wires out along the macro. Where the 1,707 violations of zk_vit
+sat was not found, because its earlier run was stopped before the router
+wrote a report, and a zk_vit run at commit 991e9f9 (the same flow) was
+stopped in global routing to free its threads.
+
 Results
 ~~~~~~~
 
 zk_tmcc of the large build was laid out with ``make pnr UNIT=zk_tmcc`` on a
-copy of this release's tree before zk_chest's change, with the constraints
-above but without ``HOLD_SLACK_MARGIN``, on 4 threads of the shared machine
+copy of this release's tree before zk_chest's change, with 50 ps of hold
+uncertainty and port delays of 50 and 0 ps and without ``HOLD_SLACK_MARGIN``,
+on 4 threads of the shared machine
 (about 3 hours, most of it in detailed routing). It routed with no DRC
 violation and meets setup at both corners, but ``syn/pnr_report.py`` fails it
 on hold: -2.6 ps at WC (an input port, ``i_force[40]``, to
@@ -442,11 +514,12 @@ repair inserted 3,314 buffers, reached the flow's buffer limit and ended with
 the error RSZ-0060, while the worst hold endpoint, the data input
 ``wd_in[1]`` of the ``u_detect.u_previous`` macro, stayed at -6.0 ps (TNS
 -23.5 ps) from the first buffer to the last. After two attempts zk_tmcc is
-listed with the first attempt's figures. The margin is now 8 ps, untried on
-zk_tmcc.
+listed with the first attempt's figures until a run after the flow changes
+above.
 
 zk_regs of the large build, with no macros, was laid out with ``make pnr
-UNIT=zk_regs`` and the 8 ps margin on a copy of this release's tree before the
+UNIT=zk_regs``, the hold constraints of zk_tmcc and an 8 ps margin on a copy
+of this release's tree before the
 zk_pilot and zk_chest fixes, which do not touch it, in about an hour on 4
 threads of the shared machine. It routed with no DRC violation and meets
 setup with 862 ps at WC, and the global-route repair found no hold endpoint
@@ -469,59 +542,132 @@ routing, 80 % through with 1,707 violations left and 12.8 GB of memory, after
 are the flow's own, after global routing, over both corners together, and
 ``syn/pnr_report.py`` has not checked it.
 
+zk_fft of the large build ran with ``make pnr UNIT=zk_fft NUM_CORES=4`` on
+commit 3a5512f, with the earlier hold constraints (50 ps of uncertainty) and
+an 8 ps margin, and gave the figures of the flow findings above. After global
+routing it had 33,170 instances (7,493 of them tap cells), 44,058 um2 at 40 %
+utilization, and a worst slack of 627 ps for setup and 6.4 ps for hold over
+both corners, by the flow's own report. Its detailed routing was ended from
+outside the flow by a termination signal after 57 minutes of the first
+iteration, 40 % through with 2,279 violations and 11 GB of memory, so it has
+no routed result and counts as its first attempt.
+
+The third zk_tmcc run, the first after the flow changes, ran with ``make pnr
+UNIT=zk_tmcc NUM_CORES=1`` at commit e7caa8d, on a core of 93 by 185 um
+(17,173 um2). Clock tree synthesis left
+454 endpoints below the 15 ps margin and took 737 hold buffers, and global
+routing 23 more, with no overflow on any layer (7.3 % of the resources used).
+After global routing it had 15,810 instances and a worst slack of 1,043 ps for
+setup and 15.2 ps for hold over both corners, by the flow's own report.
+Its detailed routing had not finished when these results were collected. The
+first iteration was 50 % through after 21 minutes on one thread, with 517
+violations and 5.5 GB of memory, so the run has no routed result yet and is
+not checked by ``syn/pnr_report.py``.
+
+zk_vit ran with ``make pnr UNIT=zk_vit NUM_CORES=4`` at commit 4893ca8, on a
+core of 309 by 200 um (61,805 um2, against 92,700 um2 at 40 %), where the
+macro placer set its ten macros in one row along the lower edge. Clock tree
+synthesis left 105 endpoints below the margin and took 182 hold buffers, and
+global routing 7 more, with no overflow (4.1 % of the resources used). After
+global routing it had 25,886 instances and a worst slack of 606 ps for setup
+and 15.9 ps for hold over both corners, by the flow's own report. Its detailed
+routing had not finished when these results were collected. The first
+iteration was 50 % through after 15 minutes on four threads, with 1,168
+violations and 11 GB of memory. zk_fft had needed 36 minutes for 30 % of that
+iteration on a 76 % larger core, but on a more heavily loaded machine, so the
+two times are not a clean measure of the smaller core.
+
 .. list-table::
    :header-rows: 1
 
    * - block
      - build
+     - size
      - cells
      - macros
      - WC setup slack (ps)
      - BC hold slack (ps)
      - area (um2)
-     - utilization
      - DRC
      - result
+     - tree
    * - zk_tmcc
      - large
+     - full
      - 17,033
      - 2
      - 960
      - -1.8 (WC -2.6)
      - 32,819
-     - 25.7 %
      - 0
-     - fails on hold (first of two attempts)
+     - fails on hold (first attempt)
+     - before zk_chest's change, 50 ps hold uncertainty
    * - zk_regs
      - large
+     - full
      - 12,946
      - 0
      - 847
      - 15.4 (WC 38.5)
      - 3,326
-     - 46.9 %
      - 0
      - passes (second attempt)
+     - before the zk_pilot and zk_chest fixes, 50 ps hold uncertainty
    * - zk_vit
      - large
+     - full
      - 30,606 after global routing
      - 10
      - 158 (worst of both corners)
      - -2 (worst of both corners)
      - 37,530
-     - 40.5 %
      - not routed
-     - stopped in detailed routing
+     - stopped in detailed routing (first attempt)
+     - earlier port delays from the ideal clock
    * - zk_ts
      - small
+     - full
      - 7,228 after placement
      - 2
      - --
      - --
      - --
      - --
-     - --
-     - fails in clock tree synthesis
+     - fails in clock tree synthesis (second attempt)
+     - earlier port delays from the ideal clock
+   * - zk_fft
+     - large
+     - full
+     - 33,170 after global routing
+     - 12
+     - 627 (worst of both corners)
+     - 6.4 (worst of both corners)
+     - 44,058
+     - not routed
+     - stopped in detailed routing (first attempt)
+     - 3a5512f
+   * - zk_tmcc
+     - large
+     - full
+     - 15,810 after global routing
+     - 2
+     - 1,043 (worst of both corners)
+     - 15.2 (worst of both corners)
+     - 8,789
+     - not routed
+     - in detailed routing (third run)
+     - e7caa8d
+   * - zk_vit
+     - large
+     - full
+     - 25,886 after global routing
+     - 10
+     - 606 (worst of both corners)
+     - 15.9 (worst of both corners)
+     - 37,312
+     - not routed
+     - in detailed routing (second attempt)
+     - 4893ca8
 
 zk_ts of the small build was run twice with ``make pnr UNIT=zk_ts
 BUILD=small``. At 40 % utilization the core (135 um square) was lower than
@@ -595,154 +741,92 @@ shared machine the runs took 24 and 61 minutes.
      - 896
      - passes
 
-The small build's zk_rs replay fails. It was run by ``make gate UNIT=zk_rs BUILD=small`` on
-the small build's ``single`` test (seed 101) three times. The first run used
-the netlist of the tree before ``zk_rs_pktbuf`` presented 0 on ``o_pkt_data``
-and ``o_pkt_tag`` while its FIFO is empty (the FIFO entries have no reset).
-The second followed that change, and the third followed the reset of the
-decoder's working registers described below. In every run no output that was
-known in the netlist differed from the RTL.
+Two groups of zk_rs registers are reset for this check. The decoder's working
+registers (the Berlekamp-Massey cells ``u_bm.delta_r``, ``theta_r``,
+``gamma_r`` and ``k_r``, and the Chien and Forney terms) are reset by
+``i_dp_rst_n`` (doc/rs.rst). The RTL loads them from the syndromes when a
+codeword starts, but in the netlist that load is merged with the iteration
+logic, and at the first start two bits of ``delta_r`` became unknown and the
+unknown spread to the verdict. The packet-ring counters of ``zk_rs_pktbuf``
+(``write_ptr_r``, ``read_ptr_r``, ``written_r`` and ``reserved_r``) take their
+synchronous reset through ``zk_reset_mask``, which under ``SYNTHESIS`` puts
+one ``AND2x2_ASAP7_75t_R`` cell per bit behind the next state. ABC had mapped
+the reset of such a bit into its next-state logic as (~q | a) & (q | b), a
+select on the bit's own value q. In reset both a and b are 0, but the cell
+models give an unknown result for an unknown q, so a few counter bits stayed
+unknown through reset, the first write made the whole write pointer unknown,
+and the bytes after each sync byte were read from unknown addresses. Masking
+the next state with the reset in plain RTL, or clocking the pointers only
+when they move, left other bits unknown in a trial synthesis, because ABC
+restructures such a mask with the rest of the cone. A library cell is kept
+as it is. Neither cause is a dependence of the RTL on an uninitialized value,
+since a four-state Icarus run of the elaborated RTL from X, made by hand
+before these changes, passed the comparison with every output known.
+
+Both zk_rs netlists were synthesized by ``make synth UNITS=zk_rs`` and
+``BUILD=small make synth UNITS=zk_rs`` at commit 51031a7 and replayed by
+``make gate UNIT=zk_rs`` (``three``, seed 2) and ``make gate UNIT=zk_rs
+BUILD=small`` (``single``, seed 101). Both pass, with every output known and
+equal to the RTL in every clock after reset. The run times are on the shared
+machine.
 
 .. list-table::
    :header-rows: 1
 
-   * - netlist
-     - cells
-     - clocks compared
-     - bytes
-     - control output unknown (clocks)
-     - data or tag unknown, valid low (clocks)
-     - data or tag unknown, valid high (clocks)
-     - result
-   * - before the FIFO change
-     - 36,808
-     - 43,582
-     - 12,220
-     - 1
-     - 26,007
-     - 17,448
-     - fails
-   * - after the FIFO change
-     - 37,155
-     - 43,582
-     - 12,220
-     - 1
-     - 0
-     - 17,448
-     - fails
-   * - with the decoder registers reset
-     - 38,301
-     - 43,582
-     - 12,220
-     - 0
-     - 0
-     - 17,444
-     - fails
-
-The unknown values were traced by printing, at chosen clocks, every flop of
-the netlist whose output was unknown, in the Icarus run of the same trace.
-Two causes were found. Neither is a dependence of the RTL on an
-uninitialized value. On the RTL from before the change below, a four-state
-Icarus run of the elaborated design (Yosys ``proc`` and ``flatten`` of
-``zk_rs`` with the same macro models), started from X on the same trace,
-passes the comparison with every output known, and the ``zk_rs_small`` bench
-passes with the initial-state seeds 7 and 1234 of ``--reset-seed``. These
-runs were made by hand and are not a make target.
-
-The first cause was in the decoder. The Berlekamp-Massey cells
-(``u_bm.delta_r``, ``theta_r``, ``gamma_r``, ``k_r``) had no reset, because
-the RTL loads every cell from the syndromes when a codeword starts. In the
-netlist that load is merged with the iteration logic. At the first start
-(clock 13,690), with every syndrome known, two bits of ``delta_r`` became
-unknown, and the unknown spread to 104 bits of ``theta_r``, the locator, the
-Chien search and the verdict. The Chien terms and the Forney terms are loaded
-the same way. All of these registers are now reset by ``i_dp_rst_n``
-(doc/rs.rst). On the resynthesized netlist they are known from reset, and
-the first verdict on ``o_corrected`` and ``o_uncorrectable`` is known and
-equal to the RTL. A second run of that netlist by hand, with a monitor on
-``o_pkt_tag``, found the tag (error flag included) known and equal to the RTL
-in all 17,533 clocks in which the RTL had ``o_pkt_valid`` high.
-
-The second cause remains. A few bits of the packet-ring counters of
-``zk_rs_pktbuf`` stay unknown through reset although the RTL resets them
-(``write_ptr_r`` bits 0 and 7 and ``read_ptr_r`` bit 1 in the first
-netlists, ``write_ptr_r`` bit 0, ``read_ptr_r`` bit 1 and ``written_r`` bit 1
-in the third). ABC maps the next state of such a bit as (~q | a) & (q | b),
-a select on the bit's own value q. In reset both a and b are 0, but the cell
-models give an unknown result for an unknown q, so the bit never leaves X.
-The first write of the ring then makes the whole write pointer unknown, and
-from the first packet on the bytes after the sync byte are read from unknown
-addresses. The RTL cannot rule out this mapping. In a trial synthesis of
-``zk_rs_pktbuf`` alone with the same ABC script, clocking the pointers only
-when they move, or masking their next state with the reset, left other bits
-unknown. Two ways remain untried: keeping the synchronous reset of these
-flops out of the logic that ABC restructures, which is a change to the flow,
-and addressing the ring from the byte positions that the deinterleaver
-already knows instead of from counters.
-
-The third run took 15 minutes. Its four fewer unknown clocks are the sync
-byte of the first packet, whose tag is now known.
-
-The large build's zk_rs replay fails too. It was run once by
-``make gate UNIT=zk_rs`` on the netlist of ``make synth UNITS=zk_rs`` from this
-release's tree (77,503 cells), with the ``three`` test, and took 80 minutes on
-the shared machine. An earlier run, on the netlist from before the FIFO
-change, had been stopped a third of the way through.
-
-.. list-table::
-   :header-rows: 1
-
-   * - netlist
-     - cells
+   * - build
+     - netlist cells
      - clocks compared
      - clocks before the first byte
      - bytes
      - control output unknown (clocks)
      - data or tag unknown (clocks)
      - known output differs (clocks)
+     - run time
      - result
-   * - large build, this tree
-     - 77,503
+   * - small
+     - 37,936
+     - 43,582
+     - 13,721
+     - 12,220
+     - 0
+     - 0
+     - 0
+     - 27 min
+     - passes
+   * - large
+     - 77,967
      - 100,700
      - 27,896
      - 30,456
-     - 73,594
      - 0
      - 0
-     - fails
+     - 0
+     - 52 min
+     - passes
 
-Every output was known and equal to the RTL up to trace clock 27,110, after
-all three layers had locked and 785 clocks before the first output byte. At
-clock 27,111 ``o_byte_ready`` became unknown, and in the next two clocks two of
-the three ``o_locked`` bits did too. They stayed unknown to the end of the
-trace, so every one of the last 73,594 clocks is counted as a control output
-unknown, and the data and tag counts cover only the clocks before.
-
-The cause is the one left in the small build. Two short Icarus runs of the same
-netlist and trace, made by hand with a VCD dump of the netlist (not a make
-target), show that ten clocks after reset ends the ring counters of
-``zk_rs_pktbuf`` already hold unknown bits: ``write_ptr_r`` bit 0 of layer 0
-and bits 0 and 1 of layer 1, ``read_ptr_r`` bit 1 of layer 1, ``written_r``
-bit 1 of layer 0, and ``reserved_r`` bit 9 of layer 0 and bit 1 of layer 1.
-By trace clock 27,100 all of layer 1's write pointer is unknown. The unknown
-bits of layer 1's ``reserved_r`` then move upward, bits 6, 7 and 8 in the ten
-clocks up to 27,110, until the ring's room flag (``reserved_r`` against the
-ring depth) and with it ``o_byte_ready`` become unknown at 27,111. From there
-the deinterleaver's registers (``u_deint``) and ``o_locked`` follow.
+Before the ring counters were reset this way, the small build's replay had
+17,444 clocks with packet data or tag unknown while ``o_pkt_valid`` was high,
+and the large build's had ``o_byte_ready`` and two ``o_locked`` bits unknown
+from trace clock 27,111, through the ring's room flag, to the end (73,594
+clocks). In every earlier run no output that was known in the netlist
+differed from the RTL.
 
 Not run
 -------
 
-The layouts of zk_sync and zk_tdi were not run. On the shared machine the
-detailed routing of zk_vit alone took hours, and one layout runs at a time to
-stay within memory (zk_vit's router held 9 GB). The flow's synthesis of zk_sync
-for its layout has run (42,839 cells, 5 macros), so ``make pnr UNIT=zk_sync``
-continues from the floorplan. No other unit and neither top was laid out.
+zk_sync, zk_chest, zk_fdi, zk_demap, zk_ts, zk_rs, zk_tdi, zk_pilot and both
+tops were not laid out on this tree, nor was any unit of the small build. The
+detailed routing of one macro-heavy block takes hours on the shared machine
+and its router holds 10 GB or more, so two layouts at most run side by side.
+zk_tdi (388 macros) and zk_pilot (past 40,000 cells, to be laid out at a
+reduced size) were not started. zk_vit was not run again with its new core.
 
-The gate-level simulation covers zk_vit with one bench test per build, which
-pass, and zk_rs with one test of each build, which fail. No other
-unit's netlist and no top-level test was simulated at gate level, and timing
-was not annotated.
+The gate-level simulation covers zk_vit with one bench test per build and
+zk_rs with one test per build. No other unit's netlist and no top netlist was
+simulated at gate level, and timing was not annotated. The small top was not
+synthesized for a gate-level run, because its synthesis took 92 minutes on an
+earlier tree and could not run beside two layouts within the machine's
+memory.
 
 Neither top was synthesized on this tree, so both zk_demod rows are from
 earlier trees. Every unit of both builds was synthesized and timed on it.
