@@ -38,9 +38,9 @@ their figures are in Results.
 |---|---|
 | every block passes `make pnr` (every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, at 390.1 MHz) | open. zk_regs (large) passes, the other units do not yet |
 | the full-size design is synthesized and timed (`make synth`) | open. Neither top was synthesized on this tree |
-| the synthesized netlist passes one top-level test and leaves reset from X in Icarus with every control output known (`make gate`) | open. No top netlist has been simulated, and the zk_rs unit netlists leave outputs unknown |
-| every target of the requirements is met | open. QPSK 1/2 misses the BER target, and the CI run time is above half an hour |
-| every feature built, with no known data corruption or hang | open. See Known issues (mixed coherent groups, switches between DQPSK and a coherent modulation) |
+| the synthesized netlist passes one top-level test and leaves reset from X in Icarus with every control output known (`make gate`) | open. No top netlist has been simulated. The zk_vit and zk_rs unit netlists of both builds pass from X |
+| every target of the requirements is met | open. The three BER targets are met in the bit-true model, and the CI run time is above half an hour |
+| every feature built, with no known data corruption or hang | open. The changes for mixed coherent groups and for switches between DQPSK and a coherent modulation have not all run at the top on this tree (Known issues) |
 | proofs, coverage, mutants and the long runs taken on one final tree | open. The figures below come from several trees, as each row says |
 
 ## Builds
@@ -128,32 +128,34 @@ These run in `make test`, and dv/known_issues.txt lists none of them.
 | random `tready`, a four-slot stall with catch-up, and a 2 ms stall without loss | `ts_backpressure`, `ts_stall_2ms` |
 | small build, partial reception of the center segment in mode 2 GI 1/16, multiplex frame 1 compared whole | `small_main_mode2` |
 
-These run in `make test-long`. The long runs were made test by test, and
-only `power_partial` and `power_partial_qpsk12` on the final tree of this
-release. The last column gives the tree of each result as
-doc/verification.rst records it.
+These run in `make test-long`. The long runs were made test by test on
+several trees, and none on the tree of this pre-release. The last column gives
+the tree of each result as doc/verification.rst records it.
 
 | feature | tests | result |
 |---|---|---|
-| acquisition with nothing forced, three layers | `hier_acquire` | pass, earlier release |
-| acquisition with nothing forced, 13 DQPSK segments, and a DQPSK center segment beside 12 coherent ones in partial reception | `acquire_dqpsk13`, `acquire_dqpsk_a` | pass, this release |
-| countdown switch of layer B's code rate and segment count while layer A streams without loss, also with the last countdown field erased | `hier_switch_b`, `hier_switch_b_erased` | pass, this release |
-| countdown switch of layer B's modulation and segment count | `hier_switch_b_mixed` | pass, this release |
-| switch into partial reception during decoding, and out of it | `hier_partial_switch`, `hier_partial_leave` | pass, this release |
-| the unit boundaries equal to the bit-true chain in mode 1 and mode 2 | `boundary_qpsk12`, `boundary_qpsk23_offsets`, `boundary_mode2` | pass, this release |
-| path selection on a transmitter handover | `path_handover` | pass, this release |
-| path selection on the 1:1 0/500 echo and on an 813-sample echo in mode 3 | `path_echo500`, `path_echo813` | pass, previous release |
-| partial-reception power count and idle gates, 32 clocks a sample | `power_partial`, `power_partial_qpsk12` | pass, final tree |
-| zk_vit occupancy at nominal spacing | `throughput_64qam78` | pass, previous release |
-| time interleaving in mode 2 at I = 2, with bank sleep | `hier_mode2_ti` | pass, previous release |
-| a two-symbol impulse at I = 4 recovered error-free | `hier_impulse_i4` | pass, previous release |
-| symbol overrun and restart | `overrun` | pass, previous release |
-| `DP_RESET` and `i_rst_n` under three-layer traffic | `dp_reset_three_layers`, `rst_three_layers` | pass, previous and earlier release |
-| three QPSK layers in partial and in full reception | `hier_three_layers`, `hier_three_layers_full` | pass, earlier release |
-| loss of lock and re-acquisition | `lock_loss` | pass, earlier release |
-| a stall past the absorbed length, with counted drops | `ts_stall_drop` | pass, earlier release |
-| time interleaving in mode 3 at I = 1, with bank sleep | `hier_mode3_ti` | pass, this release before its zk_pilot and zk_chest fixes |
-| small build in modes 1 and 3, and acquisition with nothing forced but `PARTIAL_RX` at a -20-carrier offset | `small_main_mode1`, `small_main_mode3`, `small_acquire_mode1` | pass, this release before its zk_pilot and zk_chest fixes |
+| acquisition with nothing forced, three layers | `hier_acquire` | pass, an older tree |
+| acquisition with nothing forced, 13 DQPSK segments, and a DQPSK center segment beside 12 coherent ones in partial reception | `acquire_dqpsk13`, `acquire_dqpsk_a` | pass, the tree before the lock-monitor, zk_chest and MER changes |
+| countdown switch of layer B's code rate and segment count while layer A streams without loss, also with the last countdown field erased | `hier_switch_b`, `hier_switch_b_erased` | pass, the tree before the lock-monitor, zk_chest and MER changes |
+| countdown switch of layer B's modulation and segment count | `hier_switch_b_mixed` | pass, the tree before the lock-monitor, zk_chest and MER changes |
+| switch into partial reception during decoding, and out of it | `hier_partial_switch`, `hier_partial_leave` | pass, the tree before the lock-monitor, zk_chest and MER changes |
+| the unit boundaries equal to the bit-true chain in mode 1 and mode 2 | `boundary_qpsk12`, `boundary_qpsk23_offsets`, `boundary_mode2` | pass, the tree before the lock-monitor, zk_chest and MER changes |
+| path selection on a transmitter handover | `path_handover` | pass, the tree before the lock-monitor, zk_chest and MER changes |
+| path selection on the 1:1 0/500 echo and on an 813-sample echo in mode 3 | `path_echo500`, `path_echo813` | pass, an earlier tree |
+| partial-reception power count and idle gates, 32 clocks a sample | `power_partial`, `power_partial_qpsk12` | pass, on the zk_chest change before the MER move |
+| zk_vit occupancy at nominal spacing | `throughput_64qam78` | pass, an earlier tree |
+| time interleaving in mode 2 at I = 2, with bank sleep | `hier_mode2_ti` | pass, an earlier tree |
+| a two-symbol impulse at I = 4 recovered error-free | `hier_impulse_i4` | pass, an earlier tree |
+| symbol overrun and restart | `overrun` | pass, an earlier tree |
+| countdown switches of layer A from 64QAM to DQPSK and back while layer B streams, A's last frame before each switch error-free, I = 0 | `hier_switch_a_dqpsk`, `hier_switch_a_coherent` | `hier_switch_a_coherent` pass on the tree before the zk_chest and MER changes. `hier_switch_a_dqpsk` failed there (packet 4,210, A's 426th of its last old frame, errored) and passed on the zk_chest change before the MER move |
+| a streaming layer at I = 2 in a coherent group that turns mixed at another layer's switch | `hier_switch_mixed_i2` | not simulated |
+| the broadcast configuration: mode 3 GI 1/8, A QPSK 2/3 on the partial-reception segment at I = 4, B 64QAM 3/4 on 12 segments at I = 2, AWGN 25 dB | `hier_broadcast` | not finished. Stopped at symbol 1,108 (about 203 M clocks) with every slot equal and B's 200 packets reached, before A's 200th. MER_A and MER_B read 23.32 and 23.27 dB against the model's 23.39 and 23.38 dB |
+| `DP_RESET` and `i_rst_n` under three-layer traffic | `dp_reset_three_layers`, `rst_three_layers` | pass, earlier trees |
+| three QPSK layers in partial and in full reception | `hier_three_layers`, `hier_three_layers_full` | pass, an older tree |
+| loss of lock and re-acquisition | `lock_loss` | pass, an older tree |
+| a stall past the absorbed length, with counted drops | `ts_stall_drop` | pass, an older tree |
+| time interleaving in mode 3 at I = 1, with bank sleep | `hier_mode3_ti` | pass, an earlier tree before the zk_pilot and zk_chest review fixes |
+| small build in modes 1 and 3, and acquisition with nothing forced but `PARTIAL_RX` at a -20-carrier offset | `small_main_mode1`, `small_main_mode3`, `small_acquire_mode1` | pass, an earlier tree before the zk_pilot and zk_chest review fixes |
 
 ## Results
 
@@ -170,7 +172,7 @@ column names the design budget that the test checks.
 | SDR, 1:1 0/500 | the same | 11.68 against 11.68 dB static, 12.06 against 12.06 dB at 39.5 Hz | `make test` (`zk_chest` `sdr_11_500_*`) |
 | SDR, 5:3:2 0/250/500 | the same | 15.18 against 15.18 dB static, 20.27 against 20.27 dB at 39.5 Hz | `make test` (`zk_chest` `sdr_532_*`) |
 | zk_vit occupancy, 13 segments 64QAM 7/8 GI 1/32 | at most 65%, no TS buffer overflow | 58.60% at the configuration's input rate | `make test` (`zk_vit` `occupancy`) |
-| the same in the chain at nominal spacing | at most 65%, no TS buffer overflow | 58.62% over 2,676 blocks, no drop or overrun (previous release) | `make test-long` (`throughput_64qam78`) |
+| the same in the chain at nominal spacing | at most 65%, no TS buffer overflow | 58.62% over 2,676 blocks, no drop or overrun (an earlier tree) | `make test-long` (`throughput_64qam78`) |
 | partial-reception power, large build | at most 35% of the enabled flop-cycles and 10% of the zk_tdi accesses of full 13-segment 64QAM decoding | 15.1% (86.8 M against 575.5 M flop-cycles per symbol) and 7.7% (476 against 6,188 accesses at I = 4), no gate enabled in the idle states | `make test-long` (`power_partial`) |
 | FFT SQNR against double precision | at least 55 dB | 66.2 to 67.0 dB over the whole band, 60.6 dB or more on pruned ranges, 62.8 dB or more for IFFT jobs | `make test` (`zk_fft`, `zk_fft_small`) |
 | FFT busy clocks per symbol, modes 1 / 2 / 3 | design budget of 20% of a GI 1/32 symbol, 20,275 / 40,550 / 81,101 | 13,786 / 27,478 / 63,069, pruned 10,177 / 21,973 / 46,524 | `make test` (`zk_fft` `busy`, `busy_pruned`) |
@@ -181,12 +183,12 @@ column names the design budget that the test checks.
 | BER over a 10 dB flat fade of eight symbols, QPSK 1/2, I = 4, C/N 4.9 dB | none | 4.0x10^-4 with the averaged CSI reference against 7.3x10^-4 with the per-symbol one, one seed, GI lock kept through the fade at the reset values | `make csi-fade` |
 | GI lock at 3.77 dB, 1 dB below the double-precision QPSK 1/2 crossing, AWGN, reset values | design review case DR-38, no loss over 20,000 locked symbols in mode 1 at every guard and in mode 3 at GI 1/32 | no loss in any of the five, highest failure score 6 of its limit of 16 (mode 1 GI 1/8, 1,733 failed blocks) | `make sync-lock` |
 | synthesis at the slow corner | one clock of 390.1 MHz (2,563 ps) on both builds | every unit of both builds meets it before placement and passes the memory check, least slack 451 ps (zk_sync, small build); zk_pilot and zk_chest (large) meet it with 842 and 620 ps after their fixes. Neither top was synthesized on this tree: the small top met it with 624 ps before zk_chest was time-shared, the large top with 777 ps before path selection | `make synth` |
-| layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met by zk_regs (large) alone: no DRC violation, 847 ps setup slack at WC and 15.4 ps hold slack at BC. zk_tmcc (large) routed with no DRC violation and 960 ps of setup slack at WC, and misses hold by 2.6 ps at WC and 1.8 ps at BC in the first of its two attempts (the second stopped at the hold repair's buffer limit). zk_vit was stopped in detailed routing, the small zk_ts failed its hold repair, and no other unit was laid out | `make pnr` |
-| gate-level simulation | the netlist passes one top-level test and leaves reset from X with every control output known | not met. The zk_vit netlists of both builds pass one bench test each with every output known and equal to the RTL. Both zk_rs netlists fail, because packet-ring pointer bits stay unknown through reset in the netlist, which makes `o_byte_ready` and two `o_locked` bits unknown in the large build. No top-level test has run on a netlist | `make gate` |
+| layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met by zk_regs (large) alone: no DRC violation, 847 ps setup slack at WC and 15.4 ps hold slack at BC, on an earlier tree. zk_tmcc (large) is listed with its first attempt (no DRC violation, 960 ps setup slack at WC, hold missed by 2.6 ps at WC and 1.8 ps at BC); its run with the present constraints, and zk_vit's second attempt, reached the first iteration of detailed routing (1,043 and 606 ps setup, 15.2 and 15.9 ps hold after global routing, worst of both corners) and did not finish. zk_fft's first attempt was stopped in detailed routing to free memory. No other unit was laid out | `make pnr` |
+| gate-level simulation | the netlist passes one top-level test and leaves reset from X with every control output known | not met. The zk_vit and zk_rs netlists of both builds each pass one bench test from X with every output known and equal to the RTL (zk_rs 100,700 and 43,582 clocks compared). No top netlist has been simulated | `make gate` |
 | coverage | 90% of lines and of branches in every unit, and the test plan's cover points | not measured on this tree. An earlier tree, with the earlier report, met it on the measured units with at least 94.1% of lines (zk_rs) and 93.9% of branches (zk_chest), every cover point hit and all 384 CI tests run, `rtl/pkg` not measured and arms that end in a `return` counted as not hit | `make coverage` |
 | CI run time | about half an hour | not met. 50 minutes on the shared 8-core machine beside a layout, at a load of 12 to 19 (lint, elab, flop tables, proofs, 418 tests, 40 mutants) | `.ci/run` |
 
-The BER figures come from `make ber` on this release's model, with the
+The BER figures come from `make ber` on this tree's model, with the
 leading-edge timing and the failure-score lock monitor in its zk_sync and the
 averaged CSI reference (doc/model.rst). Two processes of one job each ran on
 the same results folder and were stopped once every crossing held 500 errors
@@ -203,18 +205,18 @@ matter when the block is integrated are these.
 
 | item | in short |
 |---|---|
-| long runs | no long run was made on the final tree, several come from earlier releases |
-| layout and timing | of the units only zk_regs has passed `make pnr`, and the large top was last synthesized before path selection |
-| gate level | both zk_rs netlists leave outputs unknown because packet-ring pointer bits stay X through reset in the netlist (in the large build `o_byte_ready` and two `o_locked` bits), and no top-level test has run on a netlist |
+| long runs | no long run was made on this tree; the results come from several earlier trees, `hier_broadcast` did not finish and `hier_switch_mixed_i2` was not simulated |
+| layout and timing | of the units only zk_regs has passed `make pnr`, zk_tmcc misses hold by 2.6 ps, zk_vit and zk_tmcc on the present constraints did not finish detailed routing, and the large top was last synthesized before path selection |
+| gate level | no top-level test has run on a netlist |
 | coverage | the whole-suite figures come from an earlier tree and the earlier report, and the report that sums `verilator_coverage`'s output has run on nine unit benches only |
 | BER and GI lock | each crossing rests on one set of seeds per process, and a layer of a mixed coherent group was not measured |
 | CSI | CSI clamps at 15 on 25% of QPSK cells at the BER point, and after a lasting 12 dB level step the averaged reference takes 78 symbols to come within 1 dB |
-| mixed coherent groups | QPSK and 16QAM cells of a mixed group are rounded twice (on the 64QAM scale in zk_chest, on their own in zk_fdi), at a BER cost that was not measured, and no top-level test has yet run a streaming layer across another layer's switch of its group |
+| mixed coherent groups | QPSK and 16QAM cells of a mixed group are rounded twice (on the 64QAM scale in zk_chest, on their own in zk_fdi), at a BER cost that was not measured, and `hier_switch_mixed_i2` (a streaming layer at I = 2 across another layer's switch of its group) has not been simulated |
 | low input level | 12 dB below normal input costs 5.6 dB of SDR against the double-precision estimator |
 | long echoes | SDR on the 0/500 and 5:3:2 profiles meets its target but is low for 64QAM |
 | first frame after a start | a layer loses its first frame when four or more sync bytes after its frame-start byte are wrong (not tested) |
 | change of receive choice | a `PARTIAL_RX` commit written after symbol 0 of the new frame leaves that symbol pruned (doc/interface.rst forbids that timing), and leaving partial reception with a DQPSK center segment is not run at the top |
-| DQPSK and coherent switches | the held columns and the delay-profile job rule at a change between DQPSK and a coherent modulation are checked in the `zk_chest` bench (`dqpsk_to_coherent`, `dqpsk_to_coherent_wide`, `coherent_to_dqpsk`), and the top tests of such switches of layer A ran once each (doc/verification.rst) |
+| DQPSK and coherent switches | the held columns and the delay-profile job rule at a change between DQPSK and a coherent modulation are checked in the `zk_chest` bench (`dqpsk_to_coherent`, `dqpsk_to_coherent_wide`, `coherent_to_dqpsk`). The top tests of such switches of layer A ran once each, `hier_switch_a_dqpsk` passing only on a tree before the MER move (doc/verification.rst). The model's double-precision receiver keeps the old parameter set for the layer that such a switch leaves unchanged, so it does not decode B after the switch and those tests take B's expected packets from the transmitter |
 | window moves | at start-up the window can move twice where once would do, and a first path more than about 43 samples from G/8 can be read as its alias |
 | lock hysteresis | the GI lock decides on a failure score whose limit is 4 or 16 times `LOCK_HYSTERESIS`, so a real loss takes up to 17 symbols to detect, or 65 while frame or SP lock holds (four times as many periods in the small build); values below the reset value of 4 were not run at low C/N |
 | FFT pruning | pruned outputs follow the pruning rule of doc/fft.rst rather than the unpruned transform, and the ten bins around DC reached 55.8 dB in a model probe |
