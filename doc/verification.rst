@@ -374,9 +374,8 @@ and counted with ``TS_DROP`` and ``o_irq``, later packets of that frame move
 into the dropped ones' slots (doc/ts.rst), and the TS is exact from the next
 frame. ``rst_three_layers`` and ``dp_reset_three_layers`` apply each reset in
 mid-packet under three QPSK layers, load the tables again after ``i_rst_n``
-and compare the TS exactly afterwards. ``lock_loss`` replaces 16 symbols by
-noise, and ``GI_LOCK``, ``OFFSET_LOCK`` and ``SP_LOCK`` must fall and rise
-again. ``overrun`` overloads zk_vit until the FFT drops a symbol.
+and compare the TS exactly afterwards. ``lock_loss`` is described below.
+``overrun`` overloads zk_vit until the FFT drops a symbol.
 ``throughput_64qam78`` measures the zk_vit occupancy at nominal spacing
 (DR-12). ``power_partial`` counts the enabled flop-cycles of every flop
 (through the flop tables of ``make power-flops``) and the zk_tdi accesses per
@@ -387,6 +386,66 @@ input stopped. ``power_partial_qpsk12`` makes the same count against
 13-segment QPSK 1/2. The ``path_*`` tests run path selection at the top, and the
 ``boundary_*`` tests compare every unit boundary with the bit-true chain,
 with the RTL's loop words and path reports replayed.
+
+Lock and MER tests
+~~~~~~~~~~~~~~~~~~
+
+These tests check the lock monitor of doc/sync.rst and the ``MER_A..C``
+registers at the top (``gen_level.py``, ``check_level.py`` and
+``zk_demod_level_tests.svh``). The MER check reads the registers over APB
+and runs the double-precision receiver of the model on the same 12-bit
+samples. For every reading and layer it takes the layer's frequency
+deinterleaved cells of the symbols whose 4,096 cells the register can hold
+(the symbols five back from the reading and before), measures them against
+the nearest point of the layer's own constellation
+(``zkmodel.mapping.mer_db``) and requires the register within 0.5 dB of
+that figure. The lock test uses the samples of a ``make ber`` point, made
+for the whole 1,400-symbol run because the noise depends on the run length,
+and plays the first part.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 10 10
+
+   * - test
+     - stimulus and checks
+     - clocks
+     - run by
+   * - ``lock_loss``
+     - three QPSK layers, 25 dB, forced. Noise of the signal's level
+       replaces the signal from two symbols ahead for the detection bound
+       of doc/sync.rst plus four symbols. The limit is read from
+       ``LOCK_HYSTERESIS[3:0]`` and from ``FRAME_LOCK`` and ``SP_LOCK``
+       when the noise starts. ``LOCK_LOST`` on ``o_irq`` and ``GI_LOCK``
+       (read every sample period) must come within the bound of the
+       first noise sample and not before it, the later stages must
+       restart, and the TS is exact again after the frame timing is
+       committed again.
+     - 42 M
+     - ``make test-long``
+   * - ``lock_qpsk12_cn48``
+     - 13 segments QPSK 1/2, mode 1 GI 1/8, AWGN 4.8 dB, seed 148006, the
+       samples of the ``make ber`` run at that point. The bit-true zk_sync
+       model lost GI lock there at the reset values in symbol 557. Forced
+       parameters and frame timing. From SP lock to symbol 620 no
+       ``LOCK_LOST``, ``PARAM_MISMATCH`` or ``SYMBOL_OVERRUN`` and
+       ``GI_LOCK`` high. zk_demap and zk_vit against their bit-true models
+       (``+unit_check``). Layer A's packets on the TS in order, bytes and
+       error flags equal to zk_rs's bit-true model fed with zk_vit's bytes,
+       at least a frame of them, and no late null after the first.
+     - 24 M
+     - ``make test-long``
+   * - ``hier_three_layers_mixed``
+     - the hierarchical test above, with ``MER_A..C`` read at its end
+       (``+mer_check``)
+     - 26 M
+     - ``make test``
+   * - ``mer_qpsk``, ``mer_16qam``, ``mer_64qam``
+     - 13 segments of QPSK 1/2 and 16QAM 3/4 at 20 dB and 64QAM 7/8 at
+       26 dB (32 clocks per sample), forced. Six readings four symbols
+       apart from eight symbols after the set took effect.
+     - 3 M, 3 M, 5 M
+     - ``make test-long``
 
 ``make test-long`` was not run in full on one tree. The long runs below were
 made test by test, each on the tree of the change it checks, and none on the

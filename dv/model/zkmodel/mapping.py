@@ -92,3 +92,28 @@ def dqpsk_demodulate(cells, cells_per_symbol):
     z[1:] = y[1:] * np.conj(y[:-1])
     z = z.reshape(-1)
     return np.stack([z.real, z.imag], axis=1)
+
+
+def nearest_points(cells, modulation):
+    """Nearest constellation point of every cell, at unit average power."""
+    levels = {"qpsk": 1, "16qam": 3, "64qam": 7}[modulation]
+    scaled = np.asarray(cells) * NORM[modulation]
+
+    def axis(v):
+        return np.clip(2 * np.floor(v / 2) + 1, -levels, levels)
+
+    return (axis(scaled.real) + 1j * axis(scaled.imag)) / NORM[modulation]
+
+
+def mer_db(cells, weight, modulation):
+    """MER in dB of equalized cells against the nearest point of their own
+    constellation, as doc/interface.rst defines MER_A..C. Cells whose weight
+    is below 2^-7 of the mean weight would have CSI 0 (doc/chest.rst, CSI) and
+    are left out, as are cells of weight 0."""
+    cells = np.asarray(cells).reshape(-1)
+    weight = np.asarray(weight, np.float64).reshape(-1)
+    kept = (weight > 0) & (weight >= np.mean(weight) / 128)
+    error = np.abs(cells[kept] - nearest_points(cells[kept], modulation)) ** 2
+    if not error.size:
+        raise ValueError("no cell to measure")
+    return float(10 * np.log10(1.0 / np.mean(error)))

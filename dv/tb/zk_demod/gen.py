@@ -51,6 +51,10 @@ import gen_topa  # noqa: E402
 TESTS.update(gen_topa.TESTS)
 CHECK_FRAME.update(gen_topa.CHECK_FRAME)
 
+import gen_level  # noqa: E402
+
+TESTS.update(gen_level.TESTS)
+
 
 def run(cmd):
     subprocess.run([sys.executable, *map(str, cmd)], cwd=ROOT, check=True)
@@ -122,6 +126,7 @@ def main():
     args = parser.parse_args()
     out = pathlib.Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
+    gen_level.prepare(args.test, out)
     if args.test in gen_path.TESTS:
         return gen_path.generate(args.test, out, sys.modules[__name__])
     if args.test in gen_hier.TESTS:

@@ -1516,11 +1516,13 @@ module tb_zk_demod;
     GROUP_PATH,
     GROUP_PARTIAL,
     GROUP_HIER,
-    GROUP_POWER
+    GROUP_POWER,
+    GROUP_LEVEL
   } test_group_t;
 
   test_group_t group = GROUP_NONE;
   bit          group_done = 1'b0;
+  `include "zk_demod_level_tests.svh"
 
   initial begin
     wait (group == GROUP_APB);
@@ -1631,6 +1633,7 @@ module tb_zk_demod;
       "small_main_mode1", "small_main_mode2", "small_main_mode3", "small_acquire_mode1":
       group = GROUP_PARTIAL;
       "power_partial": group = GROUP_POWER;
+      "lock_qpsk12_cn48", "mer_qpsk", "mer_16qam", "mer_64qam": group = GROUP_LEVEL;
       default:
       if (test_name.substr(0, 4) == "hier_") group = GROUP_HIER;
       else $fatal(1, "unknown test %s", test_name);

@@ -815,4 +815,5 @@
     if (hier_aligned_at > hier_must_from)
       $fatal(1, "compared from expected packet %0d, not %0d", hier_aligned_at, hier_must_from);
     if (hier_impulse_symbol >= 0) hier_impulse_check();
+    mer_at_end();
   endtask

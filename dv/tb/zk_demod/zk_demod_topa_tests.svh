@@ -434,7 +434,7 @@
 
   task automatic test_lock_loss();
     logic [31:0] status;
-    int cut_from, late_before;
+    int cut_from, late_before, noise;
     slot_check = 1'b1;
     sink.ready_percent = 80;
     order_on = 1'b1;
@@ -444,22 +444,25 @@
     apb.write_ok(ADDR_IRQ_STATUS, 32'hFFF);
     late_before = count_late;
 
-    // noise for 16 symbols from two symbols ahead
+    // noise from two symbols ahead, for longer than the detection bound
+    lock_loss_plan(noise);
     cut_from = player.played + 2 * symbol_samples;
-    cut_signal(cut_from, 16);
-    $display("signal cut from symbol %0d for 16 symbols", first_symbol + cut_from / symbol_samples);
+    cut_signal(cut_from, noise);
+    $display("signal cut from symbol %0d for %0d symbols", first_symbol + cut_from / symbol_samples,
+             noise);
+    lock_loss_watch(cut_from);
     do begin
       repeat (2000) @(negedge clk);
       apb.read_ok(ADDR_STATUS, status);
-      if (player.played > cut_from + 16 * symbol_samples)
-        $fatal(1, "GI lock kept through 16 symbols of noise (STATUS 0x%03h)", status);
+      if (player.played > cut_from + noise * symbol_samples)
+        $fatal(1, "GI lock kept through %0d symbols of noise (STATUS 0x%03h)", noise, status);
     end while (status[STATUS_GI_LOCK]);
     $display("GI lock lost at symbol %0d", symbol_now());
     repeat (4 * symbol_samples * spacing) @(negedge clk);
     // a loss restarts every later stage (doc/acquisition.rst); listed and
     // failed at the end, so the recovery is still checked
     apb.read_ok(ADDR_STATUS, status);
-    if (status[2:0] != 3'b000 && player.played < cut_from + 16 * symbol_samples) begin
+    if (status[2:0] != 3'b000 && player.played < cut_from + noise * symbol_samples) begin
       $display("later stages still locked four symbols after the loss (STATUS 0x%03h)", status);
       deferred++;
     end
@@ -469,7 +472,7 @@
     apb.write_ok(ADDR_IRQ_STATUS, 32'(1 << IRQ_BIT_LOCK_LOST));
 
     // firmware commits the frame timing again once the signal is back
-    while (player.played < cut_from + 16 * symbol_samples) @(negedge clk);
+    while (player.played < cut_from + noise * symbol_samples) @(negedge clk);
     recover_and_compare("after the loss of lock");
     if (count_late == late_before) $fatal(1, "no late null while the layers restarted");
   endtask
