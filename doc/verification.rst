@@ -427,13 +427,13 @@ and plays the first part.
      - 13 segments QPSK 1/2, mode 1 GI 1/8, AWGN 4.8 dB, seed 148006, the
        samples of the ``make ber`` run at that point. The bit-true zk_sync
        model lost GI lock there at the reset values in symbol 557. Forced
-       parameters and frame timing. From SP lock to symbol 620 no
+       parameters and frame timing. From SP lock to symbol 660 no
        ``LOCK_LOST``, ``PARAM_MISMATCH`` or ``SYMBOL_OVERRUN`` and
        ``GI_LOCK`` high. zk_demap and zk_vit against their bit-true models
        (``+unit_check``). Layer A's packets on the TS in order, bytes and
        error flags equal to zk_rs's bit-true model fed with zk_vit's bytes,
        at least a frame of them, and no late null after the first.
-     - 24 M
+     - 26 M
      - ``make test-long``
    * - ``hier_three_layers_mixed``
      - the hierarchical test above, with ``MER_A..C`` read at its end
