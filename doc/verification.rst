@@ -444,7 +444,7 @@ and plays the first part.
      - 13 segments of QPSK 1/2 and 16QAM 3/4 at 20 dB and 64QAM 7/8 at
        26 dB (32 clocks per sample), forced. Six readings four symbols
        apart from eight symbols after the set took effect.
-     - 3 M, 3 M, 5 M
+     - 3 M, 3 M, 4 M
      - ``make test-long``
 
 ``make test-long`` was not run in full on one tree. The long runs below were
@@ -459,6 +459,27 @@ keep its trees.
    * - test
      - result
      - tree and figures
+   * - ``lock_loss``
+     - pass
+     - tree before the failure-score lock monitor, with the noise and bound
+       check of this test. The limit read at the start of the noise was 64
+       blocks (``SP_LOCK`` high), a bound of 149,762 samples. ``GI_LOCK``
+       read 0 and ``LOCK_LOST`` rose 8,939 samples (3.9 symbols) after the
+       first noise sample, as the old rule of four failed blocks gives. 301
+       packets in order after the recovery, 18.1 M clocks.
+   * - ``mer_qpsk``, ``mer_16qam``, ``mer_64qam``
+     - pass
+     - tree before MER per layer, where a group of one modulation is
+       already measured on its own grid. Register against model over six
+       readings: 18.22 to 18.40 against 18.28 to 18.43 dB (QPSK 1/2, 20 dB),
+       18.09 to 18.38 against 18.26 to 18.42 dB (16QAM 3/4, 20 dB) and 24.27
+       to 24.43 against 24.33 to 24.43 dB (64QAM 7/8, 26 dB), at most 0.21
+       dB apart. 3.0, 3.0 and 4.0 M clocks.
+   * - ``hier_three_layers_mixed``
+     - fail
+     - tree before MER per layer. Expected packets 34 to 2303 equal, then
+       at symbol 639 ``MER_A..C`` read 17.46, 17.50 and 17.50 dB against the
+       model's 30.37, 30.41 and 30.30 dB, see Known issues. 25.5 M clocks.
    * - ``acquire_dqpsk_a``
      - pass
      - with the zk_rs held-on-tag rule and ``TS_START_DELAY`` 33. Frame lock
