@@ -467,6 +467,15 @@ keep its trees.
        read 0 and ``LOCK_LOST`` rose 8,939 samples (3.9 symbols) after the
        first noise sample, as the old rule of four failed blocks gives. 301
        packets in order after the recovery, 18.1 M clocks.
+   * - ``lock_qpsk12_cn48``
+     - pass
+     - tree before the failure-score lock monitor. Every lock held from
+       symbol 215 to 660, past symbol 557 where the bit-true zk_sync model
+       with zero loop words lost GI lock on these samples, so the RTL with
+       its own loop words did not show that loss. zk_demap (309,504 steps)
+       and zk_vit (38,656 bytes) equal to their bit-true models, 169 packets
+       of layer A equal to zk_rs's model in order, none uncorrectable,
+       25.8 M clocks.
    * - ``mer_qpsk``, ``mer_16qam``, ``mer_64qam``
      - pass
      - tree before MER per layer, where a group of one modulation is
