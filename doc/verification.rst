@@ -1846,4 +1846,16 @@ built yet.
        first after a DP reset) and the word check of ``pool_gated`` are
        written in the harnesses only. zk_ts_sender and zk_ts_queue carry no
        concurrent assertion of them, so the Verilator benches do not check
-       them.
+       them.   * - lock at the QPSK 1/2 crossing, RTL
+     - ``lock_qpsk12_cn48`` passed on the tree before the failure-score
+       lock monitor too. On these samples the bit-true zk_sync model lost
+       GI lock with zero loop words, but the RTL, whose loops follow
+       zk_pilot's estimates, held every lock to symbol 660. The test
+       therefore shows that the RTL keeps lock and decodes as the model
+       there, not that the old rule loses it at the top. No other seed or
+       C/N was run at the top.
+   * - MER of a mixed coherent group
+     - ``hier_three_layers_mixed`` fails its MER check on zk_chest's MER,
+       which takes every cell of a mixed group against the 64QAM grid
+       (``MER_A..C`` 17.5 dB against the model's 30.3 to 30.4 dB). It is
+       listed in ``dv/known_issues.txt``.
