@@ -41,7 +41,7 @@
     level_script("mer_check.sh");
   endtask
 
-  // a test with +mer_check reads the registers once more at its end
+  // a test with +mer_check reads the registers at its end
   task automatic mer_at_end();
     if (!$test$plusargs("mer_check")) return;
     mer_read();
@@ -63,9 +63,9 @@
     mer_check();
   endtask
 
-  // The make ber point lost GI lock in the bit-true chain at the lock
-  // monitor's reset values. Here every lock must hold from the frame timing
-  // commit to the end, and zk_demap, zk_vit and the TS must follow the model.
+  // On the samples of this make ber point the bit-true zk_sync model lost GI
+  // lock at the lock monitor's reset values. Here every lock must hold from
+  // SP lock to the end, and zk_demap, zk_vit and the TS must follow the model.
   task automatic test_lock_low_cn();
     logic [31:0] status;
     int end_symbol, limit, next_summary;
