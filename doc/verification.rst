@@ -477,6 +477,13 @@ keep its trees.
        and zk_vit (38,656 bytes) equal to their bit-true models, 169 packets
        of layer A equal to zk_rs's model in order, none uncorrectable,
        25.8 M clocks.
+   * - ``path_handover``, ``hier_impulse_i4``
+     - pass
+     - trees before the failure-score lock monitor, as references for the
+       run after it. ``path_handover``: moves of -4 at start-up and +12
+       after the handover, offset 8 as the bit-true chain's, no lock loss,
+       15.2 M clocks. ``hier_impulse_i4``: 3,744 impulse-flagged cells
+       all at CSI 0, expected packets 2370 to 4607 equal, 48.4 M clocks.
    * - ``mer_qpsk``, ``mer_16qam``, ``mer_64qam``
      - pass
      - tree before MER per layer, where a group of one modulation is
