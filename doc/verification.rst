@@ -493,10 +493,16 @@ keep its trees.
        to 24.43 against 24.33 to 24.43 dB (64QAM 7/8, 26 dB), at most 0.21
        dB apart. 3.0, 3.0 and 4.0 M clocks.
    * - ``hier_three_layers_mixed``
-     - fail
-     - tree before MER per layer. Expected packets 34 to 2303 equal, then
-       at symbol 639 ``MER_A..C`` read 17.46, 17.50 and 17.50 dB against the
-       model's 30.37, 30.41 and 30.30 dB, see Known issues. 25.5 M clocks.
+     - pass
+     - with MER per layer in zk_fdi. Expected packets 34 to 2303 equal,
+       ``MER_A..C`` at symbol 639 30.20, 30.25 and 30.25 dB against the
+       model's 30.37, 30.41 and 30.30 dB, 25.5 M clocks. It failed on the
+       tree before, where all three read 17.46 to 17.50 dB.
+   * - ``mer_qpsk``, ``mer_16qam``, ``mer_64qam``
+     - pass
+     - with MER per layer in zk_fdi. Registers 18.19 to 18.40, 18.04 to
+       18.38 and 24.33 to 24.43 dB against the model's 18.28 to 18.43,
+       18.26 to 18.42 and 24.33 to 24.43 dB, at most 0.26 dB apart.
    * - ``acquire_dqpsk_a``
      - pass
      - with the zk_rs held-on-tag rule and ``TS_START_DELAY`` 33. Frame lock
@@ -1854,8 +1860,10 @@ built yet.
        therefore shows that the RTL keeps lock and decodes as the model
        there, not that the old rule loses it at the top. No other seed or
        C/N was run at the top.
-   * - MER of a mixed coherent group
-     - ``hier_three_layers_mixed`` fails its MER check on zk_chest's MER,
-       which takes every cell of a mixed group against the 64QAM grid
-       (``MER_A..C`` 17.5 dB against the model's 30.3 to 30.4 dB). It is
-       listed in ``dv/known_issues.txt``.
+   * - MER per layer at the top
+     - At 32 dB the model's MER of the three layers of
+       ``hier_three_layers_mixed`` lies within 0.11 dB (30.30 to 30.41 dB),
+       so the 0.5 dB check finds a layer measured on a wrong grid, as
+       before MER per layer, but not cells of one layer counted in another
+       layer's group of the same group scale. No test at the top gives the
+       layers MERs further apart.
