@@ -496,17 +496,20 @@ model sources that made it (``zkmodel`` for the double-precision receiver,
 fingerprint matches the sources as they are enter the summary. Results are
 kept in ``build/ber/runs.jsonl`` and summarized in ``build/ber/ber.txt``.
 
-Each bit-true run also records how often the zk_sync model lost GI lock, and
-the summary lists every bit-true run whose BER is above 10^-2. The chain
-forces the frame timing once, at its first window, and does not follow a loss
-of lock, so the rest of such a run decodes at a BER near 0.5. The run is
-counted in full.
+Each bit-true run also records how often the zk_sync model lost GI lock.
+After a loss the chain starts again at the next lock (see `Bit-true chain`_),
+and the run is scored over the decoded span of every lock, the
+double-precision receiver over the same bits. The summary lists every
+bit-true run that lost lock or whose BER is above 10^-2.
 
 The results of ``make ber`` on this tree are below (model fingerprints
-d5aae0afa09c and 0a4a8c033b5e). The requirement is a bit-true crossing of
+d5aae0afa09c and 413354769d45). Two ``ber.py`` processes of one job each ran
+on the same folder, the second with ``--seed-base 900000``, and were stopped
+once every crossing held 500 errors on each side. The summary was then
+written with ``--rounds 0``. The requirement is a bit-true crossing of
 BER 2x10^-4 at most 0.5 dB above the double-precision one. The unshifted
 ``sinc8`` estimator gave the same errors as the path-selected one in every
-run.
+run. None of the 16 bit-true runs lost GI lock.
 
 .. list-table::
    :header-rows: 1
@@ -519,39 +522,38 @@ run.
      - BER at the target point
    * - QPSK 1/2
      - double precision
-     - 4.77 dB
-     - 4.6 dB (507), 4.8 dB (531)
+     - 4.74 dB
+     - 4.6 dB (769), 4.8 dB (1,039)
      -
    * - QPSK 1/2
      - bit-true
-     - none
-     - 4.8 dB (529,227), 5.0 dB (648,997), 5.2 dB (512,938)
-     - 0.35 at 5.2 dB, target missed
+     - 4.90 dB, 0.15 dB above
+     - 4.8 dB (1,160), 5.0 dB (1,087)
+     - 8.98x10^-5 at 5.2 dB (263 in 2,930,304 bits)
    * - 16QAM 3/4
      - double precision
-     - 13.76 dB
-     - 13.75 dB (926), 13.8 dB (739)
+     - 13.77 dB
+     - 13.75 dB (1,425), 13.8 dB (739)
      -
    * - 16QAM 3/4
      - bit-true
-     - 13.95 dB, 0.18 dB above
-     - 13.8 dB (1,236), 14.2 dB (979)
-     - 1.11x10^-4 at 14.2 dB (979 in 8,790,912 bits)
+     - 13.93 dB, 0.16 dB above
+     - 13.8 dB (1,236), 14.2 dB (866)
+     - 9.85x10^-5 at 14.2 dB (866 in 8,790,912 bits)
    * - 64QAM 7/8
      - double precision
-     - 21.44 dB
-     - 21.0 dB (2,978), 21.5 dB (1,885)
+     - 21.47 dB
+     - 21.0 dB (2,978), 21.5 dB (4,150)
      -
    * - 64QAM 7/8
      - bit-true
-     - 21.64 dB, 0.20 dB above
-     - 21.5 dB (2,232), 21.9 dB (778)
+     - 21.65 dB, 0.18 dB above
+     - 21.5 dB (4,635), 21.9 dB (778)
      - 1.01x10^-4 at 21.9 dB (778 in 7,692,048 bits)
 
-Three of the four bit-true QPSK 1/2 runs (4.8, 5.0 and 5.2 dB) lost GI lock
-and decoded as noise from there (doc/verification.rst, Known issues), so the
-QPSK 1/2 bit-true BER has no crossing. The fourth (5.0 dB) made 196 errors in
-1,465,152 bits.
+Before the lock monitor decided on a failure score, three of the four
+bit-true QPSK 1/2 runs lost GI lock at 4.8 to 5.2 dB and the QPSK 1/2
+bit-true BER had no crossing (DR-38).
 
 Viterbi errors come in events, so the error counts overstate the number of
 independent outcomes. One 600-symbol double-precision run per configuration,
@@ -560,8 +562,8 @@ per event for QPSK 1/2 at 4.8 dB, 16QAM 3/4 at 13.8 dB and 64QAM 7/8 at
 21.5 dB (events split at gaps of more than 32 error-free bits). The bracket
 point with the fewest events (778 errors at 21.9 dB, about 57 events) thus
 has a relative error of about 13% in its BER. Each crossing above is therefore good to
-about 0.05 dB, which is small against the 0.3 dB by which 16QAM 3/4 and
-64QAM 7/8 stay inside the margin.
+about 0.05 dB, which is small against the 0.3 dB or more by which every
+configuration stays inside the margin.
 
 DR-01 figures at the target points are below. doc/demap.rst allows 1% of the
 LLRs to be changed by the limit.
@@ -569,13 +571,10 @@ LLRs to be changed by the limit.
 =============  =======  ========  =========  ========  ======  ======  =======  ==========
 configuration  C/N      cells     at +-127   cell RMS  CSI 15  LLR 0   LLR +-7  changed
 =============  =======  ========  =========  ========  ======  ======  =======  ==========
-QPSK 1/2       5.2 dB   29,952    0.27%      39.2      26.0%   5.6%    8.5%     0.09%
-16QAM 3/4      14.2 dB  59,904    2.56%      73.2      12.4%   2.1%    32.9%    0.32%
+QPSK 1/2       5.2 dB   59,904    0.28%      39.1      26.7%   5.7%    8.9%     0.10%
+16QAM 3/4      14.2 dB  59,904    2.50%      73.2      13.3%   2.1%    33.3%    0.30%
 64QAM 7/8      21.9 dB  29,952    0.85%      73.7      0.3%    0.8%    46.5%    0.03%
 =============  =======  ========  =========  ========  ======  ======  =======  ==========
-
-The QPSK cells come from the first 24 symbols of epoch 1 of the 5.2 dB run,
-before its loss of lock.
 
 Self-tests
 ----------
@@ -704,6 +703,34 @@ Values not in the reference documents
    * - AC content
      - all ones
 
+Lock monitor at low C/N
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``python3 dv/model/sync_lock.py`` runs the zk_sync model alone over long
+AWGN runs: the transmitter (13 segments of QPSK 1/2, one frame per seed), the
+channel, the 12-bit samples, the model's own search with mode and GI forced,
+and then the bit-true correlator, power average and lock monitor at the reset
+values. The loops stay open as in the chain. Neither frame nor SP lock is
+given to the monitor, so the lower limit of 16 blocks applies. The default C/N
+of 3.77 dB is 1 dB below the double-precision QPSK 1/2 crossing of ``make
+ber``. The results below come from ``make sync-lock`` (``python3
+dv/model/sync_lock.py --out build/sync_lock``, 20,000 locked symbols per run).
+
+=================  ============  =============  ===============  ======
+mode and GI        symbols       failed blocks  highest score    losses
+=================  ============  =============  ===============  ======
+mode 1, GI 1/4     20,000        343            3 of 16          0
+mode 1, GI 1/8     20,000        1,733          6 of 16          0
+mode 1, GI 1/16    20,000        45             2 of 16          0
+mode 1, GI 1/32    20,000        773            5 of 16          0
+mode 3, GI 1/32    20,000        1,209          4 of 16          0
+=================  ============  =============  ===============  ======
+
+The guards of 256 samples or more are timed from the leading edge of the
+correlation, which moves more than the peak, so GI 1/8 in mode 1 and GI 1/32
+in mode 3 fail the most blocks. Under the former rule, four failed blocks in
+a row ended the lock, and such runs came every few hundred symbols at GI 1/8.
+
 Bit-true chain
 --------------
 
@@ -732,6 +759,16 @@ of the chain's bytes decoded from open cells (``vit_replay``).
 ``run_symbols`` limits the run to the first symbols of the
 case's samples, which keep the noise of the whole case. The tables are those
 of ``apb.all_tables``.
+
+A loss of GI lock restarts every layer, and firmware that forces the frame
+timing commits it again once GI lock is back (doc/acquisition.rst, Loss of
+lock). The chain therefore starts every unit after zk_sync again from its
+state after the commit, at the first window of the next lock, which then
+decodes from its second frame boundary as the first lock does. The bytes of
+each lock are returned apart (``segments``), and the files hold them one
+after the other. The lock monitor of the chain's zk_sync is given the SP lock
+of the chain's zk_pilot. Frame lock is low, as in the RTL while the frame
+timing is forced.
 
 zk_rs follows the lock and frame rules of doc/rs.rst. Each layer's stream
 starts on its frame-start byte, which ends the hunt whatever its value and
@@ -807,6 +844,12 @@ The chain differs from the RTL, or cannot be made exact, in these places.
   strobe, the output delay and null packets sent for late ones are not
   modelled.
 * zk_tmcc is not in the chain, since the frame timing and set are forced.
+* The chain's zk_pilot decides the SP lock of a symbol at the end of its
+  window, and the lock monitor reads it there, earlier than the RTL's, whose
+  FFT takes most of a symbol. Only a change of the SP lock near a block's end
+  is read differently. After a loss the RTL keeps the symbol index, the
+  epoch and the tables until the new commit, while the chain starts new
+  units, which is the same only for the data they pass.
 * Bytes decoded from open cells are not the RTL's, and on sync positions
   they decide zk_rs's lock. The boundary tests therefore replay the RTL's
   zk_vit bytes at open positions into the chain's zk_rs, and ``rs_in.txt``
@@ -831,6 +874,11 @@ coarse timing and window spacing for forced and searched mode and GI, the
 window moves +6, none and -16 for reports of +6, +6 and -10, an impulse that
 flags only its own window, and the fractional frequency step at lock. The
 leading-edge timing is checked on a 1:1 echo 500 samples late at GI 1/4 in
-mode 1 (lock with the coarse timing on the first path and no loss, with a
-lock hysteresis of 4 and of 1), where timing on the peak alone loses the
-lock, and on a single path at G = 256 and 128.
+mode 1 (lock with the coarse timing on the first path and no failed block,
+with a lock hysteresis of 4 and of 1), where timing on the peak alone fails
+at least half of the blocks, and on a single path at G = 256 and 128. The
+lock monitor is checked on a handover at GI 1/32 (one failed block, no loss
+at a hysteresis of 1), on a change from mode 1 GI 1/4 to mode 2 GI 1/8 (the
+loss within (Lf + 1) L samples of it, with the lower limit at a hysteresis
+of 4 and the held limit at 1) and on 300 symbols at -2 dB SNR at the sample
+rate, which fail single blocks and four in a row without a loss.
