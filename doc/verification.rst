@@ -462,6 +462,13 @@ keep its trees.
      - tree and figures
    * - ``lock_loss``
      - pass
+     - with the failure-score lock monitor. Limit 64 blocks at the start of
+       the noise (``SP_LOCK`` high), bound 149,762 samples. ``LOCK_LOST``
+       rose 17,185 samples after the first noise sample (SP lock falling)
+       and ``GI_LOCK`` read 0 after 36,589 samples (15.9 symbols), 301
+       packets in order after the recovery, 18.1 M clocks.
+   * - ``lock_loss``
+     - pass
      - tree before the failure-score lock monitor, with the noise and bound
        check of this test. The limit read at the start of the noise was 64
        blocks (``SP_LOCK`` high), a bound of 149,762 samples. ``GI_LOCK``
@@ -1576,10 +1583,10 @@ built yet.
        On this tree none of the 16 bit-true runs of ``make ber`` lost
        lock, and ``make sync-lock`` kept lock over 20,000 symbols at
        3.77 dB in mode 1 at every guard and in mode 3 at GI 1/32 with
-       neither frame nor SP lock held. The RTL was not run at the top on
-       the samples of a point that lost lock before, and the top-level
-       ``lock_loss`` test, whose noise lasts 16 symbols, was not run
-       against the new detection bound (65 symbols while SP lock holds).
+       neither frame nor SP lock held. At the top ``lock_loss`` now runs
+       noise for the detection bound plus four symbols and detects the
+       loss within it, and ``lock_qpsk12_cn48`` runs the RTL on the
+       samples of a point that lost lock before (Long runs).
    * - DR-01 range
      - At the BER target points 0.28%, 2.50% and 0.85% of QPSK, 16QAM
        and 64QAM cell axis values sit at +-127, and 0.10%, 0.30% and
