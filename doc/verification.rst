@@ -1586,7 +1586,8 @@ built yet.
        neither frame nor SP lock held. At the top ``lock_loss`` now runs
        noise for the detection bound plus four symbols and detects the
        loss within it, and ``lock_qpsk12_cn48`` runs the RTL on the
-       samples of a point that lost lock before (Long runs).
+       samples of a point that lost lock before, see the results of the
+       long runs.
    * - DR-01 range
      - At the BER target points 0.28%, 2.50% and 0.85% of QPSK, 16QAM
        and 64QAM cell axis values sit at +-127, and 0.10%, 0.30% and
