@@ -475,6 +475,15 @@ keep its trees.
        read 0 and ``LOCK_LOST`` rose 8,939 samples (3.9 symbols) after the
        first noise sample, as the old rule of four failed blocks gives. 301
        packets in order after the recovery, 18.1 M clocks.
+   * - ``lock_qpsk12_cn48``, ``hier_impulse_i4``
+     - pass
+     - with the failure-score lock monitor and MER per layer.
+       ``lock_qpsk12_cn48``: every lock held from symbol 215 to 660,
+       zk_demap (309,504 steps) and zk_vit (38,656 bytes) equal to their
+       bit-true models, 169 packets of layer A equal to zk_rs's model,
+       none uncorrectable, 25.8 M clocks. ``hier_impulse_i4``: 3,744
+       impulse-flagged cells all at CSI 0, expected packets 2370 to 4607
+       equal, 48.4 M clocks.
    * - ``lock_qpsk12_cn48``
      - pass
      - tree before the failure-score lock monitor. Every lock held from
@@ -1892,8 +1901,8 @@ built yet.
        written in the harnesses only. zk_ts_sender and zk_ts_queue carry no
        concurrent assertion of them, so the Verilator benches do not check
        them.   * - lock at the QPSK 1/2 crossing, RTL
-     - ``lock_qpsk12_cn48`` passed on the tree before the failure-score
-       lock monitor too. On these samples the bit-true zk_sync model lost
+     - ``lock_qpsk12_cn48`` passes with the failure-score lock monitor
+       and passed on the tree before it too. On these samples the bit-true zk_sync model lost
        GI lock with zero loop words, but the RTL, whose loops follow
        zk_pilot's estimates, held every lock to symbol 660. The test
        therefore shows that the RTL keeps lock and decodes as the model
