@@ -475,9 +475,11 @@ keep its trees.
        read 0 and ``LOCK_LOST`` rose 8,939 samples (3.9 symbols) after the
        first noise sample, as the old rule of four failed blocks gives. 301
        packets in order after the recovery, 18.1 M clocks.
-   * - ``lock_qpsk12_cn48``, ``hier_impulse_i4``
+   * - ``lock_qpsk12_cn48``, ``hier_impulse_i4``, ``path_handover``
      - pass
      - with the failure-score lock monitor and MER per layer.
+       ``path_handover``: moves of -4 and +12, offset 8 as the bit-true
+       chain's, no lock loss, 15.2 M clocks.
        ``lock_qpsk12_cn48``: every lock held from symbol 215 to 660,
        zk_demap (309,504 steps) and zk_vit (38,656 bytes) equal to their
        bit-true models, 169 packets of layer A equal to zk_rs's model,
