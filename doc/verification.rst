@@ -411,9 +411,8 @@ and counted with ``TS_DROP`` and ``o_irq``, later packets of that frame move
 into the dropped ones' slots (doc/ts.rst), and the TS is exact from the next
 frame. ``rst_three_layers`` and ``dp_reset_three_layers`` apply each reset in
 mid-packet under three QPSK layers, load the tables again after ``i_rst_n``
-and compare the TS exactly afterwards. ``lock_loss`` replaces 16 symbols by
-noise, and ``GI_LOCK``, ``OFFSET_LOCK`` and ``SP_LOCK`` must fall and rise
-again. ``overrun`` overloads zk_vit until the FFT drops a symbol.
+and compare the TS exactly afterwards. ``lock_loss`` is described below.
+``overrun`` overloads zk_vit until the FFT drops a symbol.
 ``throughput_64qam78`` measures the zk_vit occupancy at nominal spacing
 (DR-12). ``power_partial`` counts the enabled flop-cycles of every flop
 (through the flop tables of ``make power-flops``) and the zk_tdi accesses per
@@ -424,6 +423,66 @@ input stopped. ``power_partial_qpsk12`` makes the same count against
 13-segment QPSK 1/2. The ``path_*`` tests run path selection at the top, and the
 ``boundary_*`` tests compare every unit boundary with the bit-true chain,
 with the RTL's loop words and path reports replayed.
+
+Lock and MER tests
+~~~~~~~~~~~~~~~~~~
+
+These tests check the lock monitor of doc/sync.rst and the ``MER_A..C``
+registers at the top (``gen_level.py``, ``check_level.py`` and
+``zk_demod_level_tests.svh``). The MER check reads the registers over APB
+and runs the double-precision receiver of the model on the same 12-bit
+samples. For every reading and layer it takes the layer's frequency
+deinterleaved cells of the symbols whose 4,096 cells the register can hold
+(the symbols five back from the reading and before), measures them against
+the nearest point of the layer's own constellation
+(``zkmodel.mapping.mer_db``) and requires the register within 0.5 dB of
+that figure. The lock test uses the samples of a ``make ber`` point, made
+for the whole 1,400-symbol run because the noise depends on the run length,
+and plays the first part.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 10 10
+
+   * - test
+     - stimulus and checks
+     - clocks
+     - run by
+   * - ``lock_loss``
+     - three QPSK layers, 25 dB, forced. Noise of the signal's level
+       replaces the signal from two symbols ahead for the detection bound
+       of doc/sync.rst plus four symbols. The limit is read from
+       ``LOCK_HYSTERESIS[3:0]`` and from ``FRAME_LOCK`` and ``SP_LOCK``
+       when the noise starts. ``LOCK_LOST`` on ``o_irq`` and ``GI_LOCK``
+       (read every sample period) must come within the bound of the
+       first noise sample and not before it, the later stages must
+       restart, and the TS is exact again after the frame timing is
+       committed again.
+     - 42 M
+     - ``make test-long``
+   * - ``lock_qpsk12_cn48``
+     - 13 segments QPSK 1/2, mode 1 GI 1/8, AWGN 4.8 dB, seed 148006, the
+       samples of the ``make ber`` run at that point. The bit-true zk_sync
+       model lost GI lock there at the reset values in symbol 557. Forced
+       parameters and frame timing. From SP lock to symbol 660 no
+       ``LOCK_LOST``, ``PARAM_MISMATCH`` or ``SYMBOL_OVERRUN`` and
+       ``GI_LOCK`` high. zk_demap and zk_vit against their bit-true models
+       (``+unit_check``). Layer A's packets on the TS in order, bytes and
+       error flags equal to zk_rs's bit-true model fed with zk_vit's bytes,
+       at least a frame of them, and no late null after the first.
+     - 26 M
+     - ``make test-long``
+   * - ``hier_three_layers_mixed``
+     - the hierarchical test above, with ``MER_A..C`` read at its end
+       (``+mer_check``)
+     - 26 M
+     - ``make test``
+   * - ``mer_qpsk``, ``mer_16qam``, ``mer_64qam``
+     - 13 segments of QPSK 1/2 and 16QAM 3/4 at 20 dB and 64QAM 7/8 at
+       26 dB (32 clocks per sample), forced. Six readings four symbols
+       apart from eight symbols after the set took effect.
+     - 3 M, 3 M, 4 M
+     - ``make test-long``
 
 ``make test-long`` was not run in full on one tree. The long runs below were
 made test by test, each on the tree of the change it checks, and none on the
@@ -437,6 +496,67 @@ keep its trees.
    * - test
      - result
      - tree and figures
+   * - ``lock_loss``
+     - pass
+     - with the failure-score lock monitor. Limit 64 blocks at the start of
+       the noise (``SP_LOCK`` high), bound 149,762 samples. ``LOCK_LOST``
+       rose 17,185 samples after the first noise sample (SP lock falling)
+       and ``GI_LOCK`` read 0 after 36,589 samples (15.9 symbols), 301
+       packets in order after the recovery, 18.1 M clocks.
+   * - ``lock_loss``
+     - pass
+     - tree before the failure-score lock monitor, with the noise and bound
+       check of this test. The limit read at the start of the noise was 64
+       blocks (``SP_LOCK`` high), a bound of 149,762 samples. ``GI_LOCK``
+       read 0 and ``LOCK_LOST`` rose 8,939 samples (3.9 symbols) after the
+       first noise sample, as the old rule of four failed blocks gives. 301
+       packets in order after the recovery, 18.1 M clocks.
+   * - ``lock_qpsk12_cn48``, ``hier_impulse_i4``, ``path_handover``
+     - pass
+     - with the failure-score lock monitor and MER per layer.
+       ``path_handover``: moves of -4 and +12, offset 8 as the bit-true
+       chain's, no lock loss, 15.2 M clocks.
+       ``lock_qpsk12_cn48``: every lock held from symbol 215 to 660,
+       zk_demap (309,504 steps) and zk_vit (38,656 bytes) equal to their
+       bit-true models, 169 packets of layer A equal to zk_rs's model,
+       none uncorrectable, 25.8 M clocks. ``hier_impulse_i4``: 3,744
+       impulse-flagged cells all at CSI 0, expected packets 2370 to 4607
+       equal, 48.4 M clocks.
+   * - ``lock_qpsk12_cn48``
+     - pass
+     - tree before the failure-score lock monitor. Every lock held from
+       symbol 215 to 660, past symbol 557 where the bit-true zk_sync model
+       with zero loop words lost GI lock on these samples, so the RTL with
+       its own loop words did not show that loss. zk_demap (309,504 steps)
+       and zk_vit (38,656 bytes) equal to their bit-true models, 169 packets
+       of layer A equal to zk_rs's model in order, none uncorrectable,
+       25.8 M clocks.
+   * - ``path_handover``, ``hier_impulse_i4``
+     - pass
+     - trees before the failure-score lock monitor, as references for the
+       run after it. ``path_handover``: moves of -4 at start-up and +12
+       after the handover, offset 8 as the bit-true chain's, no lock loss,
+       15.2 M clocks. ``hier_impulse_i4``: 3,744 impulse-flagged cells
+       all at CSI 0, expected packets 2370 to 4607 equal, 48.4 M clocks.
+   * - ``mer_qpsk``, ``mer_16qam``, ``mer_64qam``
+     - pass
+     - tree before MER per layer, where a group of one modulation is
+       already measured on its own grid. Register against model over six
+       readings: 18.22 to 18.40 against 18.28 to 18.43 dB (QPSK 1/2, 20 dB),
+       18.09 to 18.38 against 18.26 to 18.42 dB (16QAM 3/4, 20 dB) and 24.27
+       to 24.43 against 24.33 to 24.43 dB (64QAM 7/8, 26 dB), at most 0.21
+       dB apart. 3.0, 3.0 and 4.0 M clocks.
+   * - ``hier_three_layers_mixed``
+     - pass
+     - with MER per layer in zk_fdi. Expected packets 34 to 2303 equal,
+       ``MER_A..C`` at symbol 639 30.20, 30.25 and 30.25 dB against the
+       model's 30.37, 30.41 and 30.30 dB, 25.5 M clocks. It failed on the
+       tree before, where all three read 17.46 to 17.50 dB.
+   * - ``mer_qpsk``, ``mer_16qam``, ``mer_64qam``
+     - pass
+     - with MER per layer in zk_fdi. Registers 18.19 to 18.40, 18.04 to
+       18.38 and 24.33 to 24.43 dB against the model's 18.28 to 18.43,
+       18.26 to 18.42 and 24.33 to 24.43 dB, at most 0.26 dB apart.
    * - ``acquire_dqpsk_a``
      - pass
      - with the zk_rs held-on-tag rule and ``TS_START_DELAY`` 33. Frame lock
@@ -1548,10 +1668,11 @@ built yet.
        On this tree none of the 16 bit-true runs of ``make ber`` lost
        lock, and ``make sync-lock`` kept lock over 20,000 symbols at
        3.77 dB in mode 1 at every guard and in mode 3 at GI 1/32 with
-       neither frame nor SP lock held. The RTL was not run at the top on
-       the samples of a point that lost lock before, and the top-level
-       ``lock_loss`` test, whose noise lasts 16 symbols, was not run
-       against the new detection bound (65 symbols while SP lock holds).
+       neither frame nor SP lock held. At the top ``lock_loss`` now runs
+       noise for the detection bound plus four symbols and detects the
+       loss within it, and ``lock_qpsk12_cn48`` runs the RTL on the
+       samples of a point that lost lock before, see the results of the
+       long runs.
    * - DR-01 range
      - At the BER target points 0.28%, 2.50% and 0.85% of QPSK, 16QAM
        and 64QAM cell axis values sit at +-127, and 0.10%, 0.30% and
@@ -1801,4 +1922,18 @@ built yet.
        first after a DP reset) and the word check of ``pool_gated`` are
        written in the harnesses only. zk_ts_sender and zk_ts_queue carry no
        concurrent assertion of them, so the Verilator benches do not check
-       them.
+       them.   * - lock at the QPSK 1/2 crossing, RTL
+     - ``lock_qpsk12_cn48`` passes with the failure-score lock monitor
+       and passed on the tree before it too. On these samples the bit-true zk_sync model lost
+       GI lock with zero loop words, but the RTL, whose loops follow
+       zk_pilot's estimates, held every lock to symbol 660. The test
+       therefore shows that the RTL keeps lock and decodes as the model
+       there, not that the old rule loses it at the top. No other seed or
+       C/N was run at the top.
+   * - MER per layer at the top
+     - At 32 dB the model's MER of the three layers of
+       ``hier_three_layers_mixed`` lies within 0.11 dB (30.30 to 30.41 dB),
+       so the 0.5 dB check finds a layer measured on a wrong grid, as
+       before MER per layer, but not cells of one layer counted in another
+       layer's group of the same group scale. No test at the top gives the
+       layers MERs further apart.
