@@ -121,7 +121,7 @@ These run in `make test`, and dv/known_issues.txt lists none of them.
 | 13 segments in mode 1 GI 1/8 with parameters and frame timing forced, multiplex frame 1 compared whole, at QPSK 1/2, at QPSK 2/3 with a 1.5 kHz carrier offset and +20 ppm, at 16QAM 3/4 and at 64QAM 7/8 (32 clocks a sample) | `main_qpsk12`, `main_qpsk23_offsets`, `main_16qam34`, `main_64qam78` |
 | zk_demap and zk_vit equal to their bit-true models on the cells and steps they saw, and at most 1% of LLRs changed by the cell limit | `main_qpsk12`, `main_16qam34`, `main_64qam78` |
 | the first multiplex frame after decoding starts delivered from its first error-free packet, and the same with `i_test_mode` high and every gate open | `main_qpsk12_first`, `main_qpsk12_first_test_mode` |
-| three layers of QPSK 2/3, 16QAM 3/4 and 64QAM 7/8 sharing the one zk_vit, every block within the service bound of two blocks | `hier_three_layers_mixed` |
+| three layers of QPSK 2/3, 16QAM 3/4 and 64QAM 7/8 sharing the one zk_vit, every block within the service bound of two blocks, and `MER_A` to `MER_C` each within 0.5 dB of the model's MER against the layer's own constellation | `hier_three_layers_mixed` |
 | +100 ppm sampling offset, frame 1 compared whole across the window slips | `hier_ppm100` |
 | `i_rst_n` and `DP_RESET` in mid-traffic, with a sample and an access in the first cycle after each | `rst_traffic`, `dp_reset_traffic`, `small_rst_traffic` |
 | `DP_RESET` with the sink stalled mid-packet | `dp_reset_ts_stall`, `dp_reset_ts_stall_decoded` |
@@ -140,19 +140,21 @@ the tree of each result as doc/verification.rst records it.
 | countdown switch of layer B's modulation and segment count | `hier_switch_b_mixed` | pass, the tree before the lock-monitor, zk_chest and MER changes |
 | switch into partial reception during decoding, and out of it | `hier_partial_switch`, `hier_partial_leave` | pass, the tree before the lock-monitor, zk_chest and MER changes |
 | the unit boundaries equal to the bit-true chain in mode 1 and mode 2 | `boundary_qpsk12`, `boundary_qpsk23_offsets`, `boundary_mode2` | pass, the tree before the lock-monitor, zk_chest and MER changes |
-| path selection on a transmitter handover | `path_handover` | pass, the tree before the lock-monitor, zk_chest and MER changes |
+| path selection on a transmitter handover | `path_handover` | pass, with the failure-score lock monitor |
 | path selection on the 1:1 0/500 echo and on an 813-sample echo in mode 3 | `path_echo500`, `path_echo813` | pass, an earlier tree |
 | partial-reception power count and idle gates, 32 clocks a sample | `power_partial`, `power_partial_qpsk12` | pass, on the zk_chest change before the MER move |
 | zk_vit occupancy at nominal spacing | `throughput_64qam78` | pass, an earlier tree |
 | time interleaving in mode 2 at I = 2, with bank sleep | `hier_mode2_ti` | pass, an earlier tree |
-| a two-symbol impulse at I = 4 recovered error-free | `hier_impulse_i4` | pass, an earlier tree |
+| a two-symbol impulse at I = 4 recovered error-free | `hier_impulse_i4` | pass, with the failure-score lock monitor |
 | symbol overrun and restart | `overrun` | pass, an earlier tree |
 | countdown switches of layer A from 64QAM to DQPSK and back while layer B streams, A's last frame before each switch error-free, I = 0 | `hier_switch_a_dqpsk`, `hier_switch_a_coherent` | `hier_switch_a_coherent` pass on the tree before the zk_chest and MER changes. `hier_switch_a_dqpsk` failed there (packet 4,210, A's 426th of its last old frame, errored) and passed on the zk_chest change before the MER move |
 | a streaming layer at I = 2 in a coherent group that turns mixed at another layer's switch | `hier_switch_mixed_i2` | not simulated |
 | the broadcast configuration: mode 3 GI 1/8, A QPSK 2/3 on the partial-reception segment at I = 4, B 64QAM 3/4 on 12 segments at I = 2, AWGN 25 dB | `hier_broadcast` | not finished. Stopped at symbol 1,108 (about 203 M clocks) with every slot equal and B's 200 packets reached, before A's 200th. MER_A and MER_B read 23.32 and 23.27 dB against the model's 23.39 and 23.38 dB |
 | `DP_RESET` and `i_rst_n` under three-layer traffic | `dp_reset_three_layers`, `rst_three_layers` | pass, earlier trees |
 | three QPSK layers in partial and in full reception | `hier_three_layers`, `hier_three_layers_full` | pass, an older tree |
-| loss of lock and re-acquisition | `lock_loss` | pass, an older tree |
+| loss of lock and re-acquisition, the loss within the detection bound of doc/sync.rst | `lock_loss` | pass, with the failure-score lock monitor: `GI_LOCK` low 36,589 samples after the noise starts, against a bound of 149,762 |
+| GI lock held on the samples of a `make ber` QPSK 1/2 point at 4.8 dB at which the former bit-true zk_sync lost lock, zk_demap and zk_vit equal to their bit-true models | `lock_qpsk12_cn48` | pass, with the failure-score lock monitor. It also passed with the former monitor, so at the top it shows that the lock holds, not that the former rule lost it there |
+| `MER_A` within 0.5 dB of the model for 13 segments of QPSK 1/2, 16QAM 3/4 (20 dB) and 64QAM 7/8 (26 dB) | `mer_qpsk`, `mer_16qam`, `mer_64qam` | pass, at most 0.26 dB from the model, before and after the MER move |
 | a stall past the absorbed length, with counted drops | `ts_stall_drop` | pass, an older tree |
 | time interleaving in mode 3 at I = 1, with bank sleep | `hier_mode3_ti` | pass, an earlier tree before the zk_pilot and zk_chest review fixes |
 | small build in modes 1 and 3, and acquisition with nothing forced but `PARTIAL_RX` at a -20-carrier offset | `small_main_mode1`, `small_main_mode3`, `small_acquire_mode1` | pass, an earlier tree before the zk_pilot and zk_chest review fixes |
