@@ -547,10 +547,11 @@ commit 3a5512f, with the earlier hold constraints (50 ps of uncertainty) and
 an 8 ps margin, and gave the figures of the flow findings above. After global
 routing it had 33,170 instances (7,493 of them tap cells), 44,058 um2 at 40 %
 utilization, and a worst slack of 627 ps for setup and 6.4 ps for hold over
-both corners, by the flow's own report. Its detailed routing was ended from
-outside the flow by a termination signal after 57 minutes of the first
-iteration, 40 % through with 2,279 violations and 11 GB of memory, so it has
-no routed result and counts as its first attempt.
+both corners, by the flow's own report. Its detailed routing was stopped by
+hand after 57 minutes of the first iteration, 40 % through with 2,279
+violations and 11 GB of memory, because the machine had under 3 GB left and
+the run could not have finished in the time available. It has no routed
+result and counts as its first attempt.
 
 The third zk_tmcc run, the first after the flow changes, ran with ``make pnr
 UNIT=zk_tmcc NUM_CORES=1`` at commit e7caa8d, on a core of 93 by 185 um
