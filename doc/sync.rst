@@ -616,6 +616,9 @@ windows             consecutive window starts exactly N + G (+ move) samples apa
                     recovered sample presented while locked, none without lock or in reset
 window moves        reports of +6, +6 again and -10 from the nominal position give moves of +6,
                     none, and -16 on the next window start
+timing wrap         ``timing_wrap``, mode 1 GI 1/8 with the reports of window moves, from a start
+                    that places the accepted peak at the period's last position, so T0 wraps
+                    to 0: a lock must accept there, then coarse timing and moves as above
 profile width       one report a window, from the nominal position: -6 (whole band), -10 and
                     -16 seven times then -21 (narrow), -13 and -11 seven times then -4 (whole
                     band) give moves of -6, -5 and +7 only, so neither change of width moves
@@ -641,7 +644,7 @@ level step          a lasting 12 dB step is flagged, and no window starting more
                     blocks plus one symbol after it is flagged
 ==================  ==============================================================================
 
-The benches hold 30 tests (``zk_sync``) and 27 (``zk_sync_small``). The
+The benches hold 31 tests (``zk_sync``) and 27 (``zk_sync_small``). The
 results below come from ``python3 dv/run_tests.py zk_sync zk_sync_small`` on
 the tree that added the failure score, run on a shared machine, so no run
 time is given.

@@ -87,6 +87,7 @@ budget is the cycle watchdog of the bench's longest test.
      - every sample to zk_fft against a model of the NCO and resampler, mode
        and GI for all twelve combinations, coarse timing, CFO, tracking at
        +-100 ppm with window slips counted, window moves on the fixed grid,
+       and again from a lock at the period's last position (T0 wrapped to 0),
        window placement from the first path with its margin and across a
        change of profile width, a 40-sample handover at GI 1/32 (one move,
        lock held), the 1:1 0/500 echo at GI 1/4 locked on the leading edge,

@@ -138,6 +138,9 @@ TESTS.update({
     "echo500": dict(mode=0, gi=0, echo=(500, 1.0), extra_symbols=8),
     # the first path moves 40 samples late in mid-stream, as at a transmitter handover
     "handover": dict(mode=0, gi=3, path=2, handover=40, extra_symbols=24),
+    # window moves as in window_move at GI 1/8, from a start that places the accepted peak at
+    # the period's last position, so T0 wraps to 0
+    "timing_wrap": dict(mode=0, gi=2, path=1, extra_symbols=12, first={"large": 1662}),
     "impulse": dict(mode=0, gi=1, impulse=1, extra_symbols=10),
     "level_step": dict(mode=0, gi=1, level=1, extra_symbols=26),
 })
@@ -154,7 +157,8 @@ def main():
         name = name[len("small_"):]
     spec = TESTS[name]
     build = args.build
-    rng = np.random.default_rng(zlib.crc32(f"{build}:{name}".encode()))
+    # a test may reuse another test's random signal
+    rng = np.random.default_rng(zlib.crc32(f"{build}:{spec.get('signal', name)}".encode()))
     mode, gi = spec["mode"], spec["gi"]
     n, log2 = sizes(build, mode)
     g = guard(n, gi)
@@ -174,6 +178,8 @@ def main():
         cfo_carriers = float(np.clip(cfo_carriers, -0.45 / ratio, 0.45 / ratio))
     cfo = cfo_carriers / n
     first = int(rng.integers(0, length))
+    # a fixed start for the wrap case, drawn all the same so the rest of the signal is unchanged
+    first = spec.get("first", {}).get(build, first)
     delay_line = 1 << (13 if build == "large" else 10)
     need = delay_line + search_samples(build, mode, gi, forced_mode, forced_gi)
     if build == "small":
@@ -190,7 +196,7 @@ def main():
                dp_reset_at=-1, switch_at=-1, mode2=0, gi2=0, impulse_at=-1, impulse_len=0, level_at=-1,
                path=spec.get("path", 0), ppm_x100=int(round(ppm * 100)), handover_at=-1,
                handover=0, full_reset=spec.get("full_reset", 0), held=spec.get("held", 0),
-               noisy=int("noisy" in name))
+               noisy=int("noisy" in name), wrap=int(build in spec.get("first", {})))
 
     x = ofdm(rng, build, mode, gi, nsym)
     x = np.concatenate([x[length - first:length], x])

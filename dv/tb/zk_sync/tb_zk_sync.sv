@@ -125,6 +125,7 @@ module tb_zk_sync;
   int cfg_switch_at;
   int cfg_held;
   int cfg_noisy;
+  int cfg_wrap;
   int cfg_mode2;
   int cfg_gi2;
   int cfg_impulse_at;
@@ -173,6 +174,7 @@ module tb_zk_sync;
         "handover": cfg_handover = value;
         "held": cfg_held = value;
         "noisy": cfg_noisy = value;
+        "wrap": cfg_wrap = value;
         "ppm_x100": cfg_ppm_x100 = value;
         "cfo_word": cfg_cfo_word = value;
         "sfo_word": cfg_sfo_word = value;
@@ -241,6 +243,9 @@ module tb_zk_sync;
   int slip_window;
   int move_sum;
   int moves_seen;
+  // accepts at the last period position, and first windows of a lock timed
+  int wrap_accepts;
+  int timed_windows;
   int moves[$];
   logic in_reset;
   logic first_after_reset;
@@ -403,6 +408,12 @@ module tb_zk_sync;
         end
         $display("lock %0d at input %0d: mode %0d GI %0d", locks, fed, int'(mode) + 1, int'(gi));
       end
+      // the accepted peak position, which the wrap case places at the period's last sample
+      if (u_dut.u_search.o_accept) begin
+        $display("accepted peak at position %0d of period %0d", int'(u_dut.u_search.pos_b_r),
+                 int'(u_dut.u_search.o_period));
+        if (int'(u_dut.u_search.pos_b_r) == int'(u_dut.u_search.o_period) - 1) wrap_accepts++;
+      end
       if (u_dut.u_search.end_b_r && gi_lock) begin
         if (!u_dut.u_search.good_b_r) begin
           failed_blocks++;
@@ -498,6 +509,7 @@ module tb_zk_sync;
         $fatal(1, "coarse timing error %0.2f beyond +-%0d", err, exp_guard / 4 + 2);
       end
       if ((err < 0 ? -err : err) > timing_err_worst) timing_err_worst = (err < 0 ? -err : err);
+      timed_windows++;
     end
     // fractional offset before any pilot estimate
     if (idx == lock_window + 1) begin
@@ -642,6 +654,8 @@ module tb_zk_sync;
     in_reset = 1'b0;
     first_after_reset = 1'b0;
     timing_err_worst = 0.0;
+    wrap_accepts = 0;
+    timed_windows = 0;
     cfo_err_worst = 0;
     cfo_checks = 0;
     load();
@@ -703,6 +717,12 @@ module tb_zk_sync;
     end else if (cfg_path != 0) begin
       if (moves_seen != 2 || move_sum != -10) begin
         $fatal(1, "window moves: %0d seen, sum %0d, expected 2 and -10", moves_seen, move_sum);
+      end
+    end
+    if (cfg_wrap != 0) begin
+      if (wrap_accepts == 0) $fatal(1, "no lock accepted a peak at the last period position");
+      if (timed_windows != locks) begin
+        $fatal(1, "%0d locks but %0d first windows timed", locks, timed_windows);
       end
     end
     if (cfg_impulse_at >= 0) check_impulse();
