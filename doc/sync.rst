@@ -639,12 +639,15 @@ lock loss           a change of mode and GI mid-stream loses lock within D of th
 noisy lock          ``noisy_lock``, mode 1 GI 1/8 at -2 dB SNR at the sample rate for 300
                     symbols: no loss, and at least four failed blocks in a row among the
                     failures, which the former count of failures in a row took as a loss
+gap lock            ``gap_lock``, mode 1 GI 1/16, every other symbol after the lock replaced by
+                    noise of the signal's power for 20 noise symbols: failed and passing
+                    blocks alternate, and the lock holds
 impulse             a 20 dB burst inside a window flags that window and no window away from it
 level step          a lasting 12 dB step is flagged, and no window starting more than 512 (64)
                     blocks plus one symbol after it is flagged
 ==================  ==============================================================================
 
-The benches hold 31 tests (``zk_sync``) and 27 (``zk_sync_small``). The
+The benches hold 32 tests (``zk_sync``) and 27 (``zk_sync_small``). The
 results below come from ``python3 dv/run_tests.py zk_sync zk_sync_small`` on
 the tree that added the failure score, run on a shared machine, so no run
 time is given.

@@ -1,6 +1,6 @@
   // MER of layers A and B from the model, unsigned 8.8 dB as in MER_A..C
   localparam int MER_TOLERANCE = 128;
-  localparam int MER_SETTLE_SYMBOLS = 40;
+  localparam int BROADCAST_MER_SYMBOLS = 40;
   int layer_mer_model[2];
 
   task automatic layer_read_mer();
@@ -42,7 +42,7 @@
     hier_release(1'b1);
     wait_locks(40);
     commit_frame(1'b1);
-    read_at = symbol_now() + MER_SETTLE_SYMBOLS;
+    read_at = symbol_now() + BROADCAST_MER_SYMBOLS;
     while (symbol_now() < read_at) begin
       repeat (20000) @(negedge clk);
       poll_status(status);

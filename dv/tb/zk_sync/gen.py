@@ -141,6 +141,9 @@ TESTS.update({
     # window moves as in window_move at GI 1/8, from a start that places the accepted peak at
     # the period's last position, so T0 wraps to 0
     "timing_wrap": dict(mode=0, gi=2, path=1, extra_symbols=12, first={"large": 1662}),
+    # every other symbol after the lock replaced by noise of the signal's power, so failed and
+    # passing blocks alternate and the score never builds up
+    "gap_lock": dict(mode=0, gi=2, gaps=20, extra_symbols=46),
     "impulse": dict(mode=0, gi=1, impulse=1, extra_symbols=10),
     "level_step": dict(mode=0, gi=1, level=1, extra_symbols=26),
 })
@@ -227,6 +230,12 @@ def main():
         start = first + sym * length + g + n // 3
         cfg["impulse_at"] = start
         cfg["impulse_len"] = 256 if build == "large" else 64
+
+    if spec.get("gaps"):
+        power = np.sqrt(np.mean(np.abs(x) ** 2) / 2)
+        for sym in range(need // length + 3, need // length + 3 + 2 * spec["gaps"], 2):
+            at = first + sym * length
+            x[at:at + length] = power * (rng.standard_normal(length) + 1j * rng.standard_normal(length))
 
     if ppm != 0.0:
         x = resample(np.concatenate([x, np.zeros(64)]), ppm)

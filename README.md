@@ -220,7 +220,7 @@ matter when the block is integrated are these.
 | change of receive choice | a `PARTIAL_RX` commit written after symbol 0 of the new frame leaves that symbol pruned (doc/interface.rst forbids that timing), and leaving partial reception with a DQPSK center segment is not run at the top |
 | DQPSK and coherent switches | the held columns and the delay-profile job rule at a change between DQPSK and a coherent modulation are checked in the `zk_chest` bench (`dqpsk_to_coherent`, `dqpsk_to_coherent_wide`, `coherent_to_dqpsk`). The top tests of such switches of layer A ran once each, `hier_switch_a_dqpsk` passing only on a tree before the MER move (doc/verification.rst). The model's double-precision receiver keeps the old parameter set for the layer that such a switch leaves unchanged, so it does not decode B after the switch and those tests take B's expected packets from the transmitter |
 | window moves | at start-up the window can move twice where once would do, and a first path more than about 43 samples from G/8 can be read as its alias |
-| lock hysteresis | the GI lock decides on a failure score whose limit is 4 or 16 times `LOCK_HYSTERESIS`, so a real loss takes up to 17 symbols to detect, or 65 while frame or SP lock holds (four times as many periods in the small build); values below the reset value of 4 were not run at low C/N |
+| lock hysteresis | the GI lock decides on a failure score whose limit is 4 or 16 times `LOCK_HYSTERESIS`, so a real loss takes up to 17 symbols to detect, or 65 while frame or SP lock holds (four times as many periods in the small build); values below the reset value of 4 were not run at low C/N. At guards of 256 samples or more, where the block position follows the leading edge measured against the previous block's peak, a signal with every other symbol replaced by noise lost GI lock after 23 symbols in a probe of the `zk_sync` bench (mode 1 GI 1/8), so `gap_lock` runs at GI 1/16 |
 | FFT pruning | pruned outputs follow the pruning rule of doc/fft.rst rather than the unpruned transform, and the ten bins around DC reached 55.8 dB in a model probe |
 | power | zk_pilot's gate stays open while zk_chest paces its output, and the power count is valid only with `i_test_mode` low |
 | small build | the top tests run samples 48 clocks apart rather than 384 and without time interleaving, and a set without a partial-reception segment gives no configuration error |
