@@ -1370,8 +1370,9 @@ column modules, because the line of M10 was gone and the text of M11 had changed
 and M31 and M32 were drawn for zk_chest in their place (``draw.py --refill``).
 Rows M16 and M22 were redrawn as M33 and M34 because their lines left the
 RTL. Rows M09 and M32 left when the named widths and the shared rounding
-function of ``zk_chest_step`` changed their text, and M46 and M47 were drawn
-for zk_chest in their place (``draw.py --refill``). ``dv/mutants/run.py`` applies each row to a copy of the tree and runs its
+function of ``zk_chest_step`` changed their text, and two rows were drawn
+for zk_chest in their place (``draw.py --refill``), numbered M53 and M54
+because the table had grown meanwhile. ``dv/mutants/run.py`` applies each row to a copy of the tree and runs its
 test, finding the line by its text when its number has moved. A row counts as killed only when the test fails or its watchdog fires.
 A build error or a wall-clock time-out is not a kill. A row that survived its
 first test names the test that was added or found to catch it.
@@ -1389,13 +1390,24 @@ the table load, runs into the wall-clock limit, and the row names
 ``zk_tdi:table``, whose watchdog fires. M38 widens a cast in ``zk_demap_soft`` from 17 to 19 bits
 where no value of 8-bit cells can reach the upper bits (a diagonal is at most
 32,768 in magnitude, checked exhaustively for every cell pair), and it is
-waived with that reason. M46 survived ``zk_chest:static_high``. It widens the
+waived with that reason. M53 survived ``zk_chest:static_high``. It widens the
 enable of zk_chest's ``power_r`` from ``valid_r[1] && token_r.has_in`` to
 ``||``, and the extra loads write either the squares of the token that reads
 ``power_r`` in its ``valid_r[2]`` clock or values that no clock reads, because
 the squares change only in the ``valid_r[0]`` clock of a token and tokens are
 ``STEP_CLOCKS`` apart. It is waived with that reason, which was argued from
 the RTL and not proved, and it is the second of the two waivers allowed.
+
+A third draw (M47 to M52) covers the failure score of ``zk_sync_search`` and
+the scale and MER stages of zk_fdi, drawn over line ranges and committed
+before any run. Against the tests first named, M48 and M51 were killed, and
+M47, M49, M50 and M52 survived. M50 and M52 are killed by ``zk_fdi:missing``
+and ``zk_fdi:mer_single``, whose MER checks they fail. M49 makes a peak at
+the period's last position give a coarse timing of L, and ``zk_sync:timing_wrap``
+was added to accept a lock there. M47 also loads the reference position on a
+block below the threshold, so the next passing block is scored as a failure,
+and ``zk_sync:gap_lock`` was added, in which such blocks alternate with passing
+ones and the mutant loses the lock.
 
 Formal
 ------
