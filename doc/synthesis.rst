@@ -560,10 +560,10 @@ UNIT=zk_tmcc NUM_CORES=1`` at commit e7caa8d, on a core of 93 by 185 um
 routing 23 more, with no overflow on any layer (7.3 % of the resources used).
 After global routing it had 15,810 instances and a worst slack of 1,043 ps for
 setup and 15.2 ps for hold over both corners, by the flow's own report.
-Its detailed routing had not finished when these results were collected. The
-first iteration was 50 % through after 21 minutes on one thread, with 517
-violations and 5.5 GB of memory, so the run has no routed result yet and is
-not checked by ``syn/pnr_report.py``.
+Its detailed routing did not finish. The first iteration was 50 % through
+after 21 minutes on one thread, with 517 violations and 5.5 GB of memory, and
+had not moved past 50 % some 50 minutes later, when the run was stopped by
+hand. It has no routed result and is not checked by ``syn/pnr_report.py``.
 
 zk_vit ran with ``make pnr UNIT=zk_vit NUM_CORES=4`` at commit 4893ca8, on a
 core of 309 by 200 um (61,805 um2, against 92,700 um2 at 40 %), where the
@@ -572,9 +572,9 @@ synthesis left 105 endpoints below the margin and took 182 hold buffers, and
 global routing 7 more, with no overflow (4.1 % of the resources used). After
 global routing it had 25,886 instances and a worst slack of 606 ps for setup
 and 15.9 ps for hold over both corners, by the flow's own report. Its detailed
-routing had not finished when these results were collected. The first
-iteration was 50 % through after 15 minutes on four threads, with 1,168
-violations and 11 GB of memory. zk_fft had needed 36 minutes for 30 % of that
+routing did not finish. The first iteration was 50 % through after 15
+minutes on four threads, with 1,168 violations and 11 GB of memory, and had not
+moved past 50 % some 45 minutes later, when the run was stopped by hand. zk_fft had needed 36 minutes for 30 % of that
 iteration on a 76 % larger core, but on a more heavily loaded machine, so the
 two times are not a clean measure of the smaller core.
 
@@ -656,7 +656,7 @@ two times are not a clean measure of the smaller core.
      - 15.2 (worst of both corners)
      - 8,789
      - not routed
-     - in detailed routing (third run)
+     - stopped in detailed routing (third run)
      - e7caa8d
    * - zk_vit
      - large
@@ -667,7 +667,7 @@ two times are not a clean measure of the smaller core.
      - 15.9 (worst of both corners)
      - 37,312
      - not routed
-     - in detailed routing (second attempt)
+     - stopped in detailed routing (second attempt)
      - 4893ca8
 
 zk_ts of the small build was run twice with ``make pnr UNIT=zk_ts
