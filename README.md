@@ -39,7 +39,7 @@ their figures are in Results.
 | every block passes `make pnr` (every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, at 390.1 MHz) | open. zk_regs (large) passes, the other units do not yet |
 | the full-size design is synthesized and timed (`make synth`) | open. Neither top was synthesized on this tree |
 | the synthesized netlist passes one top-level test and leaves reset from X in Icarus with every control output known (`make gate`) | open. No top netlist has been simulated. The zk_vit and zk_rs unit netlists of both builds pass from X |
-| every target of the requirements is met | open. The three BER targets are met in the bit-true model, and the CI run time is above half an hour |
+| every target of the requirements is met | open. The BER, SDR, throughput and power targets and the CI run time are met by the figures below, but coverage was not measured on this tree and the power figures come from the tree before the MER move |
 | every feature built, with no known data corruption or hang | open. The changes for mixed coherent groups and for switches between DQPSK and a coherent modulation have not all run at the top on this tree (Known issues) |
 | proofs, coverage, mutants and the long runs taken on one final tree | open. The figures below come from several trees, as each row says |
 
@@ -188,7 +188,7 @@ column names the design budget that the test checks.
 | layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met by zk_regs (large) alone: no DRC violation, 847 ps setup slack at WC and 15.4 ps hold slack at BC, on an earlier tree. zk_tmcc (large) is listed with its first attempt (no DRC violation, 960 ps setup slack at WC, hold missed by 2.6 ps at WC and 1.8 ps at BC); its run with the present constraints, and zk_vit's second attempt, reached the first iteration of detailed routing (1,043 and 606 ps setup, 15.2 and 15.9 ps hold after global routing, worst of both corners) and did not finish. zk_fft's first attempt was stopped in detailed routing to free memory. No other unit was laid out | `make pnr` |
 | gate-level simulation | the netlist passes one top-level test and leaves reset from X with every control output known | not met. The zk_vit and zk_rs netlists of both builds each pass one bench test from X with every output known and equal to the RTL (zk_rs 100,700 and 43,582 clocks compared). No top netlist has been simulated | `make gate` |
 | coverage | 90% of lines and of branches in every unit, and the test plan's cover points | not measured on this tree. An earlier tree, with the earlier report, met it on the measured units with at least 94.1% of lines (zk_rs) and 93.9% of branches (zk_chest), every cover point hit and all 384 CI tests run, `rtl/pkg` not measured and arms that end in a `return` counted as not hit | `make coverage` |
-| CI run time | about half an hour | not met. 50 minutes on the shared 8-core machine beside a layout, at a load of 12 to 19 (lint, elab, flop tables, proofs, 418 tests, 40 mutants) | `.ci/run` |
+| CI run time | about half an hour | met. 27 minutes for `.ci/run` on a fresh clone of this tree on the 8-core machine with no layout beside it (lint, elab, flop tables, proofs, 430 tests, 46 mutants) | `.ci/run` |
 
 The BER figures come from `make ber` on this tree's model, with the
 leading-edge timing and the failure-score lock monitor in its zk_sync and the
