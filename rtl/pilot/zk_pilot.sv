@@ -112,7 +112,9 @@ module zk_pilot
   logic impulse_r;
   logic signed [7:0] exp_r;
   logic usable_r;
+  logic theta_clear_r;
   logic prev_ok_r;
+  logic prev_locked_r;
   zk_mode_e prev_mode_r;
   zk_carrier_t prev_c0_r;
   logic prev_impulse_r;
@@ -352,6 +354,7 @@ module zk_pilot
     if (state_r == P_SEEK_IN) begin
       c1_r <= (c0_r == '0) ? band_last : band_last - 13'd1 - c0_r;
       usable_r <= prev_ok_r && (prev_mode_r == mode_r) && (prev_c0_r == c0_r);
+      theta_clear_r <= !prev_locked_r || (prev_mode_r != mode_r);
     end
   end
 
@@ -563,7 +566,7 @@ module zk_pilot
       .i_start      (state_r == P_DRAIN_IN && !in_busy),
       .i_decide     (state_r == P_DECIDE),
       .i_apply      (state_r == P_APPLY),
-      .i_usable     (usable_r),
+      .i_theta_clear(theta_clear_r),
       .i_measure    (measure),
       .i_offset_lock(offset_lock_nxt),
       .i_fft_bits   (fft_bits),
@@ -581,19 +584,25 @@ module zk_pilot
   );
 
   // bank swap and history
-  // the symbol after an abandoned one has no usable predecessor, although the
-  // other bank still holds the last complete symbol
+  // The symbol after an abandoned one has no usable predecessor, although the
+  // other bank still holds the last complete symbol. It keeps theta all the same,
+  // because only a loss of GI lock, a reset or a new mode restarts the CPE.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       prev_ok_r <= 1'b0;
+      prev_locked_r <= 1'b0;
       bank_r <= 1'b0;
     end else if (state_r == P_CLOSE) begin
       bank_r <= !bank_r;
       prev_ok_r <= i_gi_lock;
+      prev_locked_r <= i_gi_lock;
       prev_mode_r <= mode_r;
       prev_c0_r <= c0_r;
       prev_impulse_r <= impulse_r;
-    end else if (!i_gi_lock || (state_r == P_ABORT)) begin
+    end else if (!i_gi_lock) begin
+      prev_ok_r <= 1'b0;
+      prev_locked_r <= 1'b0;
+    end else if (state_r == P_ABORT) begin
       prev_ok_r <= 1'b0;
     end
   end
@@ -668,6 +677,9 @@ module zk_pilot
       (i_fd_tag.carrier > c0_r && i_fd_tag.carrier <= c1_r));
   a_no_accept_in_reset :
   assert property (@(posedge i_clk) !rst_n |=> !ready_r);
+  a_clear_unusable :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      (state_r == P_APPLY && theta_clear_r) |-> !usable_r);
 `endif
 
 endmodule

@@ -6,7 +6,7 @@ module zk_pilot_estimate
     input  logic                      i_start,
     input  logic                      i_decide,
     input  logic                      i_apply,
-    input  logic                      i_usable,
+    input  logic                      i_theta_clear,
     input  logic                      i_measure,
     input  logic                      i_offset_lock,
     input  logic        [        3:0] i_fft_bits,
@@ -147,7 +147,7 @@ module zk_pilot_estimate
       o_cfo_valid <= 1'b0;
       o_sfo_valid <= 1'b0;
       if (i_apply) begin
-        if (!i_usable) begin
+        if (i_theta_clear) begin
           theta_r <= '0;
         end else if (i_measure) begin
           theta_r <= theta_r + angle_all_r;

@@ -300,6 +300,53 @@ def designer_model(gen, rng):
         check(differ is None, f"generator model case {number} differs: {differ}")
 
 
+def cpe_history(gen, rng):
+    """theta held over a new first carrier and after an abandoned symbol, cleared
+    after a GI loss and at a new mode."""
+    mode = 1
+    geometry, tables = tables_for(gen, mode)
+    model = zkpilot.Pilot(tables)
+    model.param_sets = [(0, ((1, 0, 0, 13), (7, 7, 0, 0), (7, 7, 0, 0)))] * 2
+    source = Source(gen, geometry, rng, [("qpsk", 13)], 57, 0.05, 11)
+    pruned = 6 * geometry.S - 20
+
+    def run(c0):
+        values, _ = source.next(c0=c0)
+        return model.symbol(mode, c0, values)
+
+    for _ in range(6):
+        run(0)
+    held = model.theta
+    check(held != 0, "no cpe after six symbols")
+    result = run(pruned)
+    check(not result["valid"] and model.theta == held,
+          f"new first carrier: theta {model.theta}, before {held}")
+    result = run(pruned)
+    check(result["valid"] and model.theta != held, "no measurement on the pruned range")
+    held = model.theta
+    values, _ = source.next(c0=pruned)
+    model.abandon(mode, pruned, values[:60], 0, False)
+    result = run(pruned)
+    check(not result["valid"] and model.theta == held,
+          f"after an abandoned symbol: theta {model.theta}, before {held}")
+    result = run(0)
+    check(not result["valid"] and model.theta == held,
+          f"back to the whole band: theta {model.theta}, before {held}")
+    model.gi_loss()
+    run(0)
+    check(model.theta == 0, f"after a GI loss: theta {model.theta}")
+    for _ in range(3):
+        run(0)
+    check(model.theta != 0, "no cpe after the GI loss")
+    other = gen.Geometry(2)
+    for t, i, d in other.table_writes():
+        tables.write(t, i, d)
+    values, _ = Source(gen, other, rng, [("qpsk", 13)], 57, 0.05, 11).next()
+    model.symbol(2, 0, values)
+    check(model.theta == 0, f"at a new mode: theta {model.theta}")
+    print(f"cpe history: held {held}")
+
+
 rng = np.random.default_rng(2026)
 cross_check()
 generator = load_generator()
@@ -309,4 +356,5 @@ acquisition(generator, rng)
 hysteresis(generator, rng)
 frame_load(generator, rng)
 designer_model(generator, rng)
+cpe_history(generator, rng)
 checker.finish()

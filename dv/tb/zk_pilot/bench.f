@@ -21,3 +21,4 @@ rtl/pilot/zk_pilot_decide.sv
 rtl/pilot/zk_pilot_estimate.sv
 dv/tb/common/zk_reset_cover.sv
 dv/tb/zk_pilot/tb_zk_pilot.sv
+dv/tb/zk_pilot/zk_pilot_phase_check.sv

@@ -98,8 +98,23 @@ TESTS = {
                               reset_traffic=(4, -4)),
 }
 
+# The carrier range changes at the symbols of ranges (margin, or None for the whole
+# band), and an abandoned symbol comes after a run of measured symbols. Both carry
+# the phase check of the output (write_phase_bound).
+TESTS.update({
+    "mode1_range_switch": dict(seed=24, mode=1, nsym=22, layers=[("64qam", 1), ("qpsk", 12)],
+                               offset=0, moves={}, frame=None, cpe=(0.9, 0.06),
+                               ranges={8: 20, 15: None}, tolerance=500, phase_check=True),
+    "mode1_abandon_phase": dict(seed=25, mode=1, nsym=16, layers=[("qpsk", 13)], offset=0,
+                                moves={}, frame=None, cpe=(-0.4, 0.06), abandon=9,
+                                phase_check=True),
+})
+
 # tolerance of the drift estimate against the applied step, in 2^-16 cycles
 DRIFT_TOLERANCE = 160
+
+# noise of the checked phase step and the rounding of theta to 13 bits, 2^-16 cycles
+PHASE_NOISE = 330
 
 
 def sat16(v):
@@ -235,6 +250,7 @@ class Pilot:
     def reset(self):
         self.M = 0
         self.prev = None
+        self.locked = False
         self.theta = 0
         self.offset_lock = False
         self.offset_agree = 0
@@ -254,6 +270,7 @@ class Pilot:
 
     def gi_loss(self):
         self.prev = None
+        self.locked = False
         self.offset_lock = False
         self.offset_agree = 0
         self.offset_fail = 0
@@ -408,7 +425,7 @@ class Pilot:
         if frame_start or not self.frame_valid:
             self.info = segment_info(self.layers_in)
         info = self.info
-        if not usable:
+        if not self.locked:
             self.theta = 0
         elif measure:
             self.theta = (self.theta + a_all) & 0xFFFF
@@ -455,6 +472,7 @@ class Pilot:
         tm.append(dict(re=0, im=0, carrier=0, segment=0, coh=0, dif=0, symbol=symbol, seq=seq,
                        impulse=int(impulse), last=1))
         self.prev = dict(c0=c0, y=y, impulse=impulse)
+        self.locked = True
         return dict(out=out, tm=tm, events=events, locks=(int(self.offset_lock), int(self.sp_lock)),
                     drift=drift, measure=measure, d_star=d_star, j_star=j_star, symbol=symbol)
 
@@ -489,6 +507,23 @@ def transmit(g, rng, tx_layers, frame_symbol, prev_chain):
     return x, chain
 
 
+def carrier_range(g, margin):
+    c0 = 0 if margin is None else 6 * g.S - margin
+    return c0, g.K - 1 if c0 == 0 else 13 * g.S - 1 - c0
+
+
+def write_phase_bound(out, cfg):
+    """Bound of the pilot phase step between consecutive output symbols.
+
+    The output phase moves by the applied step less the change of theta, which
+    is the measured drift (within the drift tolerance of the step) or 0 where
+    theta is held, plus the noise of the check."""
+    step = abs(round(cfg["cpe"][1] * 65536 / (2 * math.pi)))
+    bound = max(step, cfg.get("tolerance", DRIFT_TOLERANCE)) + PHASE_NOISE
+    with open(out / "phase.txt", "w") as fh:
+        fh.write(f"{bound} {cfg['nsym'] - 1}\n")
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--test", required=True)
@@ -520,6 +555,8 @@ def main():
     chain = {}
     amplitude = 3000.0
     for sym in range(cfg["nsym"]):
+        if sym in cfg.get("ranges", {}):
+            c0, c1 = carrier_range(g, cfg["ranges"][sym])
         if dp_reset is not None and sym == dp_reset:
             # half a symbol, then the datapath reset in the middle of its input
             for c in range(c0, c0 + (c1 - c0) // 2):
@@ -619,6 +656,9 @@ def main():
         loss = cfg["gi_loss"]
         if locks[loss - 1] != (1, 1) or locks[loss] != (0, 0) or locks[-1] != (1, 1):
             raise SystemExit(f"locks around the GI loss: {locks}")
+
+    if cfg.get("phase_check"):
+        write_phase_bound(out, cfg)
 
     # tables and config
     with open(out / "tables.txt", "w") as fh:

@@ -144,6 +144,7 @@ class Pilot:
     def dp_reset(self):
         self.M = 0
         self.previous = None
+        self.last_mode = None
         self.theta = 0
         self.offset_lock = False
         self.offset_agree = 0
@@ -164,8 +165,9 @@ class Pilot:
 
     def gi_loss(self):
         """Stage 1 lost between symbols: the offset and SP searches start over and
-        the next symbol has no usable predecessor."""
+        the next symbol has no usable predecessor and starts the CPE again."""
         self.previous = None
+        self.last_mode = None
         self.offset_lock = False
         self.offset_agree = 0
         self.offset_fail = 0
@@ -359,8 +361,9 @@ class Pilot:
             self.copy_epoch = self.epoch
             self.copy = self.param_sets[self.epoch & 1]
 
-        # cpe and estimates
-        if not usable:
+        # cpe and estimates, theta held over a symbol without a usable predecessor
+        # unless the GI lock, a reset or the mode ended its history
+        if self.last_mode != mode:
             self.theta = 0
         elif valid:
             self.theta = (self.theta + drift) & 0xFFFF
@@ -405,6 +408,7 @@ class Pilot:
         tm.append((0, 0, 0, 0, 0, 0, index, seq, int(impulse), 1))
 
         self.previous = dict(mode=mode, c0=c0, re=y_re, im=y_im, impulse=impulse)
+        self.last_mode = mode
         return dict(fd=fd, tm=tm, events=events, locks=(int(self.offset_lock), int(self.sp_lock)),
                     valid=valid, drift=drift, slope=slope, d_star=d_star, j_star=j_star,
                     index=index, seq=seq, power=power.tolist(), metric=self.metric.tolist())
