@@ -120,7 +120,7 @@ when c0 = 0 and 13 S - 1 - c0 otherwise (doc/fft.rst). A transfer with
 ``symbol_start`` that arrives before c1 ends the symbol early. Its carriers
 are discarded and the new symbol starts. The new symbol has no usable
 predecessor, although the other bank still holds the last complete symbol,
-so its CPE is 0 and it measures nothing. Note that the window move of the
+so it measures nothing and keeps the CPE (see `CPE and estimates`_). Note that the window move of the
 abandoned symbol has already been added to M, and that its products stay in
 the offset accumulators when it fell inside a group of four.
 
@@ -394,9 +394,21 @@ at 0 after a reset or DP reset and is incremented at every symbol that sets
 CPE and estimates
 ~~~~~~~~~~~~~~~~~
 
-The CPE theta (16 bits, modulo 2^16) is 0 for a symbol whose previous symbol
-was not usable, theta' + Delta after a valid measurement, and theta' after
-any other, where theta' is the previous symbol's CPE.
+The CPE theta (16 bits, modulo 2^16) is theta' + Delta after a valid
+measurement and theta' after any other, where theta' is the CPE of the last
+complete symbol. It is 0 instead for a symbol that restarts the CPE, which is
+
+* the first symbol after either reset,
+* the first symbol after a loss of GI lock (see `Loss of GI lock`_), and
+* a symbol whose mode differs from that of the last complete symbol.
+
+A symbol with a new c0 (pruning starts or ends at a switch of partial
+reception) or one after an abandoned symbol has no usable predecessor, but it
+keeps theta'. zk_chest interpolates pilots across such a symbol while the
+layers decode, and a CPE of 0 would turn it and every later symbol against
+the symbols before. Its drift is not measured and never added later, so the
+output phase moves once by the drift of one symbol, and elsewhere only by the
+error of the estimate.
 
 After a valid measurement, and only while the offset lock is high (checked
 after this symbol's offset decision), the unit sends
@@ -411,7 +423,9 @@ N samples, so the guard interval is left out and the loop gain is up to 25%
 high. ``o_sfo`` scales the slope by the distance of the centroids of the two
 half bands (about 6.5 S carriers for the whole band and S / 2 for a pruned
 range), again without the guard interval. A positive slope means the window
-drifts late, which a smaller ratio word corrects.
+drifts late, which a smaller ratio word corrects. The reports keep no state
+from symbol to symbol. A symbol without a valid measurement sends none, and
+the first report after a change of c0 uses the G of the new range.
 
 Output phase
 ------------
@@ -493,6 +507,11 @@ the model against the applied impairments: each offset report must equal the
 applied offset (which is then removed two symbols later, as zk_sync would),
 and each measured drift must be within 160 units of 2^-16 cycles (0.015 rad)
 of the applied step on the whole band, and within 500 on a pruned range.
+In the tests with a phase check, the mean of the SP and CP carriers of each
+output symbol must also turn by no more than max(s, T) + 330 units from one
+symbol to the next, where s is the applied step, T the drift tolerance and 330
+covers the noise of the check and the rounding of theta. The step is s - Delta
+after a valid measurement and s where theta is kept.
 The table tests read entries back, access indices outside the tables and
 write while the datapath runs (refused, contents unchanged).
 
@@ -508,6 +527,11 @@ mode1_offset_m20        offset -20 carriers found, removed, then locked
 mode1_offset_p30        offset +30 carriers, near the top of the -32 to +32
                         search, found, removed, then locked
 mode1_pruned            pruned range with a 20-carrier margin
+mode1_range_switch      c0 moved to a pruned range with a 20-carrier margin
+                        at symbol 8 and back to the whole band at symbol
+                        15, a CPE step of 0.06 rad, phase check
+mode1_abandon_phase     an abandoned symbol after eight measured symbols,
+                        a CPE step of 0.06 rad, phase check
 mode1_impulse           impulse flag on one symbol
 mode2_mixed             mode 2, three differential segments
 mode3_coherent          mode 3, whole band

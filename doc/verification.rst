@@ -107,7 +107,9 @@ budget is the cycle watchdog of the bench's longest test.
        against the chapter, integer offsets of +6, -20 and +30 (DR-03), SP
        phase, CPE, window-move derotation, impulse, pruning, both resets
        while a symbol's cells flow, a symbol cut short by the next
-       ``symbol_start``
+       ``symbol_start``, the output pilot phase continuous within a bound
+       across a change of c0 and back (``mode1_range_switch``) and after an
+       abandoned symbol (``mode1_abandon_phase``)
      - 3 M
    * - ``zk_tmcc``, ``zk_tmcc_small``
      - acquisition, countdown switch at the wrap, the last frame's field erased
@@ -1127,7 +1129,7 @@ zk_pilot
    * - place
      - lines, branches
      - reason
-   * - ``pilot/zk_pilot.sv`` 318
+   * - ``pilot/zk_pilot.sv`` 320
      - 1, 1
      - Default arm.
    * - ``pilot/zk_pilot_estimate.sv`` 114-116, 119
