@@ -11,17 +11,17 @@ module zk_pilot_phase_check
 
   localparam real UNITS_PER_RADIAN = 65536.0 / (2.0 * 3.141592653589793);
 
-  bit   enabled = 1'b0;
-  int   bound;
-  int   pairs_expected;
-  int   pairs = 0;
-  int   violations = 0;
-  int   symbols = 0;
-  int   pilots = 0;
-  int   worst = 0;
-  int   previous;
-  real  sum_re = 0.0;
-  real  sum_im = 0.0;
+  bit  enabled = 1'b0;
+  int  bound;
+  int  pairs_expected;
+  int  pairs = 0;
+  int  violations = 0;
+  int  symbols = 0;
+  int  pilots = 0;
+  int  worst = 0;
+  int  previous;
+  real sum_re = 0.0;
+  real sum_im = 0.0;
 
   initial begin
     int fd;
@@ -51,8 +51,8 @@ module zk_pilot_phase_check
       if (step < 0) step = -step;
       if (step > worst) worst = step;
       if (step > bound) begin
-        $display("ERROR: pilot phase moved by %0d from output symbol %0d to %0d, bound %0d",
-                 step, symbols - 1, symbols, bound);
+        $display("ERROR: pilot phase moved by %0d from output symbol %0d to %0d, bound %0d", step,
+                 symbols - 1, symbols, bound);
         violations++;
       end
       pairs++;
