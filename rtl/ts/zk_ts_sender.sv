@@ -286,14 +286,23 @@ module zk_ts_sender
   always_ff @(posedge i_clk) begin
     if (!dp_rst_n) begin
       map_valid_r <= 1'b0;
-      bank_epoch_valid_r <= 1'b0;
-      bank_epoch_r <= '0;
     end else if (state_r == E_FRAME) begin
       map_valid_r <= 1'b1;
-      if (frame_epoch_valid_r) begin
-        bank_epoch_valid_r <= 1'b1;
-        bank_epoch_r <= frame_epoch_r;
-      end
+    end
+  end
+
+  // the first epoch after a reset is the reference as soon as it arrives, because its
+  // frame-start packet can come after its own output frame has started without an epoch
+  always_ff @(posedge i_clk) begin
+    if (!dp_rst_n) begin
+      bank_epoch_valid_r <= 1'b0;
+      bank_epoch_r <= '0;
+    end else if (state_r == E_FRAME && frame_epoch_valid_r) begin
+      bank_epoch_valid_r <= 1'b1;
+      bank_epoch_r <= frame_epoch_r;
+    end else if (!bank_epoch_valid_r && i_epoch_valid) begin
+      bank_epoch_valid_r <= 1'b1;
+      bank_epoch_r <= i_epoch;
     end
   end
 

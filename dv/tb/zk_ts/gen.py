@@ -76,6 +76,19 @@ TESTS = {
     # frame 0 of layer A entered after its first 11 packets, as when decoding starts
     "part_frame": dict(layers={0: (24, 1), 1: (12 * 63, None)}, delay=3, frames=3, tready=80,
                        partial=[(0, 0, 11)]),
+    # the first frame-start packet (packet 11, skip count 11) arrives after output frame 0 has
+    # started, and the epoch changes at frame 1
+    "first_epoch_late": dict(layers={0: (12, 1)}, delay=3, frames=3, tready=80,
+                             partial=[(0, 0, 11)], epochs=[0, 1, 1], sources={1: 0},
+                             ready={1: 0}, load_bank1=("start", 0)),
+    "first_epoch_late_not_ready": dict(layers={0: (12, 1)}, delay=3, frames=3, tready=80,
+                                       partial=[(0, 0, 11)], epochs=[0, 1, 1], sources={1: 0},
+                                       ready={}, load_bank1=("start", 0)),
+    # the same after a DP reset, with the restart at frame 3 and the change at frame 4
+    "first_epoch_late_dp_reset": dict(layers={0: (12, 1)}, delay=3, frames=5, tready=80,
+                                      partial=[(0, 3, 11)], epochs=[0, 0, 0, 0, 1],
+                                      sources={1: 0}, ready={1: 0}, load_bank1=("start", 0),
+                                      reset=("dp", 1, 300)),
     # no enable while idle before the run, then two layers
     "idle_enables": dict(layers={0: (12, 1), 1: (12 * 63, None)}, delay=3, frames=2, tready=80),
     "small_one_layer": dict(layers={0: (63, None)}, delay=3, frames=3, tready=50),
@@ -278,7 +291,8 @@ def main():
         if not frame_live(n):
             continue
         entries = maps[bank_of[n]]
-        first_line[n] = sum(1 for line in lines if line != "restart")
+        # the bench counts the restart line too
+        first_line[n] = len(lines)
         layer_slots = {layer: 0 for layer in counts}
         check = 0 if n in loose else 1
         for slot, layer in enumerate(entries):
