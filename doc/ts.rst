@@ -346,11 +346,14 @@ The slot map has two banks. The bank state (active bank, and per bank a ready
 mark and the switch source it is ready for) is in zk_regs and survives DP
 reset. zk_ts keeps the epoch of the newest frame-start tag it has seen at its
 input (accepted or dropped), and takes that epoch as the frame's epoch at each
-output frame start. When the sender reaches slot 0 of a frame, it compares the
-frame's epoch with the epoch of the frame before.
+output frame start. A frame that starts before the first frame-start tag
+after a reset or DP reset has no epoch. When the sender reaches slot 0 of a
+frame, it compares the frame's epoch with the reference epoch. The reference
+is the epoch of the last frame that had one, and before any frame has had one
+it is the epoch of the first frame-start tag after the reset, taken when the
+tag arrives.
 
-* The first frame after a reset or DP reset takes its epoch and keeps the
-  active bank.
+* A frame without an epoch keeps the active bank.
 * An unchanged epoch keeps the bank in use.
 * A changed epoch is a switch whose source is ``i_switch_source`` at the
   epoch's low bit. If the inactive bank is marked ready for that source, the
@@ -360,10 +363,23 @@ frame's epoch with the epoch of the frame before.
   ``o_bank_error`` pulses. A bank prepared for a countdown switch is therefore
   never taken by a register commit, and the reverse.
 
+The first frame-start packet after a start or DP reset is packet 11 of its
+frame when decoding starts at a frame boundary (doc/rs.rst). For a layer with
+few packets per frame it arrives after its output frame has started, so the
+first output frame has no epoch and uses the active bank. Its epoch, taken
+from the late tag, is the reference of the next frame, and a switch at the
+next frame changes banks or raises ``o_bank_error`` there. When the first
+tag arrives before its output frame starts, the first frame takes the same
+epoch as the reference and keeps the active bank.
+
 Note that the frame's epoch is the one seen when the frame starts on the slot
 timer, not when the sender reaches it. After a stall longer than a whole
 frame the sender can reach a frame after the next one has started, and then
-takes the newer epoch.
+takes the newer epoch. Once a tag has arrived, a frame whose own first
+frame-start tag arrives after it has started takes the epoch of the frame
+before. After a switch that restarts every running layer, whose new streams
+are delivered from packet 11, the bank can therefore change one frame after
+the first frame of the new epoch.
 
 Slot-map table
 --------------
@@ -442,60 +458,68 @@ assertion. It also checks at every first byte that ``o_drop`` pulses exactly
 when the pool has no free place, and records the most places each layer
 holds.
 
-===================  ===========================================================
-test                 case
-===================  ===========================================================
-one_layer            13 segments 64QAM 7/8 (819 packets per frame)
-two_layers           A 1 segment QPSK 1/2, B 12 segments 64QAM 7/8
-three_layers         A 1 segment QPSK 1/2, B 7 segments 16QAM 3/4, C 5 segments
-                     64QAM 7/8, sink ready half the time
-errors_flagged       30% uncorrectable packets, ``tuser[2]`` on each
-stall_2ms            40-slot stall at the highest TS rate, no loss
-stall_2ms_mixed      40-slot stall at the worst configuration (33-symbol delay),
-                     no loss
-stall_long           330-slot stall at the highest TS rate, which fills the
-                     pool, whole packets dropped and counted, every packet
-                     accounted for, exact output from the next frame
-pool_shared          A 1 segment 64QAM 7/8 and B 12 segments 64QAM 7/8 at a
-                     12-symbol delay, 165-slot stall, B holds at least 128
-                     places while A streams, no loss
-pool_full            the same layers with a 300-slot stall, the pool fills and
-                     both layers drop whole packets, every packet accounted
-                     for, exact output from the next frame
-late_packet          a packet 30 slots late, late null, one packet discarded at
-                     the next frame
-frame_early          a frame boundary five slots early
-late_frame_start     layer A's frame-start packet 30 slots late, sent in the
-                     layer's next slot, the frame one slot late and aligned
-                     again at the next frame
-part_frame           frame 0 of layer A starts at its packet 11 (skip count
-                     11), late nulls in the layer's first 11 slots
-first_frame_missing  nothing of frame 0 for layer A, whose frame-1 packets
-                     arrive during output frame 0 and wait for their frame
-bank_switch          bank 1 loaded while running and marked for a countdown,
-                     switch at the frame of the new epoch, refused write to the
-                     bank in use
-bank_unrelated       register commit with bank 1 marked for a countdown (error,
-                     bank kept), then the countdown takes it
-bank_not_ready       epoch change with no bank ready (error, bank kept)
-bank_dp_reset        DP reset after a switch, the switched bank stays in use
-dp_reset             DP reset with the sink stalled mid-packet, packet completes,
-                     port idle, first byte and frame start in the first cycle
-                     after the reset
-rst                  ``i_rst_n`` alone mid-traffic, table write in the first
-                     cycle after it
-dp_reset_traffic     dp_reset with the DP reset while a packet streams in
-rst_traffic          rst with the reset while a packet streams in
-idle_enables         no flop enable, RAM chip enable or clock-gate enable in
-                     2,000 idle clocks after reset and table loading, then
-                     the layers of two_layers
-gi_quarter           two_layers at GI 1/4, 1,280 slots per frame
-delay_zero           output delay 0, slot 0 due at the received frame start,
-                     layer A's 12 slots from slot 8 on
-dp_reset_place0      dp_reset stalled on the packet in place 0 of the pool
-                     after every place was taken once, exact output from the
-                     restart
-===================  ===========================================================
+============================  ===========================================================
+test                          case
+============================  ===========================================================
+one_layer                     13 segments 64QAM 7/8 (819 packets per frame)
+two_layers                    A 1 segment QPSK 1/2, B 12 segments 64QAM 7/8
+three_layers                  A 1 segment QPSK 1/2, B 7 segments 16QAM 3/4, C 5 segments
+                              64QAM 7/8, sink ready half the time
+errors_flagged                30% uncorrectable packets, ``tuser[2]`` on each
+stall_2ms                     40-slot stall at the highest TS rate, no loss
+stall_2ms_mixed               40-slot stall at the worst configuration (33-symbol delay),
+                              no loss
+stall_long                    330-slot stall at the highest TS rate, which fills the
+                              pool, whole packets dropped and counted, every packet
+                              accounted for, exact output from the next frame
+pool_shared                   A 1 segment 64QAM 7/8 and B 12 segments 64QAM 7/8 at a
+                              12-symbol delay, 165-slot stall, B holds at least 128
+                              places while A streams, no loss
+pool_full                     the same layers with a 300-slot stall, the pool fills and
+                              both layers drop whole packets, every packet accounted
+                              for, exact output from the next frame
+late_packet                   a packet 30 slots late, late null, one packet discarded at
+                              the next frame
+frame_early                   a frame boundary five slots early
+late_frame_start              layer A's frame-start packet 30 slots late, sent in the
+                              layer's next slot, the frame one slot late and aligned
+                              again at the next frame
+part_frame                    frame 0 of layer A starts at its packet 11 (skip count
+                              11), late nulls in the layer's first 11 slots
+first_frame_missing           nothing of frame 0 for layer A, whose frame-1 packets
+                              arrive during output frame 0 and wait for their frame
+bank_switch                   bank 1 loaded while running and marked for a countdown,
+                              switch at the frame of the new epoch, refused write to the
+                              bank in use
+bank_unrelated                register commit with bank 1 marked for a countdown (error,
+                              bank kept), then the countdown takes it
+bank_not_ready                epoch change with no bank ready (error, bank kept)
+bank_dp_reset                 DP reset after a switch, the switched bank stays in use
+first_epoch_late              layer A alone, its frame 0 delivered from packet 11
+                              (skip count 11), which arrives after output frame 0 has
+                              started, then an epoch change at frame 1 with bank 1
+                              ready, switch at frame 1
+first_epoch_late_not_ready    the same with no bank ready, ``o_bank_error`` at
+                              frame 1 and bank 0 kept
+first_epoch_late_dp_reset     the same after a DP reset, frame 3 from packet 11
+                              and the switch at frame 4
+dp_reset                      DP reset with the sink stalled mid-packet, packet completes,
+                              port idle, first byte and frame start in the first cycle
+                              after the reset
+rst                           ``i_rst_n`` alone mid-traffic, table write in the first
+                              cycle after it
+dp_reset_traffic              dp_reset with the DP reset while a packet streams in
+rst_traffic                   rst with the reset while a packet streams in
+idle_enables                  no flop enable, RAM chip enable or clock-gate enable in
+                              2,000 idle clocks after reset and table loading, then
+                              the layers of two_layers
+gi_quarter                    two_layers at GI 1/4, 1,280 slots per frame
+delay_zero                    output delay 0, slot 0 due at the received frame start,
+                              layer A's 12 slots from slot 8 on
+dp_reset_place0               dp_reset stalled on the packet in place 0 of the pool
+                              after every place was taken once, exact output from the
+                              restart
+============================  ===========================================================
 
 ``gen.py`` also holds the small-build tests (``small_*``), which the
 ``zk_ts_small`` bench runs with the small build package and one strobe per
@@ -566,7 +590,10 @@ fail the check.
        first byte is presented in the clock after DP reset was low. In that
        clock ``o_running``, ``o_late``, ``o_bank_switch`` and
        ``o_bank_error`` are low, and the first map read after a DP reset is
-       of slot 0 in the bank that was active, with no switch or error.
+       of slot 0. At the map read of every slot 0 ``o_bank_switch`` or
+       ``o_bank_error`` pulses, never both, exactly when the frame's epoch
+       differs from the reference of `Bank switching`_, and the frame reads
+       the active bank unless it switched.
      - unbounded (k-induction, smtbmc with yices, depth 4)
    * - ``sanity``
      - must fail: each layer's packets expected one ahead
@@ -578,6 +605,9 @@ fail the check.
    * - ``dp_stall``
      - must fail: no beat is stalled across a DP reset
      - fails at step 10 (bmc, 24 steps)
+   * - ``bank_sanity``
+     - must fail: the reference taken only from a frame that had an epoch
+     - fails at step 6 (bmc, 16 steps)
 
 So no packet of a layer is sent twice, reordered, mixed with another or lost,
 except a purged one, which is counted, and those that a DP reset discards

@@ -189,9 +189,12 @@ budget is the cycle watchdog of the bench's longest test.
        held by one layer while another streams, a full pool, a longer stall
        with counted drops (DR-09),
        DP reset with the sink stalled mid-packet (DR-08, DR-18), bank switches
-       (DR-04, DR-16), late packets, placement by frame number and skip count
-       (``late_frame_start``, ``part_frame``, ``first_frame_missing``), both
-       resets
+       (DR-04, DR-16), a switch at the second frame after the first
+       frame-start packet arrived late, with and without a ready bank and
+       after a DP reset (``first_epoch_late``, ``first_epoch_late_not_ready``,
+       ``first_epoch_late_dp_reset``), late packets, placement by frame
+       number and skip count (``late_frame_start``, ``part_frame``,
+       ``first_frame_missing``), both resets
      - per test, one frame past the last expected packet
    * - ``zk_demod_wiring``, ``zk_demod_wiring_small``
      - outputs quiet and PREADY low through reset, a register read across the
@@ -1434,7 +1437,9 @@ removed, the ``gated``, ``pool_gated`` and ``pool_miss`` tasks of
 took 4 s, 253 s and 19 s of process time (``pool_miss`` failing at step 7, as
 it must). The ``tdi.sby`` times are the wall-clock times of each task run
 alone from ``formal/tdi`` (``sby -f -d <work folder> tdi.sby <task>``) beside
-one other proof on the shared machine.
+one other proof on the shared machine. The ``ts_sender.sby`` times come from
+one run of ``make formal PROOFS=formal/ts/ts_sender.sby`` on the shared
+machine without ``taskset``, its five tasks side by side.
 
 .. list-table::
    :header-rows: 1
@@ -1494,16 +1499,20 @@ one other proof on the shared machine.
        port is exempt. A stalled beat stays unchanged, ``o_ts_tvalid`` stays
        high from a packet's first byte taken to its last, and no first byte
        is presented in the clock after DP reset was low. After a DP reset the
-       first map read is of slot 0 in the active bank, with no switch, error
-       or late pulse.
+       first map read is of slot 0, with no late pulse. At every slot 0 a
+       bank switch or bank error, never both, comes exactly when the frame's
+       epoch differs from the reference epoch (doc/ts.rst, Bank switching),
+       and the active bank is read unless the frame switched.
      - unbounded (k-induction, depth 4)
-     - 11 s
-   * - ``formal/ts/ts_sender.sby`` ``sanity``, ``dp_sanity``, ``dp_stall``
+     - 4 s
+   * - ``formal/ts/ts_sender.sby`` ``sanity``, ``dp_sanity``, ``dp_stall``,
+       ``bank_sanity``
      - must fail: packets expected one ahead (step 11), a DP reset that also
        discards the packet on the port (step 12), no beat stalled across a DP
-       reset (step 10)
-     - 20, 24 and 24 steps
-     - 29, 44 and 16 s
+       reset (step 10), the reference epoch taken only from a frame that had
+       an epoch (step 6)
+     - 20, 24, 24 and 16 steps
+     - 14, 24, 7 and 2 s
    * - ``formal/ts/ts_input.sby`` ``prove``
      - zk_ts at two layers sharing a pool of two places, with the sender,
        slot timer and slot map cut and a reader shaped like the sender in
@@ -1757,6 +1766,18 @@ built yet.
        erased first symbol holds 816 bytes or more (mode 3, 13 segments
        at 7/8). Not tested. The bit-true model's zk_rs takes the
        frame-start byte in hunt in the same way (doc/model.rst).
+   * - bank change after a switch that restarts every layer
+     - A frame whose first frame-start packet reaches zk_ts after its output
+       frame has started takes the epoch of the frame before (doc/ts.rst,
+       Bank switching). A planned switch that changes every running layer
+       restarts them all, and their new streams are delivered from packet 11
+       (doc/rs.rst). When packet 11 reaches zk_ts after the output frame
+       of the new epoch has started, as it does for a layer with few packets
+       per frame, the bank change comes one output frame late and that frame
+       uses the old map. This follows from the chapters and
+       was not run at the top or in the ``zk_ts`` bench. Changing banks at
+       the right frame would need the epoch of each output frame at its
+       start, which zk_ts does not receive.
    * - zk_chest at a modulation change, top level
      - The held columns, the variant 2 condition and the segment rule of
        the delay-profile jobs (doc/chest.rst) are checked by the
@@ -1931,8 +1952,9 @@ built yet.
      - The DP reset and stream rules that ``ts_sender.sby`` proves (no first
        byte presented after a clock of DP reset, ``o_ts_tvalid`` high from a
        packet's first byte taken to its last, reads only of a present packet,
-       exempt only for the packet on the port, slot 0 and no bank switch
-       first after a DP reset) and the word check of ``pool_gated`` are
+       exempt only for the packet on the port, slot 0 first after a DP
+       reset, the bank rule at every slot 0) and the word check of
+       ``pool_gated`` are
        written in the harnesses only. zk_ts_sender and zk_ts_queue carry no
        concurrent assertion of them, so the Verilator benches do not check
        them.   * - lock at the QPSK 1/2 crossing, RTL

@@ -3,6 +3,7 @@ prove
 sanity
 dp_sanity
 dp_stall
+bank_sanity
 
 [options]
 prove: mode prove
@@ -16,6 +17,9 @@ dp_sanity: expect fail
 dp_stall: mode bmc
 dp_stall: depth 24
 dp_stall: expect fail
+bank_sanity: mode bmc
+bank_sanity: depth 16
+bank_sanity: expect fail
 
 [engines]
 smtbmc yices
@@ -25,6 +29,7 @@ prove: read_slang -D SYNTHESIS -D FORMAL zk_build_formal_pkg.sv zk_pkg.sv zk_ts_
 sanity: read_slang -D SYNTHESIS -D FORMAL -D TS_FORMAL_SANITY zk_build_formal_pkg.sv zk_pkg.sv zk_ts_sender.sv ts_sender_harness.sv --top ts_sender_harness
 dp_sanity: read_slang -D SYNTHESIS -D FORMAL -D TS_FORMAL_DP_SANITY zk_build_formal_pkg.sv zk_pkg.sv zk_ts_sender.sv ts_sender_harness.sv --top ts_sender_harness
 dp_stall: read_slang -D SYNTHESIS -D FORMAL -D TS_FORMAL_DP_STALL zk_build_formal_pkg.sv zk_pkg.sv zk_ts_sender.sv ts_sender_harness.sv --top ts_sender_harness
+bank_sanity: read_slang -D SYNTHESIS -D FORMAL -D TS_FORMAL_BANK_SANITY zk_build_formal_pkg.sv zk_pkg.sv zk_ts_sender.sv ts_sender_harness.sv --top ts_sender_harness
 prep -top ts_sender_harness
 
 [files]

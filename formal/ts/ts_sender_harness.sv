@@ -265,6 +265,45 @@ module ts_sender_harness
 
   assign first_shown = tvalid && out_byte_r == '0 && !stall_r;
 
+`ifdef TS_FORMAL_BANK_SANITY
+  // claims that only a frame with an epoch gives the reference, so this build must fail
+  localparam bit FIRST_EPOCH_REF = 1'b0;
+`else
+  localparam bit FIRST_EPOCH_REF = 1'b1;
+`endif
+
+  // bank rule: a frame's epoch is the one at its output frame start, and it is compared with
+  // the epoch of the last frame that had one, or before any such frame with the first epoch
+  // seen after the datapath reset
+  logic due_valid_r;
+  zk_epoch_t due_epoch_r;
+  logic ref_valid_r;
+  zk_epoch_t ref_r;
+  logic change_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!dp_rst_n) begin
+      due_valid_r <= 1'b0;
+      ref_valid_r <= 1'b0;
+      change_r <= 1'b0;
+    end else begin
+      if (i_frame_due) begin
+        due_valid_r <= i_epoch_valid;
+        due_epoch_r <= i_epoch;
+      end
+      if (u_dut.state_r == 3'd1) begin
+        change_r <= due_valid_r && ref_valid_r && (due_epoch_r != ref_r);
+      end
+      if (u_dut.state_r == 3'd1 && due_valid_r) begin
+        ref_valid_r <= 1'b1;
+        ref_r <= due_epoch_r;
+      end else if (FIRST_EPOCH_REF && !ref_valid_r && i_epoch_valid) begin
+        ref_valid_r <= 1'b1;
+        ref_r <= i_epoch;
+      end
+    end
+  end
+
   // what each byte of a layer's packet must be
   logic [15:0] word;
   logic [ 7:0] expected;
@@ -370,9 +409,17 @@ module ts_sender_harness
       // slot state between a datapath reset and its first map read
       if (fresh_r) begin
         assert (u_dut.slot_r == '0 && u_dut.state_r <= 3'd2);
-        if (u_dut.state_r != 3'd2) assert (!u_dut.bank_epoch_valid_r);
         if (u_dut.state_r != 3'd2) assert (!u_dut.bank_switch_r && !u_dut.bank_error_r);
-        if (u_dut.state_r == 3'd2) assert (u_dut.map_bank_r == bank_active_r);
+        if (u_dut.state_r == 3'd2) assert (u_dut.map_bank_r == (bank_active_r ^ u_dut.bank_switch_r));
+      end
+
+      // the sender's epochs against the bank rule's
+      assert (u_dut.frame_epoch_valid_r == due_valid_r);
+      if (due_valid_r) assert (u_dut.frame_epoch_r == due_epoch_r);
+      if (FIRST_EPOCH_REF) begin
+        assert (u_dut.bank_epoch_valid_r == ref_valid_r);
+        if (ref_valid_r) assert (u_dut.bank_epoch_r == ref_r);
+        if (due_valid_r) assert (ref_valid_r);
       end
 
       // every layer's packets are accounted for, sent, counted late or discarded
@@ -423,11 +470,18 @@ module ts_sender_harness
       if (out_byte_r != '0) assert (tvalid);
 
       // no packet starts on the port in a clock after the datapath reset was low, and the
-      // slot state starts again at slot 0 of a frame that keeps the active bank
+      // slot state starts again at slot 0 of a frame
       if (first_shown) assert (dp_rst_n_r);
       if (!dp_rst_n_r) assert (!running && late == '0 && !bank_switch && !bank_error);
-      if (map_read && fresh_r) begin
-        assert (map_slot == '0 && map_bank == bank_active_r && !bank_switch && !bank_error);
+      if (map_read && fresh_r) assert (map_slot == '0);
+
+      // a frame switches or raises the bank error exactly when its epoch changed, and it
+      // reads the active bank unless it switched
+      if (bank_switch || bank_error) assert (map_read && map_slot == '0);
+      if (map_read && map_slot == '0 && dp_rst_n_r) begin
+        assert ((bank_switch || bank_error) == change_r);
+        assert (!(bank_switch && bank_error));
+        assert (map_bank == (bank_active_r ^ bank_switch));
       end
 
       if (NEVER_STALL_RESET) assert (!(stall_r && !dp_rst_n_r));
