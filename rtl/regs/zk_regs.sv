@@ -82,6 +82,7 @@ module zk_regs
   zk_force_t                                      shadow_r;
   zk_force_t                                      force_r;
   logic                                           commit_r;
+  logic                                           commit_held_r;
   zk_tuning_t                                     tuning_r;
   zk_slot_bank_t                                  slot_r;
   zk_lock_t                                       lock_prev_r;
@@ -393,15 +394,19 @@ module zk_regs
     end
   end
 
+  // zk_tmcc is held in reset with the datapath, so a commit written under DP_RESET is
+  // kept and its pulse given in the first cycle the datapath runs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      dp_reset_r <= 1'b1;
-      dp_rst_n_r <= 1'b0;
-      commit_r   <= 1'b0;
+      dp_reset_r    <= 1'b1;
+      dp_rst_n_r    <= 1'b0;
+      commit_r      <= 1'b0;
+      commit_held_r <= 1'b0;
     end else begin
-      dp_reset_r <= dp_reset_nxt;
-      dp_rst_n_r <= !dp_reset_nxt;
-      commit_r   <= commit_nxt;
+      dp_reset_r    <= dp_reset_nxt;
+      dp_rst_n_r    <= !dp_reset_nxt;
+      commit_r      <= (commit_nxt || commit_held_r) && !dp_reset_nxt;
+      commit_held_r <= (commit_nxt || commit_held_r) && dp_reset_nxt;
     end
   end
 
@@ -772,6 +777,10 @@ module zk_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !slot_r.ready[slot_r.active]);
   a_commit_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_r |=> !commit_r);
+  a_commit_while_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_r |-> dp_rst_n_r);
+  a_commit_held_in_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_held_r |-> !dp_rst_n_r);
 `endif
 
 endmodule

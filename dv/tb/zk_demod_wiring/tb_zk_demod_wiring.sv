@@ -17,14 +17,26 @@ module tb_zk_demod_wiring;
   localparam logic [15:0] R_CTRL = 16'h0004;
   localparam logic [15:0] R_STATUS = 16'h0008;
   localparam logic [15:0] R_IRQ_STATUS = 16'h000C;
+  localparam logic [15:0] R_FORCE_CTRL = 16'h0020;
+  localparam logic [15:0] R_FORCE_LAYER_A = 16'h0030;
   localparam logic [15:0] R_LOCK_HYSTERESIS = 16'h0048;
   localparam logic [15:0] R_PATH_THRESHOLD = 16'h004C;
   localparam logic [15:0] R_TS_START_DELAY = 16'h0050;
+  localparam logic [15:0] R_TMCC_INFO = 16'h0080;
+  localparam logic [15:0] R_TMCC_CURRENT_A = 16'h0090;
   localparam logic [15:0] R_TABLE = 16'h0200;
   localparam logic [31:0] ID_VALUE = {16'h5A4B, 8'h10, 4'(LAYERS), 3'b000, SMALL_BUILD};
   localparam int STATUS_DP_RUNNING = 8;
   // lock bits and DP_RUNNING; MODE and GI show the search hypothesis of zk_sync
   localparam logic [31:0] STATUS_MASK = 32'h0000_010F;
+  localparam logic [31:0] IRQ_PARAM_SWITCH = 32'h0000_0004;
+  localparam logic [31:0] IRQ_PARAM_MISMATCH = 32'h0000_0008;
+  localparam logic [31:0] FORCE_FRAME_EN = 32'h0000_0004;
+  localparam logic [31:0] FORCE_PARAMS_EN = 32'h0000_0008;
+  localparam logic [31:0] FORCE_PARTIAL_FLAG = 32'h0001_0000;
+  localparam logic [31:0] FORCE_PARTIAL_RX = 32'h0002_0000;
+  localparam logic [31:0] INFO_EPOCH = 32'h0000_F000;
+  localparam logic [31:0] INFO_PARTIAL = 32'h0000_0020;
 
   localparam int N_TABLES = 9;
   localparam int TABLE_ED_SEED_ID = 7;
@@ -90,6 +102,19 @@ module tb_zk_demod_wiring;
   int strobes = 0;
   always @(posedge clk) begin
     if (dut.sample_strobe) strobes <= strobes + 1;
+  end
+
+  // forced frame timing handed to zk_pilot, only while the datapath runs
+  int frame_forces = 0;
+  logic [7:0] forced_symbol;
+  always @(posedge clk) begin
+    if (rst_n && dut.frame_force) begin
+      if (!dut.dp_rst_n) $fatal(1, "frame timing forced under DP_RESET at cycle %0d", cycle);
+      frame_forces  <= frame_forces + 1;
+      forced_symbol <= dut.frame_symbol;
+    end
+    if (rst_n && dut.commit && !dut.dp_rst_n)
+      $fatal(1, "commit pulse under DP_RESET at cycle %0d", cycle);
   end
 
   // outputs known and idle, every cycle after the first reset edge
@@ -284,7 +309,63 @@ module tb_zk_demod_wiring;
     bb_valid = 1'b0;
   endtask
 
+  // forces committed with CTRL = 0x3 and released later with 0x0, no samples fed
+  task automatic commit_dp_reset();
+    logic [31:0] layer_words[3];
+    logic [31:0] force_word;
+    logic [ 7:0] frame_symbol;
+
+    // parameters only: the switch is made at the release, as no frame timing is held
+    if (LAYERS == 1) begin
+      layer_words = '{32'h0000_D122, 32'h0000_0077, 32'h0000_0077};
+      force_word  = FORCE_PARAMS_EN;
+    end else begin
+      layer_words = '{32'h0000_1211, 32'h0000_C223, 32'h0000_0077};
+      force_word  = FORCE_PARAMS_EN | FORCE_PARTIAL_FLAG | FORCE_PARTIAL_RX;
+    end
+    for (int layer = 0; layer < 3; layer++)
+      write_ok(R_FORCE_LAYER_A + 16'(4 * layer), layer_words[layer]);
+    write_ok(R_FORCE_CTRL, force_word);
+    write_ok(R_CTRL, 32'h0000_0003);
+    repeat ($urandom_range(5, 200)) @(negedge clk);
+    read_expect(R_IRQ_STATUS, 32'h0000_0000);
+    write_ok(R_CTRL, 32'h0000_0000);
+    repeat (20) @(negedge clk);
+    read_masked(R_IRQ_STATUS, IRQ_PARAM_SWITCH | IRQ_PARAM_MISMATCH, IRQ_PARAM_SWITCH);
+    read_masked(R_TMCC_INFO, INFO_EPOCH | INFO_PARTIAL,
+                32'h0000_1000 | ((force_word & FORCE_PARTIAL_FLAG) != 0 ? INFO_PARTIAL : 0));
+    for (int layer = 0; layer < 3; layer++)
+      read_expect(R_TMCC_CURRENT_A + 16'(4 * layer), layer_words[layer]);
+    if (dut.param_sets[dut.epoch[0]].partial_rx !== ((force_word & FORCE_PARTIAL_RX) != 0))
+      $fatal(1, "committed PARTIAL_RX not in the published set");
+    if (frame_forces != 0) $fatal(1, "frame timing forced without FRAME_EN");
+    $display("parameters committed under DP_RESET: switched at the release");
+
+    // frame timing and parameters: forced timing from the release, switch at its boundary
+    write_ok(R_IRQ_STATUS, 32'h0000_0FFF);
+    frame_symbol = 8'($urandom_range(1, 203));
+    layer_words[0] = (LAYERS == 1) ? 32'h0000_D231 : 32'h0000_1201;
+    write_ok(R_FORCE_LAYER_A, layer_words[0]);
+    write_ok(R_FORCE_CTRL, FORCE_FRAME_EN | FORCE_PARAMS_EN | {16'd0, frame_symbol, 8'd0});
+    write_ok(R_CTRL, 32'h0000_0003);
+    repeat ($urandom_range(5, 200)) @(negedge clk);
+    if (frame_forces != 0 || dut.frame_valid) $fatal(1, "frame timing forced under DP_RESET");
+    write_ok(R_CTRL, 32'h0000_0000);
+    repeat (20) @(negedge clk);
+    if (frame_forces != 1)
+      $fatal(1, "%0d frame timing forces after the release, expected 1", frame_forces);
+    if (forced_symbol !== frame_symbol)
+      $fatal(1, "forced frame symbol %0d, expected %0d", forced_symbol, frame_symbol);
+    if (!dut.frame_valid) $fatal(1, "frame timing not valid after a FRAME_EN commit");
+    if (!dut.u_tmcc.u_params.commit_pending_r)
+      $fatal(1, "FRAME_EN commit not waiting for the frame boundary");
+    read_masked(R_IRQ_STATUS, IRQ_PARAM_SWITCH, 32'h0000_0000);
+    read_masked(R_TMCC_INFO, INFO_EPOCH, 32'h0000_0000);
+    $display("frame timing committed under DP_RESET: forced at the release");
+  endtask
+
   initial begin
+    string test_name;
     int offered;
     int strobes_before;
     logic [31:0] slot_entry;
@@ -302,7 +383,15 @@ module tb_zk_demod_wiring;
     pstrb = '0;
     pprot = '0;
 
+    if (!$value$plusargs("test=%s", test_name)) test_name = "wiring";
     reset_with_pending_read();
+    if (test_name == "commit_dp_reset") begin
+      commit_dp_reset();
+      $display("TEST PASSED");
+      $finish;
+    end else if (test_name != "wiring") begin
+      $fatal(1, "unknown test %s", test_name);
+    end
     read_expect(R_CTRL, 32'h0000_0001);
     read_expect(R_LOCK_HYSTERESIS, 32'h0000_4444);
     read_expect(R_PATH_THRESHOLD, 32'h0000_0CD5);

@@ -149,6 +149,12 @@ module tb_zk_regs;
     if (!ok) $fatal(1, "[%0d] %s: %s", cycle, test_name, what);
   endfunction
 
+  // the units behind the commit are in reset while dp_rst_n is low
+  always @(negedge clk) begin
+    if (rst_n && commit && !dp_rst_n) $fatal(1, "[%0d] %s: commit pulse under DP_RESET", cycle,
+                                             test_name);
+  end
+
   // apb master, driven on the falling edge
   int idle_max = 3;
   bit apb_abort = 1'b0;
@@ -726,7 +732,6 @@ module tb_zk_regs;
     zk_force_t expected;
     logic [31:0] force_word = 32'h0002_CB2F;
     logic [31:0] layer_words[3] = '{32'h0000_D213, 32'h0000_1041, 32'h0000_3307};
-    int commit_cycle;
     apb_write(R_FORCE_CTRL, force_word);
     for (int layer = 0; layer < 3; layer++)
       apb_write(R_FORCE_LAYER + 16'(4 * layer), layer_words[layer]);
@@ -752,15 +757,15 @@ module tb_zk_regs;
       expected.params.layer[layer].segments = layer_words[layer][15:12];
     end
 
-    commit_cycle = -1;
+    // under DP_RESET the set is committed at once and the pulse waits for the release
     fork
       apb_write(R_CTRL, 32'h3);
       begin
         wait_completion(R_CTRL);
         @(negedge clk);
-        check(commit && force_set == expected, "commit pulse or committed set wrong");
+        check(!commit && force_set == expected, "commit pulse under DP_RESET or set wrong");
         @(negedge clk);
-        check(!commit && force_set == expected, "commit pulse longer than one cycle");
+        check(!commit && force_set == expected, "commit pulse under DP_RESET");
       end
     join
     expect_read(R_CTRL, 32'h1);
@@ -787,6 +792,81 @@ module tb_zk_regs;
     expected.params.layer[0] = '0;
     check(force_set == expected, "second commit");
     check(dp_rst_n, "DP_RESET not released by writing 0 with the commit");
+  endtask
+
+  // a commit written under DP_RESET gives its pulse in the first cycle the datapath runs
+  task automatic release_expect_commit(input logic [31:0] ctrl_word, input zk_force_t expected);
+    int pulses = 0;
+    fork
+      apb_write(R_CTRL, ctrl_word);
+      begin
+        wait_completion(R_CTRL);
+        @(negedge clk);
+        check(dp_rst_n && commit, "no commit pulse in the first cycle after the release");
+        check(force_set == expected, "committed set changed before the release");
+        repeat (20) begin
+          @(negedge clk);
+          pulses += int'(commit);
+        end
+        check(pulses == 0, $sformatf("%0d more commit pulses after the release", pulses));
+      end
+    join
+  endtask
+
+  task automatic test_commit_dp_reset();
+    zk_force_t expected;
+    logic [31:0] force_word;
+    logic [31:0] layer_word;
+    for (int round = 0; round < 12; round++) begin
+      apb_write(R_CTRL, 32'h1);
+      expected = '0;
+      force_word = $urandom & 32'h0003_FFFF;
+      apb_write(R_FORCE_CTRL, force_word);
+      expected.mode_en = force_word[0];
+      expected.gi_en = force_word[1];
+      expected.frame_en = force_word[2];
+      expected.params_en = force_word[3];
+      expected.mode = zk_mode_e'(force_word[5:4]);
+      expected.gi = zk_gi_e'(force_word[7:6]);
+      expected.frame_symbol = force_word[15:8];
+      expected.params.partial = force_word[16];
+      expected.params.partial_rx = force_word[17];
+      for (int layer = 0; layer < 3; layer++) begin
+        layer_word = $urandom & 32'h0000_F377;
+        apb_write(R_FORCE_LAYER + 16'(4 * layer), layer_word);
+        expected.params.layer[layer] = word_layer(layer_word);
+      end
+
+      // commit with DP_RESET kept, then a wait, a second commit or a plain DP_RESET write
+      apb_write(R_CTRL, 32'h3);
+      case (round % 3)
+        1: apb_write(R_CTRL, 32'h3);
+        2: apb_write(R_CTRL, 32'h1);
+        default: ;
+      endcase
+      apb_idle($urandom_range(5, 200));
+      check(!dp_rst_n, "DP_RESET released by a commit with DP_RESET set");
+      check(force_set == expected, "committed set not taken at the commit write");
+
+      // released by 0x0, or by 0x2 with a second commit folded into the same pulse
+      release_expect_commit((round % 4 == 3) ? 32'h2 : 32'h0, expected);
+    end
+
+    // a commit held under DP_RESET is dropped by i_rst_n
+    apb_write(R_CTRL, 32'h3);
+    reset_dut(5);
+    @(negedge clk);
+    begin
+      int pulses = 0;
+      fork
+        apb_write(R_CTRL, 32'h0);
+        repeat (30) begin
+          @(negedge clk);
+          pulses += int'(commit);
+        end
+      join
+      check(pulses == 0, "commit held under DP_RESET survived i_rst_n");
+    end
   endtask
 
   // one table access through the window, checked against the owner's log
@@ -1285,6 +1365,7 @@ module tb_zk_regs;
       "slave_errors": test_slave_errors();
       "interrupts": test_interrupts();
       "commit": test_commit();
+      "commit_dp_reset": test_commit_dp_reset();
       "tables": test_tables();
       "slot_banks": test_slot_banks();
       "counters": test_counters();
