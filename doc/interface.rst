@@ -1025,10 +1025,10 @@ Mode, GI, frame timing, the layer parameters and the partial-reception choice
 are written to the shadow registers ``FORCE_CTRL`` and ``FORCE_LAYER_A..C``.
 Shadow writes do nothing by themselves. Writing 1 to ``CTRL.COMMIT`` copies
 every shadow register to the committed set at the clock edge that completes
-the write, and zk_regs gives zk_tmcc a one-cycle commit pulse in the next
-cycle together with the new set. zk_tmcc hands the set to the datapath as a
-parameter switch, which takes effect at the next frame boundary and raises
-``PARAM_SWITCH``. If firmware commits twice before a frame boundary, the set
+the write, and zk_regs gives zk_tmcc a one-cycle commit pulse together with
+the new set in the next cycle in which the datapath runs. zk_tmcc hands the
+set to the datapath as a parameter switch, which takes effect at the next
+frame boundary and raises ``PARAM_SWITCH``. If firmware commits twice before a frame boundary, the set
 of the second commit is the one applied. A force enable skips the acquisition
 stage it names. With ``FRAME_EN`` set, the first symbol after the committed
 timing takes effect gets the index ``FRAME_SYMBOL``, so a test can start a few
@@ -1036,7 +1036,21 @@ symbols before a frame boundary.
 
 Forces are usually written and committed while ``CTRL.DP_RESET`` is 1. One
 write of 0x2 to ``CTRL`` then commits them and releases the datapath in the
-same cycle.
+same cycle. A commit can also be written with ``DP_RESET`` kept at 1 (0x3) and
+the datapath released by a later write of 0. The set is committed at the
+write, and zk_regs keeps the pulse while zk_tmcc is held in reset, so it
+comes in the first cycle after the releasing write, as for 0x2. The set is
+then applied whole. Without ``FRAME_EN`` the switch is made at once, with
+``PARAM_SWITCH`` and ``EPOCH`` 1. With ``FRAME_EN`` the forced timing is
+handed to zk_pilot at the release, and the switch follows at its first frame
+boundary. Several commits under ``DP_RESET`` give one pulse with the last set,
+and ``i_rst_n`` drops a kept commit.
+
+Setting ``DP_RESET`` resets zk_tmcc, so the forced parameters and frame
+timing in use and a commit still waiting for a frame boundary are dropped.
+The committed ``MODE`` and ``GI`` stay in force on zk_sync. To force the
+parameters or the frame timing again, firmware commits once more before or
+with the release.
 
 Partial reception
 -----------------

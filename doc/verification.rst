@@ -79,9 +79,11 @@ budget is the cycle watchdog of the bench's longest test.
      - 20,000 clocks
    * - ``zk_regs``
      - reset values, APB wait states and idle cycles, PSLVERR, byte strobes,
-       W1C against events, interrupts, shadow commit, table windows through a
-       bench owner with random delays, slot-map bank state, each reset alone in
-       mid-traffic and an access in the first cycle after it
+       W1C against events, interrupts, shadow commit, a commit written under
+       DP_RESET and its pulse in the first cycle after the release
+       (``commit_dp_reset``), table windows through a bench owner with random
+       delays, slot-map bank state, each reset alone in mid-traffic and an
+       access in the first cycle after it
      - 0.4 M
    * - ``zk_sync``, ``zk_sync_small``
      - every sample to zk_fft against a model of the NCO and resampler, mode
@@ -197,7 +199,10 @@ budget is the cycle watchdog of the bench's longest test.
      - outputs quiet and PREADY low through reset, a register read across the
        end of reset, one entry of each table through its window, samples
        reaching zk_sync after DP reset, DP_RESET and ``i_rst_n`` under
-       traffic with an access in the first cycle after each
+       traffic with an access in the first cycle after each, forced parameters
+       and frame timing committed with ``CTRL`` = 0x3 and released 5 to 200
+       clocks later (``commit_dp_reset``: ``PARAM_SWITCH``, ``EPOCH`` 1 and
+       ``TMCC_CURRENT`` at the release, forced timing handed to zk_pilot)
      - 0.3 M
    * - ``zk_demod``
      - written from doc/interface.rst and the model without the RTL: every
