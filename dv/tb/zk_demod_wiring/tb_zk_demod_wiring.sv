@@ -311,7 +311,7 @@ module tb_zk_demod_wiring;
 
   // forces committed with CTRL = 0x3 and released later with 0x0, no samples fed
   task automatic commit_dp_reset();
-    logic [31:0] layer_words[3];
+    logic [31:0] layer_words  [3];
     logic [31:0] force_word;
     logic [ 7:0] frame_symbol;
 
@@ -343,7 +343,7 @@ module tb_zk_demod_wiring;
 
     // frame timing and parameters: forced timing from the release, switch at its boundary
     write_ok(R_IRQ_STATUS, 32'h0000_0FFF);
-    frame_symbol = 8'($urandom_range(1, 203));
+    frame_symbol   = 8'($urandom_range(1, 203));
     layer_words[0] = (LAYERS == 1) ? 32'h0000_D231 : 32'h0000_1201;
     write_ok(R_FORCE_LAYER_A, layer_words[0]);
     write_ok(R_FORCE_CTRL, FORCE_FRAME_EN | FORCE_PARAMS_EN | {16'd0, frame_symbol, 8'd0});

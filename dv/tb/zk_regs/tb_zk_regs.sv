@@ -151,8 +151,8 @@ module tb_zk_regs;
 
   // the units behind the commit are in reset while dp_rst_n is low
   always @(negedge clk) begin
-    if (rst_n && commit && !dp_rst_n) $fatal(1, "[%0d] %s: commit pulse under DP_RESET", cycle,
-                                             test_name);
+    if (rst_n && commit && !dp_rst_n)
+      $fatal(1, "[%0d] %s: commit pulse under DP_RESET", cycle, test_name);
   end
 
   // apb master, driven on the falling edge
@@ -819,7 +819,7 @@ module tb_zk_regs;
     logic [31:0] layer_word;
     for (int round = 0; round < 12; round++) begin
       apb_write(R_CTRL, 32'h1);
-      expected = '0;
+      expected   = '0;
       force_word = $urandom & 32'h0003_FFFF;
       apb_write(R_FORCE_CTRL, force_word);
       expected.mode_en = force_word[0];
