@@ -385,6 +385,10 @@ busy_pruned        pruned symbols (g = 32) of every mode, busy clocks against 20
 job                unpruned symbols, each followed by an N/4 job, against 25%
 job_narrow         pruned symbols (g = 32), each followed by a narrow job, against 25%
 small_job_busy     the same on the small build (g = 32, jobs of N/4)
+job_late           unpruned symbols, each window ending 0 or 1 clock after an N/4 job
+                   was allocated, output latency against 25%
+job_late_narrow    the same with pruned symbols (g = 32) and narrow jobs
+small_job_late     the same on the small build (g = 32, jobs of N/4)
 prune              pruned symbols (g = 37) under backpressure
 prune_narrowest    pruned symbols of every mode with g = 0
 prune_widest       pruned symbols of every mode with g = 63
@@ -444,12 +448,12 @@ size       accesses per         accesses per
 size       lowest SQNR (dB),     lowest SQNR (dB),     lowest job SQNR
            whole band            pruned range          (dB)
 =========  ====================  ====================  ====================
-2,048      66.2 (30 symbols)     62.2 (15 symbols)     65.4 (N/4, 512)
-4,096      66.4 (14 symbols)     62.2 (11 symbols)     64.8 (N/4, 1,024)
-8,192      67.0 (11 symbols)     60.6 (8 symbols)      62.8 (N/4, 2,048)
-256        --                    67.0 (10 symbols)     67.9 (narrow, 64), 68.6
-512        --                    67.1 (15 symbols)     66.2 (narrow, 128), 69.6
-1,024      --                    65.3 (12 symbols)     67.2 (narrow, 256), 66.5
+2,048      66.2 (33 symbols)     62.2 (18 symbols)     65.4 (N/4, 512)
+4,096      66.4 (17 symbols)     62.2 (14 symbols)     64.5 (N/4, 1,024)
+8,192      67.0 (13 symbols)     60.6 (10 symbols)     62.8 (N/4, 2,048)
+256        --                    67.0 (13 symbols)     67.9 (narrow, 64), 68.6
+512        --                    67.1 (18 symbols)     66.2 (narrow, 128), 67.6
+1,024      --                    65.3 (14 symbols)     67.2 (narrow, 256), 66.5
 =========  ====================  ====================  ====================
 
 The SQNR figures are the lowest over every test of both benches. A job row
@@ -458,3 +462,11 @@ The rounding error of the engine is largest around DC, where the pruned range
 lies, so the range has a lower SQNR than the whole band with or without
 pruning. Pruning itself cost no SQNR in any symbol of the benches: the pruned
 SQNR was never below that of the unpruned transform on the same carriers.
+
+Every test also counts the clocks from the last sample of each window to the
+clock that raises ``o_fd_valid`` for its first carrier, and fails a count
+above 20% of a GI 1/32 symbol, or 25% when the window ended after a job was
+allocated. A window that ends before the symbol ahead of it has left, as in
+the overrun tests, is reported and not checked. The least and most counts are
+given in doc/interface.rst (Parameter forcing and commit), because firmware
+places a ``FRAME_EN`` commit with them.

@@ -100,7 +100,8 @@ budget is the cycle watchdog of the bench's longest test.
        clocks and buffer accesses per mode pruned and unpruned with the N/4 and
        the narrow N/32 job (DR-13), prune switches between symbols, mode
        switches, overrun, both resets mid-symbol and in pruned passes, no flop
-       group or buffer enabled while idle
+       group or buffer enabled while idle, clocks from each window's last
+       sample to its first carrier, also behind a job taken just before
      - 4 M
    * - ``zk_pilot``, ``zk_pilot_small``
      - every carrier, tag, TMCC item, offset, CFO and SFO report and lock

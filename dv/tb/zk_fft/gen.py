@@ -41,6 +41,12 @@ TESTS = {
     "job_narrow": ("large", [1, 1, 1, 2, 2, 2, 3, 3], [0] * 8,
                    {"ready_pct": 100, "prune": 1, "margin": 32, "jobs": 8, "job_narrow": 1,
                     "job_valid_pct": 100, "check_busy": 1, "spacing": 12, "job_after_readout": 1}),
+    # each job allocated 0 or 1 clock before the last sample of the next window
+    "job_late": ("large", [1, 1, 1, 2, 2, 2, 3, 3], [0] * 8,
+                 {"ready_pct": 100, "jobs": 7, "job_valid_pct": 100, "spacing": 12, "job_lead": 1}),
+    "job_late_narrow": ("large", [1, 1, 1, 2, 2, 2, 3, 3], [0] * 8,
+                        {"ready_pct": 100, "prune": 1, "margin": 32, "jobs": 7, "job_narrow": 1,
+                         "job_valid_pct": 100, "spacing": 12, "job_lead": 1}),
     "idle": ("large", [1, 1, 2], [0] * 3, {"ready_pct": 90, "prune": 2, "margin": 32, "jobs": 2, "idle_check": 1}),
     "job_backpressure": ("large", [1, 1, 1, 2], [0] * 4,
                          {"ready_pct": 60, "jobs": 4, "job_valid_pct": 70, "prof_ready_pct": 60}),
@@ -64,6 +70,9 @@ TESTS = {
     "small_job_busy": ("small", [1, 1, 1, 2, 2, 2, 3, 3], [0] * 8,
                        {"ready_pct": 100, "margin": 32, "spacing": 8, "jobs": 8, "job_valid_pct": 100,
                         "check_busy": 1, "job_after_readout": 1}),
+    "small_job_late": ("small", [1, 1, 1, 2, 2, 2, 3, 3], [0] * 8,
+                       {"ready_pct": 100, "margin": 32, "spacing": 8, "jobs": 7, "job_valid_pct": 100,
+                        "job_lead": 1}),
     "small_overrun": ("small", [2] * 6, [0] * 6,
                       {"ready_pct": 100, "margin": 30, "spacing": 8, "stall_symbol": 1, "stall_clocks": 6900,
                        "expect_overruns": 1}),
@@ -77,7 +86,7 @@ DEFAULTS = {
     "check_busy": 0,
     "stall_symbol": -1, "stall_clocks": 0, "expect_overruns": 0, "reset_at": 0, "reset_len": 0,
     "reset_kind": 0, "equal_windows": 0, "disable_at": 0, "disable_len": 0, "jobs": 0, "job_narrow": 0, "job_valid_pct": 100,
-    "prof_ready_pct": 100,
+    "prof_ready_pct": 100, "job_lead": -1,
 }
 
 

@@ -108,6 +108,7 @@ module tb_zk_fft;
   int equal_windows;
   int disable_at;
   int disable_len;
+  int job_lead;
 
   int win_mode[MAX_WINDOWS];
   int win_impulse[MAX_WINDOWS];
@@ -173,6 +174,7 @@ module tb_zk_fft;
         "equal_windows": equal_windows = value;
         "disable_at": disable_at = value;
         "disable_len": disable_len = value;
+        "job_lead": job_lead = value;
         "end": break;
         default: $fatal(1, "scenario.txt: unknown key %s", key);
       endcase
@@ -265,8 +267,12 @@ module tb_zk_fft;
   int bit_checked = 0;
 
   // window driver
+  int td_window = 0;
+  bit td_last = 0;
+
   task automatic drive_idle();
     td_valid <= 1'b0;
+    td_last  <= 1'b0;
     td_tag   <= '0;
     td_data  <= '0;
   endtask
@@ -274,9 +280,12 @@ module tb_zk_fft;
   // inputs change just after a rising edge, outputs are sampled at the falling edge
   task automatic send_window(input int w, input int pace, output bit completed);
     completed = 0;
+    if (job_lead >= 0 && w > 0) late_job(w, pace);
     for (int n = 0; n < win_size[w]; n++) begin
       if (in_reset || !enable) return;
       td_valid <= 1'b1;
+      td_window <= w;
+      td_last <= (n == win_size[w] - 1);
       td_data.i <= SAMPLE_W'(win_i[w][n]);
       td_data.q <= SAMPLE_W'(win_q[w][n]);
       td_tag.symbol_start <= (n == 0);
@@ -451,7 +460,7 @@ module tb_zk_fft;
             end
           join_none
         end
-        if (job_after_readout == 0) start_job();
+        if (job_after_readout == 0 && job_lead < 0) start_job();
       end
       w = current;
       if (fd_tag.carrier != zk_carrier_t'(exp_first[w] + carrier_count))
@@ -528,6 +537,17 @@ module tb_zk_fft;
       join_none
       jobs_started++;
     end
+  endtask
+
+  // a job offered so that zk_fft allocates it 0 or 1 clock before the window's last sample,
+  // and the window then waits for the whole job
+  task automatic late_job(input int w, input int pace);
+    fork
+      begin
+        repeat ((win_size[w] - 1) * pace - job_lead - (w % 2)) @(posedge clk);
+        if (!in_reset) start_job();
+      end
+    join_none
   endtask
 
   task automatic drive_job(input int j);
@@ -607,6 +627,89 @@ module tb_zk_fft;
         job_in_run = 1;
         last_job_mode = job_mode[j];
       end
+    end
+  end
+
+  // clocks from the edge that takes a window's last sample to the edge that raises o_fd_valid
+  // for its first carrier, by mode, pruning and a job allocated before the window ended
+  longint win_end[MAX_WINDOWS];
+  bit win_job[MAX_WINDOWS];
+  bit win_queued[MAX_WINDOWS];
+  bit job_open = 0;
+  longint job_allocated = 0;
+  bit output_open = 0;
+  int open_window = 0;
+  int windows_behind_job = 0;
+  int least_latency[4][2][2];
+  int most_latency[4][2][2];
+
+  initial begin
+    for (int m = 0; m < 4; m++) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int j = 0; j < 2; j++) begin
+          least_latency[m][p][j] = 0;
+          most_latency[m][p][j]  = 0;
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (in_reset) begin
+      job_open = 0;
+      output_open = 0;
+    end else begin
+      // a job holds the engine from its allocation, before its first point is taken
+      if (u_dut.job_alloc) begin
+        job_open = 1;
+        job_allocated = cycle + 1;
+      end
+      if (prof_valid && prof_ready && prof_last) job_open = 0;
+      if (td_valid && td_last) begin
+        win_end[td_window] = cycle + 1;
+        win_job[td_window] = job_open;
+        win_queued[td_window] = pending.size() != 0;
+        if (job_open) begin
+          windows_behind_job++;
+          $display("window %0d ends %0d clocks after its job was allocated", td_window,
+                   cycle + 1 - job_allocated);
+        end
+      end
+      if (fd_valid && !output_open) begin
+        int w;
+        int m;
+        int p;
+        int j;
+        int latency;
+        int limit;
+        if (pending.size() == 0) $fatal(1, "symbol output with no completed window");
+        w = pending[0];
+        m = win_mode[w];
+        p = (win_prune[w] != 0 || SMALL_BUILD) ? 1 : 0;
+        j = win_job[w] ? 1 : 0;
+        latency = int'(cycle - win_end[w]);
+        limit = limit_clocks(m, j != 0 ? 25 : 20);
+        // a window that ends before the symbol ahead of it has left waits for that symbol's
+        // readout, which the output stall tests hold back on purpose
+        if (win_queued[w]) begin
+          $display("window %0d mode %0d behind an earlier symbol: first carrier offered %0d clocks",
+                   w, m, latency);
+        end else begin
+          $display(
+              "window %0d mode %0d%s%s: first carrier offered %0d clocks after the last sample", w,
+              m, p != 0 ? " pruned" : "", j != 0 ? " behind a job" : "", latency);
+          if (latency <= 0 || latency > limit)
+            $fatal(1, "window %0d: output latency %0d outside 1 to %0d clocks", w, latency, limit);
+          if (most_latency[m][p][j] == 0 || latency < least_latency[m][p][j])
+            least_latency[m][p][j] = latency;
+          if (latency > most_latency[m][p][j]) most_latency[m][p][j] = latency;
+        end
+        output_open = 1;
+        open_window = w;
+      end
+      if (fd_valid && fd_ready && output_open
+          && fd_tag.carrier == zk_carrier_t'(exp_first[open_window] + exp_count[open_window] - 1))
+        output_open = 0;
     end
   end
 
@@ -760,6 +863,28 @@ module tb_zk_fft;
           $fatal(1, "mode %0d: symbol and job exceed 25%% of the symbol", m);
       end
     end
+    for (int m = 1; m <= 3; m++) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int j = 0; j < 2; j++) begin
+          if (most_latency[m][p][j] > 0)
+            $display(
+                "mode %0d%s%s: output latency %0d to %0d clocks (limit %0d)",
+                m,
+                p != 0 ? " pruned" : "",
+                j != 0 ? " behind a job" : "",
+                least_latency[m][p][j],
+                most_latency[m][p][j],
+                limit_clocks(
+                    m, j != 0 ? 25 : 20
+                )
+            );
+        end
+      end
+    end
+    if (job_lead >= 0 && windows_behind_job != jobs)
+      $fatal(
+          1, "%0d of %0d jobs allocated before the end of their window", windows_behind_job, jobs
+      );
     if (jobs > 0) $display("lowest job SQNR %0.2f dB", min_job_sqnr);
     $display("%0d symbols, %0d jobs, %0d overruns, %0d resets checked", symbols_done, jobs_done,
              overruns, reset_events);
