@@ -108,9 +108,9 @@ Top-level ports
      - 1
      - interrupt, level, active high
 
-Every input is sampled on the rising edge of ``i_clk``, and every output
-except ``o_apb_pready`` is driven from a flop. ``o_apb_pready`` is a flop gated
-by ``i_rst_n``, so it falls in the first cycle of a reset.
+Every input is sampled on the rising edge of ``i_clk``, and every output is
+driven from a flop. ``o_apb_pready`` and ``o_ts_tvalid`` are flops gated by
+``i_rst_n``, so both fall in the first cycle of a reset.
 
 Baseband input
 --------------
@@ -119,9 +119,10 @@ A sample is taken in every cycle where ``i_bb_valid`` is high. ``i_bb_i`` and
 ``i_bb_q`` are read only in those cycles. The nominal spacing is one sample
 every 48 clocks on the large build and every 384 clocks on the small build
 (the mode-1 FFT sample rate of 512/63 MHz and one eighth of it). There is no
-backpressure, and the design counts strobes rather than clocks, so closer
-spacing is accepted wherever the configuration's load allows it. Samples are
-ignored while ``i_rst_n`` is low or ``CTRL.DP_RESET`` is set.
+backpressure, and the design counts strobes rather than clocks. Spacing closer
+than nominal by more than the sampling offset of 100 ppm is outside the
+specification, and the block may then drop symbols (``SYMBOL_OVERRUN``).
+Samples are ignored while ``i_rst_n`` is low or ``CTRL.DP_RESET`` is set.
 
 Transport-stream output
 -----------------------
@@ -193,7 +194,9 @@ that follows it sees the new value.
    * - table data access refused by the owner
      - ``o_apb_pslverr`` high, no effect, read data 0
 
-Byte lanes apply field by field. A W1C write clears only the bits that are 1
+Byte lanes apply field by field. A field that spans two lanes
+(``PATH_THRESHOLD[15:0]``, ``TABLE_INDEX[15:0]``) takes the bytes whose
+strobe is set and keeps the others. A W1C write clears only the bits that are 1
 in strobed lanes. ``CTRL`` acts only when lane 0 is strobed. A counter clears
 on a write with any strobe set.
 
@@ -222,7 +225,8 @@ the datapath stays held until firmware has loaded the tables and cleared it.
      - reset
      - kept
    * - table RAM contents
-     - kept, undefined after power-up
+     - kept, undefined after power-up, except ``TDI_DELAY``, which is cleared
+       to 0 in 1,536 cycles while table requests wait
      - kept
    * - tables held in flops (``ED_SEED``, ``QAM64_DELAY``, ``DQPSK_MAP``)
      - reset, so firmware loads every table again
@@ -712,7 +716,11 @@ sets held by zk_tmcc. The codes are the TMCC codes.
        mode 2, quartered in mode 3)
    * - 15:12
      - ``SEGMENTS``
-     - segments of the layer, 1 to 13, 0 or 15 for an unused layer
+     - segments of the layer, 1 to 13, 0 or 15 for an unused layer. zk_tmcc
+       parses an unused layer as 0, and the current-set check of doc/tmcc.rst
+       compares the field as written, so a forced set with 15 differs from
+       the received one. Handing such a set back to the TMCC then makes a
+       switch of source countdown.
 
 Tuning registers (0x040 to 0x050)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -921,7 +929,9 @@ The counter of layer *L* (0 A, 1 B, 2 C) and kind *K* is at
      - packets dropped at the zk_ts queue input after a long sink stall
    * - 3
      - ``TS_LATE``
-     - packets not decoded by their slot, replaced by a null and realigned
+     - late packets discarded when the layer is realigned at its next frame
+       (the ``o_late`` pulses of doc/ts.rst). The late nulls sent in their
+       slots are not counted.
 
 A write to a counter with any strobe set clears it, whatever the data. An
 event in the cycle that completes the clearing write is counted, so the
@@ -1030,9 +1040,52 @@ cycle together with the new set. zk_tmcc hands the set to the datapath as a
 parameter switch, which takes effect at the next frame boundary and raises
 ``PARAM_SWITCH``. If firmware commits twice before a frame boundary, the set
 of the second commit is the one applied. A force enable skips the acquisition
-stage it names. With ``FRAME_EN`` set, the first symbol after the committed
-timing takes effect gets the index ``FRAME_SYMBOL``, so a test can start a few
-symbols before a frame boundary.
+stage it names. With ``FRAME_EN`` set, the index ``FRAME_SYMBOL`` goes to the
+first symbol whose first carrier passes from zk_fft to zk_pilot two or more
+cycles after the cycle that completes the commit write, so a test can start a
+few symbols before a frame boundary. The symbols after it count on from there
+(doc/pilot.rst, Frame timing and epoch).
+
+zk_fft offers the first carrier of a symbol a number of clocks after the last
+sample of the symbol's FFT window reaches it from zk_sync, and zk_pilot takes
+it at once unless it is still busy with the previous symbol. The least
+figure below is that of a symbol that finds zk_fft idle. The most is that of a
+window that ends just after zk_fft has taken a delay-profile job from zk_chest
+(the N/4 job, or the narrow job in partial reception), because zk_fft finishes
+the job first. A commit write that completes at least the most figure after
+the last sample of one window enters zk_fft, and less than the least figure
+after that of the next window, therefore names the next window's symbol. The
+figures do not depend on the GI and do not include zk_sync's pipeline from
+``i_bb_valid``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - build and reception
+     - mode 1
+     - mode 2
+     - mode 3
+   * - large, every layer
+     - 12,383 to 18,585
+     - 24,671 to 37,017
+     - 57,454 to 86,195
+   * - large, partial reception
+     - 10,007 to 10,555
+     - 21,695 to 23,022
+     - 46,030 to 48,637
+   * - small
+     - 1,089 to 1,637
+     - 2,640 to 3,967
+     - 5,200 to 7,807
+
+The figures are clocks from the edge that takes the window's last sample into
+zk_fft to the edge that raises its first carrier, with the margin of 32
+carriers used when pruned, with zk_chest sending and taking one job point per
+clock, and with the symbol ahead already out of zk_fft. They were measured by the ``zk_fft`` tests busy, busy_pruned,
+job_late and job_late_narrow and the ``zk_fft_small`` tests small_busy and
+small_job_late (``python3 dv/run_tests.py zk_fft zk_fft_small``), and every
+one is checked against 20% of a GI 1/32 symbol without a job and 25% with one.
 
 Forces are usually written and committed while ``CTRL.DP_RESET`` is 1. One
 write of 0x2 to ``CTRL`` then commits them and releases the datapath in the
@@ -1051,10 +1104,12 @@ decoded. With the flag clear, ``PARTIAL_RX`` has no effect.
 
 The choice can be changed while the layers decode. Firmware writes
 ``FORCE_CTRL`` with the new ``PARTIAL_RX`` and the other fields as committed
-(with forced frame timing, ``FRAME_SYMBOL`` is the index of the symbol being
-received, as at the first commit), and commits. The commit is a parameter
-switch at the next frame boundary, with ``PARAM_SWITCH`` and a new epoch, and
-every unit applies the choice from symbol 0 of the new frame. zk_fft is the
+(with forced frame timing, ``FRAME_SYMBOL`` is the index of the symbol that
+the commit names, placed with the figures of `Parameter forcing and commit`_,
+whose partial-reception row applies while symbols are pruned), and commits.
+The commit is a parameter switch at the next frame boundary, with
+``PARAM_SWITCH`` and a new epoch, and every unit applies the choice from
+symbol 0 of the new frame. zk_fft is the
 exception, because it collects a symbol before the switch reaches it. A
 commit that clears ``PARTIAL_RX`` stops pruning at once, and a commit that
 sets it lets pruning start with the first window collected after the switch.

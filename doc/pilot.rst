@@ -369,9 +369,12 @@ Frame timing and epoch
 Every symbol gets an 8-bit sequence number, which counts the symbols that
 reached their decisions, from 0 after either reset. The index i of a symbol is, first match:
 
-#. ``i_frame_symbol`` of an ``i_frame_force`` pulse that came after the
-   previous symbol started and before this symbol started (the last such
-   pulse).
+#. ``i_frame_symbol`` of an ``i_frame_force`` pulse that came in or after
+   the clock in which the previous symbol started and before the clock in
+   which this symbol started (the last such pulse). A symbol starts in the
+   clock after its first carrier is taken, or later when it ends a symbol
+   early. doc/interface.rst (Parameter forcing and commit) gives the symbol
+   that a commit names.
 #. With ``i_frame_valid`` high and an ``i_frame_load`` pulse received since
    the previous decision (the last one), Y + ((sq - X) mod 256) reduced
    modulo 204, where X and Y are the load's sequence number and index and sq
