@@ -1082,10 +1082,11 @@ figures do not depend on the GI and do not include zk_sync's pipeline from
 The figures are clocks from the edge that takes the window's last sample into
 zk_fft to the edge that raises its first carrier, with the margin of 32
 carriers used when pruned, with zk_chest sending and taking one job point per
-clock, and with the symbol ahead already out of zk_fft. They were measured by the ``zk_fft`` tests busy, busy_pruned,
-job_late and job_late_narrow and the ``zk_fft_small`` tests small_busy and
-small_job_late (``python3 dv/run_tests.py zk_fft zk_fft_small``), and every
-one is checked against 20% of a GI 1/32 symbol without a job and 25% with one.
+clock, and with the symbol ahead already out of zk_fft. They were measured by
+the ``zk_fft`` tests busy, busy_pruned, job_late and job_late_narrow and the
+``zk_fft_small`` tests small_busy and small_job_late
+(``python3 dv/run_tests.py zk_fft zk_fft_small``), which also bound them
+(doc/fft.rst, Verification).
 
 Forces are usually written and committed while ``CTRL.DP_RESET`` is 1. One
 write of 0x2 to ``CTRL`` then commits them and releases the datapath in the
