@@ -1965,7 +1965,8 @@ built yet.
        ``pool_gated`` are
        written in the harnesses only. zk_ts_sender and zk_ts_queue carry no
        concurrent assertion of them, so the Verilator benches do not check
-       them.   * - lock at the QPSK 1/2 crossing, RTL
+       them.
+   * - lock at the QPSK 1/2 crossing, RTL
      - ``lock_qpsk12_cn48`` passes with the failure-score lock monitor
        and passed on the tree before it too. On these samples the bit-true zk_sync model lost
        GI lock with zero loop words, but the RTL, whose loops follow
