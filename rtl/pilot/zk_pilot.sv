@@ -463,6 +463,8 @@ module zk_pilot
     end
   end
 
+  logic signed [ACC_W-1:0] metric_cross[CANDIDATES];
+
   zk_pilot_in u_in (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
@@ -488,6 +490,7 @@ module zk_pilot
       .i_bank_rdata  (prev_rdata),
       .o_busy        (in_busy),
       .o_metric      (metric),
+      .o_metric_cross(metric_cross),
       .o_low_re      (low_re),
       .o_low_im      (low_im),
       .o_high_re     (high_re),
@@ -528,6 +531,7 @@ module zk_pilot
       .i_impulse        (impulse_r),
       .i_prev_impulse   (prev_impulse_r),
       .i_metric         (metric),
+      .i_metric_cross   (metric_cross),
       .i_power          (power),
       .i_frame_valid    (i_frame_valid),
       .i_frame_load     (i_frame_load),

@@ -14,6 +14,7 @@ module zk_pilot_decide
     input  logic                             i_impulse,
     input  logic                             i_prev_impulse,
     input  logic signed     [     ACC_W-1:0] i_metric         [CANDIDATES],
+    input  logic signed     [     ACC_W-1:0] i_metric_cross   [CANDIDATES],
     input  logic            [     ACC_W-1:0] i_power          [         4],
     input  logic                             i_frame_valid,
     input  logic                             i_frame_load,
@@ -44,35 +45,69 @@ module zk_pilot_decide
   localparam logic [CAND_W-1:0] CAND_LAST = CAND_W'(unsigned'(CANDIDATES - 1));
   localparam logic [7:0] FRAME_LAST = 8'(SYMBOLS_PER_FRAME - 1);
 
-  // offset argmax, first maximum wins
-  logic [CAND_W-1:0] scan_r;
-  logic [CAND_W-1:0] fetch_r;
-  logic signed [ACC_W-1:0] fetch_value_r;
-  logic [CAND_W-1:0] best_r;
-  logic signed [ACC_W-1:0] best_value_r;
-  logic scan_done_r;
+  // offset argmax over 2 |A| + 3 |B|, first maximum wins
+  localparam int SCORE_W = ACC_W + 2;
 
-  // The candidate is fetched a clock ahead of its compare to keep the 65-to-1
-  // multiplexer and the 32-bit compare in separate clocks.
+  function automatic logic [SCORE_W-1:0] magnitude(input logic signed [ACC_W-1:0] value);
+    return SCORE_W'(unsigned'(value[ACC_W-1] ? -value : value));
+  endfunction
+
+  logic [CAND_W-1:0] fetch_r;
+  logic fetch_more_r;
+  logic fetch_valid_r;
+  logic [CAND_W-1:0] fetch_cand_r;
+  logic signed [ACC_W-1:0] fetch_axis_r;
+  logic signed [ACC_W-1:0] fetch_cross_r;
+  logic score_valid_r;
+  logic [CAND_W-1:0] score_cand_r;
+  logic [SCORE_W-1:0] score_r;
+  logic [CAND_W-1:0] best_r;
+  logic [SCORE_W-1:0] best_score_r;
+  logic scan_done_r;
+  logic [SCORE_W-1:0] axis_size;
+  logic [SCORE_W-1:0] cross_size;
+
+  assign axis_size  = magnitude(fetch_axis_r);
+  assign cross_size = magnitude(fetch_cross_r);
+
+  // The candidate is fetched, scored and compared in three clocks to keep the
+  // 65-to-1 multiplexers, the score adder and the compare apart.
   always_ff @(posedge i_clk) begin
-    if (i_drain) begin
-      scan_r <= '0;
-      fetch_r <= CAND_W'(1);
-      fetch_value_r <= i_metric[0];
-      scan_done_r <= 1'b0;
+    if (!i_rst_n) begin
+      fetch_more_r  <= 1'b0;
+      fetch_valid_r <= 1'b0;
+      score_valid_r <= 1'b0;
+      scan_done_r   <= 1'b0;
+    end else if (i_drain) begin
+      fetch_r <= '0;
+      fetch_more_r <= 1'b1;
+      fetch_valid_r <= 1'b0;
+      score_valid_r <= 1'b0;
       best_r <= '0;
-      best_value_r <= i_metric[0];
+      best_score_r <= '0;
+      scan_done_r <= 1'b0;
     end else if (i_decide && !scan_done_r) begin
-      if (fetch_value_r > best_value_r) begin
-        best_r <= scan_r;
-        best_value_r <= fetch_value_r;
-      end
-      if (scan_r == CAND_LAST) begin
-        scan_done_r <= 1'b1;
-      end else begin
-        scan_r <= scan_r + 7'd1;
+      fetch_valid_r <= fetch_more_r;
+      if (fetch_more_r) begin
+        fetch_cand_r <= fetch_r;
+        fetch_axis_r <= i_metric[fetch_r];
+        fetch_cross_r <= i_metric_cross[fetch_r];
         fetch_r <= fetch_r + 7'd1;
-        fetch_value_r <= i_metric[fetch_r];
+        fetch_more_r <= (fetch_r != CAND_LAST);
+      end
+
+      score_valid_r <= fetch_valid_r;
+      score_cand_r <= fetch_cand_r;
+      score_r <= (axis_size << 1) + cross_size + (cross_size << 1);
+
+      if (score_valid_r) begin
+        if (score_r > best_score_r) begin
+          best_r <= score_cand_r;
+          best_score_r <= score_r;
+        end
+        if (score_cand_r == CAND_LAST) begin
+          scan_done_r <= 1'b1;
+        end
       end
     end
   end
@@ -350,7 +385,7 @@ module zk_pilot_decide
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apply |-> scan_done_r);
   a_scan_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_decide && !scan_done_r) |-> (scan_r <= CAND_LAST && fetch_r == scan_r + 7'd1));
+      (i_decide && !scan_done_r && fetch_more_r) |-> (fetch_r <= CAND_LAST));
 `endif
 
 endmodule

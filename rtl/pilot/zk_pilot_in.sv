@@ -26,6 +26,7 @@ module zk_pilot_in
     input  zk_cplx_t                      i_bank_rdata,
     output logic                          o_busy,
     output logic signed [      ACC_W-1:0] o_metric      [CANDIDATES],
+    output logic signed [      ACC_W-1:0] o_metric_cross[CANDIDATES],
     output logic signed [      ACC_W-1:0] o_low_re,
     output logic signed [      ACC_W-1:0] o_low_im,
     output logic signed [      ACC_W-1:0] o_high_re,
@@ -206,21 +207,29 @@ module zk_pilot_in
   logic signed [Q_W-1:0] abs_im_r;
   logic signed [Q_W-1:0] sq_re_r;
   logic signed [Q_W-1:0] sq_im_r;
+  logic same_sign_r;
   always_ff @(posedge i_clk) begin
     if (valid_r[10]) begin
       abs_re_r <= q_re[Q_W-1] ? -q_re : q_re;
       abs_im_r <= q_im[Q_W-1] ? -q_im : q_im;
-      sq_re_r  <= q_re[Q_W-1] ? -q_re : q_re;
-      sq_im_r  <= q_re[Q_W-1] ? -q_im : q_im;
+      sq_re_r <= q_re[Q_W-1] ? -q_re : q_re;
+      sq_im_r <= q_re[Q_W-1] ? -q_im : q_im;
+      same_sign_r <= (q_re[Q_W-1] == q_im[Q_W-1]);
     end
   end
 
+  // axis and cross terms of the offset metric
+  logic signed [Q_W-1:0] abs_min;
+  assign abs_min = (abs_re_r < abs_im_r) ? abs_re_r : abs_im_r;
+
   logic signed [Q_W-1:0] m_r;
+  logic signed [Q_W-1:0] cross_r;
   logic signed [Q_W-1:0] sq_re_rr;
   logic signed [Q_W-1:0] sq_im_rr;
   always_ff @(posedge i_clk) begin
     if (valid_r[11]) begin
       m_r <= abs_re_r - abs_im_r;
+      cross_r <= same_sign_r ? abs_min : -abs_min;
       sq_re_rr <= sq_re_r;
       sq_im_rr <= sq_im_r;
     end
@@ -254,8 +263,10 @@ module zk_pilot_in
     always_ff @(posedge i_clk) begin
       if (i_clear_metric) begin
         o_metric[cand] <= '0;
+        o_metric_cross[cand] <= '0;
       end else if (accumulate && i_metric_en && union_r[CANDIDATES-1-cand]) begin
         o_metric[cand] <= o_metric[cand] + ACC_W'(m_r);
+        o_metric_cross[cand] <= o_metric_cross[cand] + ACC_W'(cross_r);
       end
     end
   end

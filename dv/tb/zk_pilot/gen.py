@@ -28,7 +28,8 @@ FRAME = 204
 
 # test name: seed, mode, symbols, layers, offset, moves {symbol: move},
 # frame (force symbol or None), cpe start and step in radians, first carrier
-# (None for the whole band, else the pruning margin), impulse symbols
+# (None for the whole band, else the pruning margin), impulse symbols, guard
+# interval as N / G (8 unless given)
 TESTS = {
     "mode1_coherent": dict(seed=1, mode=1, nsym=13, layers=[("qpsk", 13)], offset=0,
                            moves={4: 3, 7: -5}, frame=200, cpe=(0.7, 0.05)),
@@ -37,11 +38,11 @@ TESTS = {
     "mode1_unknown": dict(seed=3, mode=1, nsym=12, layers=[], offset=0, moves={},
                           frame=None, cpe=(0.2, 0.02), tx_layers=[("dqpsk", 5), ("qpsk", 8)]),
     "mode1_offset_p6": dict(seed=4, mode=1, nsym=18, layers=[], offset=6, moves={},
-                            frame=None, cpe=(0.4, 0.04), tx_layers=[("qpsk", 13)]),
+                            frame=None, cpe=(0.4, 0.04), tx_layers=[("qpsk", 13)], guard=16),
     "mode1_offset_m20": dict(seed=5, mode=1, nsym=18, layers=[], offset=-20, moves={},
-                             frame=None, cpe=(-0.4, 0.02), tx_layers=[("16qam", 13)]),
+                             frame=None, cpe=(-0.4, 0.02), tx_layers=[("16qam", 13)], guard=32),
     "mode1_offset_p30": dict(seed=12, mode=1, nsym=18, layers=[], offset=30, moves={},
-                             frame=None, cpe=(0.6, -0.03), tx_layers=[("qpsk", 13)]),
+                             frame=None, cpe=(0.6, -0.03), tx_layers=[("qpsk", 13)], guard=16),
     "mode1_pruned": dict(seed=6, mode=1, nsym=12, layers=[("qpsk", 1), ("64qam", 12)], offset=0,
                          moves={5: 1}, frame=None, cpe=(1.0, 0.06), margin=20,
                          tolerance=500),
@@ -55,7 +56,7 @@ TESTS = {
                                moves={3: 4}, frame=0, cpe=(0.1, 0.05), ready=30),
     "small_mode3_offset_p6": dict(seed=21, mode=3, nsym=16, layers=[], offset=6, moves={},
                                   frame=None, cpe=(0.3, 0.03), margin=40, small=True,
-                                  tx_layers=[("qpsk", 13)], tolerance=500),
+                                  tx_layers=[("qpsk", 13)], tolerance=500, guard=16),
     "small_mode1_mixed": dict(seed=22, mode=1, nsym=12, layers=[("dqpsk", 1), ("qpsk", 12)],
                               offset=0, moves={4: 2, 8: -3}, frame=None, cpe=(0.8, 0.05),
                               margin=63, small=True, tolerance=500),
@@ -70,7 +71,7 @@ TESTS = {
     # drops the offset lock through its own until the offset is reported and removed
     "mode1_lock_hysteresis": dict(seed=16, mode=1, nsym=64, layers=[("qpsk", 13)], offset=0,
                                   moves={}, frame=120, cpe=(0.2, 0.03), sp_jump=12,
-                                  offset_step=(24, 3)),
+                                  offset_step=(24, 3), guard=4),
     # the first half of symbol 5's predecessor sent again and cut short by symbol 5, both locks
     # found afterwards
     "mode1_abandon": dict(seed=18, mode=1, nsym=16, layers=[("qpsk", 13)], offset=0, moves={},
@@ -97,6 +98,38 @@ TESTS = {
                               offset=0, moves={}, frame=None, cpe=(0.5, -0.02),
                               reset_traffic=(4, -4)),
 }
+
+# every offset of the search, each after a GI loss and over the five symbols up to its first
+# decision, in mode 1 at each guard interval
+for _guard, _seed, _tx in ((4, 24, "16qam"), (8, 25, "qpsk"), (16, 26, "16qam"),
+                           (32, 27, "64qam")):
+    TESTS[f"mode1_offsets_gi{_guard}"] = dict(
+        seed=_seed, mode=1, nsym=5 * 65, layers=[], offset=0, moves={}, frame=None,
+        cpe=(0.5, 0.03), tx_layers=[(_tx, 13)], guard=_guard, sweep=list(range(-32, 33)))
+
+# part of the search in modes 2 and 3 and in the small build, with the turns per symbol
+# of a quarter and an eighth of a cycle among them
+TESTS.update({
+    "mode2_offsets_gi8": dict(seed=28, mode=2, nsym=5 * 8, layers=[], offset=0, moves={},
+                              frame=None, cpe=(-0.3, 0.02), tx_layers=[("dqpsk", 2), ("qpsk", 11)],
+                              guard=8, sweep=[-32, -25, -13, -2, 0, 3, 17, 30]),
+    "mode3_offsets_gi16": dict(seed=29, mode=3, nsym=5 * 6, layers=[], offset=0, moves={},
+                               frame=None, cpe=(0.7, -0.02), tx_layers=[("64qam", 13)],
+                               guard=16, sweep=[-31, -12, -4, 4, 10, 28]),
+    "mode3_offsets_gi32": dict(seed=30, mode=3, nsym=5 * 6, layers=[], offset=0, moves={},
+                               frame=None, cpe=(0.1, 0.03), tx_layers=[("16qam", 13)],
+                               guard=32, sweep=[-30, -8, -3, 5, 16, 32]),
+    "small_mode1_offsets_gi4": dict(seed=31, mode=1, nsym=5 * 8, layers=[], offset=0, moves={},
+                                    frame=None, cpe=(0.2, 0.03), margin=63, small=True,
+                                    tx_layers=[("qpsk", 1), ("16qam", 12)], tolerance=500,
+                                    guard=4, sweep=[-32, -17, -5, -1, 0, 3, 9, 31]),
+    "small_mode3_offsets_gi8": dict(seed=32, mode=3, nsym=5 * 6, layers=[], offset=0, moves={},
+                                    frame=None, cpe=(-0.6, 0.02), margin=40, small=True,
+                                    tx_layers=[("16qam", 13)], tolerance=500, guard=8,
+                                    sweep=[-29, -10, -2, 6, 13, 32]),
+})
+
+SWEEP_SYMBOLS = 5
 
 # tolerance of the drift estimate against the applied step, in 2^-16 cycles
 DRIFT_TOLERANCE = 160
@@ -138,6 +171,12 @@ def cordic(re, im):
             x, y, z = x - (y >> i), y + (x >> i), z - ATAN[i]
         z &= 0xFFFF
     return z
+
+
+def offset_terms(qr, qi):
+    """Axis and cross terms of a symbol product for the offset metric."""
+    smaller = min(abs(qr), abs(qi))
+    return abs(qr) - abs(qi), smaller if (qr < 0) == (qi < 0) else -smaller
 
 
 def signed16(v):
@@ -242,6 +281,7 @@ class Pilot:
         self.settle = 0
         self.count = 0
         self.metric = [0] * 65
+        self.metric_cross = [0] * 65
         self.sp_lock = False
         self.sp_agree = 0
         self.sp_fail = 0
@@ -274,16 +314,18 @@ class Pilot:
         if usable and not impulse and not prev_impulse and self.settle == 0:
             if self.count == 0:
                 self.metric = [0] * 65
+                self.metric_cross = [0] * 65
             for idx, z in enumerate(values):
                 c = c0 + idx
                 yr, yi = rotate(z, twiddle(r << (13 - g.n)))
                 r = (r + self.M) % g.N
                 xr, xi = self.prev["y"][idx]
-                m = abs((yr * xr + yi * xi) >> 16) - abs((yi * xr - yr * xi) >> 16)
+                m, cross = offset_terms((yr * xr + yi * xi) >> 16, (yi * xr - yr * xi) >> 16)
                 for i in range(65):
                     x = c - (i - 32)
                     if 0 <= x < g.K and g.union[x]:
                         self.metric[i] += m
+                        self.metric_cross[i] += cross
         # the bank holds the partial symbol, so the next one has no usable predecessor
         self.prev = None
 
@@ -303,7 +345,9 @@ class Pilot:
         info = self.info
         if self.count == 0:
             self.metric = [0] * 65
+            self.metric_cross = [0] * 65
         metric = self.metric
+        metric_cross = self.metric_cross
         prev_impulse = self.prev["impulse"] if self.prev else False
         measure = usable and not impulse and not prev_impulse and self.settle == 0
         low = [0, 0]
@@ -320,11 +364,12 @@ class Pilot:
             pr = yr * xr + yi * xi
             pi = yi * xr - yr * xi
             qr, qi = pr >> 16, pi >> 16
-            m = abs(qr) - abs(qi)
+            m, cross = offset_terms(qr, qi)
             for i in range(65 if measure else 0):
                 x = c - (i - 32)
                 if 0 <= x < g.K and g.union[x]:
                     metric[i] += m
+                    metric_cross[i] += cross
             if g.edge[c]:
                 est = True
             else:
@@ -338,7 +383,7 @@ class Pilot:
                 acc = high if c >= half else low
                 acc[0] += sr
                 acc[1] += si
-        best = max(range(65), key=lambda i: (metric[i], -i))
+        best = max(range(65), key=lambda i: (2 * abs(metric[i]) + 3 * abs(metric_cross[i]), -i))
         d_star = best - 32
         j_star = max(range(4), key=lambda j: (power[j], -j))
         a_low = cordic(*low)
@@ -456,7 +501,8 @@ class Pilot:
                        impulse=int(impulse), last=1))
         self.prev = dict(c0=c0, y=y, impulse=impulse)
         return dict(out=out, tm=tm, events=events, locks=(int(self.offset_lock), int(self.sp_lock)),
-                    drift=drift, measure=measure, d_star=d_star, j_star=j_star, symbol=symbol)
+                    drift=drift, measure=measure, decide=decide, d_star=d_star, j_star=j_star,
+                    symbol=symbol)
 
 
 def transmit(g, rng, tx_layers, frame_symbol, prev_chain):
@@ -516,6 +562,13 @@ def main():
     first = cfg["frame"] if frame_valid else 57
     offset = cfg["offset"]
     correct_at = None
+    sweep = cfg.get("sweep")
+    if sweep is not None:
+        assert cfg["nsym"] == SWEEP_SYMBOLS * len(sweep)
+    # an offset of d carriers turns every carrier by d G / N cycles from one symbol to the next
+    guard = cfg.get("guard", 8)
+    turn = 0.0
+    decisions = []
     inputs, fd, tm, events, locks = [], [], [], [], []
     chain = {}
     amplitude = 3000.0
@@ -550,9 +603,12 @@ def main():
             x, y = cfg["loads"][sym]
             inputs.append(f"-5 {len(fd)} {len(tm)} {x} 0 {y} 0")
             model.load = (x, y)
-        if sym == cfg.get("gi_loss"):
+        if sym == cfg.get("gi_loss") or (sweep is not None and sym > 0
+                                         and sym % SWEEP_SYMBOLS == 0):
             inputs.append(f"-2 {len(fd)} {len(tm)} 0 0 0 0")
             model.gi_loss()
+        if sweep is not None:
+            offset = sweep[sym // SWEEP_SYMBOLS]
         if sym == cfg.get("offset_step", (None,))[0]:
             offset = cfg["offset_step"][1]
         skipped = int("sp_jump" in cfg and 0 <= sym - cfg["sp_jump"] < 6)
@@ -564,7 +620,8 @@ def main():
         for c in range(g.K):
             if 0 <= c - offset < g.K:
                 shifted[c] = x[c - offset]
-        phase = cfg["cpe"][0] + cfg["cpe"][1] * sym
+        phase = cfg["cpe"][0] + cfg["cpe"][1] * sym + turn
+        turn += 2 * math.pi * offset / guard
         move = cfg["moves"].get(sym, 0)
         model_m = (model.M + move) % g.N
         f = np.arange(g.K) - 13 * g.S // 2
@@ -582,8 +639,14 @@ def main():
         tm += res["tm"]
         events += res["events"]
         locks.append(res["locks"])
+        if res["decide"]:
+            decisions.append((sym, offset, res["d_star"]))
         for kind, value in res["events"]:
-            if kind == "offset" and correct_at is None:
+            if kind == "offset" and sweep is not None:
+                if value != offset:
+                    raise SystemExit(f"symbol {sym}: model reported offset {value}, applied "
+                                     f"{offset}")
+            elif kind == "offset" and correct_at is None:
                 if value != offset:
                     raise SystemExit(f"model found offset {value}, applied {offset}")
                 correct_at = sym + 2
@@ -596,12 +659,23 @@ def main():
         raise SystemExit("no offset report")
     if cfg["offset"] != 0 and not locks[-1][0]:
         raise SystemExit("offset lock not reached after correction")
-    if cfg["offset"] == 0 and cfg["nsym"] >= 9 and not locks[-1][0] and dp_reset is None:
+    if cfg["offset"] == 0 and cfg["nsym"] >= 9 and not locks[-1][0] and dp_reset is None \
+            and sweep is None:
         raise SystemExit("offset lock not reached")
     coherent = any(m != "dqpsk" for m, _ in tx_layers)
     if coherent and cfg["nsym"] >= 11 and dp_reset is None and not cfg.get("impulse") \
-            and cfg["offset"] == 0 and not locks[-1][1]:
+            and cfg["offset"] == 0 and sweep is None and not locks[-1][1]:
         raise SystemExit(f"SP lock not reached: {locks}")
+
+    if sweep is not None:
+        # one decision per offset, on the last symbol of its run, equal to the offset
+        expected = [(SWEEP_SYMBOLS * (i + 1) - 1, d, d) for i, d in enumerate(sweep)]
+        if decisions != expected:
+            wrong = [e for e in decisions if e[1] != e[2]]
+            raise SystemExit(f"sweep decisions (symbol, applied, found): {wrong or decisions}")
+        reports = [v for k, v in events if k == "offset"]
+        if reports != [d for d in sweep if d != 0]:
+            raise SystemExit(f"sweep reports {reports}")
 
     if "loads" in cfg:
         indices = [e["symbol"] for e in fd if e["start"]]

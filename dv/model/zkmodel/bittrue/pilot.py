@@ -151,6 +151,7 @@ class Pilot:
         self.settle = 0
         self.group = 0
         self.metric = np.zeros(2 * SEARCH + 1, dtype=np.int64)
+        self.metric_cross = np.zeros(2 * SEARCH + 1, dtype=np.int64)
         self.sp_lock = False
         self.sp_agree = 0
         self.sp_fail = 0
@@ -199,6 +200,7 @@ class Pilot:
         if self._measurable(mode, c0, impulse):
             if self.group == 0:
                 self.metric[:] = 0
+                self.metric_cross[:] = 0
             self._accumulate_metric(g, c0, y_re, y_im, count)
         # the bank now holds a partial symbol, so the next one has no usable predecessor
         self.previous = None
@@ -218,6 +220,8 @@ class Pilot:
     def _accumulate_metric(self, g, c0, y_re, y_im, count):
         q_re, q_im = self._products(g, c0, y_re, y_im, count)
         m = np.abs(q_re) - np.abs(q_im)
+        smaller = np.minimum(np.abs(q_re), np.abs(q_im))
+        cross = np.where((q_re < 0) == (q_im < 0), smaller, -smaller)
         carriers = c0 + np.arange(count)
         for d in range(-SEARCH, SEARCH + 1):
             source = carriers - d
@@ -225,6 +229,7 @@ class Pilot:
             hit = np.zeros(count, dtype=bool)
             hit[inside] = g.union[source[inside]]
             self.metric[d + SEARCH] += int(np.sum(m[hit]))
+            self.metric_cross[d + SEARCH] += int(np.sum(cross[hit]))
         return q_re, q_im
 
     def _layout_arrays(self, g, carriers):
@@ -257,6 +262,7 @@ class Pilot:
         high = [0, 0]
         if valid and self.group == 0:
             self.metric[:] = 0
+            self.metric_cross[:] = 0
         if usable:
             if valid:
                 q_re, q_im = self._accumulate_metric(g, c0, y_re, y_im, count)
@@ -272,7 +278,8 @@ class Pilot:
         for j in range(4):
             power[j] = int(np.sum(energy[carriers % 12 == 3 * j])) & 0xFFFFFFFF
         j_star = int(np.argmax(power))
-        d_star = int(np.argmax(self.metric)) - SEARCH
+        score = 2 * np.abs(self.metric) + 3 * np.abs(self.metric_cross)
+        d_star = int(np.argmax(score)) - SEARCH
 
         a_low = cordic(*low)
         a_high = cordic(*high)
@@ -407,7 +414,8 @@ class Pilot:
         self.previous = dict(mode=mode, c0=c0, re=y_re, im=y_im, impulse=impulse)
         return dict(fd=fd, tm=tm, events=events, locks=(int(self.offset_lock), int(self.sp_lock)),
                     valid=valid, drift=drift, slope=slope, d_star=d_star, j_star=j_star,
-                    index=index, seq=seq, power=power.tolist(), metric=self.metric.tolist())
+                    index=index, seq=seq, power=power.tolist(), metric=self.metric.tolist(),
+                    metric_cross=self.metric_cross.tolist(), score=score.tolist())
 
 
 def check_bench(folder, log2_min):
