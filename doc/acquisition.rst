@@ -24,6 +24,14 @@ stage  what is found                    unit                        starts after
                                                                     boundary
 =====  ===============================  ==========================  ===============================
 
+Stage 2 compares the fixed pilots of each symbol with those of the symbol
+before. An integer offset of d carriers turns every carrier by d G / N cycles
+from one symbol to the next (G the guard length, N the FFT size), so zk_pilot
+scores each candidate offset with a measure that this common turn does not
+change (doc/pilot.rst, Offset metric). The search needs neither the guard
+interval nor an estimate of the turn, and the offset found is the same at
+every guard interval.
+
 TMCC detection does not wait for the SP phase. TMCC carriers are DBPSK
 modulated across symbols and their positions are known per segment from the
 pilot position table for both the coherent and the differential segment

@@ -6,10 +6,10 @@ They worked concrete cases through it and reported the faults they could show.
 A second reading of the plan and the requirements added the findings from
 DR-14 on. A review of the relative CSI, the two partial flags and the timing of
 the units, made after they were built, added DR-24 on. The BER runs of the model
-added DR-38. Each row gives the failing case, its severity, the fix now in the
-specification, and the test or run that covers it. A finding whose test does
-not exist yet says so, and the test is in the test plan
-(doc/verification.rst).
+added DR-38, and a top-level run with an integer offset added DR-39. Each row
+gives the failing case, its severity, the fix now in the specification, and the
+test or run that covers it. A finding whose test does not exist yet says so,
+and the test is in the test plan (doc/verification.rst).
 
 .. list-table::
    :header-rows: 1
@@ -445,3 +445,18 @@ not exist yet says so, and the test is in the test plan
        ber`` (no loss in 16 bit-true runs, QPSK 1/2 0.15 dB above the
        double-precision crossing) and ``make csi-fade`` (lock kept through
        the 10 dB fade at the reset values), doc/model.rst.
+   * - DR-39 turn of an integer offset
+     - An offset of d carriers turns every carrier by d G / N cycles from
+       one symbol to the next. The offset metric summed \|q.re\| - \|q.im\|
+       of the symbol products, which falls to 0 at an eighth of a cycle and
+       goes negative at a quarter, so -4 carriers at GI 1/16 was reported
+       as -19 and offset lock never followed.
+     - high
+     - Each candidate keeps a second sum of the cross term, and the
+       decision takes the largest 2 \|A\| + 3 \|B\|, which a common turn
+       changes by less than 12% (doc/pilot.rst, Offset metric).
+     - ``zk_pilot`` ``mode1_offsets_gi4`` to ``mode1_offsets_gi32`` (every
+       offset from -32 to +32), ``mode2_offsets_gi8``,
+       ``mode3_offsets_gi16``, ``mode3_offsets_gi32``,
+       ``zk_pilot_small`` ``small_mode3_offsets_gi8``. The top-level case
+       is not written yet.

@@ -244,9 +244,31 @@ value and, exactly,
     p.im = y.im * x.re - y.re * x.im
     q    = p >> 16                      (each part, arithmetic shift)
     m(c) = |q.re| - |q.im|
+    b(c) = min(|q.re|, |q.im|)          q.re and q.im both negative or both not
+    b(c) = -min(|q.re|, |q.im|)         otherwise
 
-On pilots of a fixed position (CP, TMCC, AC) q is close to real, with a sign
-flip where a DBPSK bit is 1. On data carriers m(c) averages 0.
+On a pilot of fixed position (CP, TMCC, AC) q is the channel power turned by
+a phase common to all carriers, with a sign flip where a DBPSK bit is 1. The
+common turn is the CPE drift plus d G / N cycles for a signal d carriers off
+its nominal position (G the guard length, N the FFT size), because the
+symbol period is N + G samples. For a product of magnitude r and angle psi,
+
+.. code-block:: text
+
+    m = r (|cos psi| - |sin psi|)
+    b = r min(|cos psi|, |sin psi|) sgn(sin 2 psi)
+
+so the pair follows the real and imaginary parts of q^2 / r and does not
+change with the DBPSK sign. On data carriers both average 0.
+
+The drift and slope below take q as close to real on the pilots, which holds
+once zk_sync has removed the integer offset and the turn is the CPE drift
+alone. Their results are used only then. ``o_cfo`` and ``o_sfo`` are sent
+only with the offset lock, and the CPE sums drifts from before the lock, but
+a constant phase in the output is part of the channel for zk_chest and
+cancels in the symbol products of zk_tmcc, whose search starts with the
+offset lock. The SP power is taken from y alone and the SP search also starts
+with the offset lock, so only the offset search must work at any turn.
 
 Offset metric
 ~~~~~~~~~~~~~
@@ -256,15 +278,25 @@ For every candidate d from -32 to 32 the unit sums
 .. code-block:: text
 
     A(d) = sum over received c with U(c - d) = 1 of m(c)
+    B(d) = sum over received c with U(c - d) = 1 of b(c)
 
 in 32-bit accumulators (no overflow is possible) over four symbols with a
 valid measurement (see `Decisions`_). The accumulators are cleared at the
 start of the first symbol of each group of four, and symbols without a valid
 measurement add nothing. A signal received d carriers above its nominal
-position puts its pilots on c + d, so A(d) peaks at the offset. The decision
-d*, taken at the fourth valid symbol of a group, is the smallest d with the
-largest A(d). Four symbols are needed because a pruned range can hold as few
-as three fixed pilots per segment.
+position puts its pilots on c + d, so the score
+
+.. code-block:: text
+
+    R(d) = 2 |A(d)| + 3 |B(d)|
+
+peaks at the offset. A pilot of magnitude r and a turn psi between 0 and an
+eighth of a cycle adds r (2 cos psi + sin psi) to R, and the pattern repeats
+mirrored in every eighth of a cycle, so a pilot adds between 2 r and 2.24 r
+at any turn. The search therefore needs neither the guard interval nor an
+estimate of the turn. The decision d*, taken at the fourth valid symbol of a group, is
+the smallest d with the largest R(d). Four symbols are needed because a
+pruned range can hold as few as three fixed pilots per segment.
 
 Drift and slope
 ~~~~~~~~~~~~~~~
@@ -308,8 +340,9 @@ the input pipeline. The measurement of the symbol is valid when the previous
 symbol was usable, neither symbol has the impulse flag, and the settling count
 (below) is 0.
 
-The offset scan compares one candidate per clock, in 65 clocks, and each
-candidate is fetched into a register a clock ahead of its compare. The SP
+The offset scan takes one candidate per clock. A candidate's A and B are
+fetched into registers, R is formed in the next clock and compared in the
+clock after, so the scan takes 67 clocks. The SP
 powers are compared in pairs and then between the pair winners in the first
 two clocks of the scan, and ``o_cfo`` and ``o_sfo`` are formed as soon as the
 three CORDIC runs are done. When both the scan and the CORDIC runs are done,
@@ -485,8 +518,9 @@ build) drive symbols built by ``dv/tb/zk_pilot/gen.py``, which holds its own
 bit-true model of this chapter. Symbols carry the pilot structure of the
 model's position and reference tables, loaded over the table bus in this
 chapter's formats, with QPSK data, a common phase that steps from symbol to
-symbol, an integer carrier offset, window moves and a little noise. Input
-valid and both output readies are random. Every output carrier value and tag,
+symbol, an integer carrier offset with the turn of d G / N cycles per symbol
+that it brings (G / N is 1/8 unless a test names another), window moves and
+a little noise. Input valid and both output readies are random. Every output carrier value and tag,
 every TMCC item, every offset, CFO and SFO report and the two locks at every
 symbol are compared for equality with the model. The generator also checks
 the model against the applied impairments: each offset report must equal the
@@ -496,55 +530,74 @@ of the applied step on the whole band, and within 500 on a pruned range.
 The table tests read entries back, access indices outside the tables and
 write while the datapath runs (refused, contents unchanged).
 
-======================  ====================================================
-test                    contents
-======================  ====================================================
-mode1_coherent          13 coherent segments, forced frame timing from
-                        symbol 200, two window moves
-mode1_mixed             one differential and twelve 64QAM segments
-mode1_unknown           no parameter set, both layouts sent on ``o_tm``
-mode1_offset_p6         offset +6 carriers found, removed, then locked
-mode1_offset_m20        offset -20 carriers found, removed, then locked
-mode1_offset_p30        offset +30 carriers, near the top of the -32 to +32
-                        search, found, removed, then locked
-mode1_pruned            pruned range with a 20-carrier margin
-mode1_impulse           impulse flag on one symbol
-mode2_mixed             mode 2, three differential segments
-mode3_coherent          mode 3, whole band
-mode1_backpressure      output readies at 30%
-mode1_dp_reset          ``i_dp_rst_n`` in the middle of a symbol's input
-mode1_dp_reset_traffic  ``i_dp_rst_n`` while a symbol's cells flow, as soon
-                        as the outputs before it have left, a cell offered
-                        through it and in the first cycle after it
-mode1_rst_traffic       the same with ``i_rst_n``, tables loaded again
-                        before ``i_dp_rst_n`` is released
-mode1_gi_loss           ``i_gi_lock`` low for four clocks after symbol 13,
-                        both locks cleared and found again
-mode1_lock_hysteresis   transmitted index one ahead of the forced one for
-                        six symbols, SP lock lost through its hysteresis
-                        with the offset lock held and found again, then an
-                        offset of +3 that drops the offset lock through its
-                        hysteresis until it is reported and removed
-mode1_abandon           the first half of a symbol cut short by the next
-                        ``symbol_start``
-mode1_three_layers      three layers, B with the segment count 15 (no
-                        segments), so C follows A
-mode1_frame_load        two ``i_frame_load`` pulses while running, whose sums
-                        Y + ((sq - X) mod 256) are 408 and 204, both
-                        giving index 0
-mode1_write_release     a table write taken in DP reset and waiting for its
-                        RAM when ``i_dp_rst_n`` rises, refused and the entry
-                        unchanged, then table reads while the datapath reads
-                        the same RAMs, some kept waiting for the port
-small_mode3_offset_p6   small build, mode 3, offset +6 from the center
-                        segment and a 40-carrier margin
-small_mode1_mixed       small build, differential center segment
-small_mode2_coherent    small build, no margin
-======================  ====================================================
+========================  ====================================================
+test                      contents
+========================  ====================================================
+mode1_coherent            13 coherent segments, forced frame timing from
+                          symbol 200, two window moves
+mode1_mixed               one differential and twelve 64QAM segments
+mode1_unknown             no parameter set, both layouts sent on ``o_tm``
+mode1_offset_p6           offset +6 carriers at GI 1/16 found, removed, then
+                          locked
+mode1_offset_m20          offset -20 carriers at GI 1/32 found, removed, then
+                          locked
+mode1_offset_p30          offset +30 carriers at GI 1/16, near the top of the
+                          -32 to +32 search, found, removed, then locked
+mode1_offsets_gi4         every offset from -32 to +32 at GI 1/4, each after a
+                          loss of GI lock and over the five symbols up to its
+                          first decision, which must equal the offset
+mode1_offsets_gi8         the same at GI 1/8
+mode1_offsets_gi16        the same at GI 1/16
+mode1_offsets_gi32        the same at GI 1/32
+mode2_offsets_gi8         the same for eight offsets in mode 2 at GI 1/8
+mode3_offsets_gi16        six offsets in mode 3 at GI 1/16
+mode3_offsets_gi32        six offsets in mode 3 at GI 1/32
+mode1_pruned              pruned range with a 20-carrier margin
+mode1_impulse             impulse flag on one symbol
+mode2_mixed               mode 2, three differential segments
+mode3_coherent            mode 3, whole band
+mode1_backpressure        output readies at 30%
+mode1_dp_reset            ``i_dp_rst_n`` in the middle of a symbol's input
+mode1_dp_reset_traffic    ``i_dp_rst_n`` while a symbol's cells flow, as soon
+                          as the outputs before it have left, a cell offered
+                          through it and in the first cycle after it
+mode1_rst_traffic         the same with ``i_rst_n``, tables loaded again
+                          before ``i_dp_rst_n`` is released
+mode1_gi_loss             ``i_gi_lock`` low for four clocks after symbol 13,
+                          both locks cleared and found again
+mode1_lock_hysteresis     transmitted index one ahead of the forced one for
+                          six symbols, SP lock lost through its hysteresis
+                          with the offset lock held and found again, then an
+                          offset of +3 at GI 1/4 that drops the offset lock
+                          through its hysteresis until it is reported and
+                          removed
+mode1_abandon             the first half of a symbol cut short by the next
+                          ``symbol_start``
+mode1_three_layers        three layers, B with the segment count 15 (no
+                          segments), so C follows A
+mode1_frame_load          two ``i_frame_load`` pulses while running, whose sums
+                          Y + ((sq - X) mod 256) are 408 and 204, both
+                          giving index 0
+mode1_write_release       a table write taken in DP reset and waiting for its
+                          RAM when ``i_dp_rst_n`` rises, refused and the entry
+                          unchanged, then table reads while the datapath reads
+                          the same RAMs, some kept waiting for the port
+small_mode3_offset_p6     small build, mode 3, offset +6 at GI 1/16, the center
+                          segment and a 40-carrier margin
+small_mode1_mixed         small build, differential center segment
+small_mode2_coherent      small build, no margin
+small_mode1_offsets_gi4   small build, mode 1, a 63-carrier margin, eight
+                          offsets at GI 1/4 as in ``mode1_offsets_gi4``
+small_mode3_offsets_gi8   small build, mode 3, a 40-carrier margin, six offsets
+                          at GI 1/8
+========================  ====================================================
 
-Every test passes (``python3 dv/run_tests.py zk_pilot zk_pilot_small``). The
-benches do not cover a mode change between symbols or hysteresis counts other
-than 4.
+Every test passes (``python3 dv/run_tests.py zk_pilot zk_pilot_small``)
+except ``small_mode1_offsets_gi4``, a listed known issue. Its model finds +3
+carriers as -31, because the mode-1 range of the small build is at the noise
+floor of the search (see `Known limits`_), so its generator stops before the
+RTL runs. The benches do not cover a mode change between symbols or
+hysteresis counts other than 4.
 
 Known limits
 ------------

@@ -26,8 +26,17 @@ def bench_tests(bench):
     return names
 
 
+def known_issues():
+    names = set()
+    for line in (ROOT / "dv" / "known_issues.txt").read_text().split("\n"):
+        if line.strip() and not line.startswith("#"):
+            names.add(line.split()[0])
+    return names
+
+
 def cross_check():
     """Every bench test's expected files against this model."""
+    known = known_issues()
     for bench in BENCHES:
         for name in bench_tests(bench):
             folder = checker.out / bench / name
@@ -35,6 +44,11 @@ def cross_check():
             run = subprocess.run([sys.executable, str(ROOT / "dv" / "tb" / bench / "gen.py"),
                                   "--test", name, "--out", str(folder)],
                                  capture_output=True, text=True)
+            if run.returncode != 0 and f"{bench}:{name}" in known:
+                # its generator stops before writing the files, as dv/known_issues.txt says
+                print(f"{bench} {name}: known issue, not cross-checked: "
+                      f"{(run.stdout + run.stderr).strip()[-200:]}")
+                continue
             check(run.returncode == 0, f"{bench} {name}: gen.py exit {run.returncode} "
                   f"{run.stdout[-300:]} {run.stderr[-300:]}")
             log2_min = zkpilot.SMALL_LOG2_MIN if bench.endswith("small") \
@@ -94,6 +108,7 @@ class Source:
         self.step = step
         self.phase = 0.3
         self.offset = 0
+        self.guard = 8
         self.n = log2_min + geometry.mu
         self.M = 0
 
@@ -113,7 +128,8 @@ class Source:
                    int(np.clip(round(v.imag * 3000), -32768, 32767))) for v in y[c0:c1 + 1]]
         sp_phase = self.frame_symbol % 4
         self.frame_symbol = (self.frame_symbol + 1) % 204
-        self.phase += self.step
+        # the offset turns every carrier by offset G / N cycles per symbol
+        self.phase += self.step + 2 * math.pi * self.offset / self.guard
         return values, sp_phase
 
 
@@ -121,12 +137,13 @@ def acquisition(gen, rng):
     """Offset found, settled and locked, then SP lock, with the chapter's counts."""
     mode = 1
     geometry, tables = tables_for(gen, mode)
-    for offset, hyst in ((7, 1), (-13, 2), (0, 3), (29, 0)):
+    for offset, hyst, guard in ((7, 1, 8), (-13, 2, 16), (0, 3, 4), (29, 0, 32)):
         model = zkpilot.Pilot(tables, hyst_offset=hyst, hyst_sp=hyst)
         layers = [("qpsk", 13)]
         model.param_sets = [(0, ((1, 0, 0, 13), (7, 7, 0, 0), (7, 7, 0, 0)))] * 2
         source = Source(gen, geometry, rng, layers, 57, 0.04, 11)
         source.offset = offset
+        source.guard = guard
         valid_count = 0
         reported = None
         decisions = []

@@ -111,7 +111,6 @@ module tb_zk_pilot;
   int events_seen[3] = '{0, 0, 0};
   int failures = 0;
   longint cycle = 0;
-  longint budget = WATCHDOG_CYCLES;
 
   task automatic fail(input string message);
     $display("ERROR at cycle %0d: %s", cycle, message);
@@ -512,7 +511,7 @@ module tb_zk_pilot;
       if (cfo_valid) check_event(1, int'(cfo_value));
       if (sfo_valid) check_event(2, int'(sfo_value));
     end
-    if (cycle > budget) $fatal(1, "TEST FAILED: watchdog");
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "TEST FAILED: watchdog");
   end
 
   task automatic check_event(input int kind, input int value);
@@ -533,7 +532,6 @@ module tb_zk_pilot;
   initial begin
     logic [31:0] rdata;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($value$plusargs("budget=%d", budget));
     void'($urandom(seed));
     read_files();
     for (int set = 0; set < 2; set++) begin
@@ -596,8 +594,8 @@ module tb_zk_pilot;
     end
     if (symbols_seen != lock_expect.size()) fail("symbol count");
     if (failures != 0) $fatal(1, "TEST FAILED: %0d mismatches", failures);
-    $display("checked %0d carriers, %0d TMCC items, %0d events, %0d symbols", fd_seen, tm_seen,
-             events_seen[0] + events_seen[1] + events_seen[2], symbols_seen);
+    $display("checked %0d carriers, %0d TMCC items, %0d events, %0d symbols in %0d clocks", fd_seen,
+             tm_seen, events_seen[0] + events_seen[1] + events_seen[2], symbols_seen, cycle);
     $display("TEST PASSED");
     $finish;
   end
