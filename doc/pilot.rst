@@ -263,12 +263,12 @@ change with the DBPSK sign. On data carriers both average 0.
 
 The drift and slope below take q as close to real on the pilots, which holds
 once zk_sync has removed the integer offset and the turn is the CPE drift
-alone. Their results are used only then. ``o_cfo`` and ``o_sfo`` are sent
-only with the offset lock, and the CPE sums drifts from before the lock, but
-a constant phase in the output is part of the channel for zk_chest and
-cancels in the symbol products of zk_tmcc, whose search starts with the
-offset lock. The SP power is taken from y alone and the SP search also starts
-with the offset lock, so only the offset search must work at any turn.
+alone, and ``o_cfo`` and ``o_sfo`` are sent only with the offset lock. The
+CPE also sums drifts from before the offset was removed, but that leaves a
+constant phase in the output, which is part of the channel for zk_chest and
+cancels in the symbol products of zk_tmcc. The SP power is taken from y alone
+and the SP search starts with the offset lock, so only the offset search
+must work at any turn.
 
 Offset metric
 ~~~~~~~~~~~~~
