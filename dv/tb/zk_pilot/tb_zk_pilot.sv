@@ -594,8 +594,8 @@ module tb_zk_pilot;
     end
     if (symbols_seen != lock_expect.size()) fail("symbol count");
     if (failures != 0) $fatal(1, "TEST FAILED: %0d mismatches", failures);
-    $display("checked %0d carriers, %0d TMCC items, %0d events, %0d symbols", fd_seen, tm_seen,
-             events_seen[0] + events_seen[1] + events_seen[2], symbols_seen);
+    $display("checked %0d carriers, %0d TMCC items, %0d events, %0d symbols in %0d clocks", fd_seen,
+             tm_seen, events_seen[0] + events_seen[1] + events_seen[2], symbols_seen, cycle);
     $display("TEST PASSED");
     $finish;
   end
