@@ -411,6 +411,7 @@ module zk_pilot
 
   // carrier kind and tag
   logic flag_union;
+  logic flag_fixed;
   logic flag_est;
 
   zk_pilot_kind u_kind (
@@ -424,6 +425,7 @@ module zk_pilot
       .i_epoch      (epoch),
       .i_impulse    (impulse_r),
       .o_flag_union (flag_union),
+      .o_flag_fixed (flag_fixed),
       .o_flag_est   (flag_est),
       .o_tag        (out_tag),
       .o_flip       (out_flip),
@@ -485,6 +487,7 @@ module zk_pilot
       .i_w_im        (w_im),
       .i_flag_valid  (walk_valid && (state_r != P_OUT) && (state_r != P_SEEK_OUT)),
       .i_flag_union  (flag_union),
+      .i_flag_fixed  (flag_fixed),
       .i_flag_est    (flag_est),
       .o_step        (in_step),
       .o_bank_we     (in_bank_we),

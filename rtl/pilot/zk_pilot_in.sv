@@ -18,6 +18,7 @@ module zk_pilot_in
     input  logic signed [       FD_W-1:0] i_w_im,
     input  logic                          i_flag_valid,
     input  logic                          i_flag_union,
+    input  logic                          i_flag_fixed,
     input  logic                          i_flag_est,
     output logic                          o_step,
     output logic                          o_bank_we,
@@ -237,18 +238,22 @@ module zk_pilot_in
 
   // pilot flags from c - 32 to c + 32, newest at the top
   logic union_r[CANDIDATES];
+  logic fixed_r[CANDIDATES];
   logic est_r  [CANDIDATES];
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < CANDIDATES; slot++) begin
       if (i_clear) begin
         union_r[slot] <= 1'b0;
+        fixed_r[slot] <= 1'b0;
         est_r[slot]   <= 1'b0;
       end else if (i_flag_valid) begin
         if (slot == CANDIDATES - 1) begin
           union_r[slot] <= i_flag_union;
+          fixed_r[slot] <= i_flag_fixed;
           est_r[slot]   <= i_flag_est;
         end else begin
           union_r[slot] <= union_r[(slot+1)%CANDIDATES];
+          fixed_r[slot] <= fixed_r[(slot+1)%CANDIDATES];
           est_r[slot]   <= est_r[(slot+1)%CANDIDATES];
         end
       end
@@ -259,14 +264,27 @@ module zk_pilot_in
   logic accumulate;
   assign accumulate = valid_r[12] && i_prev_ok;
 
+  // Positions that hold a pilot in both layouts count four times. With a
+  // coherent layout they are the only pilots of the union, and the data
+  // carriers at the other positions would otherwise bury them in a pruned range.
+  logic signed [Q_W+1:0] m_four;
+  logic signed [Q_W+1:0] cross_four;
+  assign m_four = $signed({m_r, 2'b00});
+  assign cross_four = $signed({cross_r, 2'b00});
+
   for (genvar cand = 0; cand < CANDIDATES; cand++) begin : g_metric
     always_ff @(posedge i_clk) begin
       if (i_clear_metric) begin
         o_metric[cand] <= '0;
         o_metric_cross[cand] <= '0;
       end else if (accumulate && i_metric_en && union_r[CANDIDATES-1-cand]) begin
-        o_metric[cand] <= o_metric[cand] + ACC_W'(m_r);
-        o_metric_cross[cand] <= o_metric_cross[cand] + ACC_W'(cross_r);
+        if (fixed_r[CANDIDATES-1-cand]) begin
+          o_metric[cand] <= o_metric[cand] + ACC_W'(m_four);
+          o_metric_cross[cand] <= o_metric_cross[cand] + ACC_W'(cross_four);
+        end else begin
+          o_metric[cand] <= o_metric[cand] + ACC_W'(m_r);
+          o_metric_cross[cand] <= o_metric_cross[cand] + ACC_W'(cross_r);
+        end
       end
     end
   end

@@ -12,6 +12,7 @@ module zk_pilot_kind
     input  zk_epoch_t                        i_epoch,
     input  logic                             i_impulse,
     output logic                             o_flag_union,
+    output logic                             o_flag_fixed,
     output logic                             o_flag_est,
     output zk_tag_t                          o_tag,
     output logic                             o_flip,
@@ -68,6 +69,8 @@ module zk_pilot_kind
     class_code = class_dif ? i_class.code_dif : i_class.code_coh;
     o_flag_union = i_class.inband &&
         (i_class.band_edge || (i_class.code_coh != CODE_NONE) || (i_class.code_dif != CODE_NONE));
+    o_flag_fixed = i_class.band_edge ||
+        ((i_class.code_coh != CODE_NONE) && (i_class.code_dif != CODE_NONE));
     o_flag_est = i_class.band_edge || (class_known ? (class_code != CODE_NONE) :
         ((i_class.code_coh != CODE_NONE) && (i_class.code_dif != CODE_NONE)));
   end

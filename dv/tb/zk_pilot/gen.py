@@ -131,17 +131,31 @@ TESTS.update({
     "mode3_offsets_gi32": dict(seed=30, mode=3, nsym=5 * 6, layers=[], offset=0, moves={},
                                frame=None, cpe=(0.1, 0.03), tx_layers=[("16qam", 13)],
                                guard=32, sweep=[-30, -8, -3, 5, 16, 32]),
-    "small_mode1_offsets_gi4": dict(seed=31, mode=1, nsym=5 * 8, layers=[], offset=0, moves={},
-                                    frame=None, cpe=(0.2, 0.03), margin=63, small=True,
-                                    tx_layers=[("qpsk", 1), ("16qam", 12)], tolerance=500,
-                                    guard=4, sweep=[-32, -17, -5, -1, 0, 3, 9, 31]),
     "small_mode3_offsets_gi8": dict(seed=32, mode=3, nsym=5 * 6, layers=[], offset=0, moves={},
                                     frame=None, cpe=(-0.6, 0.02), margin=40, small=True,
                                     tx_layers=[("16qam", 13)], tolerance=500, guard=8,
                                     sweep=[-29, -10, -2, 6, 13, 32]),
+    "small_mode2_offsets_gi4": dict(seed=36, mode=2, nsym=5 * 8, layers=[], offset=0, moves={},
+                                    frame=None, cpe=(0.4, -0.02), margin=0, small=True,
+                                    tx_layers=[("16qam", 13)], tolerance=500, guard=4,
+                                    sweep=[-31, -18, -7, -1, 2, 11, 24, 29]),
 })
 
+# every offset of the search in the small build's mode-1 range, the center segment and a margin
+# of 63 carriers (none at GI 1/32), with a differential center segment at GI 1/8
+for _guard, _seed, _tx, _margin in ((4, 31, [("qpsk", 1), ("16qam", 12)], 63),
+                                    (8, 33, [("dqpsk", 1), ("16qam", 12)], 63),
+                                    (16, 34, [("64qam", 13)], 63),
+                                    (32, 35, [("qpsk", 1), ("64qam", 12)], 0)):
+    TESTS[f"small_mode1_offsets_gi{_guard}"] = dict(
+        seed=_seed, mode=1, nsym=5 * 65, layers=[], offset=0, moves={}, frame=None,
+        cpe=(0.2, 0.03), margin=_margin, small=True, tx_layers=_tx, tolerance=500, guard=_guard,
+        sweep=list(range(-32, 33)))
+
 SWEEP_SYMBOLS = 5
+
+# weight in the offset metric of a position that is a pilot in both layouts
+FIXED_WEIGHT = 4
 
 # tolerance of the drift estimate against the applied step, in 2^-16 cycles
 DRIFT_TOLERANCE = 160
@@ -234,6 +248,7 @@ class Geometry:
         self.edge = np.zeros(self.K, bool)
         self.edge[self.K - 1] = True
         self.union = self.edge | (self.coh != 0) | (self.dif != 0)
+        self.fixed = self.edge | ((self.coh != 0) & (self.dif != 0))
 
     def table_writes(self):
         out = []
@@ -341,8 +356,9 @@ class Pilot:
                 for i in range(65):
                     x = c - (i - 32)
                     if 0 <= x < g.K and g.union[x]:
-                        self.metric[i] += m
-                        self.metric_cross[i] += cross
+                        weight = FIXED_WEIGHT if g.fixed[x] else 1
+                        self.metric[i] += weight * m
+                        self.metric_cross[i] += weight * cross
         # the bank holds the partial symbol, so the next one has no usable predecessor
         self.prev = None
 
@@ -385,8 +401,9 @@ class Pilot:
             for i in range(65 if measure else 0):
                 x = c - (i - 32)
                 if 0 <= x < g.K and g.union[x]:
-                    metric[i] += m
-                    metric_cross[i] += cross
+                    weight = FIXED_WEIGHT if g.fixed[x] else 1
+                    metric[i] += weight * m
+                    metric_cross[i] += weight * cross
             if g.edge[c]:
                 est = True
             else:

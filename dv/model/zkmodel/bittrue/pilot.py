@@ -13,6 +13,7 @@ LAYOUT_UNKNOWN, LAYOUT_COHERENT, LAYOUT_DIFFERENTIAL = range(3)
 TABLE_PILOT_POS, TABLE_PILOT_REF = 1, 2
 FRAME_SYMBOLS = 204
 SEARCH = 32
+FIXED_WEIGHT = 4
 CORDIC_STEPS = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0)
 LARGE_LOG2_MIN = 11
 SMALL_LOG2_MIN = 8
@@ -115,6 +116,7 @@ class Geometry:
                              for s, k in zip(self.segment, self.k)], dtype=np.int64)
         self.wi = np.array([tables.wi(self.mu, cc) for cc in c], dtype=np.int64)
         self.union = (self.coh != 0) | (self.dif != 0) | (c == self.edge)
+        self.fixed = ((self.coh != 0) & (self.dif != 0)) | (c == self.edge)
 
 
 class Pilot:
@@ -228,10 +230,11 @@ class Pilot:
         for d in range(-SEARCH, SEARCH + 1):
             source = carriers - d
             inside = (source >= 0) & (source < g.K)
-            hit = np.zeros(count, dtype=bool)
-            hit[inside] = g.union[source[inside]]
-            self.metric[d + SEARCH] += int(np.sum(m[hit]))
-            self.metric_cross[d + SEARCH] += int(np.sum(cross[hit]))
+            weight = np.zeros(count, dtype=np.int64)
+            weight[inside] = np.where(g.fixed[source[inside]], FIXED_WEIGHT,
+                                      g.union[source[inside]].astype(np.int64))
+            self.metric[d + SEARCH] += int(np.sum(weight * m))
+            self.metric_cross[d + SEARCH] += int(np.sum(weight * cross))
         return q_re, q_im
 
     def _layout_arrays(self, g, carriers):
