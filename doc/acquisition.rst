@@ -30,7 +30,10 @@ from one symbol to the next (G the guard length, N the FFT size), so zk_pilot
 scores each candidate offset with a measure that this common turn does not
 change (doc/pilot.rst, Offset metric). The search needs neither the guard
 interval nor an estimate of the turn, and the offset found is the same at
-every guard interval.
+every guard interval. Each candidate sums the positions of both segment
+layouts, because the layouts may not be known yet, and the positions that
+carry a pilot in both count four times to keep the data carriers of a
+coherent segment from burying its pilots.
 
 TMCC detection does not wait for the SP phase. TMCC carriers are DBPSK
 modulated across symbols and their positions are known per segment from the

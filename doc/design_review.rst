@@ -450,13 +450,17 @@ and the test is in the test plan (doc/verification.rst).
        one symbol to the next. The offset metric summed \|q.re\| - \|q.im\|
        of the symbol products, which falls to 0 at an eighth of a cycle and
        goes negative at a quarter, so -4 carriers at GI 1/16 was reported
-       as -19 and offset lock never followed.
+       as -19 and offset lock never followed. On the small build's mode-1
+       range the data carriers among the union positions still buried the
+       coherent pilots, and +3 carriers at GI 1/4 was found as -31.
      - high
      - Each candidate keeps a second sum of the cross term, and the
        decision takes the largest 2 \|A\| + 3 \|B\|, which a common turn
-       changes by less than 12% (doc/pilot.rst, Offset metric).
+       changes by less than 12%. Positions that hold a pilot in both
+       layouts count four times (doc/pilot.rst, Offset metric).
      - ``zk_pilot`` ``mode1_offsets_gi4`` to ``mode1_offsets_gi32`` (every
        offset from -32 to +32), ``mode2_offsets_gi8``,
        ``mode3_offsets_gi16``, ``mode3_offsets_gi32``,
-       ``zk_pilot_small`` ``small_mode3_offsets_gi8``. The top-level case
-       is not written yet.
+       ``zk_pilot_small`` ``small_mode1_offsets_gi4`` to
+       ``small_mode1_offsets_gi32`` (every offset), ``small_mode2_offsets_gi4``,
+       ``small_mode3_offsets_gi8``. The top-level case is not written yet.

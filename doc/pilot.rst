@@ -33,7 +33,7 @@ module                 contents
 ``zk_pilot``           top, phase sequencing, first carrier and symbol geometry
 ``zk_pilot_ramp``      window offset M, ramp phase, SP slot of each input carrier
 ``zk_pilot_walk``      carrier classification from the position and reference tables
-``zk_pilot_kind``      segment layouts, U and E flags, output kind and tag
+``zk_pilot_kind``      segment layouts, U, F and E flags, output kind and tag
 ``zk_pilot_tables``    table RAMs and table bus
 ``zk_pilot_in``        input pipeline, symbol products and accumulators
 ``zk_pilot_bank``      the two symbol banks
@@ -152,10 +152,11 @@ precedence:
 ``segment`` is s, ``layer`` the segment's layer (``LAYER_NULL`` for no
 layer), and for c = 13 S both are those of segment 12. The union flag U(c) is
 1 when Tcoh(s, k) or Tdif(s, k) is nonzero or c = 13 S, and 0 outside the band.
+The fixed flag F(c) is 1 when both Tcoh(s, k) and Tdif(s, k) are nonzero or
+c = 13 S, so these positions carry a pilot whatever the layout.
 The estimation flag E(c) is 1 for c = 13 S, for Tcoh(s, k) != 0 or
 Tdif(s, k) != 0 in a segment of the coherent or differential layout
-respectively, and in a segment of unknown layout for positions where both
-codes are nonzero, which carry a pilot whatever the layout. The union would
+respectively, and F(c) in a segment of unknown layout. The union would
 also take data carriers, and QPSK data products of +j or -j then bias the
 drift through the sign decision below.
 
@@ -277,26 +278,33 @@ For every candidate d from -32 to 32 the unit sums
 
 .. code-block:: text
 
-    A(d) = sum over received c with U(c - d) = 1 of m(c)
-    B(d) = sum over received c with U(c - d) = 1 of b(c)
+    w(c) = 4 when F(c) = 1, 1 when U(c) = 1 and F(c) = 0, 0 otherwise
+    A(d) = sum over received c of w(c - d) m(c)
+    B(d) = sum over received c of w(c - d) b(c)
 
-in 32-bit accumulators (no overflow is possible) over four symbols with a
-valid measurement (see `Decisions`_). The accumulators are cleared at the
+in 32-bit accumulators over four symbols with a valid measurement (see `Decisions`_). The accumulators are cleared at the
 start of the first symbol of each group of four, and symbols without a valid
-measurement add nothing. A signal received d carriers above its nominal
+measurement add nothing. Four symbols at full scale fill less than a tenth
+of the accumulators' range. A signal received d carriers above its nominal
 position puts its pilots on c + d, so the score
 
 .. code-block:: text
 
     R(d) = 2 |A(d)| + 3 |B(d)|
 
-peaks at the offset. A pilot of magnitude r and a turn psi between 0 and an
-eighth of a cycle adds r (2 cos psi + sin psi) to R, and the pattern repeats
-mirrored in every eighth of a cycle, so a pilot adds between 2 r and 2.24 r
-at any turn. The search therefore needs neither the guard interval nor an
-estimate of the turn. The decision d*, taken at the fourth valid symbol of a group, is
-the smallest d with the largest R(d). Four symbols are needed because a
-pruned range can hold as few as three fixed pilots per segment.
+peaks at the offset. A pilot of magnitude r, weight w and a turn psi between 0
+and an eighth of a cycle adds w r (2 cos psi + sin psi) to R, and the pattern
+repeats mirrored in every eighth of a cycle, so a pilot adds between 2 w r
+and 2.24 w r at any turn. The search therefore needs neither the guard
+interval nor an estimate of the turn. The decision d*, taken at the fourth
+valid symbol of a group, is the smallest d with the largest R(d).
+
+The weight is needed because the union is the differential layout, and a
+coherent segment sends pilots on only the positions with F = 1 (3 of 12 per
+segment in mode 1). Without it, the data products on the other positions
+bring the sum of a wrong candidate close to that of the offset when the range
+is one segment and a margin. Four symbols are needed because a pruned range
+can hold as few as three fixed pilots per segment.
 
 Drift and slope
 ~~~~~~~~~~~~~~~
@@ -552,56 +560,6 @@ after a valid measurement and s where theta is kept.
 The table tests read entries back, access indices outside the tables and
 write while the datapath runs (refused, contents unchanged).
 
-test                    contents
-======================  ====================================================
-mode1_coherent          13 coherent segments, forced frame timing from
-                        symbol 200, two window moves
-mode1_mixed             one differential and twelve 64QAM segments
-mode1_unknown           no parameter set, both layouts sent on ``o_tm``
-mode1_offset_p6         offset +6 carriers found, removed, then locked
-mode1_offset_m20        offset -20 carriers found, removed, then locked
-mode1_offset_p30        offset +30 carriers, near the top of the -32 to +32
-                        search, found, removed, then locked
-mode1_pruned            pruned range with a 20-carrier margin
-mode1_range_switch      c0 moved to a pruned range with a 20-carrier margin
-                        at symbol 8 and back to the whole band at symbol
-                        15, a CPE step of 0.06 rad, phase check
-mode1_abandon_phase     an abandoned symbol after eight measured symbols,
-                        a CPE step of 0.06 rad, phase check
-mode1_impulse           impulse flag on one symbol
-mode2_mixed             mode 2, three differential segments
-mode3_coherent          mode 3, whole band
-mode1_backpressure      output readies at 30%
-mode1_dp_reset          ``i_dp_rst_n`` in the middle of a symbol's input
-mode1_dp_reset_traffic  ``i_dp_rst_n`` while a symbol's cells flow, as soon
-                        as the outputs before it have left, a cell offered
-                        through it and in the first cycle after it
-mode1_rst_traffic       the same with ``i_rst_n``, tables loaded again
-                        before ``i_dp_rst_n`` is released
-mode1_gi_loss           ``i_gi_lock`` low for four clocks after symbol 13,
-                        both locks cleared and found again
-mode1_lock_hysteresis   transmitted index one ahead of the forced one for
-                        six symbols, SP lock lost through its hysteresis
-                        with the offset lock held and found again, then an
-                        offset of +3 that drops the offset lock through its
-                        hysteresis until it is reported and removed
-mode1_abandon           the first half of a symbol cut short by the next
-                        ``symbol_start``
-mode1_three_layers      three layers, B with the segment count 15 (no
-                        segments), so C follows A
-mode1_frame_load        two ``i_frame_load`` pulses while running, whose sums
-                        Y + ((sq - X) mod 256) are 408 and 204, both
-                        giving index 0
-mode1_write_release     a table write taken in DP reset and waiting for its
-                        RAM when ``i_dp_rst_n`` rises, refused and the entry
-                        unchanged, then table reads while the datapath reads
-                        the same RAMs, some kept waiting for the port
-small_mode3_offset_p6   small build, mode 3, offset +6 from the center
-                        segment and a 40-carrier margin
-small_mode1_mixed       small build, differential center segment
-small_mode2_coherent    small build, no margin
-======================  ====================================================
-=======
 ========================  ====================================================
 test                      contents
 ========================  ====================================================
@@ -663,17 +621,20 @@ small_mode3_offset_p6     small build, mode 3, offset +6 at GI 1/16, the center
                           segment and a 40-carrier margin
 small_mode1_mixed         small build, differential center segment
 small_mode2_coherent      small build, no margin
-small_mode1_offsets_gi4   small build, mode 1, a 63-carrier margin, eight
-                          offsets at GI 1/4 as in ``mode1_offsets_gi4``
+small_mode1_offsets_gi4   small build, mode 1, a 63-carrier margin, every
+                          offset at GI 1/4 as in ``mode1_offsets_gi4``
+small_mode1_offsets_gi8   the same at GI 1/8 with a differential center
+                          segment
+small_mode1_offsets_gi16  the same at GI 1/16
+small_mode1_offsets_gi32  the same at GI 1/32, the center segment alone
+small_mode2_offsets_gi4   small build, mode 2, the center segment alone,
+                          eight offsets at GI 1/4
 small_mode3_offsets_gi8   small build, mode 3, a 40-carrier margin, six offsets
                           at GI 1/8
 ========================  ====================================================
 
-Every test passes (``python3 dv/run_tests.py zk_pilot zk_pilot_small``)
-except ``small_mode1_offsets_gi4``, a listed known issue. Its model finds +3
-carriers as -31, because the mode-1 range of the small build is at the noise
-floor of the search (see `Known limits`_), so its generator stops before the
-RTL runs. The benches do not cover a mode change between symbols or
+Every test passes (``python3 dv/run_tests.py zk_pilot zk_pilot_small``).
+The benches do not cover a mode change between symbols or
 hysteresis counts other than 4.
 
 Known limits
@@ -681,9 +642,10 @@ Known limits
 
 A force pulse armed for a symbol that is then abandoned is lost.
 
-The integer-offset search of one coherent mode-1 segment (three fixed pilots)
-is close to its noise floor even over four symbols, so a pruned mode-1 range
-relies on the neighbours' pilots in its margin.
+The offset sweeps run with the benches' noise (0.02 of the data amplitude).
+The rate of wrong offset decisions at the C/N of the BER targets has not been
+measured, and it is highest for one coherent mode-1 segment alone (three
+fixed pilots per symbol).
 
 The clock that applies the decisions evaluates the offset lock, then the SP
 lock that depends on it, the symbol index with its reduction modulo 204, and

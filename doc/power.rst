@@ -83,7 +83,7 @@ zk_fft symbol readout         299     a start, the readout
 zk_fft job readout            299     a start, the readout
 zk_fft control                218     a full collect buffer, an overrun, an engine start or done, a
                                       job allocation, load or start, a readout done
-zk_pilot                      9,875   an input carrier, busy, a phase other than idle, a held first
+zk_pilot                      9,940   an input carrier, busy, a phase other than idle, a held first
                                       carrier, the input and output pipelines, any output valid or
                                       report, an edge of ``i_frame_valid`` or ``i_gi_lock``, a frame
                                       load or force, a table request
@@ -168,8 +168,8 @@ any difference.
 =========  ======  ============  =====
 build      flops   on ``i_clk``  gates
 =========  ======  ============  =====
-large      50,793  99            63
-small      35,052  75            49
+large      53,038  100           63
+small      37,297  76            49
 =========  ======  ============  =====
 
 Measurement
@@ -240,6 +240,6 @@ decoding most enabled flop-cycles are in zk_vit (83.0 % of clocks), zk_fdi
 (49.4 %), zk_demap (48.0 %), zk_tdi (46.1 %), zk_chest (24.4 %) and zk_pilot
 (17.4 %), and zk_rs is enabled in 3.8 % of clocks. zk_pilot's gate stays open
 through its output phase, which zk_chest paces at one carrier per eight
-clocks, so its 9,875 flops are clocked about four times as often as when
+clocks, so its 9,940 flops are clocked about four times as often as when
 zk_chest took a carrier per clock. Gating zk_pilot's registers that wait on
 zk_chest apart from the rest would recover most of that.

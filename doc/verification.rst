@@ -110,8 +110,8 @@ budget is the cycle watchdog of the bench's longest test.
        against the chapter, integer offsets of +6, -20 and +30 (DR-03) with
        the turn between symbols that the guard interval gives them, every
        offset from -32 to +32 at each guard interval in mode 1 up to its
-       first decision and samples in modes 2 and 3 and the small build
-       (``small_mode1_offsets_gi4`` a known issue), SP phase, CPE,
+       first decision on the whole band and on the small build's range, and
+       samples in modes 2 and 3, SP phase, CPE,
        window-move derotation, impulse, pruning, both resets while a
        symbol's cells flow, a symbol cut short by the next ``symbol_start``,
        the output pilot phase continuous within a bound across a change of
@@ -1723,19 +1723,10 @@ built yet.
        it up; a 12 dB step takes 78 symbols to come within 1 dB. ``make
        csi-fade`` rests on one seed. It runs at the reset values, and
        the fade case keeps GI lock through the 10 dB fade.
-   * - offset search in a pruned mode-1 range
-     - ``zk_pilot_small:small_mode1_offsets_gi4`` fails in its generator.
-       With the center segment and a 63-carrier margin in mode 1 at GI 1/4,
-       the model's first decision for +3 carriers is -31 (score 14,059
-       against 13,395), so the RTL is not run. About 27 union positions per
-       candidate and symbol fall in that range, about a third of them
-       pilots of the sent layout, and the data products on the others put
-       the search at its noise floor (doc/pilot.rst, Known limits). In a
-       Python run of the same range over 130 random cases per guard
-       interval the search chose wrong in 3 at GI 1/4, and the earlier
-       metric in 2 where the turn between symbols was a half cycle, its
-       best case. The whole band finds every offset at every guard
-       interval (``mode1_offsets_gi4`` to ``mode1_offsets_gi32``).
+   * - offset search at low C/N
+     - The zk_pilot offset sweeps run with little noise, and the rate of
+       wrong first decisions at the C/N of the BER targets has not been
+       measured (doc/pilot.rst, Known limits).
    * - mixed coherent groups
      - zk_chest equalizes every cell of a coherent group that mixes
        modulations on the 64QAM scale, and zk_fdi brings the cells of a
