@@ -282,11 +282,12 @@ For every candidate d from -32 to 32 the unit sums
     A(d) = sum over received c of w(c - d) m(c)
     B(d) = sum over received c of w(c - d) b(c)
 
-in 32-bit accumulators over four symbols with a valid measurement (see `Decisions`_). The accumulators are cleared at the
-start of the first symbol of each group of four, and symbols without a valid
-measurement add nothing. Four symbols at full scale fill less than a tenth
-of the accumulators' range. A signal received d carriers above its nominal
-position puts its pilots on c + d, so the score
+in 32-bit accumulators over four symbols with a valid measurement (see
+`Decisions`_). The accumulators are cleared at the start of the first symbol
+of each group of four, and symbols without a valid measurement add nothing.
+Four symbols at full scale fill less than a tenth of the accumulators' range.
+A signal received d carriers above its nominal position puts its pilots on
+c + d, so the score
 
 .. code-block:: text
 
@@ -299,12 +300,12 @@ and 2.24 w r at any turn. The search therefore needs neither the guard
 interval nor an estimate of the turn. The decision d*, taken at the fourth
 valid symbol of a group, is the smallest d with the largest R(d).
 
-The weight is needed because the union is the differential layout, and a
-coherent segment sends pilots on only the positions with F = 1 (3 of 12 per
-segment in mode 1). Without it, the data products on the other positions
-bring the sum of a wrong candidate close to that of the offset when the range
-is one segment and a margin. Four symbols are needed because a pruned range
-can hold as few as three fixed pilots per segment.
+The fixed pilots of a coherent segment are the positions with F = 1, 3 of
+the 12 union positions per segment in mode 1. Without the weight, the data
+products on the other positions bring the sum of a wrong candidate close to
+that of the offset when the range is one segment and a margin. Four symbols
+are needed because a pruned range can hold as few as three fixed pilots per
+segment.
 
 Drift and slope
 ~~~~~~~~~~~~~~~
