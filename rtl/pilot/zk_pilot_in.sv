@@ -267,24 +267,26 @@ module zk_pilot_in
   // Positions that hold a pilot in both layouts count four times. With a
   // coherent layout they are the only pilots of the union, and the data
   // carriers at the other positions would otherwise bury them in a pruned range.
-  logic signed [Q_W+1:0] m_four;
-  logic signed [Q_W+1:0] cross_four;
+  localparam int TERM_W = Q_W + 2;
+
+  logic signed [TERM_W-1:0] m_four;
+  logic signed [TERM_W-1:0] cross_four;
   assign m_four = $signed({m_r, 2'b00});
   assign cross_four = $signed({cross_r, 2'b00});
 
   for (genvar cand = 0; cand < CANDIDATES; cand++) begin : g_metric
+    logic signed [TERM_W-1:0] axis_term;
+    logic signed [TERM_W-1:0] cross_term;
+    assign axis_term  = fixed_r[CANDIDATES-1-cand] ? m_four : TERM_W'(m_r);
+    assign cross_term = fixed_r[CANDIDATES-1-cand] ? cross_four : TERM_W'(cross_r);
+
     always_ff @(posedge i_clk) begin
       if (i_clear_metric) begin
         o_metric[cand] <= '0;
         o_metric_cross[cand] <= '0;
       end else if (accumulate && i_metric_en && union_r[CANDIDATES-1-cand]) begin
-        if (fixed_r[CANDIDATES-1-cand]) begin
-          o_metric[cand] <= o_metric[cand] + ACC_W'(m_four);
-          o_metric_cross[cand] <= o_metric_cross[cand] + ACC_W'(cross_four);
-        end else begin
-          o_metric[cand] <= o_metric[cand] + ACC_W'(m_r);
-          o_metric_cross[cand] <= o_metric_cross[cand] + ACC_W'(cross_r);
-        end
+        o_metric[cand] <= o_metric[cand] + ACC_W'(axis_term);
+        o_metric_cross[cand] <= o_metric_cross[cand] + ACC_W'(cross_term);
       end
     end
   end
