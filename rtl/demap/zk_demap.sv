@@ -147,6 +147,7 @@ module zk_demap
   logic changed;
   action_e action;
   logic keep;
+  logic pass;
   logic is_dqpsk;
   prev_addr_t position;
   zk_demap_item_t item;
@@ -192,6 +193,11 @@ module zk_demap
 
   assign keep = (action == ACT_START) || (action == ACT_NEXT);
 
+  // A stopped layer's frame-start cell goes on as the end-of-stream marker. zk_vit ends a
+  // switched stream there, because the next frame start that can start the layer may be
+  // frames away while zk_tdi refills its delay lines.
+  assign pass = keep || (action == ACT_STOP);
+
   // dqpsk position, back to the layer's first entry at every frame start
   always_comb begin
     front_nxt = front;
@@ -223,6 +229,7 @@ module zk_demap
     item.modulation = front_nxt.modulation;
     item.rate = front_nxt.rate;
     item.start = (action == ACT_START);
+    item.stop = (action == ACT_STOP);
     item.has_reference = (action != ACT_START) && front.has_reference;
   end
 
@@ -236,7 +243,7 @@ module zk_demap
   logic soft_ready;
 
   assign s1_move = s1_valid_r && !hold_r && soft_ready;
-  assign in_done = in_valid_r && (!keep || !s1_valid_r || s1_move);
+  assign in_done = in_valid_r && (!pass || !s1_valid_r || s1_move);
 
   // each layer's front state runs only on a cell or restart of its own
   for (genvar layer = 0; layer < DEMAP_LAYERS; layer++) begin : g_front
@@ -269,20 +276,20 @@ module zk_demap
   always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       s1_valid_r <= 1'b0;
-    end else if ((in_done && keep) || s1_move) begin
-      s1_valid_r <= in_done && keep;
+    end else if ((in_done && pass) || s1_move) begin
+      s1_valid_r <= in_done && pass;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (in_done && keep) begin
+    if (in_done && pass) begin
       s1_item_r <= item;
       s1_cell_r <= in_data_r;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (in_done && keep) begin
+    if (in_done && pass) begin
       s1_live_r <= !restart_of(in_tag_r.layer, i_layer_restart);
     end else if (s1_valid_r && restart_of(s1_item_r.tag.layer, i_layer_restart)) begin
       s1_live_r <= 1'b0;
@@ -382,6 +389,7 @@ module zk_demap
   zk_btag_t punct_tag;
   zk_rate_e punct_rate;
   logic [CELL_BITS_W-1:0] punct_count;
+  logic punct_stop;
   logic punct_live;
   zk_llr_t [CELL_BITS_MAX-1:0] punct_bits;
 
@@ -403,6 +411,7 @@ module zk_demap
       .o_tag         (punct_tag),
       .o_rate        (punct_rate),
       .o_count       (punct_count),
+      .o_stop        (punct_stop),
       .o_live        (punct_live),
       .o_bits        (punct_bits),
       .o_busy        (line_busy)
@@ -416,6 +425,7 @@ module zk_demap
       .i_tag      (punct_tag),
       .i_rate     (punct_rate),
       .i_count    (punct_count),
+      .i_stop     (punct_stop),
       .i_live     (punct_live),
       .i_bits     (punct_bits),
       .i_restart  (i_layer_restart),

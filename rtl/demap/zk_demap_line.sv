@@ -29,6 +29,7 @@ module zk_demap_line
     output zk_btag_t                     o_tag,
     output zk_rate_e                     o_rate,
     output logic     [  CELL_BITS_W-1:0] o_count,
+    output logic                         o_stop,
     output logic                         o_live,
     output zk_llr_t  [CELL_BITS_MAX-1:0] o_bits,
     output logic                         o_busy
@@ -50,7 +51,8 @@ module zk_demap_line
   zk_demap_line_ctx_t ctx_nxt;
 
   assign layer_in = DEMAP_LAYER_W'(i_item.tag.layer);
-  assign bits_in = cell_bits(i_item.modulation);
+  // the end-of-stream marker takes one place in the buffer and no line
+  assign bits_in = i_item.stop ? CELL_BITS_W'(1) : cell_bits(i_item.modulation);
   assign layout = (i_item.modulation == MOD_64QAM) ? i_qam64_layout : fixed_layout(
       i_item.modulation
   );
@@ -75,7 +77,7 @@ module zk_demap_line
     ctx_nxt      = ctx;
     ctx_nxt.fill = (int'(ctx.fill) == LINE_FULL) ? ctx.fill : ctx.fill + 1'b1;
     for (int index = 0; index < CELL_BITS_MAX; index++) begin
-      if (index < int'(bits_in) && layout[index].length != '0) begin
+      if (!i_item.stop && index < int'(bits_in) && layout[index].length != '0) begin
         delayed_in[index] = 1'b1;
         pointers_ok = pointers_ok && (ctx.pointer[index] < layout[index].length);
         readable_in[index] = (ctx.fill >= layout[index].length);
@@ -90,6 +92,7 @@ module zk_demap_line
   logic busy_r;
   zk_btag_t tag_r;
   zk_rate_e rate_r;
+  logic stop_r;
   logic live_r;
   zk_llr_t [CELL_BITS_MAX-1:0] llr_r;
   zk_llr_t [CELL_BITS_MAX-1:0] old_r;
@@ -145,6 +148,7 @@ module zk_demap_line
     if (take) begin
       tag_r       <= i_item.tag;
       rate_r      <= i_item.rate;
+      stop_r      <= i_item.stop;
       layer_r     <= layer_in;
       llr_r       <= i_llr;
       bits_r      <= bits_in;
@@ -182,7 +186,7 @@ module zk_demap_line
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         ctx_r[layer] <= '0;
-      end else if (take && i_live && int'(layer_in) == layer) begin
+      end else if (take && i_live && !i_item.stop && int'(layer_in) == layer) begin
         ctx_r[layer] <= ctx_nxt;
       end
     end
@@ -260,6 +264,7 @@ module zk_demap_line
   assign o_tag   = tag_r;
   assign o_rate  = rate_r;
   assign o_count = bits_r;
+  assign o_stop  = stop_r;
   assign o_live  = live_r && !restart_here;
 
 `ifndef SYNTHESIS
@@ -267,7 +272,8 @@ module zk_demap_line
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       int'(i_out_count) + int'(reserve_r) <= OUT_DEPTH);
   a_pointer_in_line :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (take && i_live) |-> pointers_ok);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (take && i_live && !i_item.stop) |-> pointers_ok);
   a_address_in_ram :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (todo != '0) |-> (int'(addresses_r[branch]) < LINE_DEPTH));

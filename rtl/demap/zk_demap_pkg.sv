@@ -62,6 +62,7 @@ package zk_demap_pkg;
     zk_mod_e  modulation;
     zk_rate_e rate;
     logic     start;
+    logic     stop;
     logic     has_reference;
   } zk_demap_item_t;
 

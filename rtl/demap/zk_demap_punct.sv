@@ -10,6 +10,7 @@ module zk_demap_punct
     input zk_btag_t                     i_tag,
     input zk_rate_e                     i_rate,
     input logic     [  CELL_BITS_W-1:0] i_count,
+    input logic                         i_stop,
     input logic                         i_live,
     input zk_llr_t  [CELL_BITS_MAX-1:0] i_bits,
 
@@ -34,6 +35,7 @@ module zk_demap_punct
   zk_rate_e rate_r;
   logic first_r;
   logic frame_r;
+  logic stop_r;
   logic live_r;
 
   // per-layer puncture state
@@ -50,6 +52,7 @@ module zk_demap_punct
   logic active;
   logic last_bit;
   logic bit_live;
+  logic step_live;
   logic [PHASE_W-1:0] phase;
   logic [PHASE_W:0] phase_inc;
   logic [PHASE_W-1:0] phase_nxt;
@@ -63,6 +66,7 @@ module zk_demap_punct
   assign active = (left_r != '0);
   assign last_bit = (int'(left_r) == 1);
   assign bit_live = active && live_r && !i_restart[layer_r];
+  assign step_live = bit_live && !stop_r;
   assign o_bit_done = active;
   assign o_free = !active || last_bit;
 
@@ -88,9 +92,15 @@ module zk_demap_punct
     step_tag = tag_r;
     step_tag.frame_start = frame_r;
     step_tag.valid = 1'b1;
+
+    // end-of-stream marker: an invalid step with the frame start
+    if (stop_r) begin
+      step = '0;
+      step_tag.valid = 1'b0;
+    end
   end
 
-  assign push = bit_live && emit;
+  assign push = bit_live && (emit || stop_r);
   assign pop  = o_llr_valid && i_llr_ready;
 
   // serializer
@@ -112,6 +122,7 @@ module zk_demap_punct
       rate_r  <= i_rate;
       first_r <= 1'b1;
       frame_r <= i_tag.frame_start;
+      stop_r  <= i_stop;
       live_r  <= i_live && !restart_of(i_tag.layer, i_restart);
     end else if (active) begin
       for (int index = 0; index < CELL_BITS_MAX - 1; index++) begin
@@ -131,7 +142,7 @@ module zk_demap_punct
   // puncture phase and held x per layer
   for (genvar layer = 0; layer < DEMAP_LAYERS; layer++) begin : g_layer
     logic mine;
-    assign mine = bit_live && (int'(layer_r) == layer);
+    assign mine = step_live && (int'(layer_r) == layer);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin

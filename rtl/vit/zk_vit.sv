@@ -36,6 +36,7 @@ module zk_vit
   logic [VIT_LAYERS-1:0] layer_select;
   logic [VIT_LAYERS-1:0] ring_full;
   logic [VIT_LAYERS-1:0] ring_reading;
+  logic [VIT_LAYERS-1:0] ring_take;
   logic [VIT_LAYERS-1:0] ring_write;
   logic [VIT_LAYERS-1:0] ring_end;
   logic [VIT_LAYERS-1:0] switch_armed_r;
@@ -115,7 +116,8 @@ module zk_vit
 
   assign o_llr_ready = rst_n && !(|(layer_select & (ring_full | ring_reading)));
   assign accept = i_llr_valid && o_llr_ready;
-  assign ring_write = (accept && i_llr_tag.valid) ? (layer_select & ~i_restart & ~stale_r) : '0;
+  assign ring_take = accept ? (layer_select & ~i_restart & ~stale_r) : '0;
+  assign ring_write = i_llr_tag.valid ? ring_take : '0;
 
   // A step held at the input across a restart of its layer was issued before the restart, and
   // the stream rules keep it there until it is accepted. It is discarded then, or it would be
@@ -135,8 +137,10 @@ module zk_vit
   end
 
   // A parameter switch ends the layer's stream in-band: the steps before its next frame start
-  // are decoded to the end, and that frame start is step 0 of the new stream.
-  assign ring_end = ring_write & switch_armed_r & {VIT_LAYERS{i_llr_tag.frame_start}};
+  // are decoded to the end, and that frame start is step 0 of the new stream. An invalid step
+  // with a frame start is zk_demap's marker of a layer that stopped there, and it ends the
+  // stream as well.
+  assign ring_end = ring_take & switch_armed_r & {VIT_LAYERS{i_llr_tag.frame_start}};
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -156,7 +160,7 @@ module zk_vit
         .i_rst_n   (i_rst_n),
         .i_dp_rst_n(rst_n),
         .i_test_mode(i_test_mode),
-        .i_activity(i_restart[l] || ring_write[l] || ring_consume[l] || ring_launch[l]
+        .i_activity(i_restart[l] || ring_write[l] || ring_end[l] || ring_consume[l] || ring_launch[l]
             || ring_reading[l] || ring_handover[l]),
         .o_clk     (ring_clk)
     );

@@ -7,7 +7,7 @@ module zk_vit_ring
     input logic i_test_mode,
     input logic i_restart,
 
-    // input side, a write with i_end starts a new stream after an ended one
+    // input side, i_end ends the stream before the step written with it, if any
     input  logic         i_write,
     input  logic         i_end,
     input  zk_llr_pair_t i_write_data,
@@ -112,7 +112,7 @@ module zk_vit_ring
       count_nxt = count_nxt - release_steps;
       end_count_nxt = end_count_r - release_steps;
     end
-    if (i_write && i_end && !ending_r) begin
+    if (i_end && !ending_r) begin
       end_count_nxt = i_consume ? count_r - release_steps : count_r;
     end
   end
@@ -124,7 +124,7 @@ module zk_vit_ring
       count_r  <= '0;
       first_r  <= 1'b1;
       ending_r <= 1'b0;
-    end else if (i_write || i_consume || handover) begin
+    end else if (i_write || i_end || i_consume || handover) begin
       count_r <= count_nxt;
       if (i_write) begin
         head_r <= head_r + 1'b1;
@@ -137,7 +137,7 @@ module zk_vit_ring
         decode_r <= decode_r + DECODED;
         first_r  <= 1'b0;
       end
-      if (i_write && i_end && !ending_r) begin
+      if (i_end && !ending_r) begin
         ending_r <= 1'b1;
       end
     end
@@ -150,10 +150,10 @@ module zk_vit_ring
       end_addr_r  <= '0;
       end_count_r <= '0;
     end else begin
-      if (i_write && i_end && !ending_r) begin
+      if (i_end && !ending_r) begin
         end_addr_r <= head_r;
       end
-      if ((i_write && i_end && !ending_r) || (ending_r && i_consume)) begin
+      if ((i_end && !ending_r) || (ending_r && i_consume)) begin
         end_count_r <= end_count_nxt;
       end
     end
@@ -223,7 +223,7 @@ module zk_vit_ring
   a_consume_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_consume |-> o_eligible);
   a_one_ended_stream :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_write && i_end) |-> !ending_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_end |-> !ending_r);
   a_warmup_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !first_r |-> span >= WARMUP_STEPS);
   a_one_frame_start_pending :

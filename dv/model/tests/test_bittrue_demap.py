@@ -149,7 +149,7 @@ def chain(ck, rng, modulation, rate, qam64_delays=None):
     steps = []
     for n in range(cells):
         steps += model.cell(1, int(n == 0), 0, 1, int(i[n]), int(q[n]), 15)
-    flat = [s[3:] for s in steps]
+    flat = [s[3:5] for s in steps]
     fill = (demap.LINE * m) // period_bits * steps_per_period
     # a DQPSK cell of the first symbol has no reference; once both of its
     # bits have left the lines every step is checked
@@ -208,17 +208,26 @@ def contexts(ck, rng):
     model.restart(2)
     model.set_param(0, 0, demap.MOD_QPSK, 2)
     out = model.cell(0, 1, 0, 1, 32, 32, 12)
-    ck.check(out == [(0, 1, 0, 0, 2)], f"first cell of a layer: {out}")
+    ck.check(out == [(0, 1, 0, 0, 2, True)], f"first cell of a layer: {out}")
     # b0 is still an erasure from the line, so Y2 is 0 and X3 carries b1
     out = model.cell(0, 0, 0, 1, 32, -32, 12)
-    ck.check(out == [(0, 0, 0, 0, 0), (0, 0, 0, -2, 0)], f"second cell at rate 3/4: {out}")
+    ck.check(out == [(0, 0, 0, 0, 0, True), (0, 0, 0, -2, 0, True)], f"second cell at rate 3/4: {out}")
     # a frame start with a new rate restarts the layer, the held bit dropped
     out = model.cell(0, 1, 1, 1, 32, 32, 12)
-    ck.check(out == [(0, 1, 1, 0, 2)] and model.ctx[0].rate == 4 and model.ctx[0].count == 1,
+    ck.check(out == [(0, 1, 1, 0, 2, True)] and model.ctx[0].rate == 4 and model.ctx[0].count == 1,
              f"restart at a rate change: {out}")
     model.set_param(0, 0, demap.MOD_64QAM, 4)
-    ck.check(model.cell(0, 1, 0, 1, 32, 32, 12) == [] and not model.ctx[0].running,
-             "a change to a modulation that cannot start does not stop the layer")
+    out = model.cell(0, 1, 0, 1, 32, 32, 12)
+    ck.check(out == [(0, 1, 0, 0, 0, False)] and not model.ctx[0].running,
+             f"a change to a modulation that cannot start, no stop and end marker: {out}")
+    # an invalid frame start with new parameters stops a running layer with the marker
+    model.set_param(1, 0, demap.MOD_QPSK, 2)
+    model.cell(0, 1, 1, 1, 32, 32, 12)
+    model.set_param(0, 0, demap.MOD_16QAM, 0)
+    out = model.cell(0, 1, 0, 0, 32, 32, 12)
+    ck.check(out == [(0, 1, 0, 0, 0, False)] and not model.ctx[0].running,
+             f"an invalid frame start with a new set, no stop and end marker: {out}")
+    ck.check(model.cell(0, 0, 0, 1, 32, 32, 12) == [], "a stopped layer emitted a step")
     ck.check(model.cell(5, 1, 0, 1, 32, 32, 12) == [], "cell of a layer above LAYERS")
     ck.check(model.table(1, demap.TABLE_QAM64_DELAY, 3, 121) == (1, None), "delay above 120 accepted")
     ck.check(model.table(1, demap.TABLE_QAM64_DELAY, 6, 1) == (1, None), "index 6 accepted")

@@ -383,6 +383,22 @@ def test_contexts(rng):
     observed += [(int(b), t) for b, t in zip(result[1]["bytes"], result[1]["tags"])]
     check(vit.check_output([result], observed) == [], "partial old context then new context accepted")
 
+    # switch: zk_demap's invalid frame-start marker ends the stream, an unarmed one does not
+    model = vit.VitModel(1)
+    bits, g1, g2 = streams[2]
+    for t in range(1500):
+        model.step(0, g1[t], g2[t])
+    model.step(0, 0, 0, True, 3, valid=False)
+    model.switch(0)
+    model.step(0, 0, 0, True, 3, valid=False)
+    result = model.result()[0]
+    check(len(result) == 2 and result[0]["switched"] and result[1]["bytes"].size == 0,
+          "an invalid frame start after a switch ends the stream")
+    ended = vit.pack_bytes(vit.decode_steps(g1[:1500], g2[:1500], ended=True))
+    check(result[0]["bytes"].size == 187 and np.array_equal(result[0]["bytes"], ended)
+          and np.array_equal(ended, vit.pack_bytes(bits[:1496])),
+          "a stream ended by the marker is decoded to its last whole byte")
+
 
 def test_modulo(rng):
     # worst-case spread: random full-scale LLRs never break the 8-bit compare

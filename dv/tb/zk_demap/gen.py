@@ -246,7 +246,12 @@ class Model:
             action = "next"
         if action in ("drop", "stop"):
             c.running = c.running and action != "stop"
-            self.recent[layer].append([])
+            made = []
+            if action == "stop":
+                # end-of-stream marker: an invalid step with the frame start
+                made.append(len(self.expect))
+                self.expect.append([layer, 1, epoch, 0, 0, 0, 0, 0, 0, frame, 0])
+            self.recent[layer].append(made)
             return
         if action == "start":
             c.running = True
@@ -308,7 +313,7 @@ class Model:
                     x, y = tx.step_bits(c.start_cell, c.steps)
                 made.append(len(self.expect))
                 self.expect.append([layer, int(frame_pending), epoch, g1, g2, 0, int(step_hard),
-                                    x, y, frame])
+                                    x, y, frame, 1])
                 frame_pending = False
                 c.steps += 1
             c.phase = (phase + 1) % len(order)
@@ -405,6 +410,11 @@ TESTS.update({
                      0.02, 0.02, resets=3),
     "param_change": test([("qpsk", "1/2"), ("16qam", "3/4"), ("qpsk", "7/8")], 3000, 12.0,
                          (6, 15), 0.02, 0.02, params=True),
+    # the same, with the first frame start of B and C under each new epoch invalid, as zk_tdi
+    # gives it while its lines refill: each stops with the end-of-stream marker and starts
+    # again at its next frame start
+    "param_stop": test([("qpsk", "1/2"), ("16qam", "3/4"), ("qpsk", "7/8")], 3000, 12.0,
+                       (6, 15), 0.02, 0.0, params=True, stop_invalid=True),
     "out_stall": test([("64qam", "7/8"), ("qpsk", "1/2"), ("dqpsk", "3/4")], 1200, 12.0,
                       (6, 15), 0.02, 0.02),
     "throughput_1": test([("qpsk", "1/2")], 4000),
@@ -510,6 +520,7 @@ def build(name, seed):
     param_back = 2 * len(order) // 3 if extra.get("params") else -1
 
     epoch = 0
+    stop_due = [False] * layers
     frame_number = [0] * layers
     hard_layers = [hard] * layers
     since_frame = [10 ** 6] * layers
@@ -548,16 +559,23 @@ def build(name, seed):
             hard_layers[1] = hard_layers[2] = False
             for k in range(3):
                 publish(model, ops, slot, k, model.params[slot][k])
+            if extra.get("stop_invalid"):
+                stop_due[1] = at == param_at
+                stop_due[2] = True
         t = tx[layer]
         fs = int(t.frame[n])
+        valid = int(t.valid[n])
+        if fs and stop_due[layer]:
+            valid = 0
+            stop_due[layer] = False
         since_frame[layer] = 0 if fs else since_frame[layer] + 1
         # the frame number travels with each step as the epoch does
         if fs:
             frame_number[layer] = int(rng.integers(0, 4))
-        cell = [0, layer, fs, epoch, int(t.valid[n]), int(t.i[n]), int(t.q[n]), int(t.csi[n]),
+        cell = [0, layer, fs, epoch, valid, int(t.i[n]), int(t.q[n]), int(t.csi[n]),
                 frame_number[layer]]
         ops.append(cell)
-        model.cell(layer, fs, epoch, int(t.valid[n]), int(t.i[n]), int(t.q[n]), int(t.csi[n]), t,
+        model.cell(layer, fs, epoch, valid, int(t.i[n]), int(t.q[n]), int(t.csi[n]), t,
                    n, hard_layers[layer], frame_number[layer])
     return ops, model.expect, uses_dqpsk
 

@@ -5,7 +5,7 @@ module tb_zk_demap;
   localparam int MAX_OPS = 40000;
   localparam int MAX_STEPS = 60000;
   localparam int FIELDS = 9;
-  localparam int STEP_FIELDS = 10;
+  localparam int STEP_FIELDS = 11;
 
   localparam int OP_CELL = 0;
   localparam int OP_RESTART = 1;
@@ -103,7 +103,7 @@ module tb_zk_demap;
     )) begin
       code = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d\n",
+          "%d %d %d %d %d %d %d %d %d %d %d\n",
           field[0],
           field[1],
           field[2],
@@ -113,7 +113,8 @@ module tb_zk_demap;
           field[6],
           field[7],
           field[8],
-          field[9]
+          field[9],
+          field[10]
       );
       if (code != STEP_FIELDS) break;
       if (step_count >= MAX_STEPS) $fatal(1, "expect.txt too long");
@@ -148,6 +149,7 @@ module tb_zk_demap;
   int checked = 0;
   int hard_checked = 0;
   int killed_seen = 0;
+  int markers_seen = 0;
   int optional_skipped = 0;
 
   function automatic int llr_int(zk_llr_t value);
@@ -219,7 +221,16 @@ module tb_zk_demap;
             dut.u_punct.rd_ptr_r,
             dut.u_punct.wr_ptr_r
         );
-      if (!llr_tag.valid) begin
+      if (!llr_tag.valid && queue[layer].size() != 0 && steps[queue[layer][0]][10] == 0) begin
+        // end-of-stream marker of a layer that stopped at a frame start
+        index = queue[layer].pop_front();
+        if (!llr_tag.frame_start || int'(llr_tag.epoch) != steps[index][2] ||
+            int'(llr_tag.frame) != steps[index][9])
+          $fatal(1, "layer %0d: end marker with fs %0d epoch %0d frame %0d, expected epoch %0d frame %0d",
+                 layer, llr_tag.frame_start, llr_tag.epoch, llr_tag.frame, steps[index][2],
+                 steps[index][9]);
+        markers_seen++;
+      end else if (!llr_tag.valid) begin
         // a step invalidated by a restart must be one the model allows to vanish
         if (queue[layer].size() == 0 || steps[queue[layer][0]][5] == 0)
           $fatal(1, "layer %0d: invalid step where a kept step is due", layer);
@@ -230,7 +241,7 @@ module tb_zk_demap;
         // the first step of a new start ends the steps that may vanish
         if (llr_tag.frame_start) begin
           while (queue[layer].size() != 0 && steps[queue[layer][0]][5] != 0 &&
-                 steps[queue[layer][0]][1] == 0) begin
+                 (steps[queue[layer][0]][1] == 0 || steps[queue[layer][0]][10] == 0)) begin
             void'(queue[layer].pop_front());
             optional_skipped++;
           end
@@ -399,8 +410,9 @@ module tb_zk_demap;
             1, "only %0d hard decisions checked for %0d coded steps", hard_checked, hard_expected
         );
     end
-    $display("steps checked %0d, hard decisions checked %0d, invalidated %0d, vanished %0d",
-             checked, hard_checked, killed_seen, optional_skipped);
+    $display("steps checked %0d, hard decisions checked %0d, invalidated %0d, vanished %0d, end markers %0d",
+             checked, hard_checked, killed_seen, optional_skipped, markers_seen);
+    if ($test$plusargs("expect_markers") && markers_seen == 0) $fatal(1, "no end marker seen");
     if (accepted > 1) begin
       real cpc;
       cpc = real'(last_accept - first_accept) / real'(accepted - 1);

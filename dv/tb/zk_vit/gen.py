@@ -271,6 +271,11 @@ TESTS = {
     "switch": dict(layers=[("3/4", 5 * 1024 + 503, [700]), ("1/2", 6 * 1024 + 5, [1500])],
                    second=[2 * 1024 + 1050, 1500], erase=0.01, switch=True, model=True,
                    **HIGH),
+    # streams ended by a switch pulse and then zk_demap's end marker (an invalid step with a
+    # frame start), layer A with no stream after it, layer B with one that starts later
+    "switch_marker": dict(layers=[("3/4", 5 * 1024 + 503, [700]), ("1/2", 6 * 1024 + 5, [1500])],
+                          second=[0, 2 * 1024 + 1050], erase=0.01, marker=True, model=True,
+                          **HIGH),
     # one layer, for the small build
     "single_restart": dict(layers=[("2/3", 5 * 1024 + 500, [1300])], erase=0.0, restart=True, **HIGH),
     "single_bitexact": dict(layers=[("7/8", 6 * 1024 + 500, [1200])], erase=0.02, invalid=0.03,
@@ -337,7 +342,18 @@ def main():
                           frames, epoch, spec.get("ties", False))]
         entries = []
         ended = [False, False, False]
-        if spec.get("switch"):
+        if spec.get("marker"):
+            first = layer_entries(segments[0])
+            marker = (CMD_STEP, layer, 1, (epoch + 1) & 15, 0, 0, 0)
+            entries = first[:-SWITCH_LEAD] + [(CMD_RESTART_NOW, layer, 0, 0, 0, 0, 0, SWITCH_FLAG)]
+            entries += first[-SWITCH_LEAD:] + [marker]
+            ended = [True, False]
+            if spec["second"][layer]:
+                second = Layer(layer, rate, spec["second"][layer], spec["sigma"], spec["scale"],
+                               spec["erase"], rng, [0], epoch)
+                segments.append(second)
+                entries += layer_entries(second)
+        elif spec.get("switch"):
             second = Layer(layer, rate, spec["second"][layer], spec["sigma"], spec["scale"],
                            spec["erase"], rng, [0], epoch)
             third = Layer(layer, rate, 2 * 1024 + 64 + 200, spec["sigma"], spec["scale"],

@@ -130,9 +130,8 @@ module tb_zk_vit;
     end
     index = read_index[layer];
     read_index[layer]++;
-    // a stream ended by a switch is followed by the next one with no gap
-    if (segment_done(layer) && switches_due[layer] > 0 && read_index[layer] < exp_count[layer])
-    begin
+    // a stream ended by a switch is followed by the next one with no gap, if there is one
+    if (segment_done(layer) && switches_due[layer] > 0) begin
       switches_due[layer]--;
       switches_done++;
       segment_now[layer]++;

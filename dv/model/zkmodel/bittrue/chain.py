@@ -389,9 +389,11 @@ def run(case, out, build="large", demap_built=(bt_demap.MOD_DQPSK, bt_demap.MOD_
             # defined only when that whole span of the layer's cells was
             run = defined_run.get(btag["layer"], BIT_SPAN) + 1 if known else 0
             defined_run[btag["layer"]] = run
-            for layer, fs, epoch, g1, g2 in demap.cell(
+            for layer, fs, epoch, g1, g2, valid in demap.cell(
                     btag["layer"], btag["frame_start"], btag["epoch"], btag["valid"],
                     ti if known else 0, tq if known else 0, tcsi if known else 0):
+                if not valid:
+                    continue
                 span = run >= BIT_SPAN
                 steps[layer].append((g1, g2, fs, epoch, span, tdi_frames[layer][-1] if fs else None))
                 llr_writer.row(layer, len(steps[layer]) - 1, int(fs), epoch, g1, g2, int(span))

@@ -1,8 +1,9 @@
 """Bit-true model of zk_demap (doc/demap.rst).
 
 Cells go in one at a time and each returns the trellis steps it completes, as
-(layer, frame_start, epoch, g1, g2). The model has no pipeline, so a restart
-or reset removes nothing already returned.
+(layer, frame_start, epoch, g1, g2, valid). valid is False only for the
+end-of-stream marker of a layer that a frame start stops. The model has no
+pipeline, so a restart or reset removes nothing already returned.
 """
 
 from dataclasses import dataclass, field
@@ -207,7 +208,7 @@ class Demap:
                 (ctx.modulation, ctx.rate, (ctx.base, ctx.size)):
             if not can_start:
                 ctx.running = False
-                return []
+                return [(layer, 1, epoch, 0, 0, False)]
             self.start(ctx, slot, layer)
 
         # bit deinterleaving, every branch leaves 120 cells late
@@ -245,7 +246,7 @@ class Demap:
                 else:
                     x_before = ctx.phase > 0 and order[ctx.phase - 1] == "X" + step
                     g1, g2 = (ctx.held if x_before else 0), value
-                steps.append((layer, int(pending_frame), epoch, g1, g2))
+                steps.append((layer, int(pending_frame), epoch, g1, g2, True))
                 pending_frame = False
             ctx.phase = (ctx.phase + 1) % len(order)
         return steps
@@ -307,8 +308,8 @@ def compare_bench(commands, expected, layers=3):
     if len(steps) != len(expected):
         problems.append(f"{len(expected)} expected steps, the model gives {len(steps)}")
     for n, (mine, row) in enumerate(zip(steps, expected)):
-        if list(mine) != list(row[:5]):
-            problems.append(f"step {n}: expected {row[:5]}, model {list(mine)}")
+        if list(mine[:5]) != list(row[:5]) or int(mine[5]) != row[10]:
+            problems.append(f"step {n}: expected {row[:5]} valid {row[10]}, model {list(mine)}")
     tables = [op for op in commands if op[0] == 4]
     for n, (op, rsp) in enumerate(zip(tables, responses)):
         err, rdata = rsp

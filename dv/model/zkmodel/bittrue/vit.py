@@ -201,6 +201,7 @@ class VitModel:
     point of its pulse (after any step accepted in the same cycle, which the
     hardware discards, so leave that step out). switch() at the point of a
     switch pulse ends the layer's stream before its next frame-start step,
+    valid or not (an invalid one is zk_demap's marker of a stopped layer),
     and the context so ended is decoded to its last whole byte. result()
     gives, per layer, one entry per context: the bytes and tags of its
     blocks and whether a restart or a switch ended it.
@@ -219,12 +220,12 @@ class VitModel:
     def step(self, layer, g1, g2, frame_start=False, epoch=0, valid=True):
         if not 0 <= layer < self.layers:
             raise ValueError("layer out of range")
-        if not valid:
-            return
         if frame_start and self.armed[layer]:
             self.armed[layer] = False
             self.contexts[layer][-1].switched = True
             self.contexts[layer].append(Context())
+        if not valid:
+            return
         ctx = self.contexts[layer][-1]
         if ctx.first_epoch is None:
             ctx.first_epoch = int(epoch)
