@@ -246,6 +246,14 @@
         end
       end
 
+      // zk_demap's end marker of a stopped layer ends a switched stream as well
+      if (dut.llr_valid && dut.llr_ready && !dut.llr_tag.valid && dut.llr_tag.frame_start &&
+          int'(dut.llr_tag.layer) < LAYERS && !dut.layer_restart[dut.llr_tag.layer] &&
+          vit_ending[dut.llr_tag.layer]) begin
+        $display("zk_vit: end marker of layer %0d at symbol %0d", dut.llr_tag.layer, symbol_now());
+        vit_end_stream(int'(dut.llr_tag.layer));
+      end
+
       // a restart in the cycle of the pulse cancels the switch
       for (int l = 0; l < LAYERS; l++)
         if (dut.u_vit.i_switch[l] && !dut.layer_restart[l]) vit_ending[l] = 1'b1;
