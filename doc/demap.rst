@@ -255,7 +255,17 @@ later ``frame_start`` cell of a running layer the published modulation and
 rate, and for a DQPSK layer also base and N, are compared with the loaded
 ones. When they are equal the layer streams on. When they differ the layer
 starts again with the new parameters at this cell if it could start a
-waiting layer, and goes waiting otherwise, dropping the cell.
+waiting layer, and goes waiting otherwise.
+
+A layer that goes waiting at a frame start sends that cell on as its end
+marker, one step with ``valid`` low, ``frame_start`` high, both LLRs 0 and
+the cell's layer, epoch and frame. The marker leaves behind every step of
+the layer's earlier cells, and it changes neither the lines nor the
+puncture state. It is how zk_vit learns that a layer's stream ended at a
+parameter switch when the new set cannot start at once. This is the usual
+case at a switch of a time-interleaved layer, because zk_tdi restarts the
+layer's segments there and their first frame-start cell leaves invalid
+(doc/tdi.rst).
 
 A cell of a running layer with ``valid`` low keeps its place in the stream.
 Its bits enter the lines and the depuncturer as erasures, so the trellis
@@ -273,7 +283,8 @@ Output tag
 ----------
 
 Every step carries the tag of the cell whose bit completed it (layer,
-``frame``, ``epoch``) with ``valid`` high. ``frame_start`` is high on the
+``frame``, ``epoch``) with ``valid`` high, except the end marker and steps
+invalidated by a restart. ``frame_start`` is high on the
 first step emitted from a cell with ``frame_start``, which is the step
 completed by its b1 and holds the first two bits of that cell's
 deinterleaved stream, and low on every other step. The epoch of a layer's steps therefore changes on its frame
@@ -434,6 +445,9 @@ dp_reset                two datapath resets and one full reset in mid-traffic (6
                         QPSK layers), a cell offered in the first cycle after each
 param_change            new epochs change B from 16QAM 3/4 to 16QAM 1/2 and C from QPSK to 64QAM
                         and then to DQPSK, while A streams on
+param_stop              the same with the first frame start of B and C under each new epoch
+                        ``valid`` low, so each stops with its end marker and starts at its next
+                        frame start, three markers seen
 out_stall               sink ready in 5 % of clocks, backpressure reaches the input
 throughput_1,           valid and ready held high, clocks per accepted cell of running layers
 throughput_3,           for QPSK (one and three layers), 16QAM, 64QAM (five and six delayed

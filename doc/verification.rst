@@ -158,7 +158,8 @@ budget is the cycle watchdog of the bench's longest test.
        rate, DQPSK in modes 1 to 3 and behind another layer, one and three
        layers of mixed modulation, three layers of one mixed coherent group on
        the 64QAM scale (``mixed3_groups``), restarts, epoch changes between
-       modulations, backpressure, both resets, table writes refused while in
+       modulations, the end marker of a layer stopped by an invalid frame
+       start under a new epoch (``param_stop``), backpressure, both resets, table writes refused while in
        use (also during full-rate streaming), frame number and epoch on every
        step, clocks per cell for each modulation
      - 1 M
@@ -168,7 +169,9 @@ budget is the cycle watchdog of the bench's longest test.
        valid/ready, ring-full backpressure, restarts and a step held across
        one (``restart_held``), a stream ended by a planned switch decoded to
        its last byte against the bit-true model and a restart that drops the
-       partial block (``switch``), a byte held on the output withdrawn at its
+       partial block (``switch``), streams ended by zk_demap's end marker,
+       one with no stream after it (``switch_marker``), a byte held on the
+       output withdrawn at its
        layer's restart (``restart_sync``), both resets, traceback tie-break,
        occupancy
      - 6 M

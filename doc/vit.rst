@@ -103,7 +103,8 @@ Blocks
 The steps of a layer are numbered from 0, starting with the first valid step
 accepted after a reset or a restart of the layer. Steps whose tag has
 ``valid`` low are accepted and discarded; they take no step number, produce no
-output, and a frame start on such a step is lost with it.
+output, and a frame start on such a step is lost with it. The one effect of
+such a step is to end a stream at a parameter switch (`Parameter switch`_).
 
 Block n of a layer (n = 0, 1, 2, ...) decodes steps 1024·n to 1024·n + 1023.
 For n of 1 or more the block runs the trellis over 1,152 steps:
@@ -221,8 +222,13 @@ Parameter switch
 ----------------
 
 A pulse on ``i_switch`` for a layer marks its stream as ending. The stream
-ends before the next valid step of that layer that carries ``frame_start``,
-and that step is step 0 of a new stream, as after a restart. Steps of the
+ends before the next step of that layer that carries ``frame_start``, and
+when that step is valid it is step 0 of a new stream, as after a restart. An
+invalid step with ``frame_start`` is zk_demap's end marker of a layer that
+stopped at the frame start (doc/demap.rst). It ends the stream in the same
+way and takes no step number, and the new stream starts with the layer's
+next valid step. Without it, a layer at I > 0 would keep its old stream's
+last block until zk_tdi's lines refilled, a frame or more after the switch. Steps of the
 layer accepted between the pulse and that step, including one held at the
 input, still belong to the old stream. The steps of the old stream already in
 the ring stay there, and the new stream is written behind them.
@@ -313,6 +319,9 @@ test                   checks
                        block, one ending 5 steps past a block whose tail is cut to 5),
                        then a stream ended by a restart, whose partial block is dropped,
                        against the bit-true model
+``switch_marker``      per layer, a stream ended by a switch and then zk_demap's end
+                       marker, decoded to its last byte, A with no stream after it and B
+                       with one that starts later, against the bit-true model
 ``dp_reset``,          ``i_dp_rst_n`` or ``i_rst_n`` low for three clocks in mid-traffic,
 ``full_reset``         input offered in the first clock after the reset
 ``occupancy``          the throughput figure above

@@ -13,7 +13,7 @@ from zkmodel.bittrue import demap  # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[3]
 BENCH_GEN = ROOT / "dv" / "tb" / "zk_demap" / "gen.py"
-CROSS_TESTS = ["layers3_random", "restart", "param_change", "table"]
+CROSS_TESTS = ["layers3_random", "restart", "param_change", "param_stop", "table"]
 
 # puncture masks per rate code, X row and Y row
 MASKS = {0: ("1", "1"), 1: ("10", "11"), 2: ("101", "110"), 3: ("10101", "11010"),
