@@ -65,7 +65,7 @@ def replay_demap(rows, cfg):
         for index in range(3):
             model.set_param(epoch & 1, index, *v[7 + 3 * index:10 + 3 * index])
         for step in model.cell(layer, frame_start, epoch, valid, i, q, csi):
-            steps[step[0]].append(tuple(step[1:]))
+            steps[step[0]].append(tuple(step[1:5]))
     return steps, restarts
 
 
