@@ -160,8 +160,8 @@ module zk_vit
         .i_rst_n   (i_rst_n),
         .i_dp_rst_n(rst_n),
         .i_test_mode(i_test_mode),
-        .i_activity(i_restart[l] || ring_write[l] || ring_end[l] || ring_consume[l] || ring_launch[l]
-            || ring_reading[l] || ring_handover[l]),
+        .i_activity(i_restart[l] || ring_write[l] || ring_end[l] || ring_consume[l]
+            || ring_launch[l] || ring_reading[l] || ring_handover[l]),
         .o_clk     (ring_clk)
     );
 
