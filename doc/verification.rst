@@ -358,7 +358,9 @@ counting starts again for the new stream. The forced tests also compare
        while A's cells of the 190 symbols before the switch are still in
        zk_tdi. A compared without loss from multiplex frame 2 through 300
        packets of frame 4, B before the switch and from packet 11 of the
-       frame its restart delivers first.
+       frame its restart delivers first. B's last frame before the switch is
+       compared whole, so zk_vit must finish B's old stream at zk_demap's
+       end marker rather than at B's next valid frame start a frame later.
      - 111 M
      - ``make test-long``
    * - ``hier_broadcast``
@@ -705,9 +707,18 @@ keep its trees.
        packet falls near symbol 1,300, so the test has neither passed nor
        failed.
    * - ``hier_switch_mixed_i2``
-     - not run
-     - its generator was run (the model receiver decodes all 2,490 packets
-       of both sets), the simulation was not
+     - pass
+     - this tree, with zk_demap's end marker and the zk_vit stream end at
+       it. Expected packets 6416 to 10859 equal, countdown switch at symbol
+       1020, B's marker at symbol 1024 ending its old stream of 352,512
+       steps (one multiplex frame, 345 blocks, one short), ``SLOT_SWITCH``
+       at 1037, no errored packet, 110.2 M clocks. The tree before the
+       marker failed at expected packet 8439, B's last packet of multiplex
+       frame 2 (slot 2103), sent as a late null (``tuser`` 7). A rerun of
+       that tree with B's differences listed rather than fatal showed
+       zk_vit ending B's old stream only at symbol 1228, with B's next
+       valid frame start, and zk_ts discarding the packet as late at
+       symbol 1229. Every other compared slot equalled the model.
 
 The CI tests of ``zk_demod`` and ``zk_demod_small`` take 6 to 35 M clocks
 each and run in parallel with the other benches. On the 8-core machine,
@@ -1714,7 +1725,8 @@ built yet.
        QPSK alone. The BER cost of either was not measured, and the BER of
        a layer in a mixed group was not measured. A streaming layer whose
        group another layer's switch makes mixed or single keeps its own
-       scale through zk_tdi, which no top-level test has run yet.
+       scale through zk_tdi, and ``hier_switch_mixed_i2`` runs such a layer
+       at I = 2 without loss.
    * - low input level
      - At an input 12 dB below normal with a fixed block exponent
        (``zk_chest:level_down``) the 11-bit data storage costs 5.6 dB of
@@ -1785,8 +1797,9 @@ built yet.
        traffic, loss of lock and the symbol overrun are tested in
        ``tests_long`` only. A countdown change of B's modulation is tested
        by ``hier_switch_b_mixed`` alone, and the erased countdown field
-       runs only with a change of code rate (``hier_switch_b_erased``). Every countdown switch at the
-       top has I = 0. The impulse at I > 0 runs on QPSK layers only, where
+       runs only with a change of code rate (``hier_switch_b_erased``).
+       The one countdown switch at the top with I > 0 is
+       ``hier_switch_mixed_i2`` (mode 2, I = 2). The impulse at I > 0 runs on QPSK layers only, where
        DR-05 also names 64QAM 7/8. ``lock_loss`` forces the frame timing,
        so a loss of TMCC frame lock and a wrong current set for two frames
        are tested in the zk_tmcc bench only. Unforced acquisition at the

@@ -148,7 +148,7 @@ the tree of each result as doc/verification.rst records it.
 | a two-symbol impulse at I = 4 recovered error-free | `hier_impulse_i4` | pass, with the failure-score lock monitor |
 | symbol overrun and restart | `overrun` | pass, an earlier tree |
 | countdown switches of layer A from 64QAM to DQPSK and back while layer B streams, A's last frame before each switch error-free, I = 0 | `hier_switch_a_dqpsk`, `hier_switch_a_coherent` | `hier_switch_a_coherent` pass on the tree before the zk_chest and MER changes. `hier_switch_a_dqpsk` failed there (packet 4,210, A's 426th of its last old frame, errored) and passed on the zk_chest change before the MER move |
-| a streaming layer at I = 2 in a coherent group that turns mixed at another layer's switch | `hier_switch_mixed_i2` | not simulated |
+| a streaming layer at I = 2 in a coherent group that turns mixed at another layer's switch | `hier_switch_mixed_i2` | pass, with zk_demap's end marker, which lets zk_vit finish B's old stream at the switch. It failed before, B's last packet of the old frame a late null |
 | the broadcast configuration: mode 3 GI 1/8, A QPSK 2/3 on the partial-reception segment at I = 4, B 64QAM 3/4 on 12 segments at I = 2, AWGN 25 dB | `hier_broadcast` | not finished. Stopped at symbol 1,108 (about 203 M clocks) with every slot equal and B's 200 packets reached, before A's 200th. MER_A and MER_B read 23.32 and 23.27 dB against the model's 23.39 and 23.38 dB |
 | `DP_RESET` and `i_rst_n` under three-layer traffic | `dp_reset_three_layers`, `rst_three_layers` | pass, earlier trees |
 | three QPSK layers in partial and in full reception | `hier_three_layers`, `hier_three_layers_full` | pass, an older tree |
@@ -207,13 +207,13 @@ matter when the block is integrated are these.
 
 | item | in short |
 |---|---|
-| long runs | no long run was made on this tree; the results come from several earlier trees, `hier_broadcast` did not finish and `hier_switch_mixed_i2` was not simulated |
+| long runs | no long run was made on this tree; the results come from several earlier trees, and `hier_broadcast` did not finish |
 | layout and timing | of the units only zk_regs has passed `make pnr`, zk_tmcc misses hold by 2.6 ps, zk_vit and zk_tmcc on the present constraints did not finish detailed routing, and the large top was last synthesized before path selection |
 | gate level | no top-level test has run on a netlist |
 | coverage | the whole-suite figures come from an earlier tree and the earlier report, and the report that sums `verilator_coverage`'s output has run on nine unit benches only |
 | BER and GI lock | each crossing rests on one set of seeds per process, and a layer of a mixed coherent group was not measured |
 | CSI | CSI clamps at 15 on 25% of QPSK cells at the BER point, and after a lasting 12 dB level step the averaged reference takes 78 symbols to come within 1 dB |
-| mixed coherent groups | QPSK and 16QAM cells of a mixed group are rounded twice (on the 64QAM scale in zk_chest, on their own in zk_fdi), at a BER cost that was not measured, and `hier_switch_mixed_i2` (a streaming layer at I = 2 across another layer's switch of its group) has not been simulated |
+| mixed coherent groups | QPSK and 16QAM cells of a mixed group are rounded twice (on the 64QAM scale in zk_chest, on their own in zk_fdi), at a BER cost that was not measured |
 | low input level | 12 dB below normal input costs 5.6 dB of SDR against the double-precision estimator |
 | long echoes | SDR on the 0/500 and 5:3:2 profiles meets its target but is low for 64QAM |
 | first frame after a start | a layer loses its first frame when four or more sync bytes after its frame-start byte are wrong (not tested) |
