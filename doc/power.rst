@@ -101,7 +101,7 @@ zk_fdi                        2,267   an input cell, the input register, a full 
 zk_tdi                        1,969   an input cell, the input register, the issue gap, the
                                       pipeline, a bank access, a configuration load or restart, an
                                       output cell, a layer restart, the table clear, a table request
-zk_demap                      1,711   an input cell, the input register, stage 1, the
+zk_demap                      1,721   an input cell, the input register, stage 1, the
                                       previous-symbol read, the soft pipeline, the line, the
                                       serializer, an output step, a layer restart, a table request
 zk_demap front, per layer     47      a cell of the layer in the input register, a restart of the
@@ -168,8 +168,8 @@ any difference.
 =========  ======  ============  =====
 build      flops   on ``i_clk``  gates
 =========  ======  ============  =====
-large      50,793  99            63
-small      35,052  75            49
+large      50,803  99            63
+small      35,062  75            49
 =========  ======  ============  =====
 
 Measurement

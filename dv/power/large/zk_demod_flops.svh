@@ -14,7 +14,7 @@ function automatic void power_gate_counts(output longint cycles[POWER_GATES],
   cycles[3] = dut.u_demap.g_front[2].u_front_gate.u_cg.u_count.count;
   flops[3] = 47;  // u_demap.g_front[2].u_front_gate.u_cg
   cycles[4] = dut.u_demap.u_gate.u_cg.u_count.count;
-  flops[4] = 1711;  // u_demap.u_gate.u_cg
+  flops[4] = 1721;  // u_demap.u_gate.u_cg
   cycles[5] = dut.u_demap.u_line.g_line[0].u_line.g_array.u_read_cg.u_count.count;
   flops[5] = 4;  // u_demap.u_line.g_line[0].u_line.g_array.u_read_cg
   cycles[6] = dut.u_demap.u_line.g_line[0].u_line.g_array.u_write_cg.u_count.count;

@@ -10,7 +10,7 @@ function automatic void power_gate_counts(output longint cycles[POWER_GATES],
   cycles[1] = dut.u_demap.g_front[0].u_front_gate.u_cg.u_count.count;
   flops[1] = 35;  // u_demap.g_front[0].u_front_gate.u_cg
   cycles[2] = dut.u_demap.u_gate.u_cg.u_count.count;
-  flops[2] = 1584;  // u_demap.u_gate.u_cg
+  flops[2] = 1594;  // u_demap.u_gate.u_cg
   cycles[3] = dut.u_demap.u_line.g_line[0].u_line.g_array.u_read_cg.u_count.count;
   flops[3] = 4;  // u_demap.u_line.g_line[0].u_line.g_array.u_read_cg
   cycles[4] = dut.u_demap.u_line.g_line[0].u_line.g_array.u_write_cg.u_count.count;
