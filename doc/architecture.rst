@@ -158,7 +158,7 @@ modulation or rate changed (doc/demap.rst). With time interleaving that
 frame-start cell leaves zk_tdi invalid, so zk_demap stops the layer and
 sends an end marker in its place. zk_vit and zk_rs, which hold no parameters, get a switch
 pulse from zk_tmcc for each changed layer, which ends the layer's stream at
-its next frame start or end marker. zk_vit decodes the ended stream to its last byte
+its next frame start, and in zk_vit also at the end marker. zk_vit decodes the ended stream to its last byte
 (doc/vit.rst), zk_rs delivers the frame's last codeword and then hunts on
 the new stream (doc/rs.rst), and the new parameters apply from that frame
 start on.
