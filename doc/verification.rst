@@ -219,7 +219,8 @@ budget is the cycle watchdog of the bench's longest test.
      - 0.3 M
    * - ``zk_demod``
      - written from doc/interface.rst and the model without the RTL: every
-       register's reset value and access, interrupts, table loading from the
+       register's reset value and access, interrupts, a commit written under
+       ``DP_RESET``, table loading from the
        model's load file with read-back and refused writes, i_rst_n and
        DP_RESET in mid-traffic with a sample and an access in the first cycle
        after each, DP_RESET with the sink stalled mid-packet, ``i_test_mode``
@@ -243,7 +244,9 @@ budget is the cycle watchdog of the bench's longest test.
        zk_vit occupancy at nominal spacing and the longer hierarchical tests
      - 35 M (CI), 100 M (long)
    * - ``zk_demod_small``
-     - register map and both resets in mid-traffic, and the main path on
+     - register map, a commit written under ``DP_RESET``, both resets in
+       mid-traffic, the first slot-map bank switch after a start, and the
+       main path on
        partial reception (layer A QPSK 1/2 on the center segment, B on the
        other 12, forced parameters and frame timing) in mode 2 against the
        model's TS with multiplex frame 1 compared whole. Modes 1 and 3 (frame 1
@@ -444,6 +447,61 @@ input stopped. ``power_partial_qpsk12`` makes the same count against
 13-segment QPSK 1/2. The ``path_*`` tests run path selection at the top, and the
 ``boundary_*`` tests compare every unit boundary with the bit-true chain,
 with the RTL's loop words and path reports replayed.
+
+Commit and slot-bank tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests check a commit written while ``CTRL.DP_RESET`` holds the
+datapath and the first slot-map bank switch after a start
+(``zk_demod_commit_tests.svh``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 10 10
+
+   * - test
+     - stimulus and checks
+     - clocks
+     - run by
+   * - ``commit_under_reset``, ``small_commit_under_reset``
+     - nothing at the input. Three rounds, each after an ``i_rst_n`` pulse:
+       ``FORCE_LAYER_A..C`` and ``FORCE_CTRL`` with ``PARAMS_EN`` (no
+       ``FRAME_EN``, ``PARTIAL_FLAG`` in two rounds), ``CTRL`` = 0x3, and
+       5, 37 or 200 cycles later ``CTRL`` = 0x0. 20 cycles after the release
+       ``IRQ_STATUS`` holds ``PARAM_SWITCH`` alone, ``TMCC_INFO`` shows
+       epoch 1, the forced ``PARTIAL`` and countdown 15, and
+       ``TMCC_CURRENT_A..C`` equal the forced words.
+     - 0.1 M
+     - ``make test``
+   * - ``commit_under_reset_frame``
+     - the ``hier_three_layers`` case with the forces, ``FRAME_EN`` and
+       ``PARTIAL_RX`` committed with ``CTRL`` = 0x3 before the samples
+       flow, and the release written with 0x0 so that zk_sync takes its
+       first sample six symbols into them. ``FRAME_SYMBOL`` is the index
+       of the first window that the zk_sync model places from that sample.
+       Bank 0 holds nulls for B and C. No ``FRAME_LOCK`` in ``STATUS`` or
+       ``IRQ_STATUS``, FFT pruning from 8 symbols after frame 1 begins, no
+       packet of B or C out of zk_rs, and multiplex frame 1 compared whole
+       with A equal to the model and nulls in the slots of B and C.
+     - 26 M
+     - ``make test-long``
+   * - ``small_bank_first_switch``
+     - partial reception, mode 1 GI 1/32, A QPSK 2/3 on the center segment
+       and B 16QAM 3/4 on 12, no noise, ``TS_START_DELAY`` 40, forced
+       parameters and frame timing, so decoding starts at frame 1. During
+       frame 1 bank 1 is loaded with the map in use and ``SLOT_BANK`` is
+       written 0x300, and in its symbol 20 the forces are committed again.
+       ``SLOT_SWITCH`` alone within the output frame of frame 2, no
+       earlier than a symbol before its start, with the epoch one up,
+       ``SLOT_BANK`` 0x201, no second bank event, and multiplex frame 1,
+       which that output frame carries, compared whole.
+     - 6.5 M
+     - ``make test``
+   * - ``small_bank_first_switch_unready``
+     - the same with no bank marked: ``CFG_SLOT_BANK`` alone at that output
+       frame and ``SLOT_BANK`` 0
+     - 6.5 M
+     - ``make test``
 
 Lock and MER tests
 ~~~~~~~~~~~~~~~~~~

@@ -39,7 +39,9 @@ TESTS = {
     "main_qpsk12": ("mode1_qpsk12_awgn", 180, 460),
     "main_qpsk12_first_test_mode": ("mode1_qpsk12_awgn", 180, 250),
     "main_qpsk23_offsets": ("mode1_qpsk23_offsets", 180, 460),
+    "commit_under_reset": None,
     "small_apb_regs": None,
+    "small_commit_under_reset": None,
     "small_rst_traffic": ("mode1_qpsk12_awgn", 180, 110),
     **gen_mod.MOD_TESTS,
 }

@@ -29,6 +29,12 @@ from zkmodel import params, transmitter  # noqa: E402
 #   first_decoded    the multiplex frame that the acquisition switch starts
 #                    decoding with, which every layer delivers from its
 #                    packet 11 (doc/rs.rst)
+#   partial_rx       the whole run is in partial reception, so B and C are
+#                    nulls in every frame taken
+#   held_release     the forces are committed under DP_RESET and the release
+#                    takes its first sample this many symbols into the run;
+#                    held.txt gives that sample and the frame index of the
+#                    first window zk_sync places from it
 TESTS = {
     "hier_three_layers": dict(case="mode1_three_layers_partial_qpsk", first=180, symbols=470,
                               from_frame=1, frames=1),
@@ -56,6 +62,9 @@ TESTS = {
                           from_frame=1, frames=1, packets=400),
     "hier_impulse_i4": dict(case="mode1_impulse_i4_qpsk", first=180, symbols=890,
                             from_frame=1, frames=1),
+    "commit_under_reset_frame": dict(case="mode1_three_layers_partial_qpsk", first=180,
+                                     symbols=470, from_frame=1, frames=1,
+                                     partial_rx=True, held_release=6),
 }
 
 MOD_CODE = {"dqpsk": 0, "qpsk": 1, "16qam": 2, "64qam": 3}
@@ -202,6 +211,8 @@ def generate(test, out, helpers):
             care.append(0 if user in free else 1)
             if partial_from is not None and user in (1, 2) and f >= partial_from - 1:
                 care[-1] = 2 if f >= partial_from else 0
+            if spec.get("partial_rx") and user in (1, 2):
+                care[-1] = 2
             if partial_until is not None and user in (1, 2):
                 if f < partial_until:
                     care[-1] = 2
@@ -262,6 +273,13 @@ def generate(test, out, helpers):
     meta = json.loads((out / "samples.txt.json").read_text())
     mode = case["mode"]
     symbol_samples = (1024 << mode) + (1024 << mode) // (4 << case["gi"])
+    if "held_release" in spec:
+        import gen_topa
+        skip = spec["held_release"]
+        index = gen_topa.first_window_index(out, case, skip)
+        (out / "held.txt").write_text(f"{skip * symbol_samples} {index}\n")
+        print(f"{test}: release at sample {skip * symbol_samples}, first window has frame "
+              f"index {index}")
     values = [spec["first"], symbol_samples, meta["samples"], mode, case["gi"], slots, 0, 0]
     (out / "stim.txt").write_text(" ".join(str(v) for v in values) + "\n")
     print(f"{test}: {spec['case']}, symbols {spec['first']} to {spec['first'] + spec['symbols']}, "

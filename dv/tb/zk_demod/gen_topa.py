@@ -48,11 +48,13 @@ def layer_words(case):
     return words
 
 
-def first_window_index(out, case):
+def first_window_index(out, case, skip=0):
     """Frame index of the first FFT window, which zk_sync places before any
-    loop word is nonzero, so the zero-word model finds the same window."""
+    loop word is nonzero, so the zero-word model finds the same window. With
+    skip, zk_sync takes its first sample that many symbols into the file."""
     length = P.symbol_samples(case["mode"], case["gi"])
-    lines = (out / "samples.txt").read_text().split("\n", 40 * length)[:40 * length]
+    lines = (out / "samples.txt").read_text().split("\n", (skip + 40) * length)
+    lines = lines[skip * length:(skip + 40) * length]
     values = np.array([[int(v, 16) for v in line.split()] for line in lines if line.strip()])
     values = np.where(values >= 2048, values - 4096, values)
     sync = bt_sync.Sync(force_mode=case["mode"] - 1, force_gi=case["gi"])
@@ -62,7 +64,7 @@ def first_window_index(out, case):
     if starts.size == 0:
         raise SystemExit("gen_topa: the zk_sync model places no window in the first 40 symbols")
     position = int(result.input_index[starts[0]]) - 2
-    return (case["first_symbol"] + position // length) % P.SYMBOLS_PER_FRAME
+    return (case["first_symbol"] + skip + position // length) % P.SYMBOLS_PER_FRAME
 
 
 def extra(test, out, case_path):

@@ -97,6 +97,8 @@ module tb_zk_demod;
   // slots are timed on the recovered samples, which run ahead of the input
   // strobes by the case's sampling offset
   int     pacing_ppm = 50;
+  // symbols allowed for GI and offset lock after the release
+  int     lock_symbols = 40;
   bit     partial_rx = 1'b0;
 
   // stimulus description written by gen.py
@@ -723,7 +725,7 @@ module tb_zk_demod;
     if (load) load_tables(refused);
     configure_and_release(ts_delay);
     if (!player.running) player.start(spacing);
-    wait_locks(40);
+    wait_locks(lock_symbols);
     commit_frame(true_index);
   endtask
 
@@ -1505,6 +1507,7 @@ module tb_zk_demod;
   `include "zk_demod_topa_tests.svh"
   `include "tb_zk_demod_partial.svh"
   `include "zk_demod_power_tests.svh"
+  `include "zk_demod_commit_tests.svh"
 
   // each test group runs from its own process, so that the simulator's C++ for
   // the test tasks is split across functions that compile in parallel
@@ -1518,7 +1521,8 @@ module tb_zk_demod;
     GROUP_PARTIAL,
     GROUP_HIER,
     GROUP_POWER,
-    GROUP_LEVEL
+    GROUP_LEVEL,
+    GROUP_COMMIT
   } test_group_t;
 
   test_group_t group = GROUP_NONE;
@@ -1596,6 +1600,17 @@ module tb_zk_demod;
   end
 
   initial begin
+    wait (group == GROUP_COMMIT);
+    case (test_name)
+      "commit_under_reset", "small_commit_under_reset": test_commit_under_reset();
+      "commit_under_reset_frame": test_commit_under_reset_frame();
+      "small_bank_first_switch": test_bank_first_switch(1'b1);
+      default: test_bank_first_switch(1'b0);
+    endcase
+    group_done = 1'b1;
+  end
+
+  initial begin
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test");
     void'($value$plusargs("budget=%d", budget));
     void'($value$plusargs("spacing=%d", spacing));
@@ -1634,6 +1649,9 @@ module tb_zk_demod;
       "small_main_mode1", "small_main_mode2", "small_main_mode3", "small_acquire_mode1":
       group = GROUP_PARTIAL;
       "power_partial": group = GROUP_POWER;
+      "commit_under_reset", "small_commit_under_reset", "commit_under_reset_frame",
+          "small_bank_first_switch", "small_bank_first_switch_unready":
+      group = GROUP_COMMIT;
       "lock_qpsk12_cn48", "mer_qpsk", "mer_16qam", "mer_64qam": group = GROUP_LEVEL;
       default:
       if (test_name.substr(0, 4) == "hier_") group = GROUP_HIER;

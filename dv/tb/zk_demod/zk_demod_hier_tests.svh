@@ -27,6 +27,8 @@
   // the slot grid of a later frame is still checked
   bit          hier_defer_bc = 1'b0;
   int          hier_wrong_bc = 0;
+  // frame timing forced for the whole run, so the TMCC search never locks
+  bit          hier_frame_forced = 1'b0;
 
   // window slips of zk_sync
   int          hier_slips_insert = 0;
@@ -412,6 +414,8 @@
     apb.read_ok(ADDR_IRQ_STATUS, status);
     if (status != 0 && !irq) $fatal(1, "o_irq low with IRQ_STATUS 0x%03h enabled", status);
     if (status != 0) apb.write_ok(ADDR_IRQ_STATUS, status);
+    if (hier_frame_forced && status[IRQ_FRAME_LOCK])
+      $fatal(1, "FRAME_LOCK at symbol %0d under forced frame timing", symbol_now());
     if (status[IRQ_LOCK_LOST] || status[IRQ_PARAM_MISMATCH] || status[IRQ_SYMBOL_OVERRUN] ||
         status[IRQ_TS_DROP] || status[IRQ_CFG_TMCC_CODE] || status[IRQ_CFG_TDI_REGION])
       $fatal(1, "IRQ_STATUS 0x%03h at symbol %0d", status, symbol_now());

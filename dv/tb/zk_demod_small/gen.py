@@ -17,6 +17,8 @@ PARTIAL_TESTS = {
     "small_main_mode2": ("small_mode2_partial", 160, 510),
     "small_main_mode3": ("small_mode3_partial", 160, 500),
     "small_acquire_mode1": ("small_mode1_offset_m20", 140, 1300),
+    "small_bank_first_switch": ("small_mode1_gi32_bank", 140, 530),
+    "small_bank_first_switch_unready": ("small_mode1_gi32_bank", 140, 530),
 }
 
 # tests that align on the first decoded packet in any expected frame
