@@ -52,6 +52,7 @@
     logic [31:0] irq_status, status, data;
     int first_frame, second_commit, output_start, limit, epoch;
     bit seen;
+    string awaited;
     void'($value$plusargs("ts_delay=%d", output_delay));
     slot_check = 1'b1;
     content_check = 1'b1;
@@ -94,6 +95,7 @@
     // the output frame of the next received frame
     output_start = first_frame + FRAME_SYMBOLS + output_delay;
     limit = output_start + 4;
+    awaited = ready ? "SLOT_SWITCH" : "CFG_SLOT_BANK";
     seen = 1'b0;
     while (!seen) begin
       repeat (4000) @(negedge clk);
@@ -121,7 +123,7 @@
         apb.read_ok(ADDR_SLOT_BANK, data);
         chain_summary("no bank event");
         $fatal(1, "no %s by symbol %0d, output frame of the switch at %0d (SLOT_BANK 0x%03h)",
-               ready ? "SLOT_SWITCH" : "CFG_SLOT_BANK", symbol_now(), output_start, data);
+               awaited, symbol_now(), output_start, data);
       end
     end
     if (ready) begin
