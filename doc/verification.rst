@@ -471,7 +471,7 @@ datapath and the first slot-map bank switch after a start
        ``IRQ_STATUS`` holds ``PARAM_SWITCH`` alone, ``TMCC_INFO`` shows
        epoch 1, the forced ``PARTIAL`` and countdown 15, and
        ``TMCC_CURRENT_A..C`` equal the forced words.
-     - 0.1 M
+     - 500
      - ``make test``
    * - ``commit_under_reset_frame``
      - the ``hier_three_layers`` case with the forces, ``FRAME_EN`` and
@@ -495,12 +495,12 @@ datapath and the first slot-map bank switch after a start
        earlier than a symbol before its start, with the epoch one up,
        ``SLOT_BANK`` 0x201, no second bank event, and multiplex frame 1,
        which that output frame carries, compared whole.
-     - 6.5 M
+     - 6.6 M
      - ``make test``
    * - ``small_bank_first_switch_unready``
      - the same with no bank marked: ``CFG_SLOT_BANK`` alone at that output
        frame and ``SLOT_BANK`` 0
-     - 6.5 M
+     - 6.6 M
      - ``make test``
 
 Lock and MER tests
@@ -1887,7 +1887,8 @@ built yet.
      - Every case that the requirements name has a top-level test, but
        several run only in ``tests_long`` and some have no result on the
        final tree. Every CI top test of the large build runs mode 1 with I = 0,
-       and the small build's runs mode 2 with I = 0, so time interleaving,
+       and the small build's run mode 2, or mode 1 GI 1/32 for the bank
+       switch, with I = 0, so time interleaving,
        mode 3, unforced acquisition, both resets under three-layer
        traffic, loss of lock and the symbol overrun are tested in
        ``tests_long`` only. A countdown change of B's modulation is tested

@@ -43,11 +43,10 @@
     end
   endtask
 
-  // Issue of the first switch: the first output frame after a start has no
-  // frame-start packet at slot 0 (zk_rs sends packet 11 first), so its epoch
-  // arrives late. The switch at the end of the first decoded frame must still
-  // take bank 1 at the output frame of the next, or raise CFG_SLOT_BANK when
-  // no bank is ready.
+  // The first output frame after a start gets its frame-start packet late,
+  // because zk_rs sends packet 11 first, so that frame starts without an
+  // epoch. A commit switch at the end of the first decoded frame must still
+  // change banks at the next output frame, or raise CFG_SLOT_BANK.
   task automatic test_bank_first_switch(input bit ready);
     logic [31:0] irq_status, status, data;
     int first_frame, second_commit, output_start, limit, epoch;
