@@ -482,7 +482,12 @@ datapath and the first slot-map bank switch after a start
        Bank 0 holds nulls for B and C. No ``FRAME_LOCK`` in ``STATUS`` or
        ``IRQ_STATUS``, FFT pruning from 8 symbols after frame 1 begins, no
        packet of B or C out of zk_rs, and multiplex frame 1 compared whole
-       with A equal to the model and nulls in the slots of B and C.
+       with A equal to the model and nulls in the slots of B and C. The set
+       with ``PARTIAL_RX`` switches in at frame 1, after windows collected
+       whole, so the slot grid must step once, earlier, at slot 0 of the
+       second output frame and within the bound of doc/ts.rst. Window moves
+       between the first two frame starts are taken out of the step before
+       the bound is applied, because they add to it.
      - 26 M
      - ``make test-long``
    * - ``small_bank_first_switch``

@@ -29,8 +29,8 @@ from zkmodel import params, transmitter  # noqa: E402
 #   first_decoded    the multiplex frame that the acquisition switch starts
 #                    decoding with, which every layer delivers from its
 #                    packet 11 (doc/rs.rst)
-#   partial_rx       the whole run is in partial reception, so B and C are
-#                    nulls in every frame taken
+#   partial_rx       partial reception from the first decoded frame on, so B
+#                    and C are nulls in every frame taken
 #   held_release     the forces are committed under DP_RESET and the release
 #                    takes its first sample this many symbols into the run;
 #                    held.txt gives that sample and the frame index of the
@@ -264,6 +264,11 @@ def generate(test, out, helpers):
     step_at = -1
     if choice_frame is not None:
         step_at = (listed.index(choice_frame) + int("partial_from" in spec)) * slots
+    # a partial_rx set committed with forced timing switches in at the first
+    # boundary, after symbols collected whole, so the grid steps into partial
+    # reception at the output frame after the first one
+    if spec.get("partial_rx"):
+        step_at = listed.index(start_frame) * slots
     limit = listed.index(taken[0]) * slots + spec.get("packets", len(taken) * slots)
     assert limit <= len(care)
     settings = [int(case.get("partial", False)), *words, *new_words, switch_frame, must_from,

@@ -194,6 +194,9 @@ module tb_zk_demod;
   int     pacing_step_out = -1;
   int     pacing_step_due_out = -1;
   int     pacing_step_samples = 0;
+  // window moves of zk_sync that fall inside the step, which a test sets when
+  // they do; they move the received frame start on top of the pruning step
+  int     pacing_step_moves = 0;
   // a wrong step is kept for the end of the run when deferred, so that the
   // packets after it are still compared
   bit     pacing_step_defer = 1'b0;
@@ -241,6 +244,10 @@ module tb_zk_demod;
     if (pacing_steps != 0)
       $fatal(1, "scoreboard: second step of the slot grid at packet %0d, the first at packet %0d",
              out_index, pacing_step_out);
+    if (pacing_step_moves != 0)
+      $display("scoreboard: %0d samples of the step from window moves, %0d from the change",
+               pacing_step_moves, step - pacing_step_moves);
+    step -= pacing_step_moves;
     wrong = "";
     if (pacing_step_direction == 0) wrong = ", with no change of receive choice";
     else if ((step < 0) != (pacing_step_direction < 0))

@@ -164,6 +164,8 @@
     slot_check = 1'b0;
     partial_rx = 1'b1;
     sink.ready_percent = 80;
+    pacing_watch = 1'b1;
+    pacing_step_defer = 1'b1;
 
     reset_block(10);
     repeat (3) @(negedge clk);
@@ -184,6 +186,8 @@
       $fatal(1, "release at sample %0d, not %0d", player.played, release_sample);
     apb.write_ok(ADDR_CTRL, 32'h0);
     $display("released with 0x0 at sample %0d, symbol %0d", release_sample, symbol_now());
+    // the windows before the first boundary are collected whole
+    expect_pacing_step(-1);
 
     // the set with partial_rx takes effect at the first boundary of the forced timing
     prune_from = (symbol_now() / FRAME_SYMBOLS + 1) * FRAME_SYMBOLS + 8;
@@ -192,6 +196,17 @@
         repeat (20000) @(negedge clk);
         if (symbol_now() >= prune_from && !dut.prune)
           $fatal(1, "no pruning at symbol %0d under the committed PARTIAL_RX", symbol_now());
+      end
+    join_none
+
+    // Start-up window moves can fall between the first two frame starts, and
+    // each moves the second by its samples on top of the pruning step.
+    fork
+      begin
+        wait (hier_moves_at_frame.size() >= 2);
+        pacing_step_moves = hier_moves_at_frame[1] - hier_moves_at_frame[0];
+        $display("window moves of %0d samples between the first two frame starts",
+                 pacing_step_moves);
       end
     join_none
 
@@ -206,4 +221,5 @@
     if (hier_nulled == 0) $fatal(1, "no slot of B or C compared as a null");
     if (hier_aligned_at > hier_must_from)
       $fatal(1, "compared from expected packet %0d, not %0d", hier_aligned_at, hier_must_from);
+    hier_step_done();
   endtask

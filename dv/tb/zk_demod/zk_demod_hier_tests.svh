@@ -42,9 +42,17 @@
   // and the window moves, printed for the grid step of a change of receive
   // choice
   longint      hier_window_cycle = -1;
+  // sum of the window moves, and that sum at each frame-start carrier
+  int          hier_moves = 0;
+  int          hier_moves_at_frame[$];
   always @(posedge clk)
     if (pacing_watch && rst_n && dut.dp_rst_n) begin
       if (dut.td_valid && dut.td_tag.symbol_start) hier_window_cycle = cycle;
+      if (dut.td_valid && dut.td_tag.symbol_start)
+        hier_moves += int'($signed(dut.td_tag.window_move));
+      if (dut.pilot_valid && dut.pilot_ready && dut.pilot_tag.frame_start &&
+          dut.pilot_tag.symbol_start)
+        hier_moves_at_frame.push_back(hier_moves);
       // widened to int first, because the simulator prints a positive 13-bit signed value
       // with stray upper bits
       if (dut.td_valid && dut.td_tag.symbol_start && dut.td_tag.window_move != 0)
