@@ -580,6 +580,15 @@ keep its trees.
    * - test
      - result
      - tree and figures
+   * - ``commit_under_reset_frame``
+     - pass
+     - with the commit kept under ``DP_RESET`` and the first-epoch
+       reference of zk_ts. Released at symbol 186, first window index 194,
+       pruning from symbol 205. The grid stepped -161 samples at expected
+       packet 1152, -11 of them from a window move at symbol 209 and -150
+       from the change against the bound of 152. Expected packets 792 to
+       2303 equal, the 180 slots of B and C in frame 1 nulls, 25.5 M
+       clocks.
    * - ``lock_loss``
      - pass
      - with the failure-score lock monitor. Limit 64 blocks at the start of
@@ -1850,6 +1859,13 @@ built yet.
        when leaving partial reception. doc/interface.rst forbids that
        timing, and no test checks it. Leaving partial reception with a
        DQPSK center segment (DR-26) is not run at the top.
+   * - first slot-map bank switch, top level
+     - ``small_bank_first_switch`` loads bank 1 with the map in use, so
+       the TS is the same from either bank, and the change of bank is seen
+       in ``SLOT_BANK`` and ``IRQ_STATUS`` only. The case runs one layer
+       on the small build. A switch at the end of the first decoded frame
+       with a different map, and on the large build with B and C decoding,
+       is not run at the top.
    * - first frame after a start
      - zk_rs holds a frame-start byte found in hunt at once and
        tolerates up to three wrong sync bytes after it, so a layer whose
@@ -1918,7 +1934,11 @@ built yet.
        handover the RTL moved once in ``path_handover`` (+12), where the
        bit-true chain moves three times (+12, -11, +11) to the same
        offset. A first path more than about 43 samples from G/8 on the
-       fixed grid can be read as its alias.
+       fixed grid can be read as its alias. When decoding starts within a
+       few symbols of the release (``commit_under_reset_frame``), a
+       start-up move (-11 samples at symbol 209) falls between the first
+       two frame starts and adds to the grid step of a change of receive
+       choice, and the test takes it out before the bound.
    * - lock hysteresis at G = 256
      - With one path at G = 256 the leading edge moves by more than the
        position tolerance in about 3% of blocks (6 of 192 at C/N 30 dB
