@@ -582,8 +582,8 @@ keep its trees.
      - tree and figures
    * - ``commit_under_reset_frame``
      - pass
-     - with the commit kept under ``DP_RESET`` and the first-epoch
-       reference of zk_ts. Released at symbol 186, first window index 194,
+     - this tree, with the commit kept under ``DP_RESET`` and the
+       first-epoch reference of zk_ts. Released at symbol 186, first window index 194,
        pruning from symbol 205. The grid stepped -161 samples at expected
        packet 1152, -11 of them from a window move at symbol 209 and -150
        from the change against the bound of 152. Expected packets 792 to
