@@ -219,7 +219,8 @@ budget is the cycle watchdog of the bench's longest test.
      - 0.3 M
    * - ``zk_demod``
      - written from doc/interface.rst and the model without the RTL: every
-       register's reset value and access, interrupts, table loading from the
+       register's reset value and access, interrupts, a commit written under
+       ``DP_RESET``, table loading from the
        model's load file with read-back and refused writes, i_rst_n and
        DP_RESET in mid-traffic with a sample and an access in the first cycle
        after each, DP_RESET with the sink stalled mid-packet, ``i_test_mode``
@@ -243,7 +244,9 @@ budget is the cycle watchdog of the bench's longest test.
        zk_vit occupancy at nominal spacing and the longer hierarchical tests
      - 35 M (CI), 100 M (long)
    * - ``zk_demod_small``
-     - register map and both resets in mid-traffic, and the main path on
+     - register map, a commit written under ``DP_RESET``, both resets in
+       mid-traffic, the first slot-map bank switch after a start, and the
+       main path on
        partial reception (layer A QPSK 1/2 on the center segment, B on the
        other 12, forced parameters and frame timing) in mode 2 against the
        model's TS with multiplex frame 1 compared whole. Modes 1 and 3 (frame 1
@@ -445,6 +448,66 @@ input stopped. ``power_partial_qpsk12`` makes the same count against
 ``boundary_*`` tests compare every unit boundary with the bit-true chain,
 with the RTL's loop words and path reports replayed.
 
+Commit and slot-bank tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests check a commit written while ``CTRL.DP_RESET`` holds the
+datapath and the first slot-map bank switch after a start
+(``zk_demod_commit_tests.svh``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 10 10
+
+   * - test
+     - stimulus and checks
+     - clocks
+     - run by
+   * - ``commit_under_reset``, ``small_commit_under_reset``
+     - nothing at the input. Three rounds, each after an ``i_rst_n`` pulse:
+       ``FORCE_LAYER_A..C`` and ``FORCE_CTRL`` with ``PARAMS_EN`` (no
+       ``FRAME_EN``, ``PARTIAL_FLAG`` in two rounds), ``CTRL`` = 0x3, and
+       5, 37 or 200 cycles later ``CTRL`` = 0x0. 20 cycles after the release
+       ``IRQ_STATUS`` holds ``PARAM_SWITCH`` alone, ``TMCC_INFO`` shows
+       epoch 1, the forced ``PARTIAL`` and countdown 15, and
+       ``TMCC_CURRENT_A..C`` equal the forced words.
+     - 500
+     - ``make test``
+   * - ``commit_under_reset_frame``
+     - the ``hier_three_layers`` case with the forces, ``FRAME_EN`` and
+       ``PARTIAL_RX`` committed with ``CTRL`` = 0x3 before the samples
+       flow, and the release written with 0x0 so that zk_sync takes its
+       first sample six symbols into them. ``FRAME_SYMBOL`` is the index
+       of the first window that the zk_sync model places from that sample.
+       Bank 0 holds nulls for B and C. No ``FRAME_LOCK`` in ``STATUS`` or
+       ``IRQ_STATUS``, FFT pruning from 8 symbols after frame 1 begins, no
+       packet of B or C out of zk_rs, and multiplex frame 1 compared whole
+       with A equal to the model and nulls in the slots of B and C. The set
+       with ``PARTIAL_RX`` switches in at frame 1, after windows collected
+       whole, so the slot grid must step once, earlier, at slot 0 of the
+       second output frame and within the bound of doc/ts.rst. Window moves
+       between the first two frame starts are taken out of the step before
+       the bound is applied, because they add to it.
+     - 26 M
+     - ``make test-long``
+   * - ``small_bank_first_switch``
+     - partial reception, mode 1 GI 1/32, A QPSK 2/3 on the center segment
+       and B 16QAM 3/4 on 12, no noise, ``TS_START_DELAY`` 40, forced
+       parameters and frame timing, so decoding starts at frame 1. During
+       frame 1 bank 1 is loaded with the map in use and ``SLOT_BANK`` is
+       written 0x300, and in its symbol 20 the forces are committed again.
+       ``SLOT_SWITCH`` alone within the output frame of frame 2, no
+       earlier than a symbol before its start, with the epoch one up,
+       ``SLOT_BANK`` 0x201, no second bank event, and multiplex frame 1,
+       which that output frame carries, compared whole.
+     - 6.6 M
+     - ``make test``
+   * - ``small_bank_first_switch_unready``
+     - the same with no bank marked: ``CFG_SLOT_BANK`` alone at that output
+       frame and ``SLOT_BANK`` 0
+     - 6.6 M
+     - ``make test``
+
 Lock and MER tests
 ~~~~~~~~~~~~~~~~~~
 
@@ -517,6 +580,15 @@ keep its trees.
    * - test
      - result
      - tree and figures
+   * - ``commit_under_reset_frame``
+     - pass
+     - this tree, with the commit kept under ``DP_RESET`` and the
+       first-epoch reference of zk_ts. Released at symbol 186, first window index 194,
+       pruning from symbol 205. The grid stepped -161 samples at expected
+       packet 1152, -11 of them from a window move at symbol 209 and -150
+       from the change against the bound of 152. Expected packets 792 to
+       2303 equal, the 180 slots of B and C in frame 1 nulls, 25.5 M
+       clocks.
    * - ``lock_loss``
      - pass
      - with the failure-score lock monitor. Limit 64 blocks at the start of
@@ -1787,6 +1859,13 @@ built yet.
        when leaving partial reception. doc/interface.rst forbids that
        timing, and no test checks it. Leaving partial reception with a
        DQPSK center segment (DR-26) is not run at the top.
+   * - first slot-map bank switch, top level
+     - ``small_bank_first_switch`` loads bank 1 with the map in use, so
+       the TS is the same from either bank, and the change of bank is seen
+       in ``SLOT_BANK`` and ``IRQ_STATUS`` only. The case runs one layer
+       on the small build. A switch at the end of the first decoded frame
+       with a different map, and on the large build with B and C decoding,
+       is not run at the top.
    * - first frame after a start
      - zk_rs holds a frame-start byte found in hunt at once and
        tolerates up to three wrong sync bytes after it, so a layer whose
@@ -1829,7 +1908,8 @@ built yet.
      - Every case that the requirements name has a top-level test, but
        several run only in ``tests_long`` and some have no result on the
        final tree. Every CI top test of the large build runs mode 1 with I = 0,
-       and the small build's runs mode 2 with I = 0, so time interleaving,
+       and the small build's run mode 2, or mode 1 GI 1/32 for the bank
+       switch, with I = 0, so time interleaving,
        mode 3, unforced acquisition, both resets under three-layer
        traffic, loss of lock and the symbol overrun are tested in
        ``tests_long`` only. A countdown change of B's modulation is tested
@@ -1854,7 +1934,11 @@ built yet.
        handover the RTL moved once in ``path_handover`` (+12), where the
        bit-true chain moves three times (+12, -11, +11) to the same
        offset. A first path more than about 43 samples from G/8 on the
-       fixed grid can be read as its alias.
+       fixed grid can be read as its alias. When decoding starts within a
+       few symbols of the release (``commit_under_reset_frame``), a
+       start-up move (-11 samples at symbol 209) falls between the first
+       two frame starts and adds to the grid step of a change of receive
+       choice, and the test takes it out before the bound.
    * - lock hysteresis at G = 256
      - With one path at G = 256 the leading edge moves by more than the
        position tolerance in about 3% of blocks (6 of 192 at C/N 30 dB
