@@ -1,9 +1,23 @@
 set clk_period 2563
 
-# a fifth of the period on each side of a port for the neighbouring unit's logic and wire,
-# the budget of syn/constraints.sdc
-set input_delay_max 513
-set output_delay_max 513
+# A path between two units is split at the port: the driving unit reaches its output within
+# port_budget of the clock and the receiving unit has the rest of the period, so the output
+# delay of one side and the input delay of the other add up to the period. Most unit outputs
+# leave a flop or a small read mux, so the driving side is given less than a third.
+set port_budget 800
+set input_delay_max $port_budget
+set output_delay_max [expr {$clk_period - $port_budget}]
+
+# The two resets leave a flop (the top's synchronizer, zk_regs's DP_RESET flop) and pass
+# through one gate into the ready and valid outputs of several units, so they arrive within
+# half the port budget to leave that gate its share.
+set reset_budget [expr {$port_budget / 2}]
+set reset_inputs [get_ports -quiet {i_rst_n i_dp_rst_n}]
+set reset_outputs [get_ports -quiet o_dp_rst_n]
+
+# each port is driven and loaded as by a neighbouring unit's buffer and about 30 um of wire
+set port_driver BUFx2_ASAP7_75t_R
+set port_load 5
 
 # the clocks of this block and of a neighbouring unit can differ by this much at a port
 set block_skew 40
@@ -49,3 +63,11 @@ set_input_delay -max $input_delay_max -clock clk {*}$ref_opt [all_inputs -no_clo
 set_input_delay -min $input_delay_min -clock clk {*}$ref_opt [all_inputs -no_clocks]
 set_output_delay -max $output_delay_max -clock clk {*}$ref_opt [all_outputs]
 set_output_delay -min $output_delay_min -clock clk {*}$ref_opt [all_outputs]
+if {[llength $reset_inputs] > 0} {
+  set_input_delay -max $reset_budget -clock clk {*}$ref_opt $reset_inputs
+}
+if {[llength $reset_outputs] > 0} {
+  set_output_delay -max [expr {$clk_period - $reset_budget}] -clock clk {*}$ref_opt $reset_outputs
+}
+set_driving_cell -lib_cell $port_driver -pin Y [all_inputs -no_clocks]
+set_load $port_load [all_outputs]
