@@ -1,21 +1,32 @@
 set clk_period 2563
 
-# A path between two units is split at the port: the driving unit reaches its output within
+# A path between two units is split at the port. The driving unit reaches its output within
 # port_budget of the clock and the receiving unit has the rest of the period, so the output
-# delay of one side and the input delay of the other add up to the period. Most unit outputs
-# leave a flop or a small read mux, so the driving side is given less than a third.
+# delay of one side and the input delay of the other add up to the period. Unit outputs leave
+# a flop or a few gates (535 ps at most before placement), while an input can feed over
+# 1.5 ns of logic, so the driving side gets less than a third.
 set port_budget 800
 set input_delay_max $port_budget
 set output_delay_max [expr {$clk_period - $port_budget}]
 
+# A ready that depends on the incoming valid or tag in the same cycle (zk_vit's o_llr_ready,
+# zk_chest's o_fd_ready) continues a path that entered the unit at port_budget, so the ready
+# outputs of these names and the inputs they drive at the top (i_llr_ready, i_fd_ready) are
+# split at ready_budget instead. The pair still adds up where such a ready is registered
+# (zk_pilot's o_fd_ready into zk_fft).
+set ready_budget 1400
+set ready_inputs [get_ports -quiet {i_llr_ready i_fd_ready}]
+set ready_outputs [get_ports -quiet {o_llr_ready o_fd_ready}]
+
 # The two resets leave a flop (the top's synchronizer, zk_regs's DP_RESET flop) and pass
-# through one gate into the ready and valid outputs of several units, so they arrive within
-# half the port budget to leave that gate its share.
+# through a gate or two into the ready and valid outputs of several units, so they arrive
+# within half the port budget to leave that logic and the reset buffers the other half.
 set reset_budget [expr {$port_budget / 2}]
 set reset_inputs [get_ports -quiet {i_rst_n i_dp_rst_n}]
 set reset_outputs [get_ports -quiet o_dp_rst_n]
 
-# each port is driven and loaded as by a neighbouring unit's buffer and about 30 um of wire
+# each port is driven by a neighbouring unit's buffer and loaded with about one input pin
+# and 25 um of wire (0.17 fF/um in the platform's RC)
 set port_driver BUFx2_ASAP7_75t_R
 set port_load 5
 
@@ -63,6 +74,12 @@ set_input_delay -max $input_delay_max -clock clk {*}$ref_opt [all_inputs -no_clo
 set_input_delay -min $input_delay_min -clock clk {*}$ref_opt [all_inputs -no_clocks]
 set_output_delay -max $output_delay_max -clock clk {*}$ref_opt [all_outputs]
 set_output_delay -min $output_delay_min -clock clk {*}$ref_opt [all_outputs]
+if {[llength $ready_inputs] > 0} {
+  set_input_delay -max $ready_budget -clock clk {*}$ref_opt $ready_inputs
+}
+if {[llength $ready_outputs] > 0} {
+  set_output_delay -max [expr {$clk_period - $ready_budget}] -clock clk {*}$ref_opt $ready_outputs
+}
 if {[llength $reset_inputs] > 0} {
   set_input_delay -max $reset_budget -clock clk {*}$ref_opt $reset_inputs
 }

@@ -49,6 +49,38 @@ if {[llength $paths] == 0} {
 }
 puts $summary "tns [format %.1f [total_negative_slack -max]]"
 
+# port figures against the budget: the latest register-to-output arrival, the worst
+# input-to-register slack and the worst path straight from an input to an output
+proc path_arrival {path} {
+  return [get_property [lindex [get_property $path points] end] arrival]
+}
+
+proc port_line {summary key paths measure} {
+  if {[llength $paths] == 0} {
+    puts $summary "$key none"
+    return
+  }
+  set worst [lindex $paths 0]
+  if {$measure eq "arrival"} {
+    foreach path $paths {
+      if {[path_arrival $path] > [path_arrival $worst]} {
+        set worst $path
+      }
+    }
+  }
+  puts $summary "$key [get_full_name [get_property $worst startpoint]] [get_full_name [get_property $worst endpoint]]\
+ [format %.1f [path_arrival $worst]] [format %.1f [get_property $worst slack]]"
+}
+
+set inputs [all_inputs -no_clocks]
+set registers [all_registers -clock_pins]
+port_line $summary port_out [find_timing_paths -path_delay max -from $registers -to [all_outputs] \
+  -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack] arrival
+port_line $summary port_in [find_timing_paths -path_delay max -from $inputs -to [all_registers -data_pins] \
+  -group_path_count 1 -sort_by_slack] slack
+port_line $summary port_through [find_timing_paths -path_delay max -from $inputs -to [all_outputs] \
+  -group_path_count 1 -sort_by_slack] slack
+
 # failing endpoints, grouped by register or port with the bit indices removed
 set failing [find_timing_paths -path_delay max -slack_max 0 -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
 puts $summary "failing_endpoints [llength $failing]"

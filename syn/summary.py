@@ -41,11 +41,16 @@ def read_summary(path):
     for line in path.read_text().splitlines():
         key, *rest = line.split()
         fields[key] = rest
-    if "path" not in fields or "failing_endpoints" not in fields:
+    needed = ("path", "failing_endpoints", "port_out", "port_in", "port_through")
+    if any(key not in fields for key in needed):
         raise ValueError(f"{path}: incomplete timing summary")
     start, end, slack = fields["path"]
     stage = fields.get("stage", ["-", "-"])
-    return start, end, float(slack), int(fields["failing_endpoints"][0]), f"{stage[0]}/{stage[1]}"
+    ports = {}
+    for key, column in (("port_out", 2), ("port_in", 3), ("port_through", 3)):
+        ports[key] = "-" if fields[key] == ["none"] else f"{float(fields[key][column]):.1f}"
+    return (start, end, float(slack), int(fields["failing_endpoints"][0]), f"{stage[0]}/{stage[1]}",
+            ports["port_out"], ports["port_in"], ports["port_through"])
 
 
 def main():
@@ -61,14 +66,15 @@ def main():
         error = report.with_suffix(".error")
         if error.exists():
             problems.append(f"{unit}: {error.read_text().strip()}")
-            rows.append((unit, "-", "-", "-", "-", "-", "-", "-", "not run"))
+            rows.append((unit, "-", "-", "-", "-", "-", "-", "-", "-", "-", "-", "not run"))
             continue
         try:
             cells, area, macros = read_stat(report.with_suffix(".stat"))
-            start, end, slack, failing, stage = read_summary(report.with_suffix(".summary"))
+            start, end, slack, failing, stage, out_arrival, in_slack, through_slack = read_summary(
+                report.with_suffix(".summary"))
         except (OSError, ValueError) as exc:
             problems.append(f"{unit}: {exc}")
-            rows.append((unit, "-", "-", "-", "-", "-", "-", "-", "unreadable"))
+            rows.append((unit, "-", "-", "-", "-", "-", "-", "-", "-", "-", "-", "unreadable"))
             continue
         name = f"{unit}_{args.build}"
         try:
@@ -79,9 +85,11 @@ def main():
             problems.append(f"{unit}: writable memory over {RAM_MAX_BITS} bits outside the macros: {ram}")
         if slack < 0:
             problems.append(f"{unit}: setup slack {slack:.1f} ps on {failing} endpoints")
-        rows.append((unit, str(cells), f"{area:.1f}", str(macros), f"{slack:.1f}", str(failing), stage, start, end))
+        rows.append((unit, str(cells), f"{area:.1f}", str(macros), f"{slack:.1f}", str(failing), stage,
+                     out_arrival, in_slack, through_slack, start, end))
 
-    header = ("unit", "cells", "area um2", "macros", "WC slack ps", "failing", "stage ps/fanout", "startpoint", "endpoint")
+    header = ("unit", "cells", "area um2", "macros", "WC slack ps", "failing", "stage ps/fanout",
+              "output arrival ps", "input slack ps", "through slack ps", "startpoint", "endpoint")
     widths = [max(len(row[i]) for row in rows + [header]) for i in range(len(header))]
     lines = ["  ".join(col.ljust(width) for col, width in zip(row, widths)).rstrip() for row in [header] + rows]
     table = "\n".join(lines)
