@@ -3,7 +3,7 @@ set clk_period 2563
 # the port budgets of syn/pnr.sdc, where their reasons are given
 set port_budget 800
 set ready_budget 1400
-set reset_budget [expr {$port_budget / 2}]
+set reset_budget 300
 set input_delay_max $port_budget
 set input_delay_min 0
 set output_delay_max [expr {$clk_period - $port_budget}]

@@ -18,10 +18,11 @@ set ready_budget 1400
 set ready_inputs [get_ports -quiet {i_llr_ready i_fd_ready}]
 set ready_outputs [get_ports -quiet {o_llr_ready o_fd_ready}]
 
-# The two resets leave a flop (the top's synchronizer, zk_regs's DP_RESET flop) and pass
-# through a gate or two into the ready and valid outputs of several units, so they arrive
-# within half the port budget to leave that logic and the reset buffers the other half.
-set reset_budget [expr {$port_budget / 2}]
+# The two resets leave a flop (the top's synchronizer, zk_regs's DP_RESET flop) and reach
+# outputs of several units through a gate or two, which are held to port_budget. With the
+# reset net's input and placement buffers that took 410 ps in the placed zk_fdi (i_rst_n to
+# o_tbus_rsp), so the resets arrive within 300 ps.
+set reset_budget 300
 set reset_inputs [get_ports -quiet {i_rst_n i_dp_rst_n}]
 set reset_outputs [get_ports -quiet o_dp_rst_n]
 
