@@ -44,6 +44,36 @@ def count_drc(path):
     return len(re.findall(r"^\s*violation type:", path.read_text(), re.M))
 
 
+BUDGET_PORTS = ("i_rst_n", "i_dp_rst_n", "o_dp_rst_n", "i_llr_ready", "i_fd_ready", "o_llr_ready", "o_fd_ready")
+
+
+def read_port_budget(path):
+    """Input and output delays as applied by the tool, from the port paths of the timing run."""
+    if not path.exists():
+        raise ValueError(f"no port report {path.name}")
+    delays = {}
+    period = None
+    for block in path.read_text().split("Startpoint: ")[1:]:
+        start = block.split()[0]
+        end = re.search(r"^Endpoint: (\S+)", block, re.M).group(1)
+        edges = re.findall(r"^\s*(-?[\d.]+)\s+-?[\d.]+\s+clock \S+ \(rise edge\)", block, re.M)
+        input_delay = re.search(r"^\s*(-?[\d.]+)\s+-?[\d.]+\s+[\^v]?\s*input external delay", block, re.M)
+        output_delay = re.search(r"^\s*(-?[\d.]+)\s+-?[\d.]+\s+output external delay", block, re.M)
+        if len(edges) != 2 or (input_delay is None and output_delay is None):
+            raise ValueError(f"{path.name}: cannot parse the path from {start} to {end}")
+        period = float(edges[1]) - float(edges[0])
+        if input_delay:
+            kind = start if start in BUDGET_PORTS else "data input"
+            delays.setdefault(kind, (start, float(input_delay.group(1))))
+        if output_delay:
+            kind = end if end in BUDGET_PORTS else "data output"
+            delays.setdefault(kind, (end, -float(output_delay.group(1))))
+    missing = [kind for kind in ("data input", "data output") if kind not in delays]
+    if missing:
+        raise ValueError(f"{path.name}: no path from a {' or to a '.join(missing)}")
+    return period, delays
+
+
 def run_sta(args, out):
     flow = os.environ.get("FLOW_HOME")
     if not flow:
@@ -109,6 +139,7 @@ def main():
         drc = metric(route, "detailedroute__route__drc_errors", route_json)
         power = read_power(finish_report)
         slack, (nets, unrouted, routed_flag) = run_sta(args, out)
+        period, delays = read_port_budget(out.with_suffix(".ports.rpt"))
     except (OSError, ValueError, subprocess.TimeoutExpired) as exc:
         sys.exit(f"pnr: {name}: {exc}")
 
@@ -127,6 +158,11 @@ def main():
     if unrouted > 0 or not routed_flag:
         problems.append(f"{unrouted} of {nets} signal nets unrouted")
 
+    # an output of one unit and the input it drives split the period between them
+    budget = delays["data input"][1] + delays["data output"][1]
+    if abs(budget - period) > 0.5:
+        problems.append(f"port delays add up to {budget:.1f} ps, not the period of {period:.1f} ps")
+
     rows = [
         ("block", f"{args.unit} ({args.build})"),
         ("standard cells", f"{cells:,}"),
@@ -138,6 +174,9 @@ def main():
         ("DRC violations", f"{drc}"),
         ("signal nets routed", f"{nets - unrouted:,} of {nets:,}"),
         *[(f"power {corner}", f"{1000 * power[corner]:.2f} mW") for corner in CORNERS],
+        ("clock period", f"{period:.1f} ps"),
+        *[(f"{kind} delay", f"{delay:.1f} ps" + ("" if kind == port else f" ({port})"))
+          for kind, (port, delay) in delays.items()],
     ]
     text = "\n".join(f"{key:20s} {value}" for key, value in rows)
     text += "\n" + ("\n".join(f"FAIL {problem}" for problem in problems) if problems else "PASS") + "\n"

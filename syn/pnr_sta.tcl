@@ -22,6 +22,37 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# The port budget as the tool applies it, at the setup corner: the worst path from a data
+# input and to a data output, and one through each reset and ready port of the block.
+set budget_ports {i_rst_n i_dp_rst_n o_dp_rst_n i_llr_ready i_fd_ready o_llr_ready o_fd_ready}
+set data_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if {[get_full_name $port] ni $budget_ports} {
+    lappend data_inputs $port
+  }
+}
+set data_outputs {}
+foreach port [all_outputs] {
+  if {[get_full_name $port] ni $budget_ports} {
+    lappend data_outputs $port
+  }
+}
+set setup_corner [lindex $::env(CORNERS) 0]
+set port_report $out.ports.rpt
+report_checks -scenes $setup_corner -path_delay max -from $data_inputs -format full -digits 1 > $port_report
+report_checks -scenes $setup_corner -path_delay max -to $data_outputs -format full -digits 1 >> $port_report
+foreach name $budget_ports {
+  set port [get_ports -quiet $name]
+  if {$port eq ""} {
+    continue
+  }
+  if {[get_property $port direction] eq "input"} {
+    report_checks -scenes $setup_corner -path_delay max -from $port -format full -digits 1 >> $port_report
+  } else {
+    report_checks -scenes $setup_corner -path_delay max -to $port -format full -digits 1 >> $port_report
+  }
+}
+
 # signal nets with two or more pins and no wire
 set block [ord::get_db_block]
 set nets 0
