@@ -195,8 +195,10 @@ Memories
 Every buffer is a ``zk_spram`` instance. It has one port, a read latency of one
 clock, no write mask and a sleep input. Read data is defined only in the cycle
 after a read, and the simulation model drives random data in every other
-cycle. Sleep loses the contents, and the model fills a woken array with random
-data. Arrays of 4,096 bits or fewer are flops. Larger arrays are tiled from
-ASAP7 fakeram macros chosen by depth: 2,048 x 39 above 256 words, 256 x 32
+cycle. Sleep blocks the chip enable. The model also treats it as a loss of
+the contents and fills a woken array with random data, which the synthesized
+arrays do not do, because the fakeram macros have no power-down pin. Arrays
+of 4,096 bits or fewer are flops. Larger arrays are tiled from ASAP7 fakeram
+macros chosen by depth: 2,048 x 39 above 256 words, 256 x 32
 above 64 words and 64 x 256 otherwise. The tiling is simulated with the
 project's own macro models (``rtl/sim``) by the ``zk_spram_tiled`` bench.

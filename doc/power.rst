@@ -7,9 +7,15 @@ open in a clock when the group has work in flight in that clock: an input
 valid, a busy state, a pipeline valid, a pending output or a table-bus request
 of the group. A group with no work clocks none of its flops, so a unit that
 receives nothing and holds nothing stops completely. The RAM macros behind
-``zk_spram`` are not flops. Their accesses follow the chip enables, and zk_tdi
-puts its banks to sleep when they hold no active carrier (see the zk_tdi
-chapter). The GI search group of zk_sync is clocked only while it searches.
+``zk_spram`` are not flops. Their accesses follow the chip enables. The GI
+search group of zk_sync is clocked only while it searches.
+
+zk_tdi marks a cell bank asleep when it holds no active carrier (see the zk_tdi
+chapter), but the sleep input of ``zk_spram`` only blocks the bank's chip
+enable. The ASAP7 fakeram macros have no power-down or retention pin, so a
+sleeping bank keeps its supply and its contents, and the requirement that zk_tdi
+banks holding no active carrier are powered down is not met. The loss of
+contents in sleep exists in the simulation model only.
 
 Clock gates
 -----------

@@ -208,6 +208,16 @@ its banks were already awake. The random contents of a woken bank are
 therefore only ever read while invalid. The pointer and table RAMs never
 sleep.
 
+Sleep is not a power-down. ``zk_spram`` uses ``i_sleep`` only to block the chip
+enable, and the ASAP7 fakeram macros have no power-down or retention pin, so
+the requirement that banks holding no active carrier are powered down is not
+met. In the netlist of ``make synth UNITS=zk_tdi`` each bank's sleep flop
+(``u_config.o_bank_sleep[b]``, net ``g_bank[b].u_cells.i_sleep``) drives
+only the logic of the ``ce_in`` pins of that bank's 24 macros and of its row
+select register, its own next state and the output ``o_bank_sleep[b]``. The
+contents lost in sleep, and the random data of a woken bank, exist in the
+simulation model only.
+
 Configuration error
 -------------------
 
