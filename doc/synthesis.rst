@@ -46,15 +46,52 @@ Netlists and reports are written under ``build/synth/``.
 Constraints
 -----------
 
-==================  =========================  ==========================================
-item                value                      applies to
-==================  =========================  ==========================================
-clock               2,563 ps (390.1 MHz)       ``i_clk``, ideal, no uncertainty
-input delay         513 ps max, 0 ps min       every input but the clock and the resets
-output delay        513 ps max, 0 ps min       every output
-resets              untimed                    ``i_rst_n``, ``i_dp_rst_n``
-corner              WC (SS Liberty, RVT)       setup only
-==================  =========================  ==========================================
+The block is laid out unit by unit, so a path from one unit to another is
+timed in two parts, each against a port delay. The port budget splits the
+period at the port. The driving unit must bring its output out within 800 ps
+of the clock (an output delay of 2,563 - 800 = 1,763 ps), and the receiving
+unit takes its input as arriving at 800 ps, so the two parts of every path
+between units add up to the period. The split lies at 800 ps because the unit
+outputs leave a flop or a few gates, at most 771 ps after the clock before
+placement (zk_rs's ``o_byte_ready``) and 537 ps in every other unit, while an
+input of zk_sync or zk_chest feeds up to 1.5 ns of logic to a register.
+
+Two ready outputs depend on the valid or tag offered in the same cycle:
+zk_vit's ``o_llr_ready`` selects the ring of the layer in ``i_llr_tag``, and
+zk_chest's ``o_fd_ready`` follows ``i_fd_valid``. Such a path enters at 800 ps
+and leaves for a unit that takes its input at 800 ps, so it would have no time
+at all. The ready outputs of these two names, and the inputs that they drive
+at the top (``i_llr_ready`` of zk_demap, ``i_fd_ready`` of zk_pilot and
+zk_fft), are split at 1,400 ps instead. zk_pilot's ``o_fd_ready`` is a flop
+and gets the later output with its name, and zk_fft the later input to match.
+A path through two such ready ports would again have no time, and none exists.
+
+The resets leave flops (the integrator's reset synchronizer and zk_regs's
+``DP_RESET`` register on ``o_dp_rst_n``) and reach outputs of several units
+through one or two gates, for example zk_fdi's ``o_tbus_rsp`` and zk_rs's
+``o_byte_ready``. In ``make pnr`` they arrive at 300 ps, which leaves 450 ps
+to the reset net's buffers and those gates under the output's 750 ps (Layout).
+Every input but the clock is driven by a ``BUFx2_ASAP7_75t_R``, as by a
+neighbouring unit's output buffer, and every output drives 5 fF, about one
+input pin and 25 um of wire at the platform's 0.17 fF/um. The wires between
+units at the top have no share of the period beyond that load.
+
+=================  ==================================  ==============================================
+item               value                               applies to
+=================  ==================================  ==============================================
+clock              2,563 ps (390.1 MHz)                ``i_clk``, ideal, no uncertainty
+input delay        800 ps max, 0 ps min                every input but the clock, the resets and
+                                                       the ready inputs
+output delay       1,763 ps max, 0 ps min              every output but the ready outputs and
+                                                       ``o_dp_rst_n``
+ready inputs       1,400 ps max                        ``i_llr_ready``, ``i_fd_ready``
+ready outputs      1,163 ps max                        ``o_llr_ready``, ``o_fd_ready``
+reset output       2,263 ps max                        ``o_dp_rst_n`` (zk_regs)
+resets             untimed, 300 ps in ``make pnr``     ``i_rst_n``, ``i_dp_rst_n``
+driving cell       ``BUFx2_ASAP7_75t_R``               every input but the clock and the resets
+load               5 fF                                every output
+corner             WC (SS Liberty, RVT)                setup only
+=================  ==================================  ==============================================
 
 The resets are left untimed because they are unbuffered until placement. The
 netlist has no wire parasitics, and no net has been buffered for fanout yet,
@@ -66,26 +103,18 @@ such a net from deep logic.
 Results
 -------
 
-The rows of the large build give the run that measured them. A row measured
-on this release's tree names its ``make synth`` command, and the syntheses
-were run one at a time. A row marked as from an earlier tree has not been run
-again on this tree. Area is the Yosys cell area including the macros. Each
-unit's ``zk_cg`` instances map to ``ICGx1_ASAP7_75t_R`` (18 in zk_sync, 6 in
-zk_vit). A unit passes the memory check when ``syn/summary.py`` finds no
-writable memory over 4,096 bits left outside the macros. Every unit of both
-builds meets 2,563 ps at WC before placement with no failing endpoint and
-passes the memory check. Neither top was synthesized on this tree, because a
-top needs more memory than the machine had free beside a layout run.
-
-The zk_chest and zk_pilot rows were measured before the zk_pilot fix for an
-abandoned symbol and the three zk_chest fixes (doc/verification.rst). After
-them, ``make synth UNITS=zk_pilot`` gave 78,828 cells, 40,269 um2 and 842 ps
-(``u_in.o_high_re`` to ``u_estimate.u_cordic.x_r``), and ``make synth
-UNITS=zk_chest`` 55,341 cells, 57,246 um2 and 620 ps on the same worst path,
-both with no failing endpoint. Their small builds were not synthesized again.
-These zk_chest figures still include the MER, which has since moved to
-zk_fdi, and zk_chest was not synthesized after the move. The zk_fdi row is
-from after it, on the large build only.
+Every unit row of both builds was measured on this release's tree with the
+constraints above, by ``make synth`` with ``JOBS=3`` for the large build and
+``BUILD=small make synth`` with ``JOBS=2`` for the small one, on the shared
+machine. Area is the Yosys cell area including the macros. Each unit's
+``zk_cg`` instances map to ``ICGx1_ASAP7_75t_R`` (18 in zk_sync, 6 in zk_vit).
+A unit passes the memory check when ``syn/summary.py`` finds no writable
+memory over 4,096 bits left outside the macros. Every unit of both builds
+meets 2,563 ps at WC before placement with no failing endpoint and passes the
+memory check. The worst path of most units now ends at an output port. Neither
+top was synthesized on this tree, because a top needs more memory than the
+machine had free beside a layout run, and its rows come from earlier trees
+with the earlier port delays of 513 ps on each side.
 
 .. list-table::
    :header-rows: 1
@@ -98,102 +127,102 @@ from after it, on the large build only.
      - largest stage (ps / fanout)
      - worst path
      - measured by
-   * - zk_chest
-     - 55,134
-     - 57,237
-     - 15
-     - 501
-     - 66 / 6
-     - ``i_path_threshold`` to ``u_profile.limit_low_r``
-     - ``make synth UNITS=zk_chest``
-   * - zk_pilot
-     - 78,418
-     - 40,237
-     - 9
-     - 795
-     - 62 / 3
-     - ``u_in.o_low_im`` to ``u_estimate.u_cordic.y_r``
-     - ``make synth UNITS=zk_pilot``
-   * - zk_rs
-     - 77,967
-     - 20,700
-     - 3
-     - 1,302
-     - 50 / 4
-     - ``u_deint.in_tag_r`` to ``o_byte_ready``
-     - ``make synth UNITS=zk_rs``
-   * - zk_sync
-     - 43,030
-     - 22,107
-     - 5
-     - 656
-     - 65 / 6
-     - ``i_impulse_threshold`` to ``u_impulse.limit_r``
-     - ``make synth UNITS=zk_sync``
-   * - zk_tdi
-     - 36,272
-     - 1,304,936
-     - 388
-     - 1,141
-     - 234 / 1
-     - ``word_new_r`` to ``word_new_r``
-     - ``make synth UNITS=zk_tdi``
-   * - zk_vit
-     - 23,759
-     - 36,800
-     - 10
-     - 1,244
-     - 78 / 1
-     - ``i_llr_tag`` to ``g_layer[2].u_ring.count_r``
-     - ``make synth UNITS=zk_vit``
-   * - zk_fft
-     - 24,210
-     - 43,236
-     - 12
-     - 1,010
-     - 63 / 3
-     - ``u_engine.u_twiddle.o_im`` to ``u_engine.u_butterfly.ri_r``
-     - ``make synth UNITS=zk_fft``
-   * - zk_demap
-     - 40,685
-     - 15,563
-     - 3
-     - 1,071
-     - 75 / 10
-     - ``i_cell_tag`` to ``in_last_r``
-     - ``make synth UNITS=zk_demap``
-   * - zk_tmcc
-     - 13,086
-     - 8,540
-     - 2
-     - 1,287
-     - 66 / 4
-     - ``u_detect.s3_previous_r`` to ``u_detect.s4_real_r``
-     - ``make synth UNITS=zk_tmcc``
    * - zk_regs
      - 10,120
      - 1,340
      - 0
-     - 1,486
-     - 68 / 8
-     - ``i_apb_psel`` to ``u_counters.o_count``
-     - ``make synth UNITS=zk_regs``
+     - 184
+     - --
+     - register ``o_dp_rst_n`` to its port
+     - ``make synth``
    * - zk_fdi
-     - 14,356
-     - 25,417
+     - 14,229
+     - 25,405
      - 7
-     - 1,325
-     - 64 / 10
-     - ``i_mode`` to ``half_config_r``
-     - ``make synth UNITS=zk_fdi``, with the cell scale and the MER
+     - 347
+     - 58 / 1
+     - a register to ``o_out_tag``
+     - ``make synth``
    * - zk_ts
-     - 31,928
-     - 37,442
+     - 32,141
+     - 37,454
      - 10
-     - 1,053
-     - 94 / 5
-     - ``i_frame_start`` to ``u_timer.backlog_r``
-     - ``make synth UNITS=zk_ts``
+     - 648
+     - 46 / 0
+     - ``u_slot_map.ack_r`` to ``o_tbus_rsp``
+     - ``make synth``
+   * - zk_demap
+     - 39,984
+     - 15,416
+     - 3
+     - 431
+     - 54 / 10
+     - a register to ``o_llr_tag``
+     - ``make synth``
+   * - zk_tmcc
+     - 13,086
+     - 8,540
+     - 2
+     - 458
+     - 54 / 7
+     - ``u_frame.state_r`` to ``o_frame_valid``
+     - ``make synth``
+   * - zk_vit
+     - 23,759
+     - 36,800
+     - 10
+     - 312
+     - 78 / 1
+     - ``i_llr_tag`` to ``o_llr_ready``
+     - ``make synth``
+   * - zk_fft
+     - 24,396
+     - 43,249
+     - 12
+     - 419
+     - 63 / 10
+     - a register to ``o_fd_data``
+     - ``make synth``
+   * - zk_rs
+     - 77,967
+     - 20,700
+     - 3
+     - 33
+     - 55 / 0
+     - ``u_deint.in_tag_r`` to ``o_byte_ready``
+     - ``make synth``
+   * - zk_sync
+     - 43,391
+     - 22,134
+     - 5
+     - 226
+     - 71 / 4
+     - ``i_impulse_threshold`` to ``u_impulse.limit_r``
+     - ``make synth``
+   * - zk_tdi
+     - 36,396
+     - 1,304,947
+     - 388
+     - 439
+     - 65 / 9
+     - ``u_table.state_r`` to ``o_in_ready``
+     - ``make synth``
+   * - zk_pilot
+     - 78,785
+     - 40,271
+     - 9
+     - 642
+     - 46 / 0
+     - ``u_estimate.o_cfo_valid`` to ``o_sfo_valid``
+     - ``make synth``
+   * - zk_chest
+     - 52,149
+     - 56,824
+     - 15
+     - 282
+     - 80 / 3
+     - ``i_path_threshold`` to ``u_profile.limit_low_r``
+     - ``make synth``
 
    * - zk_demod
      - 427,288
@@ -202,7 +231,138 @@ from after it, on the large build only.
      - 777
      - 73 / 2
      - ``u_sync.u_cordic.step_r`` to ``u_sync.u_cordic.x_r``
-     - earlier tree, not run again
+     - earlier tree and port delays, not run again
+
+The port figures of each unit below come from the same runs. The output
+column gives the latest arrival at any output after the clock, from a register
+or macro, and its port. The input column gives the worst slack from an input to
+a register or macro, and the last column the slack of the worst path straight
+from an input to an output, both against the budgets of Constraints. The
+output of zk_vit and zk_chest with the latest arrival is a ready output held
+to 1,400 ps. Every other output is held to 800 ps, and only zk_rs's
+``o_byte_ready`` comes within 50 ps of it. That path is over the 750 ps that
+``make pnr`` allows with its setup uncertainty (Known issues of the README).
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit (large build)
+     - latest output (ps)
+     - worst input slack (ps)
+     - input to output slack (ps)
+   * - zk_regs
+     - 166 (``o_apb_pready``)
+     - 1,190 (``i_apb_psel``)
+     - --
+   * - zk_fdi
+     - 453 (``o_out_tag``)
+     - 1,007 (``i_mode``)
+     - --
+   * - zk_ts
+     - 152 (``o_tbus_rsp``)
+     - 872 (``i_output_delay``)
+     - --
+   * - zk_demap
+     - 369 (``o_llr_tag``)
+     - 810 (``i_cell_tag``)
+     - --
+   * - zk_tmcc
+     - 342 (``o_frame_valid``)
+     - 1,181 (``i_sync_tolerance``)
+     - --
+   * - zk_vit
+     - 427 (``o_llr_ready``)
+     - 939 (``i_llr_tag``)
+     - 312 (``i_llr_tag`` to ``o_llr_ready``)
+   * - zk_fft
+     - 381 (``o_fd_data``)
+     - 906 (``i_fd_ready``)
+     - --
+   * - zk_rs
+     - 767 (``o_byte_ready``)
+     - 1,344 (``i_tbus_req``)
+     - --
+   * - zk_sync
+     - 246 (``o_gi``)
+     - 226 (``i_impulse_threshold``)
+     - --
+   * - zk_tdi
+     - 361 (``o_in_ready``)
+     - 911 (``i_param_sets``)
+     - --
+   * - zk_pilot
+     - 158 (``o_sfo_valid``)
+     - 685 (``i_fd_ready``)
+     - --
+   * - zk_chest
+     - 535 (``o_fd_ready``)
+     - 282 (``i_path_threshold``)
+     - 407 (``i_fd_valid`` to ``o_fd_ready``)
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit (small build)
+     - latest output (ps)
+     - worst input slack (ps)
+     - input to output slack (ps)
+   * - zk_regs
+     - 151 (``o_apb_pready``)
+     - 1,229 (``i_apb_psel``)
+     - --
+   * - zk_fdi
+     - 453 (``o_out_data``)
+     - 1,111 (``i_mode``)
+     - --
+   * - zk_ts
+     - 167 (``o_ts_tvalid``)
+     - 1,094 (``i_output_delay``)
+     - --
+   * - zk_demap
+     - 396 (``o_llr_tag``)
+     - 867 (``i_tbus_req``)
+     - --
+   * - zk_tmcc
+     - 348 (``o_frame_valid``)
+     - 1,138 (``i_sync_tolerance``)
+     - --
+   * - zk_vit
+     - 496 (``o_llr_ready``)
+     - 1,020 (``i_restart``)
+     - 511 (``i_llr_tag`` to ``o_llr_ready``)
+   * - zk_fft
+     - 381 (``o_fd_data``)
+     - 880 (``i_fd_ready``)
+     - --
+   * - zk_rs
+     - 664 (``o_byte_ready``)
+     - 1,365 (``i_tbus_req``)
+     - --
+   * - zk_sync
+     - 215 (``o_gi``)
+     - 321 (``i_impulse_threshold``)
+     - --
+   * - zk_tdi
+     - 337 (``o_out_data``)
+     - 1,109 (``i_mode``)
+     - --
+   * - zk_pilot
+     - 158 (``o_sfo_valid``)
+     - 691 (``i_fd_ready``)
+     - --
+   * - zk_chest
+     - 537 (``o_fd_ready``)
+     - 304 (``i_path_threshold``)
+     - 407 (``i_fd_valid`` to ``o_fd_ready``)
+
+``o_byte_ready`` of zk_rs is combinational from the deinterleaver's input
+register and the per-layer lock, position and codeword state that it selects
+by the byte's layer (``rtl/rs/zk_rs_deint.sv``). Before placement about 300 ps
+of its 767 ps is a chain of buffers on the layer select, which drives every
+per-layer mux of the unit, and the flow's buffering after placement may
+shorten it. A registered ready would change the cycle behaviour of the
+handshake, and selecting the state by a one-hot copy of the layer did not
+shorten the path before placement (771 ps), so the port is listed as a miss.
 
 zk_tdi is synthesized with its full store of 16 banks and has no failing
 endpoint. Before the cell bank addressing was changed, every failing endpoint
@@ -210,11 +370,11 @@ was an address pin of a cell macro, because one read or write address select,
 decoded from ``delay_r``, drove all 384 macros (a slack of -10,116 ps). Every
 bank now has its own word address and enable registers, loaded one cycle ahead
 of the access, so each address flop drives only the 24 macros of its bank. The
-worst path is now the merge of the write word. Its start, ``word_new_r``,
-drives the write data pins of 128 macros plus its own feedback (a fanout of
-129), and 1,131 ps of the 1,403 ps arrival is that flop's clock-to-output into
-the unbuffered net. The largest stage column misses it, because ``syn/sta.tcl``
-does not count the start flop's own stage.
+slowest internal path is the merge of the write word, whose start,
+``word_new_r``, drives the write data pins of 128 macros plus its own feedback
+(a fanout of 129) through one unbuffered net. The largest stage column misses
+such a start, because ``syn/sta.tcl`` does not count the start flop's own
+stage.
 
 The zk_demod row comes from an earlier tree, after the zk_tdi bank
 addressing and the zk_ts linked lists but before path selection, and took
@@ -239,10 +399,6 @@ which is ``i_rst_n``.
 Small build
 -----------
 
-The rows of the small build give their runs in the same way, each by
-``BUILD=small make synth UNITS=<unit>`` on this release's tree unless marked as
-from an earlier tree.
-
 .. list-table::
    :header-rows: 1
 
@@ -253,90 +409,90 @@ from an earlier tree.
      - WC slack (ps)
      - worst path
      - measured by
-   * - zk_pilot
-     - 77,566
-     - 26,726
-     - 5
-     - 826
-     - ``u_estimate.u_cordic.step_r`` to ``u_estimate.u_cordic.x_r``
-     - ``BUILD=small make synth UNITS=zk_pilot``
-   * - zk_chest
-     - 49,864
-     - 20,699
-     - 7
-     - 584
-     - ``i_path_threshold`` to ``u_profile.limit_high_r``
-     - ``BUILD=small make synth UNITS=zk_chest``
-   * - zk_sync
-     - 43,225
-     - 12,410
-     - 3
-     - 451
-     - ``i_gi_threshold`` to ``u_search.threshold_r``
-     - ``BUILD=small make synth UNITS=zk_sync``
-   * - zk_rs
-     - 37,936
-     - 8,476
-     - 1
-     - 1,412
-     - ``u_deint.g_layer[0].layer_pos_r`` to ``o_byte_ready``
-     - ``BUILD=small make synth UNITS=zk_rs``
-   * - zk_tdi
-     - 9,073
-     - 168,830
-     - 50
-     - 1,429
-     - ``i_mode`` to ``u_table.o_factor_sum``
-     - ``BUILD=small make synth UNITS=zk_tdi``
-   * - zk_vit
-     - 20,508
-     - 22,997
-     - 6
-     - 1,316
-     - ``i_restart`` to ``g_layer[0].u_ring.count_r``
-     - ``BUILD=small make synth UNITS=zk_vit``
-   * - zk_fft
-     - 22,698
-     - 12,891
-     - 3
-     - 921
-     - ``u_engine.u_twiddle.o_re`` to ``u_engine.u_butterfly.rr_r``
-     - ``BUILD=small make synth UNITS=zk_fft``
-   * - zk_tmcc
-     - 11,587
-     - 2,293
-     - 2
-     - 1,400
-     - ``u_detect.s3_value_r`` to ``u_detect.s4_imag_r``
-     - ``BUILD=small make synth UNITS=zk_tmcc``
-   * - zk_demap
-     - 23,964
-     - 6,445
-     - 1
-     - 1,089
-     - ``i_tbus_req`` to ``u_table.o_qam64_fits``
-     - ``BUILD=small make synth UNITS=zk_demap``
    * - zk_regs
      - 6,280
      - 835
      - 0
-     - 1,522
-     - ``i_apb_psel`` to ``u_tmcc_capture.o_data``
-     - ``BUILD=small make synth UNITS=zk_regs``
+     - 184
+     - register ``o_dp_rst_n`` to its port
+     - ``BUILD=small make synth``
    * - zk_fdi
-     - 7,335
-     - 11,107
+     - 13,504
+     - 11,900
      - 3
-     - 1,466
-     - ``i_mode`` to ``half_config_r``
-     - ``BUILD=small make synth UNITS=zk_fdi``
+     - 347
+     - a register to ``o_out_data``
+     - ``BUILD=small make synth``
    * - zk_ts
-     - 4,057
-     - 7,235
+     - 4,003
+     - 7,230
      - 2
-     - 1,322
-     - ``i_output_delay`` to ``u_timer.backlog_r``
-     - ``BUILD=small make synth UNITS=zk_ts``
+     - 633
+     - ``u_sender.tvalid_r`` to ``o_ts_tvalid``
+     - ``BUILD=small make synth``
+   * - zk_demap
+     - 21,972
+     - 6,257
+     - 1
+     - 404
+     - a register to ``o_llr_tag``
+     - ``BUILD=small make synth``
+   * - zk_tmcc
+     - 11,587
+     - 2,293
+     - 2
+     - 452
+     - ``u_frame.state_r`` to ``o_frame_valid``
+     - ``BUILD=small make synth``
+   * - zk_vit
+     - 20,508
+     - 22,997
+     - 6
+     - 511
+     - ``i_llr_tag`` to ``o_llr_ready``
+     - ``BUILD=small make synth``
+   * - zk_fft
+     - 22,784
+     - 12,898
+     - 3
+     - 419
+     - a register to ``o_fd_data``
+     - ``BUILD=small make synth``
+   * - zk_rs
+     - 37,936
+     - 8,476
+     - 1
+     - 136
+     - ``u_deint.g_layer.layer_pos_r`` to ``o_byte_ready``
+     - ``BUILD=small make synth``
+   * - zk_sync
+     - 44,001
+     - 12,493
+     - 3
+     - 321
+     - ``i_impulse_threshold`` to ``u_impulse.limit_r``
+     - ``BUILD=small make synth``
+   * - zk_tdi
+     - 9,058
+     - 168,828
+     - 50
+     - 463
+     - a register to ``o_out_data``
+     - ``BUILD=small make synth``
+   * - zk_pilot
+     - 77,929
+     - 26,762
+     - 5
+     - 642
+     - ``u_estimate.o_cfo_valid`` to ``o_sfo_valid``
+     - ``BUILD=small make synth``
+   * - zk_chest
+     - 46,301
+     - 20,221
+     - 7
+     - 304
+     - ``i_path_threshold`` to ``u_profile.limit_low_r``
+     - ``BUILD=small make synth``
 
    * - zk_demod
      - 368,652
@@ -344,7 +500,7 @@ from an earlier tree.
      - 83
      - 624
      - ``u_chest.u_equalize.n_r`` to ``u_chest.u_equalize.rounded_im_r``
-     - earlier tree, not run again
+     - earlier tree and port delays, not run again
 
 The small top was synthesized by ``BUILD=small make synth UNITS=zk_demod`` on
 an earlier tree, with zk_chest from before its multipliers were shared. It
@@ -395,11 +551,12 @@ is 10 ps, about the fastest clock-to-output of an ASAP7 flop at BC plus a
 short wire (50 ps) less that skew, and the minimum output delay is -40 ps, a
 receiving flop with zero hold clocked 40 ps late. Every port therefore has the
 same hold check as with 50 ps of uncertainty and delays of 50 and 0 ps. Both
-resets are timed as data inputs with the same delays as every other input,
-because ``i_rst_n`` comes from the integrator's reset synchronizer on ``i_clk``
-and ``i_dp_rst_n`` from a zk_regs flop, and the flow buffers them after
-placement. The maximum delays stay at 513 ps on each side, so paths between
-units are budgeted the same way as in synthesis.
+resets are timed as data inputs at 300 ps (Constraints), because ``i_rst_n``
+comes from the integrator's reset synchronizer on ``i_clk`` and
+``i_dp_rst_n`` from a zk_regs flop, and the flow buffers them after
+placement. The maximum port delays, the driving cell and the load are those of
+``make synth``, so with the 50 ps of setup uncertainty a unit output must
+arrive by 750 ps.
 
 The port delays are taken from the clock at one of the block's own flop clock
 pins (``-reference_pin``, the first register clock pin by name), because the
@@ -424,10 +581,15 @@ the flow's reports give the worst slack over both corners together,
 ``syn/pnr_sta.tcl`` loads ``6_final.odb`` with the extracted parasitics
 through the flow's own loader (``make run``) and reports the worst setup and
 hold slack and the TNS at WC and at BC, with the worst path of each, and
-counts signal nets without wires. The script fails when a file or a report
-section is missing or cannot be parsed, when any slack at either corner is
-negative, when the corner timing and the flow's worst slack differ by more
-than 1 ps, when a DRC violation remains or when a net is unrouted. ``make
+counts signal nets without wires. The same run reports at WC the worst path
+from a data input, the worst path to a data output and a path through each
+reset and ready port of the block (``build/pnr/reports/<unit>_<build>.ports.rpt``),
+and the report lists the input and output delays that these paths carry,
+read back from the tool, with the clock period. The script fails when a file
+or a report section is missing or cannot be parsed, when any slack at either
+corner is negative, when the corner timing and the flow's worst slack differ
+by more than 1 ps, when a DRC violation remains, when a net is unrouted or
+when the data input and output delays do not add up to the period. ``make
 pnr-report UNIT=<unit> PNR_WORK=<dir>`` runs the same checks on a flow run in
 another directory. The power is with the flow's default switching activity.
 

@@ -36,10 +36,10 @@ their figures are in Results.
 
 | condition | state |
 |---|---|
-| every block passes `make pnr` (every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, at 390.1 MHz) | open. zk_regs (large) passes, the other units do not yet |
+| every block passes `make pnr` (every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, at 390.1 MHz) | open. zk_regs (large) passed on the earlier port delays, the other units do not yet |
 | the full-size design is synthesized and timed (`make synth`) | open. Neither top was synthesized on this tree |
 | the synthesized netlist passes one top-level test and leaves reset from X in Icarus with every control output known (`make gate`) | open. No top netlist has been simulated. The zk_vit and zk_rs unit netlists of both builds pass from X |
-| every target of the requirements is met | open. The BER, SDR, throughput and power targets and the CI run time are met by the figures below, but coverage was not measured on this tree and the power figures come from the tree before the MER move |
+| every target of the requirements is met | open. The BER, SDR, throughput and power targets and the CI run time are met by the figures below, but coverage was not measured on this tree and the power figures come from the tree before the MER move. The power-down of idle zk_tdi banks is not met with the ASAP7 fakeram (Known issues) |
 | every feature built, with no known data corruption or hang | open. The changes for mixed coherent groups and for switches between DQPSK and a coherent modulation have not all run at the top on this tree (Known issues) |
 | proofs, coverage, mutants and the long runs taken on one final tree | open. The figures below come from several trees, as each row says |
 
@@ -86,12 +86,17 @@ other targets run outside CI.
 | `make coverage` | line, branch and cover-point coverage over the CI tests |
 | `make ber`, `make csi-fade` | BER measurements on the model (hours of CPU) |
 | `make sync-lock` | GI lock of the zk_sync model over long AWGN runs at low C/N (minutes) |
-| `make synth` | synthesis of each unit and the top for ASAP7, timed at the slow corner |
-| `make pnr UNIT=<unit>` | one unit through the OpenROAD flow and the checks of `syn/pnr_report.py` |
+| `make synth` | synthesis of each unit and the top for ASAP7, timed at the slow corner, with each unit's latest output, worst input slack and worst path from input to output |
+| `make pnr UNIT=<unit>` | one unit through the OpenROAD flow and the checks of `syn/pnr_report.py`, whose report lists the port delays read back from the timing run |
 | `make gate` | a zk_vit or zk_rs netlist replayed from X in Icarus against its RTL bench |
 
 `make pnr` lays the design out unit by unit, from one config (`syn/pnr.mk`)
-and one SDC (`syn/pnr.sdc`) shared by the units. doc/verification.rst
+and one SDC (`syn/pnr.sdc`) shared by the units, so a path between units is
+held by the port budget of doc/synthesis.rst. A unit's outputs must arrive
+within 800 ps of the clock and its inputs are taken to arrive at 800 ps, so
+the two parts of such a path add up to the period. The ready outputs that
+follow the offered valid or tag (zk_vit, zk_chest) and their receivers are
+split at 1,400 ps, and the resets arrive at 300 ps. doc/verification.rst
 describes the benches, the test plan, the proofs, the mutants and the
 coverage.
 
@@ -144,7 +149,7 @@ the tree of each result as doc/verification.rst records it.
 | path selection on the 1:1 0/500 echo and on an 813-sample echo in mode 3 | `path_echo500`, `path_echo813` | pass, an earlier tree |
 | partial-reception power count and idle gates, 32 clocks a sample | `power_partial`, `power_partial_qpsk12` | pass, on the zk_chest change before the MER move |
 | zk_vit occupancy at nominal spacing | `throughput_64qam78` | pass, an earlier tree |
-| time interleaving in mode 2 at I = 2, with bank sleep | `hier_mode2_ti` | pass, an earlier tree |
+| time interleaving in mode 2 at I = 2, with bank sleep (chip enables blocked, contents lost in the simulation model only) | `hier_mode2_ti` | pass, an earlier tree |
 | a two-symbol impulse at I = 4 recovered error-free | `hier_impulse_i4` | pass, with the failure-score lock monitor |
 | symbol overrun and restart | `overrun` | pass, an earlier tree |
 | countdown switches of layer A from 64QAM to DQPSK and back while layer B streams, A's last frame before each switch error-free, I = 0 | `hier_switch_a_dqpsk`, `hier_switch_a_coherent` | `hier_switch_a_coherent` pass on the tree before the zk_chest and MER changes. `hier_switch_a_dqpsk` failed there (packet 4,210, A's 426th of its last old frame, errored) and passed on the zk_chest change before the MER move |
@@ -156,7 +161,7 @@ the tree of each result as doc/verification.rst records it.
 | GI lock held on the samples of a `make ber` QPSK 1/2 point at 4.8 dB at which the former bit-true zk_sync lost lock, zk_demap and zk_vit equal to their bit-true models | `lock_qpsk12_cn48` | pass, with the failure-score lock monitor. It also passed with the former monitor, so at the top it shows that the lock holds, not that the former rule lost it there |
 | `MER_A` within 0.5 dB of the model for 13 segments of QPSK 1/2, 16QAM 3/4 (20 dB) and 64QAM 7/8 (26 dB) | `mer_qpsk`, `mer_16qam`, `mer_64qam` | pass, at most 0.26 dB from the model, before and after the MER move |
 | a stall past the absorbed length, with counted drops | `ts_stall_drop` | pass, an older tree |
-| time interleaving in mode 3 at I = 1, with bank sleep | `hier_mode3_ti` | pass, an earlier tree before the zk_pilot and zk_chest review fixes |
+| time interleaving in mode 3 at I = 1, with bank sleep (as above) | `hier_mode3_ti` | pass, an earlier tree before the zk_pilot and zk_chest review fixes |
 | small build in modes 1 and 3, and acquisition with nothing forced but `PARTIAL_RX` at a -20-carrier offset | `small_main_mode1`, `small_main_mode3`, `small_acquire_mode1` | pass, an earlier tree before the zk_pilot and zk_chest review fixes |
 
 ## Results
@@ -184,7 +189,7 @@ column names the design budget that the test checks.
 | LLRs changed by the +-127 cell limit at the BER target points | design limit of 1% (doc/demap.rst) | 0.10%, 0.30% and 0.03% | `make ber` |
 | BER over a 10 dB flat fade of eight symbols, QPSK 1/2, I = 4, C/N 4.9 dB | none | 4.0x10^-4 with the averaged CSI reference against 7.3x10^-4 with the per-symbol one, one seed, GI lock kept through the fade at the reset values | `make csi-fade` |
 | GI lock at 3.77 dB, 1 dB below the double-precision QPSK 1/2 crossing, AWGN, reset values | design review case DR-38, no loss over 20,000 locked symbols in mode 1 at every guard and in mode 3 at GI 1/32 | no loss in any of the five, highest failure score 6 of its limit of 16 (mode 1 GI 1/8, 1,733 failed blocks) | `make sync-lock` |
-| synthesis at the slow corner | one clock of 390.1 MHz (2,563 ps) on both builds | every unit of both builds meets it before placement and passes the memory check, least slack 451 ps (zk_sync, small build); zk_pilot and zk_chest (large) meet it with 842 and 620 ps after their fixes. Neither top was synthesized on this tree: the small top met it with 624 ps before zk_chest was time-shared, the large top with 777 ps before path selection | `make synth` |
+| synthesis at the slow corner | one clock of 390.1 MHz (2,563 ps) on both builds | every unit of both builds meets it before placement and passes the memory check, least slack 33 ps (zk_rs's `o_byte_ready`, large build, 767 ps after the clock). Neither top was synthesized on this tree: with the earlier port delays of 513 ps the small top met it with 624 ps before zk_chest was time-shared, the large top with 777 ps before path selection | `make synth` |
 | layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met by zk_regs (large) alone: no DRC violation, 847 ps setup slack at WC and 15.4 ps hold slack at BC, on an earlier tree. zk_tmcc (large) is listed with its first attempt (no DRC violation, 960 ps setup slack at WC, hold missed by 2.6 ps at WC and 1.8 ps at BC); its run with the present constraints, and zk_vit's second attempt, reached the first iteration of detailed routing (1,043 and 606 ps setup, 15.2 and 15.9 ps hold after global routing, worst of both corners) and did not finish. zk_fft's first attempt was stopped in detailed routing to free memory. No other unit was laid out | `make pnr` |
 | gate-level simulation | the netlist passes one top-level test and leaves reset from X with every control output known | not met. The zk_vit and zk_rs netlists of both builds each pass one bench test from X with every output known and equal to the RTL (zk_rs 100,700 and 43,582 clocks compared). No top netlist has been simulated | `make gate` |
 | coverage | 90% of lines and of branches in every unit, and the test plan's cover points | not measured on this tree. An earlier tree, with the earlier report, met it on the measured units with at least 94.1% of lines (zk_rs) and 93.9% of branches (zk_chest), every cover point hit and all 384 CI tests run, `rtl/pkg` not measured and arms that end in a `return` counted as not hit | `make coverage` |
@@ -208,7 +213,8 @@ matter when the block is integrated are these.
 | item | in short |
 |---|---|
 | long runs | no long run was made on this tree; the results come from several earlier trees, `hier_broadcast` did not finish and `hier_switch_mixed_i2` was not simulated |
-| layout and timing | of the units only zk_regs has passed `make pnr`, zk_tmcc misses hold by 2.6 ps, zk_vit and zk_tmcc on the present constraints did not finish detailed routing, and the large top was last synthesized before path selection |
+| layout and timing | of the units only zk_regs has passed `make pnr`, on the earlier port delays, zk_tmcc misses hold by 2.6 ps, zk_vit and zk_tmcc did not finish detailed routing, and the large top was last synthesized before path selection |
+| port budget | zk_rs's `o_byte_ready` is combinational and reaches its port 767 ps after the clock before placement (large build), beyond the 750 ps that `make pnr` allows with its setup uncertainty. It was not made faster without changing the handshake's cycle behaviour, and zk_rs was not laid out. The budget gives the wires between units at the top no time beyond a 5 fF load |
 | gate level | no top-level test has run on a netlist |
 | coverage | the whole-suite figures come from an earlier tree and the earlier report, and the report that sums `verilator_coverage`'s output has run on nine unit benches only |
 | BER and GI lock | each crossing rests on one set of seeds per process, and a layer of a mixed coherent group was not measured |
@@ -223,6 +229,7 @@ matter when the block is integrated are these.
 | lock hysteresis | the GI lock decides on a failure score whose limit is 4 or 16 times `LOCK_HYSTERESIS`, so a real loss takes up to 17 symbols to detect, or 65 while frame or SP lock holds (four times as many periods in the small build); values below the reset value of 4 were not run at low C/N. At guards of 256 samples or more, where the block position follows the leading edge measured against the previous block's peak, a signal with every other symbol replaced by noise lost GI lock after 23 symbols in a probe of the `zk_sync` bench (mode 1 GI 1/8), so `gap_lock` runs at GI 1/16 |
 | FFT pruning | pruned outputs follow the pruning rule of doc/fft.rst rather than the unpruned transform, and the ten bins around DC reached 55.8 dB in a model probe |
 | power | zk_pilot's gate stays open while zk_chest paces its output, and the power count is valid only with `i_test_mode` low |
+| zk_tdi bank power-down | not met. A sleeping bank only has its chip enables blocked, because the ASAP7 fakeram macros have no power-down or retention pin, so idle banks are not powered down as the requirements ask. The loss of contents in sleep exists in the simulation model only (doc/tdi.rst) |
 | small build | the top tests run samples 48 clocks apart rather than 384 and without time interleaving, and a set without a partial-reception segment gives no configuration error |
 | top-level test plan | the CI top tests run mode 1 (mode 2 on the small build) with I = 0, countdown switches at the top run at I = 0, the impulse runs on QPSK layers only, and TMCC frame-lock loss and a wrong current set for two frames are tested in the zk_tmcc bench only |
 | table values | several table contents of the model (TMCC and AC positions and randomization in modes 2 and 3, pilot PRBS seeds per segment) are the model's own construction (doc/model.rst), and the energy-dispersal PRBS is not clocked during sync bytes, which the reference documents at hand do not settle |
