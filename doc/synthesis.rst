@@ -35,10 +35,12 @@ memory over 4,096 bits, which would be a RAM that bypassed ``zk_spram``.
 
 ``syn/sta.tcl`` reads the WC Liberty files of the flow and the three macros,
 the netlist and ``syn/constraints.sdc``. It writes the worst setup path, the
-failing endpoints grouped by register, and ``check_setup``. ``syn/summary.py``
+failing endpoints grouped by register, ``check_setup`` and the port figures:
+the latest arrival at an output, the worst slack from an input to a register
+and the worst path from an input straight to an output. ``syn/summary.py``
 collects cells and area from the Yosys statistics and prints the table.
 ``make synth`` fails when a unit does not synthesize, cannot be timed, keeps a
-large writable memory or has negative setup slack. ``make synth
+large writable memory, has negative setup slack or lacks a port figure. ``make synth
 UNITS="zk_fft zk_vit"`` runs some units, ``BUILD=small`` the small build, and
 ``RETIME=1`` times the existing netlists again after a constraint change.
 Netlists and reports are written under ``build/synth/``.
@@ -657,6 +659,10 @@ stopped in global routing to free its threads.
 Results
 ~~~~~~~
 
+Every run before those of zk_fdi and zk_demap used the earlier port delays of
+513 ps on each side, with no driving cell and no load, and would have to run
+again on the present budget.
+
 zk_tmcc of the large build was laid out with ``make pnr UNIT=zk_tmcc`` on a
 copy of this release's tree before zk_chest's change, with 50 ps of hold
 uncertainty and port delays of 50 and 0 ps and without ``HOLD_SLACK_MARGIN``,
@@ -739,6 +745,16 @@ minutes on four threads, with 1,168 violations and 11 GB of memory, and had not
 moved past 50 % some 45 minutes later, when the run was stopped by hand. zk_fft had needed 36 minutes for 30 % of that
 iteration on a 76 % larger core, but on a more heavily loaded machine, so the
 two times are not a clean measure of the smaller core.
+
+zk_fdi of the large build ran with ``make pnr UNIT=zk_fdi NUM_CORES=2`` at
+commit 4b51800, on the port budget of Constraints but with the resets at
+400 ps. After clock tree synthesis 22 endpoints, all of them bits of
+``o_tbus_rsp``, failed setup by up to 58.5 ps (TNS -552 ps, worst of both
+corners), and the repair could not improve them. ``i_rst_n`` reaches them
+through the input buffer, two AND3 gates and a placement buffer, 410 ps in all
+against the 350 ps that the reset budget left. Hold was met with 15.5 ps after
+652 hold buffers (14,635 cells). The run was stopped in global routing and
+counts as the first attempt, and the resets now arrive at 300 ps.
 
 .. list-table::
    :header-rows: 1
@@ -831,6 +847,17 @@ two times are not a clean measure of the smaller core.
      - not routed
      - stopped in detailed routing (second attempt)
      - 4893ca8
+   * - zk_fdi
+     - large
+     - full
+     - 14,635 after clock tree synthesis
+     - 7
+     - -58.5 (worst of both corners)
+     - 15.5 (worst of both corners)
+     - --
+     - not routed
+     - stopped in global routing (first attempt)
+     - 4b51800, resets at 400 ps
 
 zk_ts of the small build was run twice with ``make pnr UNIT=zk_ts
 BUILD=small``. At 40 % utilization the core (135 um square) was lower than
