@@ -756,6 +756,27 @@ against the 350 ps that the reset budget left. Hold was met with 15.5 ps after
 652 hold buffers (14,635 cells). The run was stopped in global routing and
 counts as the first attempt, and the resets now arrive at 300 ps.
 
+The second zk_fdi attempt ran with the same command at commit b29873b, with
+the resets at 300 ps, on a core of 253 um square (64,031 um2). The same
+outputs still fail setup, by 29.4 ps after clock tree synthesis (TNS
+-184.5 ps, 645 hold buffers) and by 21.3 ps after global routing (TNS
+-28.4 ps), worst of both corners, with 15.1 ps of hold slack and 19,028
+instances. The worst path, ``i_rst_n`` to ``o_tbus_rsp[32]``, takes 471 ps
+from port to port against the 450 ps left to it, about 140 ps of it in the
+wires from the input buffer across the block to the output pin. Detailed
+routing was stopped 80 % through its first iteration, with 1,427 violations
+and 10.7 GB of memory after 13 minutes, because the machine's used memory
+had passed 20 GB beside the zk_demap router. It has no routed result. The
+reset budget would have to be at most 279 ps for this path, or the table-bus
+response gated by a registered reset.
+
+zk_demap of the large build ran with ``make pnr UNIT=zk_demap NUM_CORES=2`` at
+commit b29873b, beside the second zk_fdi attempt, on a core of 197 um square
+(38,700 um2). Clock tree synthesis took 16 hold buffers. After global routing
+it had 41,148 instances and 15,667 um2 of cells and macros, and a worst slack
+of 152.1 ps for setup and 26.1 ps for hold over both corners, by the flow's
+own report. Its detailed routing is running (``build/pnr/zk_demap_large.log``).
+
 .. list-table::
    :header-rows: 1
 
@@ -858,6 +879,28 @@ counts as the first attempt, and the resets now arrive at 300 ps.
      - not routed
      - stopped in global routing (first attempt)
      - 4b51800, resets at 400 ps
+   * - zk_fdi
+     - large
+     - full
+     - 19,028 after global routing
+     - 7
+     - -21.3 (worst of both corners)
+     - 15.1 (worst of both corners)
+     - 25,868
+     - not routed
+     - stopped in detailed routing (second attempt)
+     - b29873b
+   * - zk_demap
+     - large
+     - full
+     - 41,148 after global routing
+     - 3
+     - 152.1 (worst of both corners)
+     - 26.1 (worst of both corners)
+     - 15,667
+     - in detailed routing
+     - running (first attempt)
+     - b29873b
 
 zk_ts of the small build was run twice with ``make pnr UNIT=zk_ts
 BUILD=small``. At 40 % utilization the core (135 um square) was lower than
@@ -1004,8 +1047,9 @@ differed from the RTL.
 Not run
 -------
 
-zk_sync, zk_chest, zk_fdi, zk_demap, zk_ts, zk_rs, zk_tdi, zk_pilot and both
-tops were not laid out on this tree, nor was any unit of the small build. The
+zk_sync, zk_chest, zk_ts, zk_rs, zk_tdi, zk_pilot and both tops were not laid
+out on this tree, nor was any unit of the small build, and zk_fdi and zk_demap
+have no routed result yet (Results). The
 detailed routing of one macro-heavy block takes hours on the shared machine
 and its router holds 10 GB or more, so two layouts at most run side by side.
 zk_tdi (388 macros) and zk_pilot (past 40,000 cells, to be laid out at a

@@ -3,8 +3,9 @@ set clk_period 2563
 # A path between two units is split at the port. The driving unit reaches its output within
 # port_budget of the clock and the receiving unit has the rest of the period, so the output
 # delay of one side and the input delay of the other add up to the period. Unit outputs leave
-# a flop or a few gates (535 ps at most before placement), while an input can feed over
-# 1.5 ns of logic, so the driving side gets less than a third.
+# a flop or a few gates (767 ps at most before placement, 537 ps but for zk_rs's
+# o_byte_ready), while an input can feed up to 1.5 ns of logic, so the driving side gets
+# less than a third.
 set port_budget 800
 set input_delay_max $port_budget
 set output_delay_max [expr {$clk_period - $port_budget}]
@@ -19,9 +20,9 @@ set ready_inputs [get_ports -quiet {i_llr_ready i_fd_ready}]
 set ready_outputs [get_ports -quiet {o_llr_ready o_fd_ready}]
 
 # The two resets leave a flop (the top's synchronizer, zk_regs's DP_RESET flop) and reach
-# outputs of several units through a gate or two, which are held to port_budget. With the
-# reset net's input and placement buffers that took 410 ps in the placed zk_fdi (i_rst_n to
-# o_tbus_rsp), so the resets arrive within 300 ps.
+# outputs of several units through a gate or two, which are held to port_budget, so they
+# arrive within 300 ps. In zk_fdi that path (i_rst_n to o_tbus_rsp) took 471 ps after
+# global routing, over the 450 ps that this leaves it.
 set reset_budget 300
 set reset_inputs [get_ports -quiet {i_rst_n i_dp_rst_n}]
 set reset_outputs [get_ports -quiet o_dp_rst_n]
