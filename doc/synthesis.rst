@@ -760,8 +760,8 @@ The second zk_fdi attempt ran with the same command at commit b29873b, with
 the resets at 300 ps, on a core of 253 um square (64,031 um2). The same
 outputs still fail setup, by 29.4 ps after clock tree synthesis (TNS
 -184.5 ps, 645 hold buffers) and by 21.3 ps after global routing (TNS
--28.4 ps), worst of both corners, with 15.1 ps of hold slack and 19,028
-instances. The worst path, ``i_rst_n`` to ``o_tbus_rsp[32]``, takes 471 ps
+-28.4 ps), at WC as the worst of both corners, with 15.1 ps of hold slack
+at BC and 19,028 instances. The worst path, ``i_rst_n`` to ``o_tbus_rsp[32]``, takes 471 ps
 from port to port against the 450 ps left to it, about 140 ps of it in the
 wires from the input buffer across the block to the output pin. Detailed
 routing was stopped 80 % through its first iteration, with 1,427 violations
@@ -774,8 +774,9 @@ zk_demap of the large build ran with ``make pnr UNIT=zk_demap NUM_CORES=2`` at
 commit b29873b, beside the second zk_fdi attempt, on a core of 197 um square
 (38,700 um2). Clock tree synthesis took 16 hold buffers. After global routing
 it had 41,148 instances and 15,667 um2 of cells and macros, and a worst slack
-of 152.1 ps for setup and 26.1 ps for hold over both corners, by the flow's
-own report. Its detailed routing is running (``build/pnr/zk_demap_large.log``).
+over both corners of 152.1 ps for setup at WC and 26.1 ps for hold at BC, by
+the flow's own report. Its worst setup path is also a reset to an output
+(``i_rst_n`` to ``o_llr_valid``). Its detailed routing is running (``build/pnr/zk_demap_large.log``).
 
 .. list-table::
    :header-rows: 1
@@ -873,8 +874,8 @@ own report. Its detailed routing is running (``build/pnr/zk_demap_large.log``).
      - full
      - 14,635 after clock tree synthesis
      - 7
-     - -58.5 (worst of both corners)
-     - 15.5 (worst of both corners)
+     - -58.5 (WC, worst of both corners)
+     - 15.5 (BC, worst of both corners)
      - --
      - not routed
      - stopped in global routing (first attempt)
@@ -884,8 +885,8 @@ own report. Its detailed routing is running (``build/pnr/zk_demap_large.log``).
      - full
      - 19,028 after global routing
      - 7
-     - -21.3 (worst of both corners)
-     - 15.1 (worst of both corners)
+     - -21.3 (WC, worst of both corners)
+     - 15.1 (BC, worst of both corners)
      - 25,868
      - not routed
      - stopped in detailed routing (second attempt)
@@ -895,8 +896,8 @@ own report. Its detailed routing is running (``build/pnr/zk_demap_large.log``).
      - full
      - 41,148 after global routing
      - 3
-     - 152.1 (worst of both corners)
-     - 26.1 (worst of both corners)
+     - 152.1 (WC, worst of both corners)
+     - 26.1 (BC, worst of both corners)
      - 15,667
      - in detailed routing
      - running (first attempt)
