@@ -54,7 +54,7 @@ period at the port. The driving unit must bring its output out within 800 ps
 of the clock (an output delay of 2,563 - 800 = 1,763 ps), and the receiving
 unit takes its input as arriving at 800 ps, so the two parts of every path
 between units add up to the period. The split lies at 800 ps because the unit
-outputs leave a flop or a few gates, at most 771 ps after the clock before
+outputs leave a flop or a few gates, at most 767 ps after the clock before
 placement (zk_rs's ``o_byte_ready``) and 537 ps in every other unit, while an
 input of zk_sync or zk_chest feeds up to 1.5 ns of logic to a register.
 
@@ -72,7 +72,8 @@ The resets leave flops (the integrator's reset synchronizer and zk_regs's
 ``DP_RESET`` register on ``o_dp_rst_n``) and reach outputs of several units
 through one or two gates, for example zk_fdi's ``o_tbus_rsp`` and zk_rs's
 ``o_byte_ready``. In ``make pnr`` they arrive at 300 ps, which leaves 450 ps
-to the reset net's buffers and those gates under the output's 750 ps (Layout).
+to the reset net's buffers and those gates under the output's 750 ps. zk_fdi
+needed 471 ps there after global routing (Layout).
 Every input but the clock is driven by a ``BUFx2_ASAP7_75t_R``, as by a
 neighbouring unit's output buffer, and every output drives 5 fF, about one
 input pin and 25 um of wire at the platform's 0.17 fF/um. The wires between
@@ -90,7 +91,8 @@ ready inputs       1,400 ps max                        ``i_llr_ready``, ``i_fd_r
 ready outputs      1,163 ps max                        ``o_llr_ready``, ``o_fd_ready``
 reset output       2,263 ps max                        ``o_dp_rst_n`` (zk_regs)
 resets             untimed, 300 ps in ``make pnr``     ``i_rst_n``, ``i_dp_rst_n``
-driving cell       ``BUFx2_ASAP7_75t_R``               every input but the clock and the resets
+driving cell       ``BUFx2_ASAP7_75t_R``               every input but the clock, and but the resets
+                                                       in ``make synth``
 load               5 fF                                every output
 corner             WC (SS Liberty, RVT)                setup only
 =================  ==================================  ==============================================
