@@ -778,7 +778,16 @@ commit b29873b, beside the second zk_fdi attempt, on a core of 197 um square
 it had 41,148 instances and 15,667 um2 of cells and macros, and a worst slack
 over both corners of 152.1 ps for setup at WC and 26.1 ps for hold at BC, by
 the flow's own report. Its worst setup path is also a reset to an output
-(``i_rst_n`` to ``o_llr_valid``). Its detailed routing is running (``build/pnr/zk_demap_large.log``).
+(``i_rst_n`` to ``o_llr_valid``). The first iteration of detailed routing
+ended after 23.5 minutes with 8,608 violations and the router at 15.1 GB
+(15.4 GB at its peak). The run was stopped 20 % into the next iteration,
+when the machine's used memory passed 21 GB, and has no routed result. A
+second attempt needs a smaller core or more free memory than the shared
+machine had.
+
+zk_regs and zk_ts of the large build were started with ``make pnr UNIT=<unit>
+NUM_CORES=2`` at commit bb1f5a1, and their results are not recorded here
+(logs ``build/pnr/zk_regs_large.log`` and ``build/pnr/zk_ts_large.log``).
 
 .. list-table::
    :header-rows: 1
@@ -901,8 +910,8 @@ the flow's own report. Its worst setup path is also a reset to an output
      - 152.1 (WC, worst of both corners)
      - 26.1 (BC, worst of both corners)
      - 15,667
-     - in detailed routing
-     - running (first attempt)
+     - not routed
+     - stopped in detailed routing (first attempt)
      - b29873b
 
 zk_ts of the small build was run twice with ``make pnr UNIT=zk_ts
@@ -1051,8 +1060,8 @@ Not run
 -------
 
 zk_sync, zk_chest, zk_ts, zk_rs, zk_tdi, zk_pilot and both tops were not laid
-out on this tree, nor was any unit of the small build, and zk_fdi and zk_demap
-have no routed result yet (Results). The
+out on this tree, nor was any unit of the small build. zk_fdi and zk_demap have
+no routed result, and the results of zk_regs and zk_ts are not recorded (Results). The
 detailed routing of one macro-heavy block takes hours on the shared machine
 and its router holds 10 GB or more, so two layouts at most run side by side.
 zk_tdi (388 macros) and zk_pilot (past 40,000 cells, to be laid out at a
