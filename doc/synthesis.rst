@@ -786,8 +786,12 @@ second attempt needs a smaller core or more free memory than the shared
 machine had.
 
 zk_regs and zk_ts of the large build were started with ``make pnr UNIT=<unit>
-NUM_CORES=2`` at commit bb1f5a1, and their results are not recorded here
-(logs ``build/pnr/zk_regs_large.log`` and ``build/pnr/zk_ts_large.log``).
+NUM_CORES=2`` at commit bb1f5a1 (logs ``build/pnr/zk_regs_large.log`` and
+``build/pnr/zk_ts_large.log``). After global routing zk_regs had 11,332
+instances and a worst slack over both corners of 89.0 ps for setup at WC,
+on its flop to ``o_dp_rst_n`` against the 250 ps of the reset output, and
+15.3 ps for hold at BC, by the flow's own report. Its routed result and that
+of zk_ts are not recorded here.
 
 .. list-table::
    :header-rows: 1
