@@ -1,9 +1,36 @@
 set clk_period 2563
 
-# a fifth of the period on each side of a port for the neighbouring unit's logic and wire,
-# the budget of syn/constraints.sdc
-set input_delay_max 513
-set output_delay_max 513
+# A path between two units is split at the port. The driving unit reaches its output within
+# port_budget of the clock and the receiving unit has the rest of the period, so the output
+# delay of one side and the input delay of the other add up to the period. Unit outputs leave
+# a flop or a few gates (767 ps at most before placement, 537 ps but for zk_rs's
+# o_byte_ready), while an input can feed up to 1.5 ns of logic, so the driving side gets
+# less than a third.
+set port_budget 800
+set input_delay_max $port_budget
+set output_delay_max [expr {$clk_period - $port_budget}]
+
+# A ready that depends on the incoming valid or tag in the same cycle (zk_vit's o_llr_ready,
+# zk_chest's o_fd_ready) continues a path that entered the unit at port_budget, so the ready
+# outputs of these names and the inputs they drive at the top (i_llr_ready, i_fd_ready) are
+# split at ready_budget instead. The pair still adds up where such a ready is registered
+# (zk_pilot's o_fd_ready into zk_fft).
+set ready_budget 1400
+set ready_inputs [get_ports -quiet {i_llr_ready i_fd_ready}]
+set ready_outputs [get_ports -quiet {o_llr_ready o_fd_ready}]
+
+# The two resets leave a flop (the top's synchronizer, zk_regs's DP_RESET flop) and reach
+# outputs of several units through a gate or two, which are held to port_budget, so they
+# arrive within 300 ps. In zk_fdi that path (i_rst_n to o_tbus_rsp) took 471 ps after
+# global routing, over the 450 ps that this leaves it.
+set reset_budget 300
+set reset_inputs [get_ports -quiet {i_rst_n i_dp_rst_n}]
+set reset_outputs [get_ports -quiet o_dp_rst_n]
+
+# each port is driven by a neighbouring unit's buffer and loaded with about one input pin
+# and 25 um of wire (0.17 fF/um in the platform's RC)
+set port_driver BUFx2_ASAP7_75t_R
+set port_load 5
 
 # the clocks of this block and of a neighbouring unit can differ by this much at a port
 set block_skew 40
@@ -49,3 +76,17 @@ set_input_delay -max $input_delay_max -clock clk {*}$ref_opt [all_inputs -no_clo
 set_input_delay -min $input_delay_min -clock clk {*}$ref_opt [all_inputs -no_clocks]
 set_output_delay -max $output_delay_max -clock clk {*}$ref_opt [all_outputs]
 set_output_delay -min $output_delay_min -clock clk {*}$ref_opt [all_outputs]
+if {[llength $ready_inputs] > 0} {
+  set_input_delay -max $ready_budget -clock clk {*}$ref_opt $ready_inputs
+}
+if {[llength $ready_outputs] > 0} {
+  set_output_delay -max [expr {$clk_period - $ready_budget}] -clock clk {*}$ref_opt $ready_outputs
+}
+if {[llength $reset_inputs] > 0} {
+  set_input_delay -max $reset_budget -clock clk {*}$ref_opt $reset_inputs
+}
+if {[llength $reset_outputs] > 0} {
+  set_output_delay -max [expr {$clk_period - $reset_budget}] -clock clk {*}$ref_opt $reset_outputs
+}
+set_driving_cell -lib_cell $port_driver -pin Y [all_inputs -no_clocks]
+set_load $port_load [all_outputs]
