@@ -556,6 +556,27 @@ and plays the first part.
        at least a frame of them, and no late null after the first.
      - 26 M
      - ``make test-long``
+   * - ``acquire_offset_m4``
+     - 13 segments of 16QAM 2/3, mode 1 GI 1/16, no noise, the whole signal
+       exactly 4 carrier spacings low. Tables from the model, ``FORCE_CTRL``
+       with ``MODE_EN`` and ``GI_EN`` only, ``CTRL`` = 0x2, 24 clocks per
+       sample. ``CFO`` and ``STATUS`` are read every 200 clocks. After GI
+       lock ``CFO`` may move by less than half a carrier within one symbol
+       (the fractional estimate). Until the offset lock zk_pilot sends no frequency
+       estimate, so ``CFO`` then moves only by integer reports: the first
+       must come within 9 symbols of GI lock and be -4 carriers (-32,768,
+       2^(24-n) per carrier with n = 11), and no second one may follow.
+       ``OFFSET_LOCK`` must rise within 20 symbols of GI lock, the 16
+       zk_pilot symbols of the decision rules of doc/pilot.rst (one
+       without a predecessor, four to the first decision, three settling
+       after its report, eight to the two agreeing decisions) plus four of
+       window and FFT latency, with ``CFO`` then within half a carrier of
+       the fractional estimate minus 4 carriers. Frame lock, the
+       parameters from the TMCC and 300 slots from the first error-free
+       packet equal to the model follow, with no lock loss after frame
+       lock.
+     - 36 M
+     - ``make test-long``
    * - ``hier_three_layers_mixed``
      - the hierarchical test above, with ``MER_A..C`` read at its end
        (``+mer_check``)

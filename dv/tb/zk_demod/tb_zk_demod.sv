@@ -1647,7 +1647,7 @@ module tb_zk_demod;
           "dp_reset_ts_stall_decoded", "ts_backpressure":
       group = GROUP_RESET;
       "main_qpsk12", "main_qpsk23_offsets", "main_qpsk12_first", "main_16qam34", "main_64qam78",
-          "acquire_dqpsk13", "acquire_dqpsk_a", "throughput_64qam78":
+          "acquire_dqpsk13", "acquire_dqpsk_a", "throughput_64qam78", "acquire_offset_m4":
       group = GROUP_MAIN;
       "boundary_qpsk12", "boundary_qpsk23_offsets", "boundary_mode2", "ts_stall_2ms",
           "ts_stall_drop", "rst_three_layers", "dp_reset_three_layers", "lock_loss", "overrun":

@@ -120,22 +120,139 @@
              symbol_now(), locked_symbol);
     end
 
+  // integer carrier offset with mode and GI forced (+offset_check): the first
+  // zk_pilot symbol after GI lock has no predecessor, four more make the first
+  // decision, three settle after its report and eight more make the two
+  // agreeing decisions of the lock, so 5 and 16 zk_pilot symbols, to which up
+  // to four symbols of window, FFT and input pipeline are added
+  localparam int OFFSET_REPORT_SYMBOLS = 9;
+  localparam int OFFSET_LOCK_SYMBOLS = 20;
+
+  bit offset_check = 1'b0;
+  bit force_mode_gi = 1'b0;
+  int offset_expected = 0;
+
+  initial begin
+    offset_check  = $test$plusargs("offset_check");
+    force_mode_gi = $test$plusargs("force_mode_gi");
+  end
+
+  task automatic read_offset();
+    int fd, n;
+    fd = $fopen("offset.txt", "r");
+    if (fd == 0) $fatal(1, "cannot open offset.txt");
+    n = $fscanf(fd, "%d", offset_expected);
+    if (n != 1) $fatal(1, "offset.txt unreadable");
+    $fclose(fd);
+  endtask
+
+  // CFO moves only by the fractional estimate at GI lock and by integer
+  // reports until the offset lock, because zk_pilot sends no CFO estimate
+  // before it, so every report is seen in CFO as a whole number of carriers
+  task automatic offset_acquire();
+    logic [31:0] status, cfo, prior, base;
+    int carrier, delta, gi_symbol, after;
+    longint gi_cycle;
+    int decisions[$];
+    bit based;
+    carrier = 1 << (24 - 10 - case_mode);
+    read_offset();
+    do begin
+      repeat (200) @(negedge clk);
+      poll_status(status);
+      if (symbol_now() > first_symbol + 40) $fatal(1, "no GI lock within 40 symbols");
+    end while (!status[STATUS_GI_LOCK]);
+    gi_symbol = symbol_now();
+    gi_cycle = cycle;
+    apb.read_ok(ADDR_CFO, prior);
+    $display("GI lock at symbol %0d, CFO 0x%08h; offset of %0d carriers expected, %0d per carrier",
+             gi_symbol, prior, offset_expected, carrier);
+    based = 1'b0;
+    base = prior;
+    forever begin
+      repeat (200) @(negedge clk);
+      poll_status(status);
+      apb.read_ok(ADDR_CFO, cfo);
+      after = symbol_now() - gi_symbol;
+      if (!status[STATUS_GI_LOCK]) $fatal(1, "GI lock fell at symbol %0d", symbol_now());
+
+      // the fractional estimate of the accepting block, within half a carrier
+      if (!based) begin
+        if (cfo != prior)
+          $display("CFO 0x%08h at symbol %0d, fractional estimate", cfo, symbol_now());
+        if ($signed(cfo - base) >= carrier / 2 || -$signed(cfo - base) >= carrier / 2)
+          $fatal(1, "CFO moved from 0x%08h to 0x%08h within a symbol of GI lock", base, cfo);
+        prior = cfo;
+        if (cycle - gi_cycle >= longint'(symbol_samples) * spacing) begin
+          based = 1'b1;
+          base  = cfo;
+        end
+        continue;
+      end
+
+      if (status[STATUS_OFFSET_LOCK]) break;
+      if (cfo != prior) begin
+        delta = $signed(cfo - prior);
+        if (delta % carrier != 0)
+          $fatal(1, "CFO moved by %0d at symbol %0d before the offset lock, not whole carriers",
+                 delta, symbol_now());
+        decisions.push_back(delta / carrier);
+        $display("integer offset report of %0d carriers at symbol %0d, %0d symbols after GI lock, CFO 0x%08h",
+                 delta / carrier, symbol_now(), after, cfo);
+        if (decisions.size() == 1 && delta != offset_expected * carrier)
+          $fatal(1, "first integer-offset decision moved CFO by %0d (%0d carriers) at symbol %0d, the signal is %0d carriers off",
+                 delta, delta / carrier, symbol_now(), offset_expected);
+        if (decisions.size() > 1)
+          $fatal(1, "second integer-offset report (%0d carriers) at symbol %0d after the offset was found",
+                 delta / carrier, symbol_now());
+        prior = cfo;
+      end
+      if (decisions.size() == 0 && offset_expected != 0 && after > OFFSET_REPORT_SYMBOLS)
+        $fatal(1, "no integer-offset report within %0d symbols of GI lock (CFO 0x%08h)",
+               OFFSET_REPORT_SYMBOLS, cfo);
+      if (after > OFFSET_LOCK_SYMBOLS)
+        $fatal(1, "no OFFSET_LOCK within %0d symbols of GI lock at symbol %0d, reports %p, CFO 0x%08h",
+               OFFSET_LOCK_SYMBOLS, gi_symbol, decisions, cfo);
+    end
+
+    // tracking may have added its first estimate in the symbol of the lock
+    if (decisions.size() != (offset_expected != 0))
+      $fatal(1, "OFFSET_LOCK at symbol %0d after %0d integer-offset reports", symbol_now(),
+             decisions.size());
+    delta = $signed(cfo - base) - offset_expected * carrier;
+    if (delta >= carrier / 2 || -delta >= carrier / 2)
+      $fatal(1, "CFO 0x%08h at the offset lock, %0d from the fractional estimate plus the offset",
+             cfo, delta);
+    $display("OFFSET_LOCK at symbol %0d, %0d symbols after GI lock, CFO 0x%08h", symbol_now(),
+             after, cfo);
+  endtask
+
   task automatic acquire_up();
     logic [31:0] status;
+    logic [31:0] force_ctrl;
     int refused, limit, delay;
     delay = 16;
     void'($value$plusargs("ts_delay=%d", delay));
     reset_block(10);
     repeat (3) @(negedge clk);
     load_tables(refused);
-    apb.write_ok(ADDR_FORCE_CTRL, 32'h0);
+    force_ctrl = '0;
+    if (force_mode_gi) begin
+      force_ctrl[FORCE_MODE_EN] = 1'b1;
+      force_ctrl[FORCE_GI_EN] = 1'b1;
+      force_ctrl[FORCE_MODE_LSB+:2] = 2'(case_mode - 1);
+      force_ctrl[FORCE_GI_LSB+:2] = 2'(case_gi);
+    end
+    apb.write_ok(ADDR_FORCE_CTRL, force_ctrl);
     apb.write_ok(ADDR_TS_START_DELAY, 32'(delay));
     ts_delay_set = delay;
     apb.write_ok(ADDR_CTRL, 32'h2);
     player.start(spacing);
-    $display("released with nothing forced at symbol %0d", symbol_now());
+    $display("released with %s at symbol %0d", force_mode_gi ? "mode and GI forced" :
+             "nothing forced", symbol_now());
 
     // mode, GI and offset, then frame timing and parameters from TMCC
+    if (offset_check) offset_acquire();
     wait_locks(40);
     limit = symbol_now() + ACQUIRE_SYMBOLS;
     do begin
