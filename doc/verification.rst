@@ -428,6 +428,27 @@ counting starts again for the new stream. The forced tests also compare
        the slot grid within the bound.
      - 40 M
      - ``make test-long``
+   * - ``hier_partial_switch_64qam``
+     - mode 1 GI 1/32, partial-reception flag, A 64QAM 7/8 on segment 0, B
+       QPSK 1/2 on 12, no noise, forced parameters and frame timing, so
+       decoding starts with OFDM frame 1. ``PARTIAL_RX`` is committed in
+       that frame with bank 1 giving nulls for B, so the switch falls at
+       its end and the CPE that zk_pilot has accumulated meets the first
+       pruned symbols. A compared from its packet 11 of multiplex frame 0
+       and over the whole of frame 1, the first of the new epoch, no packet
+       of A with the error flag and ``RS_UNCORRECTABLE`` of A 0 at every
+       poll and at the end. Wrong packets of A and wrong slots of B are
+       listed with their clock and failed at the end, and the checks of
+       ``hier_partial_switch`` follow.
+     - 25 M
+     - ``make test-long``
+   * - ``hier_partial_leave_64qam``
+     - the same case started in partial reception, ``PARTIAL_RX`` cleared in
+       OFDM frame 1 with bank 1 holding the whole map. A as above, B nulls
+       in frame 0 and equal to the model from its packet 11 in frame 1, and
+       the checks of ``hier_partial_leave``.
+     - 25 M
+     - ``make test-long``
 
 Other top-level runs in ``tests_long``: ``ts_stall_drop`` stalls the sink
 for 9.5 M clocks from the first packet of a frame, so 54 packets are dropped

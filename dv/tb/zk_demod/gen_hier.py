@@ -35,6 +35,9 @@ from zkmodel import params, transmitter  # noqa: E402
 #                    takes its first sample this many symbols into the run;
 #                    held.txt gives that sample and the frame index of the
 #                    first window zk_sync places from it
+#   prefix_compared  layers compared from their packet 11 in the frame before
+#                    the first whole one, which forced frame timing starts
+#                    decoding with; in partial reception B and C are nulls there
 TESTS = {
     "hier_three_layers": dict(case="mode1_three_layers_partial_qpsk", first=180, symbols=470,
                               from_frame=1, frames=1),
@@ -56,6 +59,12 @@ TESTS = {
                                 from_frame=1, frames=2, partial_from=2),
     "hier_partial_leave": dict(case="mode1_three_layers_partial_qpsk", first=180, symbols=680,
                                from_frame=1, frames=2, partial_until=2),
+    "hier_partial_switch_64qam": dict(case="mode1_partial_64qam_a", first=180, symbols=500,
+                                      from_frame=1, frames=1, partial_from=1,
+                                      prefix_compared=[0]),
+    "hier_partial_leave_64qam": dict(case="mode1_partial_64qam_a", first=180, symbols=500,
+                                     from_frame=1, frames=1, partial_until=1,
+                                     prefix_compared=[0]),
     "hier_mode2_ti": dict(case="mode2_three_layers_ti", first=186, symbols=650,
                           from_frame=1, frames=1, packets=400),
     "hier_mode3_ti": dict(case="mode3_three_layers_ti", first=190, symbols=640,
@@ -235,12 +244,26 @@ def generate(test, out, helpers):
     prefix_frames = [f for f in range(frames[0] - 1 - lag, frames[0])
                      if frames[0] > 0 or f >= start_frame - 1 - lag]
     prefix = []
+    prefix_care = []
+    compared_layers = spec.get("prefix_compared", [])
+    if compared_layers and (lag or start_frame - 1 != prefix_frames[-1]):
+        raise SystemExit(f"{test}: prefix_compared needs decoding to start with the last prefix frame")
     for f in prefix_frames:
         sent = transmitter.multiplex_frame(case.get("seed", 1), maps[0], f)
+        count = [0, 0, 0]
         for pkt, user in zip(sent, maps[0]):
             prefix += [f"{b:02x} {user:x} {int(k == 187):x}" for k, b in enumerate(pkt)]
+            wanted = 0
+            if f == prefix_frames[-1] and compared_layers:
+                if user == 3 or (user in compared_layers and count[user] >= 11):
+                    wanted = 1
+                if partial_until is not None and user in (1, 2) and f < partial_until:
+                    wanted = 2
+            prefix_care.append(wanted)
+            if user < 3:
+                count[user] += 1
     ts = prefix + ts
-    care = [0] * (slots * len(prefix_frames)) + care
+    care = prefix_care + care
     listed = prefix_frames + listed
     (out / "hier.ts").write_text("\n".join(ts) + "\n")
     (out / "hier_care.txt").write_text("".join(f"{c}\n" for c in care))

@@ -138,7 +138,7 @@ module tb_zk_demod;
   int        aligned_at = 0;
   int        compared = 0;
   int        first_data_packet = -1;
-  int count_null = 0, count_late = 0, count_data = 0, count_error = 0;
+  int count_null = 0, count_late = 0, count_data = 0, count_error = 0, count_error_a = 0;
   int        matched_known = 0;
   bit        compare_done = 1'b0;
   int        restarts = 0;
@@ -394,6 +394,7 @@ module tb_zk_demod;
         $fatal(1, "scoreboard: packet %0d flagged with an error has TEI clear", out_index);
       if (p.user[2]) count_error++;
       else count_data++;
+      if (p.user == 3'd4) count_error_a++;
       if (first_data_packet < 0) first_data_packet = sink.packets;
       begin
         int found;

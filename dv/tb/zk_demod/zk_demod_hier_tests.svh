@@ -29,6 +29,33 @@
   int          hier_wrong_bc = 0;
   // frame timing forced for the whole run, so the TMCC search never locks
   bit          hier_frame_forced = 1'b0;
+  // layer A kept free of errors over the whole run: no packet with the error
+  // flag and RS_UNCORRECTABLE 0; its wrong packets are listed with their
+  // clock and failed at the end, so that the whole burst is reported
+  bit          hier_a_clean = 1'b0;
+  int          hier_wrong_a = 0;
+
+  function automatic bit hier_layer_used(input int l);
+    return hier_words[l][15:0] != UNUSED_LAYER[15:0];
+  endfunction
+
+  int          hier_a_reported = -1;
+
+  // during the run a new count is printed, at the end any count fails
+  task automatic hier_check_a(input string when, input bit last = 1'b0);
+    logic [31:0] uncorrectable;
+    string counts;
+    apb.read_ok(ADDR_COUNT_BASE + 16'(4 * COUNT_RS_UNCORRECTABLE), uncorrectable);
+    counts = $sformatf("RS_UNCORRECTABLE of layer A reads %0d, %0d packets of A with the error flag, %0d wrong packets of A",
+                       uncorrectable, count_error_a, hier_wrong_a);
+    if (uncorrectable != 0 || count_error_a != 0) begin
+      if (last) $fatal(1, "%s: %s", when, counts);
+      if (int'(uncorrectable) + count_error_a != hier_a_reported) begin
+        hier_a_reported = int'(uncorrectable) + count_error_a;
+        $display("%s, cycle %0d: %s", when, cycle, counts);
+      end
+    end
+  endtask
 
   // window slips of zk_sync
   int          hier_slips_insert = 0;
@@ -162,16 +189,32 @@
       end
     end else begin
       if (hier_care[hier_next] == 2) begin
-        if (got.user != 3'd3)
-          $fatal(1, "scoreboard: expected packet %0d of layer %0d left with tuser %0d, not a null",
-                 hier_next, hier_expected[hier_next].user[1:0], got.user);
+        if (got.user != 3'd3) begin
+          // A's slots are the same in both banks, so A is still compared
+          if (!hier_a_clean)
+            $fatal(1, "scoreboard: expected packet %0d of layer %0d left with tuser %0d, not a null",
+                   hier_next, hier_expected[hier_next].user[1:0], got.user);
+          if (hier_wrong_bc < 4)
+            $display("scoreboard: expected packet %0d of layer %0d left with tuser %0d, not a null (output %0d, cycle %0d)",
+                     hier_next, hier_expected[hier_next].user[1:0], got.user, out_index, cycle);
+          hier_wrong_bc++;
+        end
         hier_nulled++;
       end else if (hier_care[hier_next] != 0 || (!got.user[2] && got.user[1:0] != 2'd3)) begin
         if (!same(got, hier_expected[hier_next])) begin
-          if (hier_wrong_bc < 4) report_mismatch(hier_next, got, hier_expected[hier_next]);
-          if (!hier_defer_bc || hier_expected[hier_next].user[1:0] == 2'd0)
-            $fatal(1, "scoreboard: TS differs from the model at expected packet %0d", hier_next);
-          hier_wrong_bc++;
+          if (hier_a_clean && hier_expected[hier_next].user[1:0] == 2'd0) begin
+            if (hier_wrong_a < 16) begin
+              report_mismatch(hier_next, got, hier_expected[hier_next]);
+              $display("  layer A packet at output %0d, cycle %0d, symbol %0d", out_index, cycle,
+                       symbol_now());
+            end
+            hier_wrong_a++;
+          end else begin
+            if (hier_wrong_bc < 4) report_mismatch(hier_next, got, hier_expected[hier_next]);
+            if (!hier_defer_bc || hier_expected[hier_next].user[1:0] == 2'd0)
+              $fatal(1, "scoreboard: TS differs from the model at expected packet %0d", hier_next);
+            hier_wrong_bc++;
+          end
         end
       end else begin
         if (got.user[1:0] != 2'd3 && got.user[1:0] != hier_expected[hier_next].user[1:0])
@@ -670,9 +713,10 @@
       repeat (20000) @(negedge clk);
       poll_status(status);
       hier_irq(irq_status);
+      if (hier_a_clean) hier_check_a($sformatf("symbol %0d", symbol_now()));
       if (!committed && symbol_now() / FRAME_SYMBOLS == hier_switch_frame - 1 &&
           symbol_now() % FRAME_SYMBOLS >= 100) begin
-        if (rs_packets[1] == 0 || rs_packets[2] == 0)
+        if (rs_packets[1] == 0 || (hier_layer_used(2) && rs_packets[2] == 0))
           $fatal(1, "B and C not decoding before the switch (%0d and %0d packets)", rs_packets[1],
                  rs_packets[2]);
         apb.read_ok(ADDR_TMCC_INFO, data);
@@ -716,6 +760,7 @@
                hier_limit);
       end
     end
+    hier_a_done();
     if (!banked) $fatal(1, "no SLOT_SWITCH before the last compared packet");
     if (hier_nulled == 0) $fatal(1, "no slot of B or C compared as a null");
     chain_summary("expected packets out");
@@ -723,6 +768,8 @@
     $display("zk_rs packets after the switch: %0d of B, %0d of C", rs_packets[1] - b_packets,
              rs_packets[2] - c_packets);
     hier_step_done();
+    if (hier_wrong_bc != 0)
+      $fatal(1, "scoreboard: %0d compared slots of B and C differ from the model", hier_wrong_bc);
   endtask
 
   // partial to full reception while A decodes: the run starts with bank 0
@@ -755,6 +802,7 @@
       repeat (20000) @(negedge clk);
       poll_status(status);
       hier_irq(irq_status);
+      if (hier_a_clean) hier_check_a($sformatf("symbol %0d", symbol_now()));
       if (!committed && symbol_now() / FRAME_SYMBOLS == hier_switch_frame - 1 &&
           symbol_now() % FRAME_SYMBOLS >= 100) begin
         if (rs_packets[1] != 0 || rs_packets[2] != 0)
@@ -802,6 +850,7 @@
                hier_limit);
       end
     end
+    hier_a_done();
     if (!banked) $fatal(1, "no SLOT_SWITCH before the last compared packet");
     if (hier_nulled == 0) $fatal(1, "no slot of B or C compared as a null");
     chain_summary("expected packets out");
@@ -813,8 +862,18 @@
     hier_step_done();
     if (hier_wrong_bc != 0)
       $fatal(1, "scoreboard: %0d compared packets of B and C differ from the model", hier_wrong_bc);
-    if (rs_packets[1] == b_packets || rs_packets[2] == c_packets)
+    if (rs_packets[1] == b_packets || (hier_layer_used(2) && rs_packets[2] == c_packets))
       $fatal(1, "B or C delivered nothing after the switch");
+  endtask
+
+  task automatic hier_a_done();
+    if (!hier_a_clean) return;
+    if (hier_wrong_a != 0) begin
+      chain_summary("end of the run");
+      $fatal(1, "scoreboard: %0d compared packets of layer A differ from the model", hier_wrong_a);
+    end
+    hier_check_a("end of the run", 1'b1);
+    $display("layer A: no packet with the error flag, RS_UNCORRECTABLE 0, every compared packet equal to the model");
   endtask
 
   task automatic test_hier();
@@ -828,6 +887,14 @@
       "hier_switch_b", "hier_switch_b_erased", "hier_switch_b_mixed": test_hier_switch();
       "hier_partial_switch": test_hier_partial_switch();
       "hier_partial_leave": test_hier_partial_leave();
+      "hier_partial_switch_64qam": begin
+        hier_a_clean = 1'b1;
+        test_hier_partial_switch();
+      end
+      "hier_partial_leave_64qam": begin
+        hier_a_clean = 1'b1;
+        test_hier_partial_leave();
+      end
       "hier_switch_a_dqpsk", "hier_switch_a_coherent", "hier_switch_mixed_i2", "hier_broadcast":
       test_layers();
       // +100 ppm: one slip every 10,000 samples
