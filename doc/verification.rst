@@ -440,14 +440,14 @@ counting starts again for the new stream. The forced tests also compare
        poll and at the end. Wrong packets of A and wrong slots of B are
        listed with their clock and failed at the end, and the checks of
        ``hier_partial_switch`` follow.
-     - 25 M
+     - 23 M
      - ``make test-long``
    * - ``hier_partial_leave_64qam``
      - the same case started in partial reception, ``PARTIAL_RX`` cleared in
        OFDM frame 1 with bank 1 holding the whole map. A as above, B nulls
        in frame 0 and equal to the model from its packet 11 in frame 1, and
        the checks of ``hier_partial_leave``.
-     - 25 M
+     - 23 M
      - ``make test-long``
 
 Other top-level runs in ``tests_long``: ``ts_stall_drop`` stalls the sink
@@ -596,7 +596,7 @@ and plays the first part.
        parameters from the TMCC and 300 slots from the first error-free
        packet equal to the model follow, with no lock loss after frame
        lock.
-     - 36 M
+     - 27 M
      - ``make test-long``
    * - ``hier_three_layers_mixed``
      - the hierarchical test above, with ``MER_A..C`` read at its end
@@ -724,6 +724,37 @@ keep its trees.
        compared packet of A, B and C equal, one grid step at the specified
        frame, -149 and +150 samples against the bound of 152, no window move
        after start-up, 36.8 M clocks each.
+   * - ``acquire_offset_m4``
+     - pass
+     - with the offset metric that the turn between symbols does not
+       change. GI lock at symbol 187, ``CFO`` 0x0000_000F, the first
+       report -4 carriers (``CFO`` 0xFFFF_800F) at symbol 193,
+       ``OFFSET_LOCK`` at symbol 204, 17 symbols after GI lock, frame lock
+       at 425, 300 slots from packet 29 of multiplex frame 2 equal, 26.8 M
+       clocks.
+   * - ``acquire_offset_m4``
+     - fail
+     - the tree before that metric. The first report moved ``CFO`` by
+       -49,152 (-6 carriers) at symbol 193, six symbols after GI lock,
+       clock 792,722.
+   * - ``hier_partial_switch_64qam``, ``hier_partial_leave_64qam``
+     - pass
+     - with the CPE held across a change of carrier range and zk_ts's
+       reference epoch from the first frame-start tag. ``SLOT_SWITCH`` at
+       symbol 425, expected packets 81 and 185 on to 2111 equal, steps of
+       -150 and +149 samples at the specified frames, no packet of A with
+       the error flag, ``RS_UNCORRECTABLE`` of A 0, 22.9 M clocks each.
+       ``RS_CORRECTED`` of A read 1 from symbol 248 in both, in the first
+       decoded frame and before the commit, on a signal without noise.
+       ``hier_partial_switch`` and ``hier_partial_leave`` pass on the same
+       tree with the flows as changed for these tests.
+   * - ``hier_partial_switch_64qam``, ``hier_partial_leave_64qam``
+     - fail
+     - the tree before both changes. No ``SLOT_SWITCH``, so B's slots of
+       multiplex frame 1 left as late nulls (from output packet 1056, clock
+       12,532,712) into partial reception and as slot-map nulls from B's
+       packet 11 out of it. Layer A was error-free and equal to the model
+       in both, see Known issues.
    * - ``power_partial``
      - pass
      - this release's final RTL, with zk_chest's CSI reference flops on
@@ -1906,8 +1937,19 @@ built yet.
        the TS is the same from either bank, and the change of bank is seen
        in ``SLOT_BANK`` and ``IRQ_STATUS`` only. The case runs one layer
        on the small build. A switch at the end of the first decoded frame
-       with a different map, and on the large build with B and C decoding,
-       is not run at the top.
+       to a different map on the large build, with B decoding, is run by
+       ``hier_partial_switch_64qam`` and ``hier_partial_leave_64qam``.
+   * - CPE at a change of carrier range, top level
+     - ``hier_partial_switch_64qam`` and ``hier_partial_leave_64qam`` do
+       not show the CPE that zk_pilot dropped at a change of c0 before it
+       held it. On that tree layer A was error-free in both at 24 clocks
+       per sample, and in the switch case also with seed 5, with a 1.5 kHz
+       offset, with 1.5 kHz and +20 ppm, and at C/N 30 and 26 dB. The loss
+       of 12 packets of A was seen at 16 clocks per sample, below zk_sync's
+       minimum of 24, which the bench's player refuses. The CPE accumulated
+       by the switch in these runs is not observed at the top, so the rule
+       rests on zk_pilot's ``mode1_range_switch`` and
+       ``mode1_abandon_phase``, which were not run with these tests.
    * - first frame after a start
      - zk_rs holds a frame-start byte found in hunt at once and
        tolerates up to three wrong sync bytes after it, so a layer whose

@@ -40,11 +40,18 @@
   endfunction
 
   int          hier_a_reported = -1;
+  logic [31:0] hier_a_corrected = 0;
 
-  // during the run a new count is printed, at the end any count fails
+  // during the run a new count is printed, at the end any count fails;
+  // corrected packets are only printed, as a sign of a phase or level step
   task automatic hier_check_a(input string when, input bit last = 1'b0);
-    logic [31:0] uncorrectable;
+    logic [31:0] uncorrectable, corrected;
     string counts;
+    apb.read_ok(ADDR_COUNT_BASE + 16'(4 * COUNT_RS_CORRECTED), corrected);
+    if (corrected != hier_a_corrected) begin
+      $display("%s, cycle %0d: RS_CORRECTED of layer A reads %0d", when, cycle, corrected);
+      hier_a_corrected = corrected;
+    end
     apb.read_ok(ADDR_COUNT_BASE + 16'(4 * COUNT_RS_UNCORRECTABLE), uncorrectable);
     counts = $sformatf("RS_UNCORRECTABLE of layer A reads %0d, %0d packets of A with the error flag, %0d wrong packets of A",
                        uncorrectable, count_error_a, hier_wrong_a);
