@@ -727,7 +727,8 @@ keep its trees.
    * - ``acquire_offset_m4``
      - pass
      - with the offset metric that the turn between symbols does not
-       change. GI lock at symbol 187, ``CFO`` 0x0000_000F, the first
+       change, before and after its weighted pilot positions, with the same
+       figures. GI lock at symbol 187, ``CFO`` 0x0000_000F, the first
        report -4 carriers (``CFO`` 0xFFFF_800F) at symbol 193,
        ``OFFSET_LOCK`` at symbol 204, 17 symbols after GI lock, frame lock
        at 425, 300 slots from packet 29 of multiplex frame 2 equal, 26.8 M
@@ -744,10 +745,12 @@ keep its trees.
        symbol 425, expected packets 81 and 185 on to 2111 equal, steps of
        -150 and +149 samples at the specified frames, no packet of A with
        the error flag, ``RS_UNCORRECTABLE`` of A 0, 22.9 M clocks each.
-       ``RS_CORRECTED`` of A read 1 from symbol 248 in both, in the first
+       ``RS_CORRECTED`` of A read 1 from symbol 248 and 249, in the first
        decoded frame and before the commit, on a signal without noise.
-       ``hier_partial_switch`` and ``hier_partial_leave`` pass on the same
-       tree with the flows as changed for these tests.
+       ``hier_partial_switch`` and ``hier_partial_leave`` pass with the
+       flows as changed for these tests on the tree before the weighted
+       offset metric and zk_demap's end marker, where the 64QAM tests gave
+       the same figures.
    * - ``hier_partial_switch_64qam``, ``hier_partial_leave_64qam``
      - fail
      - the tree before both changes. No ``SLOT_SWITCH``, so B's slots of
