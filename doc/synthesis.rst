@@ -790,8 +790,15 @@ NUM_CORES=2`` at commit bb1f5a1 (logs ``build/pnr/zk_regs_large.log`` and
 ``build/pnr/zk_ts_large.log``). After global routing zk_regs had 11,332
 instances and a worst slack over both corners of 89.0 ps for setup at WC,
 on its flop to ``o_dp_rst_n`` against the 250 ps of the reset output, and
-15.3 ps for hold at BC, by the flow's own report. Its routed result and that
-of zk_ts are not recorded here.
+15.3 ps for hold at BC, by the flow's own report. Detailed routing took 20
+minutes at 3.9 GB, and ``make pnr-report UNIT=zk_regs`` on the finished run
+passes: every one of 11,457 signal nets routed, no DRC violation, setup slack
+85.3 ps at WC and 173.8 ps at BC, hold slack 25.9 ps at WC and 10.3 ps at BC,
+with the port delays read back from the timing run (800 ps in, 1,763 ps out,
+300 ps on ``i_rst_n``, 2,263 ps on ``o_dp_rst_n``). zk_ts was stopped 90 %
+into its first iteration of detailed routing (7,431 violations, 14.9 GB),
+when the machine's used memory passed 20 GB beside the CI run, and has no
+routed result.
 
 .. list-table::
    :header-rows: 1
@@ -821,6 +828,17 @@ of zk_ts are not recorded here.
    * - zk_regs
      - large
      - full
+     - 11,332
+     - 0
+     - 85.3
+     - 10.3 (WC 25.9)
+     - 3,326
+     - 0
+     - passes
+     - this tree's zk_regs, the port budget
+   * - zk_regs
+     - large
+     - full
      - 12,946
      - 0
      - 847
@@ -828,7 +846,7 @@ of zk_ts are not recorded here.
      - 3,326
      - 0
      - passes (second attempt)
-     - before the zk_pilot and zk_chest fixes, 50 ps hold uncertainty
+     - before the zk_pilot and zk_chest fixes, 50 ps hold uncertainty, the earlier port delays
    * - zk_vit
      - large
      - full
@@ -1065,7 +1083,7 @@ Not run
 
 zk_sync, zk_chest, zk_ts, zk_rs, zk_tdi, zk_pilot and both tops were not laid
 out on this tree, nor was any unit of the small build. zk_fdi and zk_demap have
-no routed result, and the results of zk_regs and zk_ts are not recorded (Results). The
+no routed result, nor has zk_ts (Results). The
 detailed routing of one macro-heavy block takes hours on the shared machine
 and its router holds 10 GB or more, so two layouts at most run side by side.
 zk_tdi (388 macros) and zk_pilot (past 40,000 cells, to be laid out at a

@@ -36,7 +36,7 @@ their figures are in Results.
 
 | condition | state |
 |---|---|
-| every block passes `make pnr` (every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, at 390.1 MHz) | open. zk_regs (large) passed on the earlier port delays, the other units do not yet |
+| every block passes `make pnr` (every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, at 390.1 MHz) | open. zk_regs (large) passes on the present port budget, the other units do not yet |
 | the full-size design is synthesized and timed (`make synth`) | open. Neither top was synthesized on this tree |
 | the synthesized netlist passes one top-level test and leaves reset from X in Icarus with every control output known (`make gate`) | open. No top netlist has been simulated. The zk_vit and zk_rs unit netlists of both builds pass from X |
 | every target of the requirements is met | open. The BER, SDR, throughput and power targets and the CI run time are met by the figures below, but coverage was not measured on this tree and the power figures come from the tree before the MER move. The power-down of idle zk_tdi banks is not met with the ASAP7 fakeram (Known issues) |
@@ -132,6 +132,8 @@ These run in `make test`, and dv/known_issues.txt lists none of them.
 | `DP_RESET` with the sink stalled mid-packet | `dp_reset_ts_stall`, `dp_reset_ts_stall_decoded` |
 | random `tready`, a four-slot stall with catch-up, and a 2 ms stall without loss | `ts_backpressure`, `ts_stall_2ms` |
 | small build, partial reception of the center segment in mode 2 GI 1/16, multiplex frame 1 compared whole | `small_main_mode2` |
+| a commit written while `CTRL.DP_RESET` stays 1, applied whole at the release (`PARAM_SWITCH`, `EPOCH` 1, `TMCC_CURRENT_A..C` as forced) on both builds | `commit_under_reset`, `small_commit_under_reset`, and the wiring benches' `commit_dp_reset`, `small_commit_dp_reset` |
+| the first slot-map bank switch after a start, at the output frame of the first switch, or `CFG_SLOT_BANK` when no bank is ready | `small_bank_first_switch`, `small_bank_first_switch_unready` |
 
 These run in `make test-long`. The long runs were made test by test on
 several trees, and none on the tree of this pre-release. The last column gives
@@ -180,7 +182,7 @@ column names the design budget that the test checks.
 | SDR, 5:3:2 0/250/500 | the same | 15.18 against 15.18 dB static, 20.27 against 20.27 dB at 39.5 Hz | `make test` (`zk_chest` `sdr_532_*`) |
 | zk_vit occupancy, 13 segments 64QAM 7/8 GI 1/32 | at most 65%, no TS buffer overflow | 58.60% at the configuration's input rate | `make test` (`zk_vit` `occupancy`) |
 | the same in the chain at nominal spacing | at most 65%, no TS buffer overflow | 58.62% over 2,676 blocks, no drop or overrun (an earlier tree) | `make test-long` (`throughput_64qam78`) |
-| partial-reception power, large build | at most 35% of the enabled flop-cycles and 10% of the zk_tdi accesses of full 13-segment 64QAM decoding | 15.1% (86.8 M against 575.5 M flop-cycles per symbol) and 7.7% (476 against 6,188 accesses at I = 4), no gate enabled in the idle states | `make test-long` (`power_partial`) |
+| partial-reception power, large build | at most 35% of the enabled flop-cycles and 10% of the zk_tdi accesses of full 13-segment 64QAM decoding | 14.6% (90.4 M against 617.6 M flop-cycles per symbol) and 7.7% (476 against 6,188 accesses at I = 4), no gate enabled in the idle states, and 26.4% against 13-segment QPSK 1/2 | `make test-long` (`power_partial`, `power_partial_qpsk12`) |
 | FFT SQNR against double precision | at least 55 dB | 66.2 to 67.0 dB over the whole band, 60.6 dB or more on pruned ranges, 62.8 dB or more for IFFT jobs | `make test` (`zk_fft`, `zk_fft_small`) |
 | FFT busy clocks per symbol, modes 1 / 2 / 3 | design budget of 20% of a GI 1/32 symbol, 20,275 / 40,550 / 81,101 | 13,786 / 27,478 / 63,069, pruned 10,177 / 21,973 / 46,524 | `make test` (`zk_fft` `busy`, `busy_pruned`) |
 | FFT with the delay-profile IFFT job | design budget of 25%, 25,344 / 50,688 / 101,376 | 19,989 / 39,825 / 91,811 with the N/4 job, pruned 10,726 / 23,301 / 49,132 with the narrow job | `make test` (`zk_fft` `job`, `job_narrow`) |
@@ -190,10 +192,10 @@ column names the design budget that the test checks.
 | BER over a 10 dB flat fade of eight symbols, QPSK 1/2, I = 4, C/N 4.9 dB | none | 4.0x10^-4 with the averaged CSI reference against 7.3x10^-4 with the per-symbol one, one seed, GI lock kept through the fade at the reset values | `make csi-fade` |
 | GI lock at 3.77 dB, 1 dB below the double-precision QPSK 1/2 crossing, AWGN, reset values | design review case DR-38, no loss over 20,000 locked symbols in mode 1 at every guard and in mode 3 at GI 1/32 | no loss in any of the five, highest failure score 6 of its limit of 16 (mode 1 GI 1/8, 1,733 failed blocks) | `make sync-lock` |
 | synthesis at the slow corner | one clock of 390.1 MHz (2,563 ps) on both builds | every unit of both builds meets it before placement and passes the memory check, least slack 33 ps (zk_rs's `o_byte_ready`, large build, 767 ps after the clock). Neither top was synthesized on this tree: with the earlier port delays of 513 ps the small top met it with 624 ps before zk_chest was time-shared, the large top with 777 ps before path selection | `make synth` |
-| layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met by zk_regs (large) alone: no DRC violation, 847 ps setup slack at WC and 15.4 ps hold slack at BC, on an earlier tree. zk_tmcc (large) is listed with its first attempt (no DRC violation, 960 ps setup slack at WC, hold missed by 2.6 ps at WC and 1.8 ps at BC); its run with the present constraints, and zk_vit's second attempt, reached the first iteration of detailed routing (1,043 and 606 ps setup, 15.2 and 15.9 ps hold after global routing, worst of both corners) and did not finish. zk_fft's first attempt was stopped in detailed routing to free memory. These runs used the earlier port delays of 513 ps. On the present port budget zk_fdi (large) failed setup by 21.3 ps after global routing on its second attempt (`i_rst_n` to `o_tbus_rsp`, 471 ps from port to port against 450 ps) and was stopped in detailed routing, and zk_demap (large) had 152 ps of setup and 26 ps of hold slack after global routing and was stopped in detailed routing when its router, at 15 GB, took the machine past 21 GB. zk_regs and zk_ts (large) were started on the present budget, and their results are not recorded here. No other unit was laid out | `make pnr` |
+| layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met by zk_regs (large) alone, on this tree and the present port budget: every net routed, no DRC violation, 85.3 ps setup slack at WC and 10.3 ps hold slack at BC, with the port delays of the budget read back in the report. zk_tmcc (large) is listed with its first attempt (no DRC violation, 960 ps setup slack at WC, hold missed by 2.6 ps at WC and 1.8 ps at BC); its run with the present constraints, and zk_vit's second attempt, reached the first iteration of detailed routing (1,043 and 606 ps setup, 15.2 and 15.9 ps hold after global routing, worst of both corners) and did not finish. zk_fft's first attempt was stopped in detailed routing to free memory. These runs used the earlier port delays of 513 ps. On the present port budget zk_fdi (large) failed setup by 21.3 ps after global routing on its second attempt (`i_rst_n` to `o_tbus_rsp`, 471 ps from port to port against 450 ps) and was stopped in detailed routing, and zk_demap (large) had 152 ps of setup and 26 ps of hold slack after global routing and was stopped in detailed routing when its router, at 15 GB, took the machine past 21 GB. zk_ts (large) was stopped 90% into its first iteration of detailed routing (7,431 violations, 14.9 GB) when the machine's memory ran short beside the CI run. No other unit was laid out | `make pnr` |
 | gate-level simulation | the netlist passes one top-level test and leaves reset from X with every control output known | not met. The zk_vit and zk_rs netlists of both builds each pass one bench test from X with every output known and equal to the RTL (zk_rs 100,700 and 43,582 clocks compared). No top netlist has been simulated | `make gate` |
 | coverage | 90% of lines and of branches in every unit, and the test plan's cover points | not measured on this tree. An earlier tree, with the earlier report, met it on the measured units with at least 94.1% of lines (zk_rs) and 93.9% of branches (zk_chest), every cover point hit and all 384 CI tests run, `rtl/pkg` not measured and arms that end in a `return` counted as not hit | `make coverage` |
-| CI run time | about half an hour | met. 27 minutes for `.ci/run` on a fresh clone of this tree on the 8-core machine with no layout beside it (lint, elab, flop tables, proofs, 430 tests, 46 mutants) | `.ci/run` |
+| CI run time | about half an hour | met. 36 minutes for `.ci/run` on a fresh clone of this tree's RTL and benches with an empty home directory, on the 8-core machine beside two layouts and the long runs (lint, elab, flop tables, proofs, 460 tests, 46 mutants) | `.ci/run` |
 
 The BER figures come from `make ber` on this tree's model, with the
 leading-edge timing and the failure-score lock monitor in its zk_sync and the
@@ -213,7 +215,7 @@ matter when the block is integrated are these.
 | item | in short |
 |---|---|
 | long runs | no long run was made on this tree; the results come from several earlier trees, and `hier_broadcast` did not finish |
-| layout and timing | of the units only zk_regs has passed `make pnr`, on the earlier port delays, zk_tmcc misses hold by 2.6 ps, zk_vit and zk_tmcc did not finish detailed routing, zk_fdi misses setup by 21.3 ps on its reset-to-output paths under the present budget, and the large top was last synthesized before path selection |
+| layout and timing | of the units only zk_regs has passed `make pnr`, zk_tmcc misses hold by 2.6 ps, zk_vit and zk_tmcc did not finish detailed routing, zk_fdi misses setup by 21.3 ps on its reset-to-output paths under the present budget, and the large top was last synthesized before path selection |
 | port budget | zk_rs's `o_byte_ready` is combinational and reaches its port 767 ps after the clock before placement (large build), beyond the 750 ps that `make pnr` allows with its setup uncertainty. It was not made faster without changing the handshake's cycle behaviour, and zk_rs was not laid out. The budget gives the wires between units at the top no time beyond a 5 fF load |
 | gate level | no top-level test has run on a netlist |
 | coverage | the whole-suite figures come from an earlier tree and the earlier report, and the report that sums `verilator_coverage`'s output has run on nine unit benches only |
