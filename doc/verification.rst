@@ -610,10 +610,151 @@ and plays the first part.
      - 3 M, 3 M, 4 M
      - ``make test-long``
 
-``make test-long`` was not run in full on one tree. The long runs below were
-made test by test, each on the tree of the change it checks, and none on the
-final merged tree. Each row names its tree. Rows from the previous release
-keep its trees.
+The long runs of both benches' ``tests_long`` files were run on one tree:
+the RTL and the long-test lines of this release before the tests added last
+(``acquire_offset_m4``, ``hier_partial_switch_64qam``,
+``hier_partial_leave_64qam``, ``commit_under_reset_frame``), which were run on
+the same RTL test by test. The runner took them five at a time beside the CI
+run (``python3 dv/run_tests.py --long`` with every long test named). 37 of 38
+passed. ``hier_acquire`` failed on its expected list, which marked every
+packet of the first decoded multiplex frame as compared: B's packet 8 of that
+frame left as a late null, which the start rule of doc/rs.rst allows. The same
+failure was seen on the tree before this release's RTL changes. The expected
+list now frees the packets before packet 11 of that frame, as the forced
+switch tests do (see its row below).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 46
+
+   * - test
+     - result
+     - M clocks
+   * - ``acquire_dqpsk13``
+     - pass
+     - 28.5
+   * - ``acquire_dqpsk_a``
+     - pass
+     - 39.2
+   * - ``boundary_mode2``
+     - pass
+     - 26.9
+   * - ``boundary_qpsk12``
+     - pass
+     - 13.7
+   * - ``boundary_qpsk23_offsets``
+     - pass
+     - 13.7
+   * - ``dp_reset_three_layers``
+     - pass
+     - 18.0
+   * - ``hier_broadcast``
+     - pass
+     - 247.6
+   * - ``hier_impulse_i4``
+     - pass
+     - 48.4
+   * - ``hier_mode2_ti``
+     - pass
+     - 50.3
+   * - ``hier_mode3_ti``
+     - pass
+     - 93.1
+   * - ``hier_partial_leave``
+     - pass
+     - 36.8
+   * - ``hier_partial_switch``
+     - pass
+     - 36.8
+   * - ``hier_switch_a_coherent``
+     - pass
+     - 55.7
+   * - ``hier_switch_a_dqpsk``
+     - pass
+     - 55.7
+   * - ``hier_switch_b``
+     - pass
+     - 67.5
+   * - ``hier_switch_b_erased``
+     - pass
+     - 67.5
+   * - ``hier_switch_b_mixed``
+     - pass
+     - 67.5
+   * - ``hier_switch_mixed_i2``
+     - pass
+     - 110.2
+   * - ``hier_three_layers``
+     - pass
+     - 25.5
+   * - ``hier_three_layers_full``
+     - pass
+     - 25.5
+   * - ``lock_loss``
+     - pass
+     - 18.1
+   * - ``lock_qpsk12_cn48``
+     - pass
+     - 25.8
+   * - ``mer_16qam``
+     - pass
+     - 3.0
+   * - ``mer_64qam``
+     - pass
+     - 3.9
+   * - ``mer_qpsk``
+     - pass
+     - 3.0
+   * - ``overrun``
+     - pass
+     - 28.4
+   * - ``path_echo500``
+     - pass
+     - 16.2
+   * - ``path_echo813``
+     - pass
+     - 53.6
+   * - ``path_handover``
+     - pass
+     - 15.2
+   * - ``power_partial``
+     - pass
+     - 25.7
+   * - ``power_partial_qpsk12``
+     - pass
+     - 26.6
+   * - ``rst_three_layers``
+     - pass
+     - 18.0
+   * - ``throughput_64qam78``
+     - pass
+     - 45.6
+   * - ``ts_stall_drop``
+     - pass
+     - 27.9
+   * - ``small_acquire_mode1``
+     - pass
+     - 12.6
+   * - ``small_main_mode1``
+     - pass
+     - 6.9
+   * - ``small_main_mode3``
+     - pass
+     - 23.9
+
+``hier_broadcast`` compared expected packets 4,628 to 24,337 equal to the
+model, 11,287 data packets and none errored, and read ``MER_A`` 23.21 dB and
+``MER_B`` 23.27 dB at its end against the model's 23.35 and 23.38 dB.
+``hier_switch_mixed_i2`` compared expected packets 6,416 to 10,859 equal.
+``power_partial`` measured 14.6 % of the enabled flop-cycles (90.4 M against
+617.6 M per symbol) and 7.7 % of the zk_tdi accesses (476 against 6,188 at
+I = 4), and ``power_partial_qpsk12`` 26.4 %. ``throughput_64qam78`` measured
+a zk_vit occupancy of 58.62 % over 2,676 blocks. ``lock_loss`` read
+``GI_LOCK`` low 36,586 samples after the first noise sample against the bound
+of 149,762.
+
+The rows below keep the figures of each long run's earlier record, with the
+tree it was made on.
 
 .. list-table::
    :header-rows: 1
@@ -885,13 +1026,13 @@ keep its trees.
 
 The CI tests of ``zk_demod`` and ``zk_demod_small`` take 6 to 35 M clocks
 each and run in parallel with the other benches. On the 8-core machine,
-``.ci/run`` took 50 minutes on a fresh clone of this release's tree (every later change is to documents),
-with an empty home directory, while a layout shared the machine (load
-average 12 to 19). Lint, elab, the flop-table check and the proofs of ``make
-formal-ci`` passed, 418 tests passed with the two known issues of zk_chest
-reported apart, and of the 40 mutants 38 were killed, one was proved
-equivalent and one is waived. The proofs took about 9 of the 50 minutes, the
-tests 33 and the mutants 7. ``make test`` allows each test 3,600 s of wall-clock time,
+``.ci/run`` took 36 minutes on a fresh clone of this release's RTL and
+benches (the later changes are to documents and long-test lines), with an
+empty home directory, while two layouts and the long runs shared the
+machine. Lint, elab, the flop-table check and the proofs of ``make
+formal-ci`` passed, 460 tests passed with none listed as a known issue, and
+of the 46 mutants 43 were killed, one was proved equivalent and two are
+waived. ``make test`` allows each test 3,600 s of wall-clock time,
 and each test's clock budget remains its own limit. Each test group of the top bench runs from its own process,
 so its test tasks compile as separate C++ functions. In one process they
 formed one function of about 13 MB whose compile took about 15 minutes.
@@ -1919,6 +2060,12 @@ built yet.
        RAM words at symbol 612 was not run to that point.
        ``hier_switch_b_mixed`` passes as well, so DR-17 and a change of
        modulation are shown at the top end to end.
+   * - forcing after a DP reset
+     - A ``DP_RESET`` after a commit has taken effect, with no new commit,
+       resets zk_tmcc to unforced parameters and frame timing while zk_sync
+       keeps the committed mode and guard (doc/interface.rst). The rule is
+       specified and not changed, and no test covers a release without a
+       new commit.
    * - change of receive choice
      - ``hier_partial_switch`` and ``hier_partial_leave`` pass with
        steps of -149 and +150 samples against the bound of 152, with 3
@@ -1982,15 +2129,12 @@ built yet.
        ``dqpsk_to_coherent_wide``, ``coherent_to_dqpsk``) against the
        generator's model and the separate bit-true model. At the top the
        countdown switches of layer A between 64QAM 3/4 and DQPSK 1/2 with
-       B streaming (``zk_demod`` ``hier_switch_a_dqpsk`` and
-       ``hier_switch_a_coherent``) were each run once with these rules on
-       the bench that adds them, before that bench was part of this tree.
-       Both passed, with expected packets 2,139 and 2,233 to 5,479 equal to
-       the model and none errored (55.7 M clocks each).
-   * - long tests not run
-     - ``make test-long`` was not run in full on one tree.
-       Most long runs predate this release's merged tree (the table
-       above).
+       B streaming (``hier_switch_a_dqpsk``, ``hier_switch_a_coherent``)
+       pass on this release's tree, at I = 0 only.
+   * - long tests on one tree
+     - The long runs were made on this release's RTL, but not together with
+       the coverage and the whole of ``make formal`` (Coverage, Formal),
+       which were not run on it.
    * - top-level test plan
      - Every case that the requirements name has a top-level test, but
        several run only in ``tests_long`` and some have no result on the

@@ -39,9 +39,9 @@ their figures are in Results.
 | every block passes `make pnr` (every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, at 390.1 MHz) | open. zk_regs (large) passes on the present port budget, the other units do not yet |
 | the full-size design is synthesized and timed (`make synth`) | open. Neither top was synthesized on this tree |
 | the synthesized netlist passes one top-level test and leaves reset from X in Icarus with every control output known (`make gate`) | open. No top netlist has been simulated. The zk_vit and zk_rs unit netlists of both builds pass from X |
-| every target of the requirements is met | open. The BER, SDR, throughput and power targets and the CI run time are met by the figures below, but coverage was not measured on this tree and the power figures come from the tree before the MER move. The power-down of idle zk_tdi banks is not met with the ASAP7 fakeram (Known issues) |
-| every feature built, with no known data corruption or hang | open. The changes for mixed coherent groups and for switches between DQPSK and a coherent modulation have not all run at the top on this tree (Known issues) |
-| proofs, coverage, mutants and the long runs taken on one final tree | open. The figures below come from several trees, as each row says |
+| every target of the requirements is met | open. The BER, SDR, throughput and power targets and the CI run time are met by the figures below, but coverage was not measured on this tree. The power-down of idle zk_tdi banks is not met with the ASAP7 fakeram (Known issues) |
+| every feature built, with no known data corruption or hang | open. Idle zk_tdi banks are not powered down, and a switch that restarts every running layer can take its slot-map bank one frame late, which was found by reasoning and not run (Known issues) |
+| proofs, coverage, mutants and the long runs taken on one final tree | open. The long runs, the mutants and the CI proofs ran on this tree's RTL. Coverage and the proofs left out of CI (the zk_ts pool and zk_tdi) did not |
 
 ## Builds
 
@@ -135,36 +135,36 @@ These run in `make test`, and dv/known_issues.txt lists none of them.
 | a commit written while `CTRL.DP_RESET` stays 1, applied whole at the release (`PARAM_SWITCH`, `EPOCH` 1, `TMCC_CURRENT_A..C` as forced) on both builds | `commit_under_reset`, `small_commit_under_reset`, and the wiring benches' `commit_dp_reset`, `small_commit_dp_reset` |
 | the first slot-map bank switch after a start, at the output frame of the first switch, or `CFG_SLOT_BANK` when no bank is ready | `small_bank_first_switch`, `small_bank_first_switch_unready` |
 
-These run in `make test-long`. The long runs were made test by test on
-several trees, and none on the tree of this pre-release. The last column gives
-the tree of each result as doc/verification.rst records it.
+These run in `make test-long`. Every one of them was run on this tree's RTL
+(doc/verification.rst gives the clocks and figures of each run).
 
 | feature | tests | result |
 |---|---|---|
-| acquisition with nothing forced, three layers | `hier_acquire` | pass, an older tree |
-| acquisition with nothing forced, 13 DQPSK segments, and a DQPSK center segment beside 12 coherent ones in partial reception | `acquire_dqpsk13`, `acquire_dqpsk_a` | pass, the tree before the lock-monitor, zk_chest and MER changes |
-| countdown switch of layer B's code rate and segment count while layer A streams without loss, also with the last countdown field erased | `hier_switch_b`, `hier_switch_b_erased` | pass, the tree before the lock-monitor, zk_chest and MER changes |
-| countdown switch of layer B's modulation and segment count | `hier_switch_b_mixed` | pass, the tree before the lock-monitor, zk_chest and MER changes |
-| switch into partial reception during decoding, and out of it | `hier_partial_switch`, `hier_partial_leave` | pass, the tree before the lock-monitor, zk_chest and MER changes |
-| the unit boundaries equal to the bit-true chain in mode 1 and mode 2 | `boundary_qpsk12`, `boundary_qpsk23_offsets`, `boundary_mode2` | pass, the tree before the lock-monitor, zk_chest and MER changes |
-| path selection on a transmitter handover | `path_handover` | pass, with the failure-score lock monitor |
-| path selection on the 1:1 0/500 echo and on an 813-sample echo in mode 3 | `path_echo500`, `path_echo813` | pass, an earlier tree |
-| partial-reception power count and idle gates, 32 clocks a sample | `power_partial`, `power_partial_qpsk12` | pass, on the zk_chest change before the MER move |
-| zk_vit occupancy at nominal spacing | `throughput_64qam78` | pass, an earlier tree |
-| time interleaving in mode 2 at I = 2, with bank sleep (chip enables blocked, contents lost in the simulation model only) | `hier_mode2_ti` | pass, an earlier tree |
-| a two-symbol impulse at I = 4 recovered error-free | `hier_impulse_i4` | pass, with the failure-score lock monitor |
-| symbol overrun and restart | `overrun` | pass, an earlier tree |
-| countdown switches of layer A from 64QAM to DQPSK and back while layer B streams, A's last frame before each switch error-free, I = 0 | `hier_switch_a_dqpsk`, `hier_switch_a_coherent` | `hier_switch_a_coherent` pass on the tree before the zk_chest and MER changes. `hier_switch_a_dqpsk` failed there (packet 4,210, A's 426th of its last old frame, errored) and passed on the zk_chest change before the MER move |
-| a streaming layer at I = 2 in a coherent group that turns mixed at another layer's switch | `hier_switch_mixed_i2` | pass, with zk_demap's end marker, which lets zk_vit finish B's old stream at the switch. It failed before, B's last packet of the old frame a late null |
-| the broadcast configuration: mode 3 GI 1/8, A QPSK 2/3 on the partial-reception segment at I = 4, B 64QAM 3/4 on 12 segments at I = 2, AWGN 25 dB | `hier_broadcast` | not finished. Stopped at symbol 1,108 (about 203 M clocks) with every slot equal and B's 200 packets reached, before A's 200th. MER_A and MER_B read 23.32 and 23.27 dB against the model's 23.39 and 23.38 dB |
-| `DP_RESET` and `i_rst_n` under three-layer traffic | `dp_reset_three_layers`, `rst_three_layers` | pass, earlier trees |
-| three QPSK layers in partial and in full reception | `hier_three_layers`, `hier_three_layers_full` | pass, an older tree |
-| loss of lock and re-acquisition, the loss within the detection bound of doc/sync.rst | `lock_loss` | pass, with the failure-score lock monitor: `GI_LOCK` low 36,589 samples after the noise starts, against a bound of 149,762 |
-| GI lock held on the samples of a `make ber` QPSK 1/2 point at 4.8 dB at which the former bit-true zk_sync lost lock, zk_demap and zk_vit equal to their bit-true models | `lock_qpsk12_cn48` | pass, with the failure-score lock monitor. It also passed with the former monitor, so at the top it shows that the lock holds, not that the former rule lost it there |
-| `MER_A` within 0.5 dB of the model for 13 segments of QPSK 1/2, 16QAM 3/4 (20 dB) and 64QAM 7/8 (26 dB) | `mer_qpsk`, `mer_16qam`, `mer_64qam` | pass, at most 0.26 dB from the model, before and after the MER move |
-| a stall past the absorbed length, with counted drops | `ts_stall_drop` | pass, an older tree |
-| time interleaving in mode 3 at I = 1, with bank sleep (as above) | `hier_mode3_ti` | pass, an earlier tree before the zk_pilot and zk_chest review fixes |
-| small build in modes 1 and 3, and acquisition with nothing forced but `PARTIAL_RX` at a -20-carrier offset | `small_main_mode1`, `small_main_mode3`, `small_acquire_mode1` | pass, an earlier tree before the zk_pilot and zk_chest review fixes |
+| acquisition with nothing forced, three layers | `hier_acquire` | RESULT_ACQ |
+| acquisition with nothing forced, 13 DQPSK segments, and a DQPSK center segment beside 12 coherent ones in partial reception | `acquire_dqpsk13`, `acquire_dqpsk_a` | pass |
+| integer carrier offset of -4 carriers at GI 1/16 found by the first decision, then offset lock and decoding | `acquire_offset_m4` | pass |
+| countdown switch of layer B's code rate and segment count while layer A streams without loss, also with the last countdown field erased | `hier_switch_b`, `hier_switch_b_erased` | pass |
+| countdown switch of layer B's modulation and segment count | `hier_switch_b_mixed` | pass |
+| switch into partial reception during decoding, and out of it, also with a 64QAM 7/8 center segment delivered without error | `hier_partial_switch`, `hier_partial_leave`, `hier_partial_switch_64qam`, `hier_partial_leave_64qam` | pass |
+| a `FRAME_EN` and `PARTIAL_RX` commit written under `DP_RESET` and released while samples flow | `commit_under_reset_frame` | pass |
+| the unit boundaries equal to the bit-true chain in mode 1 and mode 2 | `boundary_qpsk12`, `boundary_qpsk23_offsets`, `boundary_mode2` | pass |
+| path selection on a transmitter handover | `path_handover` | pass |
+| path selection on the 1:1 0/500 echo and on an 813-sample echo in mode 3 | `path_echo500`, `path_echo813` | pass |
+| partial-reception power count and idle gates, 32 clocks a sample | `power_partial`, `power_partial_qpsk12` | pass |
+| zk_vit occupancy at nominal spacing | `throughput_64qam78` | pass |
+| time interleaving in mode 2 at I = 2 and in mode 3 at I = 1, with bank sleep (chip enables blocked, contents lost in the simulation model only) | `hier_mode2_ti`, `hier_mode3_ti` | pass |
+| a two-symbol impulse at I = 4 recovered error-free | `hier_impulse_i4` | pass |
+| symbol overrun and restart | `overrun` | pass |
+| countdown switches of layer A from 64QAM to DQPSK and back while layer B streams, A's last frame before each switch error-free, I = 0 | `hier_switch_a_dqpsk`, `hier_switch_a_coherent` | pass |
+| a streaming layer at I = 2 in a coherent group that turns mixed at another layer's switch, the switched layer's old stream delivered to its end | `hier_switch_mixed_i2` | pass |
+| the broadcast configuration: mode 3 GI 1/8, A QPSK 2/3 on the partial-reception segment at I = 4, B 64QAM 3/4 on 12 segments at I = 2, AWGN 25 dB, 200 packets of each layer and `MER_A`, `MER_B` within 0.5 dB of the model | `hier_broadcast` | pass. 23.21 and 23.27 dB against the model's 23.35 and 23.38 dB |
+| `DP_RESET` and `i_rst_n` under three-layer traffic | `dp_reset_three_layers`, `rst_three_layers` | pass |
+| three QPSK layers in partial and in full reception | `hier_three_layers`, `hier_three_layers_full` | pass |
+| loss of lock and re-acquisition, the loss within the detection bound of doc/sync.rst | `lock_loss` | pass. `GI_LOCK` low 36,586 samples after the noise starts, against a bound of 149,762 |
+| GI lock held on the samples of a `make ber` QPSK 1/2 point at 4.8 dB at which the former bit-true zk_sync lost lock, zk_demap and zk_vit equal to their bit-true models | `lock_qpsk12_cn48` | pass. It also passed with the former monitor, so at the top it shows that the lock holds, not that the former rule lost it there |
+| `MER_A` within 0.5 dB of the model for 13 segments of QPSK 1/2, 16QAM 3/4 (20 dB) and 64QAM 7/8 (26 dB) | `mer_qpsk`, `mer_16qam`, `mer_64qam` | pass |
+| a stall past the absorbed length, with counted drops | `ts_stall_drop` | pass |
+| small build in modes 1 and 3, and acquisition with nothing forced but `PARTIAL_RX` at a -20-carrier offset | `small_main_mode1`, `small_main_mode3`, `small_acquire_mode1` | pass |
 
 ## Results
 
@@ -214,7 +214,7 @@ matter when the block is integrated are these.
 
 | item | in short |
 |---|---|
-| long runs | no long run was made on this tree; the results come from several earlier trees, and `hier_broadcast` did not finish |
+| long runs | the long runs ran on this tree's RTL, but coverage and the proofs left out of CI did not. Switches at the top with time interleaving run in mode 2 at I = 2 only, with QPSK and 16QAM layers |
 | layout and timing | of the units only zk_regs has passed `make pnr`, zk_tmcc misses hold by 2.6 ps, zk_vit and zk_tmcc did not finish detailed routing, zk_fdi misses setup by 21.3 ps on its reset-to-output paths under the present budget, and the large top was last synthesized before path selection |
 | port budget | zk_rs's `o_byte_ready` is combinational and reaches its port 767 ps after the clock before placement (large build), beyond the 750 ps that `make pnr` allows with its setup uncertainty. It was not made faster without changing the handshake's cycle behaviour, and zk_rs was not laid out. The budget gives the wires between units at the top no time beyond a 5 fF load |
 | gate level | no top-level test has run on a netlist |
@@ -226,7 +226,11 @@ matter when the block is integrated are these.
 | long echoes | SDR on the 0/500 and 5:3:2 profiles meets its target but is low for 64QAM |
 | first frame after a start | a layer loses its first frame when four or more sync bytes after its frame-start byte are wrong (not tested) |
 | change of receive choice | a `PARTIAL_RX` commit written after symbol 0 of the new frame leaves that symbol pruned (doc/interface.rst forbids that timing), and leaving partial reception with a DQPSK center segment is not run at the top |
-| DQPSK and coherent switches | the held columns and the delay-profile job rule at a change between DQPSK and a coherent modulation are checked in the `zk_chest` bench (`dqpsk_to_coherent`, `dqpsk_to_coherent_wide`, `coherent_to_dqpsk`). The top tests of such switches of layer A ran once each, `hier_switch_a_dqpsk` passing only on a tree before the MER move (doc/verification.rst). The model's double-precision receiver keeps the old parameter set for the layer that such a switch leaves unchanged, so it does not decode B after the switch and those tests take B's expected packets from the transmitter |
+| parameter forcing | a `DP_RESET` after a commit has taken effect, with no new commit, leaves zk_sync on the forced mode and guard while zk_tmcc returns to unforced parameters and frame timing, and a commit waiting for a frame boundary is dropped. Firmware commits again after each `DP_RESET` (doc/interface.rst) |
+| slot-map banks | when a countdown switch restarts every running layer and the first frame-start packet of the new streams reaches zk_ts after the output frame of the new epoch has started, that frame keeps the old bank and the switch is taken one frame late. Found by reasoning, not run. The first bank switch after a start is tested on the small build with one layer and the same map in both banks |
+| integer offset search | every offset from -32 to +32 is found by the first decision in the `zk_pilot` benches with little noise. The error rate at the C/N of the BER targets was not measured, and it is expected to be worst for one coherent segment of the small build in mode 1 |
+| CPE at a change of carrier range | the CPE is held, so the output phase steps once by one symbol's residual drift. The top tests with a 64QAM center segment did not show the former loss at 24 clocks a sample, so the rule rests on the `zk_pilot` tests `mode1_range_switch` and `mode1_abandon_phase`. In those noiseless top tests `RS_CORRECTED` of layer A reads 1 in the first decoded frame, which was not looked into |
+| DQPSK and coherent switches | the held columns and the delay-profile job rule at a change between DQPSK and a coherent modulation are checked in the `zk_chest` bench, and at the top by layer A's switches at I = 0 only. The model's double-precision receiver keeps the old parameter set for the layer that such a switch leaves unchanged, so it does not decode B after the switch and those tests take B's expected packets from the transmitter |
 | window moves | at start-up the window can move twice where once would do, and a first path more than about 43 samples from G/8 can be read as its alias |
 | lock hysteresis | the GI lock decides on a failure score whose limit is 4 or 16 times `LOCK_HYSTERESIS`, so a real loss takes up to 17 symbols to detect, or 65 while frame or SP lock holds (four times as many periods in the small build); values below the reset value of 4 were not run at low C/N. At guards of 256 samples or more, where the block position follows the leading edge measured against the previous block's peak, a signal with every other symbol replaced by noise lost GI lock after 23 symbols in a probe of the `zk_sync` bench (mode 1 GI 1/8), so `gap_lock` runs at GI 1/16 |
 | FFT pruning | pruned outputs follow the pruning rule of doc/fft.rst rather than the unpruned transform, and the ten bins around DC reached 55.8 dB in a model probe |
