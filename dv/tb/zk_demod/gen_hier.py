@@ -47,7 +47,7 @@ TESTS = {
                                     from_frame=1, frames=1),
     "hier_ppm100": dict(case="mode1_ppm100", first=180, symbols=460, from_frame=1, frames=1),
     "hier_acquire": dict(case="mode1_three_layers_full_qpsk", first=184, symbols=880,
-                         from_frame=3, frames=1),
+                         from_frame=3, frames=1, first_decoded=2),
     "hier_switch_b": dict(case="mode1_switch_b_qpsk", first=184, symbols=1465,
                           from_frame=3, frames=4, packets=3 * 1056 + 300, first_decoded=2),
     "hier_switch_b_erased": dict(case="mode1_switch_b_qpsk", first=184, symbols=1465,
