@@ -621,7 +621,8 @@ packet of the first decoded multiplex frame as compared: B's packet 8 of that
 frame left as a late null, which the start rule of doc/rs.rst allows. The same
 failure was seen on the tree before this release's RTL changes. The expected
 list now frees the packets before packet 11 of that frame, as the forced
-switch tests do (see its row below).
+switch tests do, and ``hier_acquire`` then passed on the same RTL: expected
+packets 2,422 to 4,607 equal, 47.8 M clocks.
 
 .. list-table::
    :header-rows: 1
@@ -648,6 +649,9 @@ switch tests do (see its row below).
    * - ``dp_reset_three_layers``
      - pass
      - 18.0
+   * - ``hier_acquire``
+     - pass
+     - 47.8
    * - ``hier_broadcast``
      - pass
      - 247.6

@@ -140,7 +140,7 @@ These run in `make test-long`. Every one of them was run on this tree's RTL
 
 | feature | tests | result |
 |---|---|---|
-| acquisition with nothing forced, three layers | `hier_acquire` | RESULT_ACQ |
+| acquisition with nothing forced, three layers | `hier_acquire` | pass, with its expected list corrected to the first-frame rule of doc/rs.rst |
 | acquisition with nothing forced, 13 DQPSK segments, and a DQPSK center segment beside 12 coherent ones in partial reception | `acquire_dqpsk13`, `acquire_dqpsk_a` | pass |
 | integer carrier offset of -4 carriers at GI 1/16 found by the first decision, then offset lock and decoding | `acquire_offset_m4` | pass |
 | countdown switch of layer B's code rate and segment count while layer A streams without loss, also with the last countdown field erased | `hier_switch_b`, `hier_switch_b_erased` | pass |
