@@ -1958,7 +1958,12 @@ added, and has not been run whole since. CI runs ``make formal-ci``, the
 zk_vit, zk_tmcc, zk_ts sender, zk_ts input, zk_fft order and mutant proofs.
 It leaves to ``make formal`` the zk_ts pool proof, which takes most of an
 hour, and the zk_tdi proof, whose five tasks take 545 s run one at a time and
-would take ``make formal-ci`` well past its 9 minutes.
+would take ``make formal-ci`` well past its 9 minutes. On this release's
+RTL, ``make formal-ci`` passed in CI, and the two proofs left out of it were
+run with ``make formal PROOFS=...`` beside the long runs: ``ts_queue.sby``
+passed (``lists`` in 10 minutes 47 s, ``words`` in about 2 minutes), and
+every ``tdi.sby`` task ended as its file expects, ``steady`` and ``free``
+passing and ``late``, ``reach`` and ``stall`` failing as they must.
 With ``pool_gated``, ``words_ahead`` and the DP reset of the sender proof,
 ``make formal-ci`` took 8 minutes 59 s held to two cores on the shared
 machine, the run that gave the times above.
@@ -2136,9 +2141,8 @@ built yet.
        B streaming (``hier_switch_a_dqpsk``, ``hier_switch_a_coherent``)
        pass on this release's tree, at I = 0 only.
    * - long tests on one tree
-     - The long runs were made on this release's RTL, but not together with
-       the coverage and the whole of ``make formal`` (Coverage, Formal),
-       which were not run on it.
+     - The long runs and every proof were run on this release's RTL, but
+       coverage was not (Coverage).
    * - top-level test plan
      - Every case that the requirements name has a top-level test, but
        several run only in ``tests_long`` and some have no result on the

@@ -41,7 +41,7 @@ their figures are in Results.
 | the synthesized netlist passes one top-level test and leaves reset from X in Icarus with every control output known (`make gate`) | open. No top netlist has been simulated. The zk_vit and zk_rs unit netlists of both builds pass from X |
 | every target of the requirements is met | open. The BER, SDR, throughput and power targets and the CI run time are met by the figures below, but coverage was not measured on this tree. The power-down of idle zk_tdi banks is not met with the ASAP7 fakeram (Known issues) |
 | every feature built, with no known data corruption or hang | open. Idle zk_tdi banks are not powered down, and a switch that restarts every running layer can take its slot-map bank one frame late, which was found by reasoning and not run (Known issues) |
-| proofs, coverage, mutants and the long runs taken on one final tree | open. The long runs, the mutants and the CI proofs ran on this tree's RTL. Coverage and the proofs left out of CI (the zk_ts pool and zk_tdi) did not |
+| proofs, coverage, mutants and the long runs taken on one final tree | open. The long runs, the mutants and every proof (the CI proofs, `ts_queue.sby` and the bounded `tdi.sby`) ran on this tree's RTL. Coverage did not |
 
 ## Builds
 
@@ -214,7 +214,7 @@ matter when the block is integrated are these.
 
 | item | in short |
 |---|---|
-| long runs | the long runs ran on this tree's RTL, but coverage and the proofs left out of CI did not. Switches at the top with time interleaving run in mode 2 at I = 2 only, with QPSK and 16QAM layers |
+| long runs | the long runs and the proofs ran on this tree's RTL, but coverage did not. Switches at the top with time interleaving run in mode 2 at I = 2 only, with QPSK and 16QAM layers |
 | layout and timing | of the units only zk_regs has passed `make pnr`, zk_tmcc misses hold by 2.6 ps, zk_vit and zk_tmcc did not finish detailed routing, zk_fdi misses setup by 21.3 ps on its reset-to-output paths under the present budget, and the large top was last synthesized before path selection |
 | port budget | zk_rs's `o_byte_ready` is combinational and reaches its port 767 ps after the clock before placement (large build), beyond the 750 ps that `make pnr` allows with its setup uncertainty. It was not made faster without changing the handshake's cycle behaviour, and zk_rs was not laid out. The budget gives the wires between units at the top no time beyond a 5 fF load |
 | gate level | no top-level test has run on a netlist |
