@@ -181,7 +181,7 @@ column names the design budget that the test checks.
 | SDR, 1:1 0/500 | the same | 11.68 against 11.68 dB static, 12.06 against 12.06 dB at 39.5 Hz | `make test` (`zk_chest` `sdr_11_500_*`) |
 | SDR, 5:3:2 0/250/500 | the same | 15.18 against 15.18 dB static, 20.27 against 20.27 dB at 39.5 Hz | `make test` (`zk_chest` `sdr_532_*`) |
 | zk_vit occupancy, 13 segments 64QAM 7/8 GI 1/32 | at most 65%, no TS buffer overflow | 58.60% at the configuration's input rate | `make test` (`zk_vit` `occupancy`) |
-| the same in the chain at nominal spacing | at most 65%, no TS buffer overflow | 58.62% over 2,676 blocks, no drop or overrun (an earlier tree) | `make test-long` (`throughput_64qam78`) |
+| the same in the chain at nominal spacing | at most 65%, no TS buffer overflow | 58.62% over 2,676 blocks, no drop or overrun, on this tree | `make test-long` (`throughput_64qam78`) |
 | partial-reception power, large build | at most 35% of the enabled flop-cycles and 10% of the zk_tdi accesses of full 13-segment 64QAM decoding | 14.6% (90.4 M against 617.6 M flop-cycles per symbol) and 7.7% (476 against 6,188 accesses at I = 4), no gate enabled in the idle states, and 26.4% against 13-segment QPSK 1/2 | `make test-long` (`power_partial`, `power_partial_qpsk12`) |
 | FFT SQNR against double precision | at least 55 dB | 66.2 to 67.0 dB over the whole band, 60.6 dB or more on pruned ranges, 62.8 dB or more for IFFT jobs | `make test` (`zk_fft`, `zk_fft_small`) |
 | FFT busy clocks per symbol, modes 1 / 2 / 3 | design budget of 20% of a GI 1/32 symbol, 20,275 / 40,550 / 81,101 | 13,786 / 27,478 / 63,069, pruned 10,177 / 21,973 / 46,524 | `make test` (`zk_fft` `busy`, `busy_pruned`) |
