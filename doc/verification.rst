@@ -1030,9 +1030,9 @@ tree it was made on.
 
 The CI tests of ``zk_demod`` and ``zk_demod_small`` take 6 to 35 M clocks
 each and run in parallel with the other benches. On the 8-core machine,
-``.ci/run`` took 36 minutes on a fresh clone of this release's RTL and
-benches (the later changes are to documents and long-test lines), with an
-empty home directory, while two layouts and the long runs shared the
+``.ci/run`` took 20 minutes on a fresh clone of this release's tree with an
+empty home directory (later changes are to documents), and 36 minutes on the
+same RTL and benches while two layouts and the long runs shared the
 machine. Lint, elab, the flop-table check and the proofs of ``make
 formal-ci`` passed, 460 tests passed with none listed as a known issue, and
 of the 46 mutants 43 were killed, one was proved equivalent and two are

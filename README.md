@@ -195,7 +195,7 @@ column names the design budget that the test checks.
 | layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met by zk_regs (large) alone, on this tree and the present port budget: every net routed, no DRC violation, 85.3 ps setup slack at WC and 10.3 ps hold slack at BC, with the port delays of the budget read back in the report. zk_tmcc (large) is listed with its first attempt (no DRC violation, 960 ps setup slack at WC, hold missed by 2.6 ps at WC and 1.8 ps at BC); its run with the present constraints, and zk_vit's second attempt, reached the first iteration of detailed routing (1,043 and 606 ps setup, 15.2 and 15.9 ps hold after global routing, worst of both corners) and did not finish. zk_fft's first attempt was stopped in detailed routing to free memory. These runs used the earlier port delays of 513 ps. On the present port budget zk_fdi (large) failed setup by 21.3 ps after global routing on its second attempt (`i_rst_n` to `o_tbus_rsp`, 471 ps from port to port against 450 ps) and was stopped in detailed routing, and zk_demap (large) had 152 ps of setup and 26 ps of hold slack after global routing and was stopped in detailed routing when its router, at 15 GB, took the machine past 21 GB. zk_ts (large) was stopped 90% into its first iteration of detailed routing (7,431 violations, 14.9 GB) when the machine's memory ran short beside the CI run. No other unit was laid out | `make pnr` |
 | gate-level simulation | the netlist passes one top-level test and leaves reset from X with every control output known | not met. The zk_vit and zk_rs netlists of both builds each pass one bench test from X with every output known and equal to the RTL (zk_rs 100,700 and 43,582 clocks compared). No top netlist has been simulated | `make gate` |
 | coverage | 90% of lines and of branches in every unit, and the test plan's cover points | not measured on this tree. An earlier tree, with the earlier report, met it on the measured units with at least 94.1% of lines (zk_rs) and 93.9% of branches (zk_chest), every cover point hit and all 384 CI tests run, `rtl/pkg` not measured and arms that end in a `return` counted as not hit | `make coverage` |
-| CI run time | about half an hour | met. 36 minutes for `.ci/run` on a fresh clone of this tree's RTL and benches with an empty home directory, on the 8-core machine beside two layouts and the long runs (lint, elab, flop tables, proofs, 460 tests, 46 mutants) | `.ci/run` |
+| CI run time | about half an hour | met. 20 minutes for `.ci/run` on a fresh clone of this tree with an empty home directory on the 8-core machine (lint, elab, flop tables, proofs, 460 tests, 46 mutants), and 36 minutes on the same RTL and benches beside two layouts and the long runs | `.ci/run` |
 
 The BER figures come from `make ber` on this tree's model, with the
 leading-edge timing and the failure-score lock monitor in its zk_sync and the
