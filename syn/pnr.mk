@@ -21,6 +21,11 @@ ifeq ($(DESIGN_NICKNAME),zk_vit_large)
 export CORE_UTILIZATION ?= 60
 export CORE_ASPECT_RATIO ?= 0.65
 endif
+# the macro placer set two zk_demap macros 4 um apart, and a clock buffer that CTS put
+# in that channel could not be legalized, so the channels get room for rows
+ifeq ($(DESIGN_NICKNAME),zk_demap_large)
+export MACRO_PLACE_HALO = 5 5
+endif
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN = 2
