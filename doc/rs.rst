@@ -138,6 +138,12 @@ and k is 11, so packets 11 onwards of the first frame are delivered. A frame
 start counted on the full line gives k = 0. While the layer runs, every
 counted frame start begins a frame with a skip count of 0.
 
+The first bits of a started stream are decoded from the fill erasures of
+zk_demap's bit deinterleaver (doc/demap.rst), so they are lost at every rate but
+QPSK 1/2. Bytes of those bits on branch 0 leave in packet 11 of the first
+frame, which is therefore usually corrected even on a clean signal (seven
+bytes at 64QAM 7/8).
+
 The layer runs until it returns to hunt, is restarted, or its stream ends at
 a parameter switch. Every codeword whose
 sync position falls while the layer runs is decoded and delivered, and no other

@@ -891,7 +891,12 @@ tree it was made on.
        -150 and +149 samples at the specified frames, no packet of A with
        the error flag, ``RS_UNCORRECTABLE`` of A 0, 22.9 M clocks each.
        ``RS_CORRECTED`` of A read 1 from symbol 248 and 249, in the first
-       decoded frame and before the commit, on a signal without noise.
+       decoded frame and before the commit, on a signal without noise. A
+       probe of each test's first 5 M clocks traced it to seven bytes of
+       packet 11 at positions 1, 13 to 73 in steps of 12, which come from
+       the bit deinterleaver's fill erasures (doc/rs.rst, Frames). The LLRs,
+       zk_vit bytes and packets from the frame start equal the bit-true
+       chain's.
        ``hier_partial_switch`` and ``hier_partial_leave`` pass with the
        flows as changed for these tests on the tree before the weighted
        offset metric and zk_demap's end marker, where the 64QAM tests gave
