@@ -33,7 +33,8 @@ module                 contents
 ``zk_pilot``           top, phase sequencing, first carrier and symbol geometry
 ``zk_pilot_ramp``      window offset M, ramp phase, SP slot of each input carrier
 ``zk_pilot_walk``      carrier classification from the position and reference tables
-``zk_pilot_kind``      segment layouts, U, F and E flags, output kind and tag
+``zk_pilot_kind``      segment layouts, U, F, E and V flags, output kind and
+                       tag
 ``zk_pilot_tables``    table RAMs and table bus
 ``zk_pilot_in``        input pipeline, symbol products and accumulators
 ``zk_pilot_bank``      the two symbol banks
@@ -320,11 +321,19 @@ Delta = a and the slope is sl = (aH - aL) mod 2^16, both read as signed
 SP power
 ~~~~~~~~
 
-For every received c with c mod 12 = 3 j (j = 0 to 3),
-(y.re^2 + y.im^2) >> 12 is added to the 32-bit unsigned accumulator P(j). The
-SP decision j* is the smallest j with the largest P(j). SPs carry 16/9 of the
-mean data power, and differential segments add the same expected power to
-every candidate.
+P(j) counts only the positions that can carry an SP. The SP flag V(c) is 1
+when c < 13 S and, by the layout of segment s in the parameter copy that
+applies to the input phase, Tcoh(s, k) = 0 in a coherent segment or
+Tcoh(s, k) = Tdif(s, k) = 0 in a segment of unknown layout. It is 0 in a
+differential segment. For every received c with V(c) = 1 and c mod 12 = 3 j
+(j = 0 to 3), (y.re^2 + y.im^2) >> 12 is added to the 32-bit unsigned
+accumulator P(j). The SP decision j* is the smallest j with the largest P(j).
+
+SPs carry 16/9 of the mean data power. A fixed pilot carries as much, and
+without the flag the CP at k = 0 of every differential segment would add to
+P(0) in every symbol, as would the TMCC and AC carriers of that layout on
+c mod 3 = 0 to their candidates. With twelve differential segments this
+outweighs the SPs of the one coherent segment beside them.
 
 CORDIC
 ~~~~~~
@@ -618,9 +627,20 @@ mode1_write_release       a table write taken in DP reset and waiting for its
                           RAM when ``i_dp_rst_n`` rises, refused and the entry
                           unchanged, then table reads while the datapath reads
                           the same RAMs, some kept waiting for the port
+mode1_dqpsk12_qpsk1       twelve DQPSK segments of layer A and one QPSK
+                          segment of layer B, SP lock on the second symbol
+                          after the offset lock and held
+mode1_qpsk1_dqpsk12       layer A QPSK on segment 0 and B DQPSK on the other
+                          twelve, the same bound
+mode1_unknown_qpsk1       the same signal as ``mode1_dqpsk12_qpsk1`` with no
+                          parameter set, SP lock on the fifth symbol after the
+                          offset lock
 small_mode3_offset_p6     small build, mode 3, offset +6 at GI 1/16, the center
                           segment and a 40-carrier margin
 small_mode1_mixed         small build, differential center segment
+small_mode1_dqpsk_margin  small build, a QPSK center segment and DQPSK
+                          segments in the 63-carrier margin, SP lock on the
+                          second symbol after the offset lock
 small_mode2_coherent      small build, no margin
 small_mode1_offsets_gi4   small build, mode 1, a 63-carrier margin, every
                           offset at GI 1/4 as in ``mode1_offsets_gi4``
@@ -642,6 +662,16 @@ Known limits
 ------------
 
 A force pulse armed for a symbol that is then abandoned is lost.
+
+While the layout is unknown, the CP of the differential layout leaves
+candidate 0 fewer positions than the others (93 against 104 to 106 on the
+whole band in mode 1), and the data carriers of QPSK and DQPSK have constant
+power. With one coherent segment beside twelve differential ones, j* is then
+2 instead of 0 in every symbol of SP phase 0. The lock is still set by three
+correct decisions in a row and held, because one failure in four symbols
+stays below a hysteresis count of 2 or more. With ``i_hyst_sp`` at 1 it falls
+in every fourth symbol until the parameter copy gives the layout, which was
+not run.
 
 The offset sweeps run with the benches' noise (0.02 of the data amplitude).
 The rate of wrong offset decisions at the C/N of the BER targets has not been

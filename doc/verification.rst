@@ -2039,6 +2039,15 @@ built yet.
      - The zk_pilot offset sweeps run with little noise, and the rate of
        wrong first decisions at the C/N of the BER targets has not been
        measured (doc/pilot.rst, Known limits).
+   * - SP search with the layout unknown
+     - Until the parameter copy gives the segment layouts, SP candidate 0
+       has fewer positions than the others, and with one coherent segment
+       beside twelve differential ones it is decided wrong in every symbol
+       of SP phase 0 (found by reasoning, seen in the model). The
+       ``zk_pilot`` test ``mode1_unknown_qpsk1`` reaches and holds the lock
+       at a hysteresis count of 4. With ``i_hyst_sp`` at 1 the lock would
+       fall every fourth symbol, which was not run (doc/pilot.rst, Known
+       limits).
    * - mixed coherent groups
      - zk_chest equalizes every cell of a coherent group that mixes
        modulations on the 64QAM scale, and zk_fdi brings the cells of a

@@ -413,6 +413,7 @@ module zk_pilot
   logic flag_union;
   logic flag_fixed;
   logic flag_est;
+  logic flag_sp;
 
   zk_pilot_kind u_kind (
       .i_layers     (layers),
@@ -427,6 +428,7 @@ module zk_pilot
       .o_flag_union (flag_union),
       .o_flag_fixed (flag_fixed),
       .o_flag_est   (flag_est),
+      .o_flag_sp    (flag_sp),
       .o_tag        (out_tag),
       .o_flip       (out_flip),
       .o_tm         (out_tm),
@@ -489,6 +491,7 @@ module zk_pilot
       .i_flag_union  (flag_union),
       .i_flag_fixed  (flag_fixed),
       .i_flag_est    (flag_est),
+      .i_flag_sp     (flag_sp),
       .o_step        (in_step),
       .o_bank_we     (in_bank_we),
       .o_bank_addr   (in_bank_addr),

@@ -20,6 +20,7 @@ module zk_pilot_in
     input  logic                          i_flag_union,
     input  logic                          i_flag_fixed,
     input  logic                          i_flag_est,
+    input  logic                          i_flag_sp,
     output logic                          o_step,
     output logic                          o_bank_we,
     output logic        [BANK_ADDR_W-1:0] o_bank_addr,
@@ -54,8 +55,8 @@ module zk_pilot_in
   // carrier side information through the pipe
   logic [BANK_ADDR_W-1:0] addr_r[7];
   logic upper_r[13];
-  logic sp_slot_r[9];
-  logic [1:0] sp_index_r[9];
+  logic sp_slot_r[13];
+  logic [1:0] sp_index_r[13];
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
@@ -67,12 +68,10 @@ module zk_pilot_in
     for (int stage = 1; stage < 13; stage++) begin
       if (valid_r[stage-1]) begin
         upper_r[stage] <= upper_r[stage-1];
+        sp_slot_r[stage] <= sp_slot_r[stage-1];
+        sp_index_r[stage] <= sp_index_r[stage-1];
         if (stage < 7) begin
           addr_r[stage] <= addr_r[stage-1];
-        end
-        if (stage < 9) begin
-          sp_slot_r[stage]  <= sp_slot_r[stage-1];
-          sp_index_r[stage] <= sp_index_r[stage-1];
         end
       end
     end
@@ -152,27 +151,25 @@ module zk_pilot_in
     end
   end
 
-  // power at the SP candidates
+  // power at the SP candidates, delayed to meet its SP flag at stage 12
+  localparam int POWER_W = MUL_W - 12;
+
   logic [MUL_W-1:0] power_re_r;
   logic [MUL_W-1:0] power_im_r;
-  logic [MUL_W-1:0] power_r;
+  logic [POWER_W-1:0] power_r[3];
   always_ff @(posedge i_clk) begin
-    if (valid_r[6]) begin
-      power_re_r <= unsigned'(MUL_W'(y_r[0].re) * MUL_W'(y_r[0].re));
-      power_im_r <= unsigned'(MUL_W'(y_r[0].im) * MUL_W'(y_r[0].im));
+    if (valid_r[8]) begin
+      power_re_r <= unsigned'(MUL_W'(y_r[2].re) * MUL_W'(y_r[2].re));
+      power_im_r <= unsigned'(MUL_W'(y_r[2].im) * MUL_W'(y_r[2].im));
     end
-    if (valid_r[7]) begin
-      power_r <= (power_re_r + power_im_r) >> 12;
+    if (valid_r[9]) begin
+      power_r[0] <= POWER_W'((power_re_r + power_im_r) >> 12);
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int slot = 0; slot < 4; slot++) begin
-      if (i_clear) begin
-        o_power[slot] <= '0;
-      end else if (valid_r[8] && sp_slot_r[8] && (sp_index_r[8] == 2'(unsigned'(slot)))) begin
-        o_power[slot] <= o_power[slot] + power_r;
-      end
+    if (valid_r[10]) begin
+      power_r[1] <= power_r[0];
+    end
+    if (valid_r[11]) begin
+      power_r[2] <= power_r[1];
     end
   end
 
@@ -256,6 +253,29 @@ module zk_pilot_in
           fixed_r[slot] <= fixed_r[(slot+1)%CANDIDATES];
           est_r[slot]   <= est_r[(slot+1)%CANDIDATES];
         end
+      end
+    end
+  end
+
+  // SP flags from c to c + 32
+  logic sp_r[OFFSET_MAX+1];
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot <= OFFSET_MAX; slot++) begin
+      if (i_clear) begin
+        sp_r[slot] <= 1'b0;
+      end else if (i_flag_valid) begin
+        sp_r[slot] <= (slot == OFFSET_MAX) ? i_flag_sp : sp_r[(slot+1)%(OFFSET_MAX+1)];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < 4; slot++) begin
+      if (i_clear) begin
+        o_power[slot] <= '0;
+      end else if (valid_r[12] && sp_slot_r[12] && sp_r[0] &&
+                   (sp_index_r[12] == 2'(unsigned'(slot)))) begin
+        o_power[slot] <= o_power[slot] + ACC_W'(power_r[2]);
       end
     end
   end

@@ -14,6 +14,7 @@ module zk_pilot_kind
     output logic                             o_flag_union,
     output logic                             o_flag_fixed,
     output logic                             o_flag_est,
+    output logic                             o_flag_sp,
     output zk_tag_t                          o_tag,
     output logic                             o_flip,
     output logic                             o_tm,
@@ -73,6 +74,8 @@ module zk_pilot_kind
         ((i_class.code_coh != CODE_NONE) && (i_class.code_dif != CODE_NONE));
     o_flag_est = i_class.band_edge || (class_known ? (class_code != CODE_NONE) :
         ((i_class.code_coh != CODE_NONE) && (i_class.code_dif != CODE_NONE)));
+    o_flag_sp = !i_class.band_edge && (class_known ? (!class_dif && (class_code == CODE_NONE)) :
+        ((i_class.code_coh == CODE_NONE) && (i_class.code_dif == CODE_NONE)));
   end
 
   // kind and tag of an output carrier

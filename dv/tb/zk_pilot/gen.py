@@ -152,6 +152,28 @@ for _guard, _seed, _tx, _margin in ((4, 31, [("qpsk", 1), ("16qam", 12)], 63),
         cpe=(0.2, 0.03), margin=_margin, small=True, tx_layers=_tx, tolerance=500, guard=_guard,
         sweep=list(range(-32, 33)))
 
+# One coherent segment beside twelve differential ones, at either end of the layer order.
+# The SP search starts with the symbol that sets the offset lock, so with the layout known
+# sp_within = 2 asks for SP lock on the second symbol after it, the earliest possible, and it
+# must then hold to the end. With the layout unknown the differential CP leaves candidate 0
+# about 12 fewer positions than the others (mode 1), so the decision is wrong in the symbols
+# of SP phase 0. The three others in a row then take until the fifth symbol, which first = 58
+# brings about by putting the offset lock on SP phase 2.
+TESTS.update({
+    "mode1_dqpsk12_qpsk1": dict(seed=37, mode=1, nsym=16, layers=[("dqpsk", 12), ("qpsk", 1)],
+                                offset=0, moves={}, frame=None, cpe=(0.3, 0.02), guard=32,
+                                sp_within=2),
+    "mode1_qpsk1_dqpsk12": dict(seed=38, mode=1, nsym=16, layers=[("qpsk", 1), ("dqpsk", 12)],
+                                offset=0, moves={}, frame=None, cpe=(-0.5, 0.03), guard=32,
+                                sp_within=2),
+    "mode1_unknown_qpsk1": dict(seed=39, mode=1, nsym=20, layers=[], offset=0, moves={},
+                                frame=None, cpe=(0.6, -0.02), guard=32,
+                                tx_layers=[("dqpsk", 12), ("qpsk", 1)], first=58, sp_within=5),
+    "small_mode1_dqpsk_margin": dict(seed=40, mode=1, nsym=16, layers=[("qpsk", 1), ("dqpsk", 12)],
+                                     offset=0, moves={}, frame=None, cpe=(0.4, 0.02), margin=63,
+                                     small=True, tolerance=500, guard=32, sp_within=2),
+})
+
 SWEEP_SYMBOLS = 5
 
 # weight in the offset metric of a position that is a pilot in both layouts
@@ -389,7 +411,12 @@ class Pilot:
         half = 13 * S // 2
         for idx, c in enumerate(range(c0, c1 + 1)):
             yr, yi = y[idx]
-            if c % 12 in (0, 3, 6, 9):
+            _, known, dif = info[g.segment[c]]
+            if known:
+                sp_free = not dif and g.coh[c] == 0
+            else:
+                sp_free = g.coh[c] == 0 and g.dif[c] == 0
+            if c % 12 in (0, 3, 6, 9) and sp_free and not g.edge[c]:
                 power[(c % 12) // 3] += (yr * yr + yi * yi) >> 12
             if not usable:
                 continue
@@ -611,7 +638,7 @@ def main():
     dp_reset = cfg.get("dp_reset")
     # first transmitted symbol index in the frame: with forced timing the
     # force value, otherwise an arbitrary phase
-    first = cfg["frame"] if frame_valid else 57
+    first = cfg["frame"] if frame_valid else cfg.get("first", 57)
     offset = cfg["offset"]
     correct_at = None
     sweep = cfg.get("sweep")
@@ -720,6 +747,14 @@ def main():
     if coherent and cfg["nsym"] >= 11 and dp_reset is None and not cfg.get("impulse") \
             and cfg["offset"] == 0 and sweep is None and not locks[-1][1]:
         raise SystemExit(f"SP lock not reached: {locks}")
+
+    if "sp_within" in cfg:
+        offset_at = next((i for i, lock in enumerate(locks) if lock[0]), None)
+        sp_at = next((i for i, lock in enumerate(locks) if lock[1]), None)
+        if offset_at is None or sp_at is None or sp_at - offset_at > cfg["sp_within"] \
+                or any(lock != (1, 1) for lock in locks[sp_at:]):
+            raise SystemExit(f"SP lock not within {cfg['sp_within']} symbols of the offset lock "
+                             f"and held: {locks}")
 
     if sweep is not None:
         # one decision per offset, on the last symbol of its run, equal to the offset

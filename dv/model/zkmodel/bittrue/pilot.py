@@ -278,10 +278,14 @@ class Pilot:
                 pick = estimate & side
                 accumulator[0] = wrap(int(np.sum(sigma[pick] * q_re[pick])), 32)
                 accumulator[1] = wrap(int(np.sum(sigma[pick] * q_im[pick])), 32)
+        sp_free = ((carriers != g.edge)
+                   & (((layout_in == LAYOUT_COHERENT) & (g.coh[carriers] == 0))
+                      | ((layout_in == LAYOUT_UNKNOWN) & (g.coh[carriers] == 0)
+                         & (g.dif[carriers] == 0))))
         power = np.zeros(4, dtype=np.int64)
         energy = (y_re * y_re + y_im * y_im) >> 12
         for j in range(4):
-            power[j] = int(np.sum(energy[carriers % 12 == 3 * j])) & 0xFFFFFFFF
+            power[j] = int(np.sum(energy[sp_free & (carriers % 12 == 3 * j)])) & 0xFFFFFFFF
         j_star = int(np.argmax(power))
         score = 2 * np.abs(self.metric) + 3 * np.abs(self.metric_cross)
         d_star = int(np.argmax(score)) - SEARCH
