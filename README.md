@@ -229,6 +229,7 @@ matter when the block is integrated are these.
 | parameter forcing | a `DP_RESET` after a commit has taken effect, with no new commit, leaves zk_sync on the forced mode and guard while zk_tmcc returns to unforced parameters and frame timing, and a commit waiting for a frame boundary is dropped. Firmware commits again after each `DP_RESET` (doc/interface.rst) |
 | slot-map banks | when a countdown switch restarts every running layer and the first frame-start packet of the new streams reaches zk_ts after the output frame of the new epoch has started, that frame keeps the old bank and the switch is taken one frame late. Found by reasoning, not run. The first bank switch after a start is tested on the small build with one layer and the same map in both banks |
 | integer offset search | every offset from -32 to +32 is found by the first decision in the `zk_pilot` benches with little noise. The error rate at the C/N of the BER targets was not measured, and it is expected to be worst for one coherent segment of the small build in mode 1 |
+| SP search with the layout unknown | until the segment layouts are known, SP candidate 0 has fewer counted positions than the others, so with one coherent segment beside twelve differential ones the decision is wrong in every fourth symbol. The lock is reached and held at the default hysteresis (`zk_pilot` test `mode1_unknown_qpsk1`). A hysteresis count of 1 was not run |
 | CPE at a change of carrier range | the CPE is held, so the output phase steps once by one symbol's residual drift. The top tests with a 64QAM center segment did not show the former loss at 24 clocks a sample, so the rule rests on the `zk_pilot` tests `mode1_range_switch` and `mode1_abandon_phase`. |
 | first packet of a stream | the first 120 cells of a started or restarted layer carry the bit deinterleaver's fill erasures (doc/demap.rst), so at every rate but QPSK 1/2 the first information bits of the stream are lost. Their branch-0 bytes leave in packet 11, the first packet delivered, which is then corrected with no noise (7 bytes at 64QAM 7/8 in `hier_partial_switch_64qam` and `hier_partial_leave_64qam`, 5 to 7 in model runs) and keeps a margin of 1 to 3 bytes, so at low C/N it is more often flagged |
 | DQPSK and coherent switches | the held columns and the delay-profile job rule at a change between DQPSK and a coherent modulation are checked in the `zk_chest` bench, and at the top by layer A's switches at I = 0 only. The model's double-precision receiver keeps the old parameter set for the layer that such a switch leaves unchanged, so it does not decode B after the switch and those tests take B's expected packets from the transmitter |
