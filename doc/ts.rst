@@ -36,6 +36,7 @@ port                     dir  type or width      meaning
 ``i_frame_start``        in   1                  pulse, the strobe with it or the next one is
                                                  the first sample of a received frame
 ``i_frame``              in   ``zk_frame_t``     number of that frame, with ``i_frame_start``
+``i_epoch``              in   ``zk_epoch_t``     epoch of that frame, with ``i_frame_start``
 ``i_mode``               in   ``zk_mode_e``      transmission mode
 ``i_gi``                 in   ``zk_gi_e``        guard interval
 ``i_output_delay``       in   8                  output delay in symbols, 0 to 203 (register)
@@ -131,7 +132,8 @@ counted in strobes, with a symbol of N + N x GI samples for the FFT size N of
 ``i_mode`` in the build and the guard fraction of ``i_gi``. The delay must
 cover the latency of the slowest layer, so every layer's first packet of the
 frame has arrived when the frame starts. The output frame takes the number
-``i_frame`` of the received frame whose start began its delay. Slot 0 falls
+``i_frame`` and the epoch ``i_epoch`` of the received frame whose start began
+its delay. Slot 0 falls
 due at the strobe that starts the output frame, and each further
 slot ``SLOT_SAMPLES`` strobes after the one before (408 in the large build, 51
 in the small build), up to the number of slots in a multiplex frame.
@@ -344,16 +346,13 @@ Bank switching
 
 The slot map has two banks. The bank state (active bank, and per bank a ready
 mark and the switch source it is ready for) is in zk_regs and survives DP
-reset. zk_ts keeps the epoch of the newest frame-start tag it has seen at its
-input (accepted or dropped), and takes that epoch as the frame's epoch at each
-output frame start. A frame that starts before the first frame-start tag
-after a reset or DP reset has no epoch. When the sender reaches slot 0 of a
-frame, it compares the frame's epoch with the reference epoch. The reference
-is the epoch of the last frame that had one, and before any frame has had one
-it is the epoch of the first frame-start tag after the reset, taken when the
-tag arrives.
+reset. The epoch of an output frame is that of its received frame (see
+`Slot timer`_). At the top it is the epoch of zk_pilot's frame-start carrier,
+under which every unit decodes the frame, so it does not depend on when the
+frame's first packet arrives. When the sender reaches slot 0 of a frame, it
+compares the frame's epoch with that of the frame it reached before.
 
-* A frame without an epoch keeps the active bank.
+* The first frame after a reset or DP reset keeps the active bank.
 * An unchanged epoch keeps the bank in use.
 * A changed epoch is a switch whose source is ``i_switch_source`` at the
   epoch's low bit. If the inactive bank is marked ready for that source, the
@@ -362,24 +361,6 @@ tag arrives.
   the frame keeps the old bank, the prepared bank keeps its mark, and
   ``o_bank_error`` pulses. A bank prepared for a countdown switch is therefore
   never taken by a register commit, and the reverse.
-
-The first frame-start packet after a start or DP reset is packet 11 of its
-frame when decoding starts at a frame boundary (doc/rs.rst). For a layer with
-few packets per frame it arrives after its output frame has started, so the
-first output frame has no epoch and uses the active bank. Its epoch, taken
-from the late tag, is the reference of the next frame, and a switch at the
-next frame changes banks or raises ``o_bank_error`` there. When the first
-tag arrives before its output frame starts, the first frame takes the same
-epoch as the reference and keeps the active bank.
-
-Note that the frame's epoch is the one seen when the frame starts on the slot
-timer, not when the sender reaches it. After a stall longer than a whole
-frame the sender can reach a frame after the next one has started, and then
-takes the newer epoch. Once a tag has arrived, a frame whose own first
-frame-start tag arrives after it has started takes the epoch of the frame
-before. After a switch that restarts every running layer, whose new streams
-are delivered from packet 11, the bank can therefore change one frame after
-the first frame of the new epoch.
 
 Slot-map table
 --------------
@@ -503,6 +484,11 @@ first_epoch_late_not_ready    the same with no bank ready, ``o_bank_error`` at
                               frame 1 and bank 0 kept
 first_epoch_late_dp_reset     the same after a DP reset, frame 3 from packet 11
                               and the switch at frame 4
+restart_switch                a countdown switch at frame 2 changes layer A from 12 to
+                              24 packets a frame in bank 1, its new stream from packet
+                              11 arrives after output frame 2 has started, switch at
+                              frame 2 with no late or dropped packet
+restart_switch_commit         the same for a register commit that restarts A and B
 dp_reset                      DP reset with the sink stalled mid-packet, packet completes,
                               port idle, first byte and frame start in the first cycle
                               after the reset
@@ -524,8 +510,9 @@ dp_reset_place0               dp_reset stalled on the packet in place 0 of the p
 ``gen.py`` also holds the small-build tests (``small_*``), which the
 ``zk_ts_small`` bench runs with the small build package and one strobe per
 eight clocks (``python3 dv/run_tests.py zk_ts_small``). They cover one layer,
-a 2 ms stall, a 300-slot stall that fills the 16 places, a DP reset and an
-unrelated bank switch.
+a 2 ms stall, a 300-slot stall that fills the 16 places, a DP reset, an
+unrelated bank switch and a restarting switch (``small_restart_switch``, 36
+and 63 packets a frame).
 
 The proof ``formal/ts/ts_queue.sby`` (``sby -f ts_queue.sby`` in that folder)
 covers the pool at two layers, three places and two words per packet, driven
@@ -592,8 +579,9 @@ fail the check.
        ``o_bank_error`` are low, and the first map read after a DP reset is
        of slot 0. At the map read of every slot 0 ``o_bank_switch`` or
        ``o_bank_error`` pulses, never both, exactly when the frame's epoch
-       differs from the reference of `Bank switching`_, and the frame reads
-       the active bank unless it switched.
+       differs from that of the frame reached before it since the DP reset
+       (`Bank switching`_), and the frame reads the active bank unless it
+       switched.
      - unbounded (k-induction, smtbmc with yices, depth 4)
    * - ``sanity``
      - must fail: each layer's packets expected one ahead
@@ -606,8 +594,8 @@ fail the check.
      - must fail: no beat is stalled across a DP reset
      - fails at step 10 (bmc, 24 steps)
    * - ``bank_sanity``
-     - must fail: the reference taken only from a frame that had an epoch
-     - fails at step 6 (bmc, 16 steps)
+     - must fail: the epoch of the last frame reached kept across a DP reset
+     - fails at step STEP (bmc, 16 steps)
 
 So no packet of a layer is sent twice, reordered, mixed with another or lost,
 except a purged one, which is counted, and those that a DP reset discards

@@ -204,7 +204,10 @@ budget is the cycle watchdog of the bench's longest test.
        (DR-04, DR-16), a switch at the second frame after the first
        frame-start packet arrived late, with and without a ready bank and
        after a DP reset (``first_epoch_late``, ``first_epoch_late_not_ready``,
-       ``first_epoch_late_dp_reset``), late packets, placement by frame
+       ``first_epoch_late_dp_reset``), a switch at the output frame of a new
+       epoch whose restarted streams arrive after that frame has started
+       (``restart_switch``, ``restart_switch_commit``,
+       ``small_restart_switch``), late packets, placement by frame
        number and skip count (``late_frame_start``, ``part_frame``,
        ``first_frame_missing``), both resets
      - per test, one frame past the last expected packet
@@ -1820,18 +1823,19 @@ machine without ``taskset``, its five tasks side by side.
        is presented in the clock after DP reset was low. After a DP reset the
        first map read is of slot 0, with no late pulse. At every slot 0 a
        bank switch or bank error, never both, comes exactly when the frame's
-       epoch differs from the reference epoch (doc/ts.rst, Bank switching),
-       and the active bank is read unless the frame switched.
+       epoch differs from that of the frame reached before it since the DP
+       reset (doc/ts.rst, Bank switching), and the active bank is read unless
+       the frame switched.
      - unbounded (k-induction, depth 4)
-     - 4 s
+     - 5 s
    * - ``formal/ts/ts_sender.sby`` ``sanity``, ``dp_sanity``, ``dp_stall``,
        ``bank_sanity``
      - must fail: packets expected one ahead (step 11), a DP reset that also
        discards the packet on the port (step 12), no beat stalled across a DP
-       reset (step 10), the reference epoch taken only from a frame that had
-       an epoch (step 6)
+       reset (step 10), the epoch of the last frame reached kept across a DP
+       reset (step 8)
      - 20, 24, 24 and 16 steps
-     - 14, 24, 7 and 2 s
+     - 12, 20, 7 and 3 s
    * - ``formal/ts/ts_input.sby`` ``prove``
      - zk_ts at two layers sharing a pool of two places, with the sender,
        slot timer and slot map cut and a reader shaped like the sender in
@@ -2119,18 +2123,6 @@ built yet.
        erased first symbol holds 816 bytes or more (mode 3, 13 segments
        at 7/8). Not tested. The bit-true model's zk_rs takes the
        frame-start byte in hunt in the same way (doc/model.rst).
-   * - bank change after a switch that restarts every layer
-     - A frame whose first frame-start packet reaches zk_ts after its output
-       frame has started takes the epoch of the frame before (doc/ts.rst,
-       Bank switching). A planned switch that changes every running layer
-       restarts them all, and their new streams are delivered from packet 11
-       (doc/rs.rst). When packet 11 reaches zk_ts after the output frame
-       of the new epoch has started, as it does for a layer with few packets
-       per frame, the bank change comes one output frame late and that frame
-       uses the old map. This follows from the chapters and
-       was not run at the top or in the ``zk_ts`` bench. Changing banks at
-       the right frame would need the epoch of each output frame at its
-       start, which zk_ts does not receive.
    * - zk_chest at a modulation change, top level
      - The held columns, the variant 2 condition and the segment rule of
        the delay-profile jobs (doc/chest.rst) are checked by the

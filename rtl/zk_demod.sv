@@ -595,6 +595,7 @@ module zk_demod
       .i_sample_strobe (sample_strobe),
       .i_frame_start   (pilot_frame_start),
       .i_frame         (pilot_tag.frame),
+      .i_epoch         (pilot_tag.epoch),
       .i_mode          (mode),
       .i_gi            (gi),
       .i_output_delay  (tuning.ts_start_delay),

@@ -83,6 +83,7 @@ module ts_input_harness
       .i_sample_strobe(i_sample_strobe),
       .i_frame_start  (i_frame_start),
       .i_frame        ('0),
+      .i_epoch        ('0),
       .i_mode         (zk_mode_e'(0)),
       .i_gi           (zk_gi_e'(0)),
       .i_output_delay (8'd2),

@@ -18,7 +18,6 @@ module ts_sender_harness
     input logic      [ 1:0] i_bank_source,
     input logic             i_bank_active,
     input logic      [ 1:0] i_switch_source,
-    input logic             i_epoch_valid,
     input zk_epoch_t        i_epoch,
     input logic             i_dp_rst_n
 );
@@ -81,9 +80,8 @@ module ts_sender_harness
       .o_slot_take      (slot_take),
       .i_frame_due      (i_frame_due),
       .i_frame          (i_frame),
-      .i_slots_per_frame(slots_r),
-      .i_epoch_valid    (i_epoch_valid),
       .i_epoch          (i_epoch),
+      .i_slots_per_frame(slots_r),
       .i_switch_source  (i_switch_source),
       .i_bank_active    (i_bank_active),
       .i_bank_ready     (i_bank_ready),
@@ -266,40 +264,37 @@ module ts_sender_harness
   assign first_shown = tvalid && out_byte_r == '0 && !stall_r;
 
 `ifdef TS_FORMAL_BANK_SANITY
-  // claims that only a frame with an epoch gives the reference, so this build must fail
-  localparam bit FIRST_EPOCH_REF = 1'b0;
+  // claims that the reference outlives a datapath reset, so this build must fail
+  localparam bit REF_KEPT = 1'b1;
 `else
-  localparam bit FIRST_EPOCH_REF = 1'b1;
+  localparam bit REF_KEPT = 1'b0;
 `endif
 
-  // bank rule: a frame's epoch is the one at its output frame start, and it is compared with
-  // the epoch of the last frame that had one, or before any such frame with the first epoch
-  // seen after the datapath reset
-  logic due_valid_r;
+  // bank rule: a frame's epoch is the one given with its output frame start, and it is
+  // compared with the epoch of the frame reached before it since the datapath reset
   zk_epoch_t due_epoch_r;
   logic ref_valid_r;
   zk_epoch_t ref_r;
   logic change_r;
 
   always_ff @(posedge i_clk) begin
-    if (!dp_rst_n) begin
-      due_valid_r <= 1'b0;
+    if (!rst_n || (!dp_rst_n && !REF_KEPT)) begin
       ref_valid_r <= 1'b0;
+    end else if (dp_rst_n && u_dut.state_r == 3'd1) begin
+      ref_valid_r <= 1'b1;
+    end
+    if (dp_rst_n && u_dut.state_r == 3'd1) begin
+      ref_r <= due_epoch_r;
+    end
+    if (!dp_rst_n) begin
+      due_epoch_r <= '0;
       change_r <= 1'b0;
     end else begin
       if (i_frame_due) begin
-        due_valid_r <= i_epoch_valid;
         due_epoch_r <= i_epoch;
       end
       if (u_dut.state_r == 3'd1) begin
-        change_r <= due_valid_r && ref_valid_r && (due_epoch_r != ref_r);
-      end
-      if (u_dut.state_r == 3'd1 && due_valid_r) begin
-        ref_valid_r <= 1'b1;
-        ref_r <= due_epoch_r;
-      end else if (FIRST_EPOCH_REF && !ref_valid_r && i_epoch_valid) begin
-        ref_valid_r <= 1'b1;
-        ref_r <= i_epoch;
+        change_r <= ref_valid_r && (due_epoch_r != ref_r);
       end
     end
   end
@@ -414,12 +409,10 @@ module ts_sender_harness
       end
 
       // the sender's epochs against the bank rule's
-      assert (u_dut.frame_epoch_valid_r == due_valid_r);
-      if (due_valid_r) assert (u_dut.frame_epoch_r == due_epoch_r);
-      if (FIRST_EPOCH_REF) begin
-        assert (u_dut.bank_epoch_valid_r == ref_valid_r);
+      assert (u_dut.frame_epoch_r == due_epoch_r);
+      if (!REF_KEPT) begin
+        assert (u_dut.map_valid_r == ref_valid_r);
         if (ref_valid_r) assert (u_dut.bank_epoch_r == ref_r);
-        if (due_valid_r) assert (ref_valid_r);
       end
 
       // every layer's packets are accounted for, sent, counted late or discarded

@@ -22,6 +22,7 @@ module zk_ts
     input logic                    i_sample_strobe,
     input logic                    i_frame_start,
     input zk_frame_t               i_frame,
+    input zk_epoch_t               i_epoch,
     input zk_mode_e                i_mode,
     input zk_gi_e                  i_gi,
     input logic      [DELAY_W-1:0] i_output_delay,
@@ -94,8 +95,6 @@ module zk_ts
   logic pend_last_r;
   logic [WORD_W-1:0] pend_data_r;
   logic [LAYERS_MAX-1:0] drop_r;
-  logic epoch_valid_r;
-  zk_epoch_t epoch_r;
 
   logic xfer;
   logic first_byte;
@@ -173,17 +172,6 @@ module zk_ts
     end
   end
 
-  // epoch of the newest frame-start tag, dropped packets included
-  always_ff @(posedge clk) begin
-    if (!dp_rst_n) begin
-      epoch_valid_r <= 1'b0;
-      epoch_r <= '0;
-    end else if (first_byte && i_pkt_tag.frame_start) begin
-      epoch_valid_r <= 1'b1;
-      epoch_r <= i_pkt_tag.epoch;
-    end
-  end
-
   assign drop_en = first_byte || (drop_r != '0);
 
   always_ff @(posedge clk) begin
@@ -241,6 +229,7 @@ module zk_ts
   logic slot_take;
   logic frame_due;
   zk_frame_t due_frame;
+  zk_epoch_t due_epoch;
   logic [SLOT_W-1:0] slots_per_frame;
 
   zk_ts_timer u_timer (
@@ -250,6 +239,7 @@ module zk_ts
       .i_sample_strobe  (i_sample_strobe),
       .i_frame_start    (i_frame_start),
       .i_frame          (i_frame),
+      .i_epoch          (i_epoch),
       .i_output_delay   (i_output_delay),
       .i_mode           (i_mode),
       .i_gi             (i_gi),
@@ -257,6 +247,7 @@ module zk_ts
       .o_slot_pending   (slot_pending),
       .o_frame_due      (frame_due),
       .o_frame          (due_frame),
+      .o_epoch          (due_epoch),
       .o_slots_per_frame(slots_per_frame)
   );
 
@@ -291,9 +282,8 @@ module zk_ts
       .o_slot_take      (slot_take),
       .i_frame_due      (frame_due),
       .i_frame          (due_frame),
+      .i_epoch          (due_epoch),
       .i_slots_per_frame(slots_per_frame),
-      .i_epoch_valid    (epoch_valid_r),
-      .i_epoch          (epoch_r),
       .i_switch_source  (i_switch_source),
       .i_bank_active    (i_bank_active),
       .i_bank_ready     (i_bank_ready),

@@ -17,11 +17,10 @@ module zk_ts_sender
     output logic                   o_slot_take,
     input  logic                   i_frame_due,
     input  zk_frame_t              i_frame,
+    input  zk_epoch_t              i_epoch,
     input  logic      [SLOT_W-1:0] i_slots_per_frame,
 
-    // epochs and bank state
-    input  logic            i_epoch_valid,
-    input  zk_epoch_t       i_epoch,
+    // bank state
     input  logic      [1:0] i_switch_source,
     input  logic            i_bank_active,
     input  logic      [1:0] i_bank_ready,
@@ -94,17 +93,14 @@ module zk_ts_sender
   endfunction
 
   // epoch and number of each output frame
-  logic frame_epoch_valid_r;
   zk_epoch_t frame_epoch_r;
   zk_frame_t frame_number_r;
 
   always_ff @(posedge i_clk) begin
     if (!dp_rst_n) begin
-      frame_epoch_valid_r <= 1'b0;
       frame_epoch_r <= '0;
       frame_number_r <= '0;
     end else if (i_frame_due) begin
-      frame_epoch_valid_r <= i_epoch_valid;
       frame_epoch_r <= i_epoch;
       frame_number_r <= i_frame;
     end
@@ -121,7 +117,6 @@ module zk_ts_sender
   logic map_valid_r;
   logic map_bank_r;
   logic map_bank_nxt;
-  logic bank_epoch_valid_r;
   zk_epoch_t bank_epoch_r;
   logic engine_en;
 
@@ -173,8 +168,7 @@ module zk_ts_sender
   // the first packet of a frame entered part way waits for its own slot of the layer
   assign head_early = head_skip > layer_slots;
 
-  assign epoch_change = frame_epoch_valid_r && bank_epoch_valid_r &&
-      (frame_epoch_r != bank_epoch_r);
+  assign epoch_change = map_valid_r && (frame_epoch_r != bank_epoch_r);
   assign switch_source = i_switch_source[frame_epoch_r[0]];
   assign inactive_bank = !i_bank_active;
   assign inactive_ready = i_bank_ready[inactive_bank] &&
@@ -282,27 +276,14 @@ module zk_ts_sender
     end
   end
 
-  // bank in use and the epoch it was chosen for
+  // epoch of the last frame reached, none before the first after a reset
   always_ff @(posedge i_clk) begin
     if (!dp_rst_n) begin
       map_valid_r <= 1'b0;
+      bank_epoch_r <= '0;
     end else if (state_r == E_FRAME) begin
       map_valid_r <= 1'b1;
-    end
-  end
-
-  // the first epoch after a reset is the reference as soon as it arrives, because its
-  // frame-start packet can come after its own output frame has started without an epoch
-  always_ff @(posedge i_clk) begin
-    if (!dp_rst_n) begin
-      bank_epoch_valid_r <= 1'b0;
-      bank_epoch_r <= '0;
-    end else if (state_r == E_FRAME && frame_epoch_valid_r) begin
-      bank_epoch_valid_r <= 1'b1;
       bank_epoch_r <= frame_epoch_r;
-    end else if (!bank_epoch_valid_r && i_epoch_valid) begin
-      bank_epoch_valid_r <= 1'b1;
-      bank_epoch_r <= i_epoch;
     end
   end
 

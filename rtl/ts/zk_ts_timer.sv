@@ -15,6 +15,7 @@ module zk_ts_timer
     input logic                    i_sample_strobe,
     input logic                    i_frame_start,
     input zk_frame_t               i_frame,
+    input zk_epoch_t               i_epoch,
     input logic      [DELAY_W-1:0] i_output_delay,
     input zk_mode_e                i_mode,
     input zk_gi_e                  i_gi,
@@ -23,6 +24,7 @@ module zk_ts_timer
     output logic                   o_slot_pending,
     output logic                   o_frame_due,
     output zk_frame_t              o_frame,
+    output zk_epoch_t              o_epoch,
     output logic      [SLOT_W-1:0] o_slots_per_frame
 );
 
@@ -55,21 +57,26 @@ module zk_ts_timer
   // a received frame starts at the first recovered sample at or after its frame start
   logic start_pending_r;
   zk_frame_t start_frame_r;
+  zk_epoch_t start_epoch_r;
   logic frame_start;
   zk_frame_t start_frame;
+  zk_epoch_t start_epoch;
 
   always_ff @(posedge i_clk) begin
     if (!dp_rst_n) begin
       start_pending_r <= 1'b0;
       start_frame_r   <= '0;
+      start_epoch_r   <= '0;
     end else if (i_frame_start || (start_pending_r && i_sample_strobe)) begin
       start_pending_r <= !i_sample_strobe;
-      start_frame_r   <= i_frame_start ? i_frame : start_frame_r;
+      start_frame_r   <= start_frame;
+      start_epoch_r   <= start_epoch;
     end
   end
 
   assign frame_start = i_sample_strobe && (i_frame_start || start_pending_r);
   assign start_frame = i_frame_start ? i_frame : start_frame_r;
+  assign start_epoch = i_frame_start ? i_epoch : start_epoch_r;
 
   // samples per symbol, mode code 3 read as mode 3
   logic [1:0] mode_index;
@@ -91,6 +98,7 @@ module zk_ts_timer
   logic [DELAY_W-1:0] delay_symbol_nxt;
   logic [SAMPLES_W-1:0] symbol_last_r;
   zk_frame_t delay_frame_r;
+  zk_epoch_t delay_epoch_r;
   logic symbol_last_en;
   logic frame_due;
 
@@ -140,9 +148,11 @@ module zk_ts_timer
     if (!dp_rst_n) begin
       symbol_last_r <= '0;
       delay_frame_r <= '0;
+      delay_epoch_r <= '0;
     end else if (symbol_last_en) begin
       symbol_last_r <= symbol_samples - 1'b1;
       delay_frame_r <= start_frame;
+      delay_epoch_r <= start_epoch;
     end
   end
 
@@ -221,6 +231,7 @@ module zk_ts_timer
   assign o_slot_pending = (backlog_r != '0);
   assign o_frame_due = frame_due;
   assign o_frame = symbol_last_en ? start_frame : delay_frame_r;
+  assign o_epoch = symbol_last_en ? start_epoch : delay_epoch_r;
   assign o_slots_per_frame = slots_r;
 
 `ifndef SYNTHESIS

@@ -114,11 +114,11 @@ function automatic void power_gate_counts(output longint cycles[POWER_GATES],
   cycles[53] = dut.u_tmcc.u_params.u_codes.g_array.u_write_cg.u_count.count;
   flops[53] = 320;  // u_tmcc.u_params.u_codes.g_array.u_write_cg
   cycles[54] = dut.u_ts.u_gate.u_cg.u_count.count;
-  flops[54] = 206;  // u_ts.u_gate.u_cg
+  flops[54] = 199;  // u_ts.u_gate.u_cg
   cycles[55] = dut.u_ts.u_queue_gate.u_cg.u_count.count;
   flops[55] = 3099;  // u_ts.u_queue_gate.u_cg
   cycles[56] = dut.u_ts.u_timer_gate.u_cg.u_count.count;
-  flops[56] = 94;  // u_ts.u_timer_gate.u_cg
+  flops[56] = 102;  // u_ts.u_timer_gate.u_cg
   cycles[57] = dut.u_vit.g_layer[0].u_ring_gate.u_cg.u_count.count;
   flops[57] = 91;  // u_vit.g_layer[0].u_ring_gate.u_cg
   cycles[58] = dut.u_vit.g_layer[1].u_ring_gate.u_cg.u_count.count;

@@ -90,11 +90,11 @@ function automatic void power_gate_counts(output longint cycles[POWER_GATES],
   cycles[41] = dut.u_tmcc.u_params.u_codes.g_array.u_write_cg.u_count.count;
   flops[41] = 320;  // u_tmcc.u_params.u_codes.g_array.u_write_cg
   cycles[42] = dut.u_ts.u_gate.u_cg.u_count.count;
-  flops[42] = 198;  // u_ts.u_gate.u_cg
+  flops[42] = 191;  // u_ts.u_gate.u_cg
   cycles[43] = dut.u_ts.u_queue_gate.u_cg.u_count.count;
   flops[43] = 255;  // u_ts.u_queue_gate.u_cg
   cycles[44] = dut.u_ts.u_timer_gate.u_cg.u_count.count;
-  flops[44] = 91;  // u_ts.u_timer_gate.u_cg
+  flops[44] = 99;  // u_ts.u_timer_gate.u_cg
   cycles[45] = dut.u_vit.g_layer[0].u_ring_gate.u_cg.u_count.count;
   flops[45] = 91;  // u_vit.g_layer[0].u_ring_gate.u_cg
   cycles[46] = dut.u_vit.u_gate.u_cg.u_count.count;

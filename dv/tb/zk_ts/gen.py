@@ -25,7 +25,7 @@ FRAME_BASE = 3  # frame number of boundary 0, so the 2-bit number wraps early in
 PER_SEGMENT = {"qpsk12": 12, "16qam34": 36, "64qam78": 63}
 
 # per layer: (packets per frame, lead of each packet ahead of its slot in symbols,
-# or None for the full output delay)
+# or None for the full output delay); layers1 gives other counts for the map in bank 1
 TESTS = {
     "one_layer": dict(layers={0: (13 * 63, None)}, delay=2, frames=3, tready=70),
     "two_layers": dict(layers={0: (12, 1), 1: (12 * 63, None)}, delay=3, frames=3, tready=60),
@@ -89,6 +89,17 @@ TESTS = {
                                       partial=[(0, 3, 11)], epochs=[0, 0, 0, 0, 1],
                                       sources={1: 0}, ready={1: 0}, load_bank1=("start", 0),
                                       reset=("dp", 1, 300)),
+    # a countdown switch restarts layer A, which goes from 12 to 24 packets a frame in bank 1,
+    # and its new stream, delivered from packet 11, starts after output frame 2 has started
+    "restart_switch": dict(layers={0: (12, 1)}, layers1={0: 24}, delay=3, frames=4, tready=80,
+                           partial=[(0, 2, 11)], epochs=[0, 0, 1, 1], sources={1: 0},
+                           ready={1: 0}, load_bank1=("start", 0)),
+    # the same for a register commit that restarts both layers, B's packet 11 also after the
+    # output frame has started
+    "restart_switch_commit": dict(layers={0: (12, 1), 1: (12 * 12, 1)},
+                                  layers1={0: 24, 1: 12 * 24}, delay=3, frames=4, tready=80,
+                                  partial=[(0, 2, 11), (1, 2, 11)], epochs=[0, 0, 1, 1],
+                                  sources={1: 1}, ready={1: 1}, load_bank1=("running", 0)),
     # no enable while idle before the run, then two layers
     "idle_enables": dict(layers={0: (12, 1), 1: (12 * 63, None)}, delay=3, frames=2, tready=80),
     "small_one_layer": dict(layers={0: (63, None)}, delay=3, frames=3, tready=50),
@@ -101,6 +112,9 @@ TESTS = {
     "small_bank_unrelated": dict(layers={0: (36, None)}, delay=3, frames=5, tready=80,
                                  epochs=[0, 1, 1, 2, 2], sources={1: 1, 2: 0}, ready={1: 0},
                                  load_bank1=("running", 0)),
+    "small_restart_switch": dict(layers={0: (36, None)}, layers1={0: 63}, delay=3, frames=4,
+                                 tready=80, partial=[(0, 2, 11)], epochs=[0, 0, 1, 1],
+                                 sources={1: 0}, ready={1: 0}, load_bank1=("start", 0)),
     "rst": dict(layers={0: (12, 1), 1: (12 * 63, None)}, delay=3, frames=5, tready=80,
                 reset=("rst", 1, 200)),
     # each reset while a packet streams in, the last element the clocks after the slot falls due;
@@ -176,9 +190,10 @@ def main():
         return min(at, boundary(n + 1) + delay * symbol)
 
     counts = {layer: spec[0] for layer, spec in cfg["layers"].items()}
+    counts1 = cfg.get("layers1", counts)
     offset = cfg.get("offset", {})
     maps = [place(counts, slots, offset),
-            place(counts, slots, {layer: offset.get(layer, 0) + 1 + 2 * layer for layer in counts})]
+            place(counts1, slots, {layer: offset.get(layer, 0) + 1 + 2 * layer for layer in counts})]
     assert maps[0] != maps[1]
 
     # epochs, sources and bank marks
@@ -366,6 +381,7 @@ def main():
         for n in range(frames + 1):
             if frame_live(n):
                 put("boundary_at", boundary(n))
+                put("boundary_epoch", epochs[min(n, frames - 1)])
                 put("boundary_frame", (n + FRAME_BASE) % 4)
         for epoch, source in sources.items():
             put("source_epoch", epoch)

@@ -19,6 +19,7 @@ module tb_zk_ts;
   logic sample_strobe;
   logic frame_start;
   zk_frame_t frame;
+  zk_epoch_t epoch;
   zk_mode_e mode;
   zk_gi_e gi;
   logic [7:0] output_delay;
@@ -51,6 +52,7 @@ module tb_zk_ts;
       .i_sample_strobe (sample_strobe),
       .i_frame_start   (frame_start),
       .i_frame         (frame),
+      .i_epoch         (epoch),
       .i_mode          (mode),
       .i_gi            (gi),
       .i_output_delay  (output_delay),
@@ -106,6 +108,7 @@ module tb_zk_ts;
   int events;
   int boundary_at[64];
   int boundary_frame[64];
+  int boundary_epoch[64];
   int boundaries;
   int epoch_source[16];
 
@@ -188,6 +191,7 @@ module tb_zk_ts;
         "restart_at": cfg_restart_at = value;
         "reset_frame": ;
         "boundary_at": boundary_at[boundaries] = value;
+        "boundary_epoch": boundary_epoch[boundaries] = value;
         "boundary_frame": begin
           boundary_frame[boundaries] = value;
           boundaries++;
@@ -286,15 +290,18 @@ module tb_zk_ts;
   always @(posedge clk) cycle <= cycle + 1;
   assign now = (run_start < 0) ? -1 : int'(cycle - run_start);
 
-  // recovered samples and frame boundaries
+  // recovered samples and frame boundaries, each epoch's source published as it opens
   always @(negedge clk) begin
     sample_strobe <= (run_start >= 0) && ((now + 1) % cfg_period == 0);
     frame_start   <= 1'b0;
+    if (run_start < 0) switch_source <= '0;
     if (run_start >= 0) begin
       for (int n = 0; n < boundaries; n++) begin
         if (now + 1 == boundary_at[n]) begin
           frame_start <= 1'b1;
           frame <= zk_frame_t'(boundary_frame[n]);
+          epoch <= zk_epoch_t'(boundary_epoch[n]);
+          switch_source[boundary_epoch[n]%2] <= 1'(epoch_source[boundary_epoch[n]]);
         end
       end
     end
@@ -364,7 +371,6 @@ module tb_zk_ts;
   bit in_hold = 1'b0;
   bit input_off = 1'b0;
   int fed[3];
-  bit source_set[16];
 
   bit in_stalled = 1'b0;
   always @(posedge clk) begin
@@ -382,15 +388,10 @@ module tb_zk_ts;
   end
 
   always @(negedge clk) begin
-    if (run_start < 0) switch_source = '0;
     if (!in_busy && !input_off && run_start >= 0 && in_ptr < cfg_packets &&
         now + 1 >= pk_time[in_ptr]) begin
       in_busy = 1'b1;
       in_byte = 0;
-      if (!source_set[pk_epoch[in_ptr]]) begin
-        source_set[pk_epoch[in_ptr]] = 1'b1;
-        switch_source[pk_epoch[in_ptr]%2] = 1'(epoch_source[pk_epoch[in_ptr]]);
-      end
     end
     // valid holds until the transfer
     if (!in_stalled || !in_busy) pkt_valid = in_busy && ($urandom_range(0, 9) != 0);
@@ -758,6 +759,7 @@ module tb_zk_ts;
     pkt_data = '0;
     pkt_tag = '0;
     frame = '0;
+    epoch = '0;
     tbus_req = '0;
     mode = zk_mode_e'(cfg_mode);
     gi = zk_gi_e'(cfg_gi);
@@ -768,7 +770,6 @@ module tb_zk_ts;
     peak = '{default: 0};
     lates = '{default: 0};
     have_last = '{default: 1'b0};
-    source_set = '{default: 1'b0};
     repeat (10) @(negedge clk);
     rst_n = 1'b1;
     dp_rst_n = 1'b1;
