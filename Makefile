@@ -142,3 +142,10 @@ csi-fade:
 .PHONY: sync-lock
 sync-lock:
 	python3 dv/model/sync_lock.py --out build/sync_lock --jobs 2
+
+# integer offset search of the zk_pilot model at the bit-true QPSK 1/2 crossing and 1 dB
+# below, small build in modes 1 to 3 and large build in mode 1; model only, about half an
+# hour on two cores
+.PHONY: offset-search
+offset-search:
+	python3 dv/model/offset_search.py --out build/offset_search --jobs 2

@@ -731,6 +731,215 @@ correlation, which moves more than the peak, so GI 1/8 in mode 1 and GI 1/32
 in mode 3 fail the most blocks. Under the former rule, four failed blocks in
 a row ended the lock, and such runs came every few hundred symbols at GI 1/8.
 
+Offset search at low C/N
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``python3 dv/model/offset_search.py`` runs the integer offset search of the
+bit-true zk_pilot model (``zkmodel/bittrue/pilot.py``, which
+``test_bittrue_pilot.py`` compares with the expected files of every
+``zk_pilot`` and ``zk_pilot_small`` test) over many acquisitions in AWGN.
+Symbols are built in the frequency domain. Pilots, TMCC and AC carriers come
+from the transmitter's assembly, and data cells are random, QPSK on all 13
+segments for the large build, and QPSK on the center segment with 16QAM on
+the others for the small build in partial reception. Each symbol is moved by
+the signal's offset, cut to the band that reaches the FFT (the 1/8-rate band
+of an ideal tuner filter on the small build), given noise at the C/N over the
+occupied band, and moved back by the correction of zk_sync, whose integrator
+saturates at half the sample rate. It then passes as 12-bit samples through
+the bit-true zk_fft, with the top's prune margin of 32 carriers on the small
+build, into zk_pilot at the reset hysteresis of 4. A report is applied two
+symbols after it, and a residual offset d turns each symbol by d G / N cycles.
+
+Every acquisition starts as after a loss of GI lock, with the next offset of
+-32 to +32 in turn, a random common phase and a random phase step of up to
+0.06 rad per symbol. It ends at offset lock, or after 200 symbols without it.
+A run of 8,160 symbols from offset 0 then counts, from its first offset lock,
+the decisions that differ from the residual offset and the losses of the
+lock. The C/N points are the bit-true QPSK 1/2 crossing of ``make ber``
+(4.9 dB) and 1 dB below it. The symbols carry no residual fractional
+offset, sampling offset, window move or impulse.
+
+The results below come from ``make offset-search`` (``python3
+dv/model/offset_search.py --out build/offset_search --jobs 2``, 1,300
+acquisitions per row, 20 for each offset, seed 810000 + 1000 k for row k of
+the table counted from 0). The run took 31 minutes on two processes of a
+loaded machine. A row fails when an acquisition locks on a wrong offset or
+the held lock is lost, and the target then exits with an error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 7 7 13 10 10 10 16 9
+
+   * - build and mode
+     - GI
+     - C/N (dB)
+     - first decisions wrong
+     - locks on a wrong offset
+     - no lock in 200 symbols
+     - mean symbols to lock
+     - held run, decisions wrong
+     - held lock losses
+   * - small, mode 1
+     - 1/32
+     - 4.9
+     - 114 (8.8%)
+     - 1
+     - 19
+     - 21.2
+     - 239 of 2,034
+     - 0
+   * - small, mode 1
+     - 1/32
+     - 3.9
+     - 204 (15.7%)
+     - 0
+     - 47
+     - 28.7
+     - 402 of 2,035
+     - 2
+   * - small, mode 1
+     - 1/4
+     - 4.9
+     - 166 (12.8%)
+     - 0
+     - 23
+     - 21.2
+     - 165 of 2,034
+     - 1
+   * - small, mode 1
+     - 1/4
+     - 3.9
+     - 320 (24.6%)
+     - 2
+     - 61
+     - 29.6
+     - 401 of 2,025
+     - 8
+   * - small, mode 2
+     - 1/32
+     - 4.9
+     - 17 (1.3%)
+     - 0
+     - 2
+     - 16.2
+     - 24 of 2,038
+     - 0
+   * - small, mode 2
+     - 1/32
+     - 3.9
+     - 43 (3.3%)
+     - 0
+     - 5
+     - 18.3
+     - 104 of 2,038
+     - 0
+   * - small, mode 2
+     - 1/4
+     - 4.9
+     - 23 (1.8%)
+     - 0
+     - 4
+     - 16.2
+     - 24 of 2,038
+     - 0
+   * - small, mode 2
+     - 1/4
+     - 3.9
+     - 102 (7.8%)
+     - 0
+     - 13
+     - 18.3
+     - 67 of 2,038
+     - 0
+   * - small, mode 3
+     - 1/32
+     - 4.9
+     - 0 (0.0%)
+     - 0
+     - 0
+     - 15.9
+     - 1 of 2,038
+     - 0
+   * - small, mode 3
+     - 1/32
+     - 3.9
+     - 4 (0.3%)
+     - 0
+     - 0
+     - 16.1
+     - 7 of 2,038
+     - 0
+   * - small, mode 3
+     - 1/4
+     - 4.9
+     - 0 (0.0%)
+     - 0
+     - 0
+     - 15.9
+     - 0 of 2,038
+     - 0
+   * - small, mode 3
+     - 1/4
+     - 3.9
+     - 11 (0.8%)
+     - 0
+     - 1
+     - 16.0
+     - 4 of 2,038
+     - 0
+   * - large, mode 1
+     - 1/32
+     - 4.9
+     - 0 (0.0%)
+     - 0
+     - 0
+     - 15.9
+     - 0 of 2,038
+     - 0
+   * - large, mode 1
+     - 1/32
+     - 3.9
+     - 0 (0.0%)
+     - 0
+     - 0
+     - 15.9
+     - 0 of 2,038
+     - 0
+   * - large, mode 1
+     - 1/4
+     - 4.9
+     - 0 (0.0%)
+     - 0
+     - 0
+     - 15.9
+     - 0 of 2,038
+     - 0
+   * - large, mode 1
+     - 1/4
+     - 3.9
+     - 0 (0.0%)
+     - 0
+     - 0
+     - 15.9
+     - 0 of 2,038
+     - 0
+
+The large build in mode 1 made no wrong decision, and the small build in mode
+3 lost no lock. The small build in mode 1, one coherent segment with three
+fixed pilots, fails at both C/N points. Its first decision is wrong in 8.8
+to 24.6% of acquisitions, most often at offsets below -16, 1.5 to 4.7% of
+its acquisitions take more than 200 symbols, and the offset lock was set on
+a wrong offset in 3 of 5,200. In each of these, wrong reports had taken the
+residual offset outside the search range (-83, -56 and -43 carriers), where
+no candidate can be right, and two decisions of 0 in a row set the lock. In
+its held runs 8 to 20% of the decisions are wrong, and the lock fell 11
+times in 32,533 symbols after the first lock, once at 4.9 dB. Each fall is a
+loss of lock that restarts every layer (doc/acquisition.rst, Loss of lock),
+and a wrong report after it can move the signal off its offset, as for 35
+symbols of the held run at 3.9 dB and GI 1/4. The small build in mode 2 held
+its lock, but 1.3 to 7.8% of its first decisions are wrong and up to 1.0% of
+its acquisitions take more than 200 symbols.
+
 Bit-true chain
 --------------
 

@@ -644,9 +644,12 @@ Known limits
 A force pulse armed for a symbol that is then abandoned is lost.
 
 The offset sweeps run with the benches' noise (0.02 of the data amplitude).
-The rate of wrong offset decisions at the C/N of the BER targets has not been
-measured, and it is highest for one coherent mode-1 segment alone (three
-fixed pilots per symbol).
+At the C/N of the bit-true QPSK 1/2 crossing and 1 dB below it, ``make
+offset-search`` found no wrong lock and no loss of a held offset lock on the
+large build in mode 1 and the small build in modes 2 and 3. On the small
+build in mode 1, one coherent segment with three fixed pilots per symbol, the
+model's search locked on a wrong offset in rare acquisitions and lost a held
+offset lock through its hysteresis (doc/model.rst, Offset search at low C/N).
 
 The clock that applies the decisions evaluates the offset lock, then the SP
 lock that depends on it, the symbol index with its reduction modulo 204, and

@@ -2036,9 +2036,16 @@ built yet.
        csi-fade`` rests on one seed. It runs at the reset values, and
        the fade case keeps GI lock through the 10 dB fade.
    * - offset search at low C/N
-     - The zk_pilot offset sweeps run with little noise, and the rate of
-       wrong first decisions at the C/N of the BER targets has not been
-       measured (doc/pilot.rst, Known limits).
+     - The zk_pilot offset sweeps run with little noise. ``make
+       offset-search`` ran the bit-true zk_pilot model on frequency-domain
+       symbols at 4.9 dB (the bit-true QPSK 1/2 crossing) and 3.9 dB.
+       On the small build in mode 1 it fails at both points: 8.8 to 24.6%
+       of first decisions are wrong, 3 of 5,200 acquisitions locked on an
+       offset outside the search range, and the held offset lock fell 11
+       times in 32,533 symbols (once at 4.9 dB), each fall a restart of
+       every layer. The small build in mode 2 makes 1.3 to 7.8% wrong first
+       decisions without a wrong lock or a loss, and the large build in
+       mode 1 made none (doc/model.rst). The RTL has not run at these C/N.
    * - mixed coherent groups
      - zk_chest equalizes every cell of a coherent group that mixes
        modulations on the 64QAM scale, and zk_fdi brings the cells of a

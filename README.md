@@ -86,6 +86,7 @@ other targets run outside CI.
 | `make coverage` | line, branch and cover-point coverage over the CI tests |
 | `make ber`, `make csi-fade` | BER measurements on the model (hours of CPU) |
 | `make sync-lock` | GI lock of the zk_sync model over long AWGN runs at low C/N (minutes) |
+| `make offset-search` | integer offset search of the zk_pilot model over many acquisitions at low C/N (half an hour) |
 | `make synth` | synthesis of each unit and the top for ASAP7, timed at the slow corner, with each unit's latest output, worst input slack and worst path from input to output |
 | `make pnr UNIT=<unit>` | one unit through the OpenROAD flow and the checks of `syn/pnr_report.py`, whose report lists the port delays read back from the timing run |
 | `make gate` | a zk_vit or zk_rs netlist replayed from X in Icarus against its RTL bench |
@@ -228,7 +229,7 @@ matter when the block is integrated are these.
 | change of receive choice | a `PARTIAL_RX` commit written after symbol 0 of the new frame leaves that symbol pruned (doc/interface.rst forbids that timing), and leaving partial reception with a DQPSK center segment is not run at the top |
 | parameter forcing | a `DP_RESET` after a commit has taken effect, with no new commit, leaves zk_sync on the forced mode and guard while zk_tmcc returns to unforced parameters and frame timing, and a commit waiting for a frame boundary is dropped. Firmware commits again after each `DP_RESET` (doc/interface.rst) |
 | slot-map banks | when a countdown switch restarts every running layer and the first frame-start packet of the new streams reaches zk_ts after the output frame of the new epoch has started, that frame keeps the old bank and the switch is taken one frame late. Found by reasoning, not run. The first bank switch after a start is tested on the small build with one layer and the same map in both banks |
-| integer offset search | every offset from -32 to +32 is found by the first decision in the `zk_pilot` benches with little noise. The error rate at the C/N of the BER targets was not measured, and it is expected to be worst for one coherent segment of the small build in mode 1 |
+| integer offset search | `make offset-search` (bit-true `zk_pilot` model, 4.9 and 3.9 dB): on the small build in mode 1, 9 to 25% of first decisions are wrong, 3 of 5,200 acquisitions locked on a wrong offset, and a held offset lock fell 11 times in 32,533 symbols, each fall a restart of every layer. The large build in mode 1 made no wrong decision |
 | CPE at a change of carrier range | the CPE is held, so the output phase steps once by one symbol's residual drift. The top tests with a 64QAM center segment did not show the former loss at 24 clocks a sample, so the rule rests on the `zk_pilot` tests `mode1_range_switch` and `mode1_abandon_phase`. In those noiseless top tests `RS_CORRECTED` of layer A reads 1 in the first decoded frame, which was not looked into |
 | DQPSK and coherent switches | the held columns and the delay-profile job rule at a change between DQPSK and a coherent modulation are checked in the `zk_chest` bench, and at the top by layer A's switches at I = 0 only. The model's double-precision receiver keeps the old parameter set for the layer that such a switch leaves unchanged, so it does not decode B after the switch and those tests take B's expected packets from the transmitter |
 | window moves | at start-up the window can move twice where once would do, and a first path more than about 43 samples from G/8 can be read as its alias |
