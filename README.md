@@ -86,6 +86,7 @@ other targets run outside CI.
 | `make coverage` | line, branch and cover-point coverage over the CI tests |
 | `make ber`, `make csi-fade` | BER measurements on the model (hours of CPU) |
 | `make sync-lock` | GI lock of the zk_sync model over long AWGN runs at low C/N (minutes) |
+| `make offset-search` | integer offset search of the zk_pilot model over many acquisitions at low C/N (half an hour) |
 | `make synth` | synthesis of each unit and the top for ASAP7, timed at the slow corner, with each unit's latest output, worst input slack and worst path from input to output |
 | `make pnr UNIT=<unit>` | one unit through the OpenROAD flow and the checks of `syn/pnr_report.py`, whose report lists the port delays read back from the timing run |
 | `make gate` | a zk_vit or zk_rs netlist replayed from X in Icarus against its RTL bench |
@@ -227,7 +228,7 @@ matter when the block is integrated are these.
 | first frame after a start | a layer loses its first frame when four or more sync bytes after its frame-start byte are wrong (not tested) |
 | change of receive choice | a `PARTIAL_RX` commit written after symbol 0 of the new frame leaves that symbol pruned (doc/interface.rst forbids that timing), and leaving partial reception with a DQPSK center segment is not run at the top |
 | parameter forcing | a `DP_RESET` after a commit has taken effect, with no new commit, leaves zk_sync on the forced mode and guard while zk_tmcc returns to unforced parameters and frame timing, and a commit waiting for a frame boundary is dropped. Firmware commits again after each `DP_RESET` (doc/interface.rst) |
-| integer offset search | every offset from -32 to +32 is found by the first decision in the `zk_pilot` benches with little noise. The error rate at the C/N of the BER targets was not measured, and it is expected to be worst for one coherent segment of the small build in mode 1 |
+| integer offset search | `make offset-search` (bit-true `zk_pilot` model, 4.9 and 3.9 dB): on the small build in mode 1, 9 to 25% of first decisions are wrong, 3 of 5,200 acquisitions locked on a wrong offset, and a held offset lock fell 11 times in 32,533 symbols, each fall a restart of every layer. The large build in mode 1 made no wrong decision |
 | SP search with the layout unknown | until the segment layouts are known, SP candidate 0 has fewer counted positions than the others, so with one coherent segment beside twelve differential ones the decision is wrong in every fourth symbol. The lock is reached and held at the default hysteresis (`zk_pilot` test `mode1_unknown_qpsk1`). A hysteresis count of 1 was not run |
 | CPE at a change of carrier range | the CPE is held, so the output phase steps once by one symbol's residual drift. The top tests with a 64QAM center segment did not show the former loss at 24 clocks a sample, so the rule rests on the `zk_pilot` tests `mode1_range_switch` and `mode1_abandon_phase`. |
 | first packet of a stream | the first 120 cells of a started or restarted layer carry the bit deinterleaver's fill erasures (doc/demap.rst), so at every rate but QPSK 1/2 the first information bits of the stream are lost. Their branch-0 bytes leave in packet 11, the first packet delivered, which is then corrected with no noise (7 bytes at 64QAM 7/8 in `hier_partial_switch_64qam` and `hier_partial_leave_64qam`, 5 to 7 in model runs) and keeps a margin of 1 to 3 bytes, so at low C/N it is more often flagged |
