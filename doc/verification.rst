@@ -474,7 +474,8 @@ Commit and slot-bank tests
 
 These tests check a commit written while ``CTRL.DP_RESET`` holds the
 datapath and the first slot-map bank switch after a start
-(``zk_demod_commit_tests.svh``).
+(``zk_demod_commit_tests.svh``), and a bank switch at a countdown switch that
+restarts every running layer (``zk_demod_bank_tests.svh``).
 
 .. list-table::
    :header-rows: 1
@@ -528,6 +529,28 @@ datapath and the first slot-map bank switch after a start
        frame and ``SLOT_BANK`` 0
      - 6.6 M
      - ``make test``
+   * - ``small_bank_countdown_restart``
+     - partial reception, mode 1 GI 1/32, no noise, A QPSK 1/2 on the
+       center segment and B 16QAM 3/4 on 12, 34 clocks per sample,
+       ``TS_START_DELAY`` 39. Timing and the broadcast's set are forced, so
+       decoding starts at frame 1, and in its symbol 4 a commit with
+       ``FRAME_EN`` and ``PARAMS_EN`` clear hands them back to the TMCC.
+       The countdown takes A to 16QAM 1/2 (24 packets a frame) at the wrap
+       into frame 6, which restarts A, the only running layer. During frame
+       2 bank 1 is loaded with the new map and ``SLOT_BANK`` is written
+       0x100. Exactly one ``PARAM_SWITCH`` between the hand-back and the
+       countdown, and one ``CFG_SLOT_BANK`` with bank 1 kept. At the wrap
+       ``PARAM_SWITCH`` with ``TMCC_CURRENT_A..C`` as sent. ``SLOT_SWITCH``
+       alone, polled every 16 clocks, between the last slot of multiplex
+       frame 4 and slot 0 of frame 5, with ``SLOT_BANK`` 0x001. In frame 5,
+       A's packets 11 to 23 equal to the model in the new map's slots, late
+       nulls in the slots of packets 0 to 10 and nulls in every other slot.
+       Frame 6 compared whole, ``TS_LATE`` of A 0 from the wrap on, and
+       ``SLOT_BANK`` 0x001 at the end. Up to frame 4 every slot carries the
+       layer of the old map. Frame 1 of the multiplex gets no output frame,
+       because zk_pilot marks no frame start while the TMCC searches.
+     - 13.9 M
+     - ``make test-long``
 
 Lock and MER tests
 ~~~~~~~~~~~~~~~~~~

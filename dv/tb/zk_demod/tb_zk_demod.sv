@@ -483,6 +483,7 @@ module tb_zk_demod;
     end
     order_packet(got);
     hier_compare(got);
+    restart_packet_check(got, p.first_cycle);
     out_index++;
   endtask
 
@@ -1516,6 +1517,7 @@ module tb_zk_demod;
   `include "tb_zk_demod_partial.svh"
   `include "zk_demod_power_tests.svh"
   `include "zk_demod_commit_tests.svh"
+  `include "zk_demod_bank_tests.svh"
 
   // each test group runs from its own process, so that the simulator's C++ for
   // the test tasks is split across functions that compile in parallel
@@ -1613,6 +1615,7 @@ module tb_zk_demod;
       "commit_under_reset", "small_commit_under_reset": test_commit_under_reset();
       "commit_under_reset_frame": test_commit_under_reset_frame();
       "small_bank_first_switch": test_bank_first_switch(1'b1);
+      "small_bank_countdown_restart": test_bank_countdown_restart();
       default: test_bank_first_switch(1'b0);
     endcase
     group_done = 1'b1;
@@ -1658,7 +1661,8 @@ module tb_zk_demod;
       group = GROUP_PARTIAL;
       "power_partial": group = GROUP_POWER;
       "commit_under_reset", "small_commit_under_reset", "commit_under_reset_frame",
-          "small_bank_first_switch", "small_bank_first_switch_unready":
+          "small_bank_first_switch", "small_bank_first_switch_unready",
+          "small_bank_countdown_restart":
       group = GROUP_COMMIT;
       "lock_qpsk12_cn48", "mer_qpsk", "mer_16qam", "mer_64qam": group = GROUP_LEVEL;
       default:

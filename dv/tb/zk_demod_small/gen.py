@@ -19,7 +19,12 @@ PARTIAL_TESTS = {
     "small_acquire_mode1": ("small_mode1_offset_m20", 140, 1300),
     "small_bank_first_switch": ("small_mode1_gi32_bank", 140, 530),
     "small_bank_first_switch_unready": ("small_mode1_gi32_bank", 140, 530),
+    "small_bank_countdown_restart": ("small_mode1_gi32_switch_a", 140, 1545),
 }
+
+# tests on a case with a countdown switch, which compare the first multiplex
+# frame sent with the new set and the frame after it
+SWITCH_TESTS = {"small_bank_countdown_restart"}
 
 # tests that align on the first decoded packet in any expected frame
 ALIGN_ANY = {"small_acquire_mode1"}
@@ -59,6 +64,27 @@ def write_acquire(case, out, decimation):
                                      + " ".join(f"{w:08x}" for w in words) + "\n")
 
 
+def switch_files(case, frames, rows, per_frame, new_map, out):
+    """Bank 1's map, the frame numbers and sets of the switch, and the expected
+    TS of the first frame of the new set and the next one."""
+    from zkmodel import params as P
+    switch = case["switch"]
+    lag = max(P.ti_frames(case["mode"], layer.get("interleave", 0))
+              for layer in switch["layers"])
+    first_new = switch["frame"] - 1 - lag
+    if first_new not in frames or first_new + 1 not in frames:
+        raise SystemExit(f"the model expects frames {frames}, {first_new} and {first_new + 1} "
+                         "wanted")
+    (out / "slotmap_new.txt").write_text("".join(f"{v}\n" for v in new_map))
+    words = []
+    for layers in (case["layers"], switch["layers"]):
+        words += [layer_word(layer) for layer in layers] + [0x77] * (3 - len(layers))
+    (out / "switch.txt").write_text(f"{first_new} {switch['frame']} "
+                                    + " ".join(f"{w:04x}" for w in words) + "\n")
+    start = frames.index(first_new) * per_frame
+    return rows[start:start + 2 * per_frame]
+
+
 def partial_test(test, name, first, symbols, out, shared):
     from zkmodel import params as P
 
@@ -78,10 +104,11 @@ def partial_test(test, name, first, symbols, out, shared):
     window = shared["SLOT_MAP_WINDOW"]
     load = shared["strip_load_file"](out / "tables_model.txt", out / "tables_full.apb")
     slots = summary["slots_per_frame"]
-    slot_map = [3] * slots
+    maps = [[3] * slots, [3] * slots]
     for table, index, data in shared["table_entries"](load):
-        if table == window and index < slots:
-            slot_map[index] = 0 if data == 0 else 3
+        if table == window and index % 8192 < slots:
+            maps[index // 8192][index % 8192] = 0 if data == 0 else 3
+    slot_map = maps[0]
     load = [line for line in load if not line.startswith((f"{window:04x}", f"{window + 4:04x}"))]
     load += shared["slot_map_writes"](slot_map)
     (out / "tables.apb").write_text("\n".join(load) + "\n")
@@ -99,6 +126,8 @@ def partial_test(test, name, first, symbols, out, shared):
     rows = small_ts((out / "expected.ts").read_text().splitlines())
     per_frame = slots * 188
     check = rows if test in ALIGN_ANY else rows[:per_frame]
+    if test in SWITCH_TESTS:
+        check = switch_files(case, frames, rows, per_frame, maps[1], out)
     (out / "check.ts").write_text("\n".join(check) + "\n")
     (out / "known.ts").write_text("\n".join(rows) + "\n")
     if test in ALIGN_ANY:

@@ -227,7 +227,7 @@ matter when the block is integrated are these.
 | first frame after a start | a layer loses its first frame when four or more sync bytes after its frame-start byte are wrong (not tested) |
 | change of receive choice | a `PARTIAL_RX` commit written after symbol 0 of the new frame leaves that symbol pruned (doc/interface.rst forbids that timing), and leaving partial reception with a DQPSK center segment is not run at the top |
 | parameter forcing | a `DP_RESET` after a commit has taken effect, with no new commit, leaves zk_sync on the forced mode and guard while zk_tmcc returns to unforced parameters and frame timing, and a commit waiting for a frame boundary is dropped. Firmware commits again after each `DP_RESET` (doc/interface.rst) |
-| slot-map banks | when a countdown switch restarts every running layer and the first frame-start packet of the new streams reaches zk_ts after the output frame of the new epoch has started, that frame keeps the old bank and the switch is taken one frame late. Found by reasoning, not run. The first bank switch after a start is tested on the small build with one layer and the same map in both banks |
+| slot-map banks | when a countdown switch restarts every running layer and the first frame-start packet of the new streams reaches zk_ts after the output frame of the new epoch has started, that frame keeps the old bank and the switch is taken one frame late. `small_bank_countdown_restart` (`make test-long`) fails on it: A's new frame is sent with the old map and 12 of its packets are discarded. The first bank switch after a start is tested on the small build with one layer and the same map in both banks |
 | integer offset search | every offset from -32 to +32 is found by the first decision in the `zk_pilot` benches with little noise. The error rate at the C/N of the BER targets was not measured, and it is expected to be worst for one coherent segment of the small build in mode 1 |
 | CPE at a change of carrier range | the CPE is held, so the output phase steps once by one symbol's residual drift. The top tests with a 64QAM center segment did not show the former loss at 24 clocks a sample, so the rule rests on the `zk_pilot` tests `mode1_range_switch` and `mode1_abandon_phase`. In those noiseless top tests `RS_CORRECTED` of layer A reads 1 in the first decoded frame, which was not looked into |
 | DQPSK and coherent switches | the held columns and the delay-profile job rule at a change between DQPSK and a coherent modulation are checked in the `zk_chest` bench, and at the top by layer A's switches at I = 0 only. The model's double-precision receiver keeps the old parameter set for the layer that such a switch leaves unchanged, so it does not decode B after the switch and those tests take B's expected packets from the transmitter |
