@@ -449,6 +449,25 @@ counting starts again for the new stream. The forced tests also compare
        the checks of ``hier_partial_leave``.
      - 23 M
      - ``make test-long``
+   * - ``hier_sp_one_coherent``
+     - SP phase beside differential segments: mode 1 GI 1/32, no noise, A
+       DQPSK 1/2 on segments 0 to 11 and B QPSK 1/2 on segment 12, mode, GI
+       and parameters forced, ``CTRL`` = 0x2, 48 clocks per sample. No
+       integer offset report before ``OFFSET_LOCK`` (within 20 symbols of GI
+       lock), ``SP_LOCK`` within 4 symbols of ``OFFSET_LOCK`` (the two
+       agreeing decisions of doc/pilot.rst plus two symbols of latency, and
+       ``hier_three_layers`` sees 2), ``PARAM_SWITCH`` from the releasing
+       commit only, ``FRAME_LOCK`` at index 16 to 19 of frame 2. Multiplex
+       frame 2 from each layer's packet 11 and frame 3 whole are compared,
+       and ``STATUS`` reads every lock at the end with ``TMCC_INFO`` at
+       epoch 1.
+     - 89 M
+     - ``make test-long``
+   * - ``hier_sp_one_coherent_partial``
+     - the same with the partial-reception flag, A QPSK 1/2 on segment 0 and
+       B DQPSK 1/2 on the other 12, at 24 clocks per sample.
+     - 45 M
+     - ``make test-long``
 
 Other top-level runs in ``tests_long``: ``ts_stall_drop`` stalls the sink
 for 9.5 M clocks from the first packet of a frame, so 54 packets are dropped

@@ -38,6 +38,8 @@ from zkmodel import params, transmitter  # noqa: E402
 #   prefix_compared  layers compared from their packet 11 in the frame before
 #                    the first whole one, which forced frame timing starts
 #                    decoding with; in partial reception B and C are nulls there
+#   offset           integer carrier offset of the signal, written to offset.txt
+#                    for the bench's offset acquisition check
 TESTS = {
     "hier_three_layers": dict(case="mode1_three_layers_partial_qpsk", first=180, symbols=470,
                               from_frame=1, frames=1),
@@ -71,6 +73,11 @@ TESTS = {
                           from_frame=1, frames=1, packets=400),
     "hier_impulse_i4": dict(case="mode1_impulse_i4_qpsk", first=180, symbols=890,
                             from_frame=1, frames=1),
+    "hier_sp_one_coherent": dict(case="mode1_dqpsk_a12_qpsk_b", first=180, symbols=880,
+                                 from_frame=2, frames=2, first_decoded=2, offset=0),
+    "hier_sp_one_coherent_partial": dict(case="mode1_qpsk_a_dqpsk_b12", first=180,
+                                         symbols=880, from_frame=2, frames=2, first_decoded=2,
+                                         offset=0),
     "commit_under_reset_frame": dict(case="mode1_three_layers_partial_qpsk", first=180,
                                      symbols=470, from_frame=1, frames=1,
                                      partial_rx=True, held_release=6),
@@ -308,6 +315,8 @@ def generate(test, out, helpers):
         (out / "held.txt").write_text(f"{skip * symbol_samples} {index}\n")
         print(f"{test}: release at sample {skip * symbol_samples}, first window has frame "
               f"index {index}")
+    if "offset" in spec:
+        (out / "offset.txt").write_text(f"{spec['offset']}\n")
     values = [spec["first"], symbol_samples, meta["samples"], mode, case["gi"], slots, 0, 0]
     (out / "stim.txt").write_text(" ".join(str(v) for v in values) + "\n")
     print(f"{test}: {spec['case']}, symbols {spec['first']} to {spec['first'] + spec['symbols']}, "
