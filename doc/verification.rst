@@ -460,7 +460,10 @@ counting starts again for the new stream. The forced tests also compare
        commit only, ``FRAME_LOCK`` at index 16 to 19 of frame 2. Multiplex
        frame 2 from each layer's packet 11 and frame 3 whole are compared,
        and ``STATUS`` reads every lock at the end with ``TMCC_INFO`` at
-       epoch 1.
+       epoch 1. Packet 11 of the DQPSK layer is free, because the first
+       symbol of its start is erased (doc/demap.rst, DQPSK) and the byte
+       deinterleaver puts 12 of the 144 bytes decoded from it into that
+       packet, more than the 8 that RS corrects.
      - 89 M
      - ``make test-long``
    * - ``hier_sp_one_coherent_partial``

@@ -28,7 +28,8 @@ from zkmodel import params, transmitter  # noqa: E402
 #                    next and deliver it from their packet 11 (doc/rs.rst)
 #   first_decoded    the multiplex frame that the acquisition switch starts
 #                    decoding with, which every layer delivers from its
-#                    packet 11 (doc/rs.rst)
+#                    packet 11 (doc/rs.rst), and a DQPSK layer of many
+#                    segments correctly from its packet 12
 #   partial_rx       partial reception from the first decoded frame on, so B
 #                    and C are nulls in every frame taken
 #   held_release     the forces are committed under DP_RESET and the release
@@ -114,6 +115,19 @@ def output_delay(case):
                  * Fraction(layer["rate"]))
         latency = max(latency, Fraction(204 * 8 + 1088, 1) / steps)
     return max(16, math.ceil(latency) + 4)
+
+
+def dqpsk_packet11_lost(case, layer):
+    """Whether packet 11 of a DQPSK layer's first frame after a start, the first
+    that zk_rs delivers (doc/rs.rst), is beyond the RS code. The first symbol of
+    a start is erased (doc/demap.rst, DQPSK), and the byte deinterleaver puts
+    one byte in twelve of its decoded bytes, and one more from the trellis
+    after them, into that packet, while the code corrects 8."""
+    if layer["modulation"] != "dqpsk":
+        return False
+    carriers = 96 << (case["mode"] - 1)
+    erased = carriers * layer["segments"] * 2 * Fraction(layer["rate"]) / 8
+    return math.ceil(erased / 12) + 1 > 8
 
 
 def bank_sleep(case, tdi_factors):
@@ -235,6 +249,9 @@ def generate(test, out, helpers):
                 elif f == partial_until and sent[user] < 11:
                     care[-1] = 0
             if f == first_decoded and user < 3 and sent[user] < 11:
+                care[-1] = 0
+            if (f == first_decoded and user < 3 and sent[user] == 11
+                    and dqpsk_packet11_lost(case, case["layers"][user])):
                 care[-1] = 0
             if (first_decoded is None and user < len(layer_first) and f == layer_first[user]
                     and sent[user] < 11):
