@@ -28,7 +28,8 @@ from zkmodel import params, transmitter  # noqa: E402
 #                    next and deliver it from their packet 11 (doc/rs.rst)
 #   first_decoded    the multiplex frame that the acquisition switch starts
 #                    decoding with, which every layer delivers from its
-#                    packet 11 (doc/rs.rst)
+#                    packet 11 (doc/rs.rst), and a DQPSK layer of many
+#                    segments correctly from its packet 12
 #   partial_rx       partial reception from the first decoded frame on, so B
 #                    and C are nulls in every frame taken
 #   held_release     the forces are committed under DP_RESET and the release
@@ -38,6 +39,8 @@ from zkmodel import params, transmitter  # noqa: E402
 #   prefix_compared  layers compared from their packet 11 in the frame before
 #                    the first whole one, which forced frame timing starts
 #                    decoding with; in partial reception B and C are nulls there
+#   offset           integer carrier offset of the signal, written to offset.txt
+#                    for the bench's offset acquisition check
 TESTS = {
     "hier_three_layers": dict(case="mode1_three_layers_partial_qpsk", first=180, symbols=470,
                               from_frame=1, frames=1),
@@ -71,6 +74,11 @@ TESTS = {
                           from_frame=1, frames=1, packets=400),
     "hier_impulse_i4": dict(case="mode1_impulse_i4_qpsk", first=180, symbols=890,
                             from_frame=1, frames=1),
+    "hier_sp_one_coherent": dict(case="mode1_dqpsk_a12_qpsk_b", first=180, symbols=880,
+                                 from_frame=2, frames=2, first_decoded=2, offset=0),
+    "hier_sp_one_coherent_partial": dict(case="mode1_qpsk_a_dqpsk_b12", first=180,
+                                         symbols=880, from_frame=2, frames=2, first_decoded=2,
+                                         offset=0),
     "commit_under_reset_frame": dict(case="mode1_three_layers_partial_qpsk", first=180,
                                      symbols=470, from_frame=1, frames=1,
                                      partial_rx=True, held_release=6),
@@ -107,6 +115,19 @@ def output_delay(case):
                  * Fraction(layer["rate"]))
         latency = max(latency, Fraction(204 * 8 + 1088, 1) / steps)
     return max(16, math.ceil(latency) + 4)
+
+
+def dqpsk_packet11_lost(case, layer):
+    """Whether packet 11 of a DQPSK layer's first frame after a start, the first
+    that zk_rs delivers (doc/rs.rst), is beyond the RS code. The first symbol of
+    a start is erased (doc/demap.rst, DQPSK), and the byte deinterleaver puts
+    one byte in twelve of its decoded bytes, and one more from the trellis
+    after them, into that packet, while the code corrects 8."""
+    if layer["modulation"] != "dqpsk":
+        return False
+    carriers = 96 << (case["mode"] - 1)
+    erased = carriers * layer["segments"] * 2 * Fraction(layer["rate"]) / 8
+    return math.ceil(erased / 12) + 1 > 8
 
 
 def bank_sleep(case, tdi_factors):
@@ -229,6 +250,9 @@ def generate(test, out, helpers):
                     care[-1] = 0
             if f == first_decoded and user < 3 and sent[user] < 11:
                 care[-1] = 0
+            if (f == first_decoded and user < 3 and sent[user] == 11
+                    and dqpsk_packet11_lost(case, case["layers"][user])):
+                care[-1] = 0
             if (first_decoded is None and user < len(layer_first) and f == layer_first[user]
                     and sent[user] < 11):
                 care[-1] = 0
@@ -308,6 +332,8 @@ def generate(test, out, helpers):
         (out / "held.txt").write_text(f"{skip * symbol_samples} {index}\n")
         print(f"{test}: release at sample {skip * symbol_samples}, first window has frame "
               f"index {index}")
+    if "offset" in spec:
+        (out / "offset.txt").write_text(f"{spec['offset']}\n")
     values = [spec["first"], symbol_samples, meta["samples"], mode, case["gi"], slots, 0, 0]
     (out / "stim.txt").write_text(" ".join(str(v) for v in values) + "\n")
     print(f"{test}: {spec['case']}, symbols {spec['first']} to {spec['first'] + spec['symbols']}, "
