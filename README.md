@@ -231,7 +231,7 @@ matter when the block is integrated are these.
 | integer offset search | `make offset-search` (bit-true `zk_pilot` model, 4.9 and 3.9 dB): on the small build in mode 1, 9 to 25% of first decisions are wrong, 3 of 5,200 acquisitions locked on a wrong offset, and a held offset lock fell 11 times in 32,533 symbols, each fall a restart of every layer. The large build in mode 1 made no wrong decision |
 | SP search with the layout unknown | until the segment layouts are known, SP candidate 0 has fewer counted positions than the others, so with one coherent segment beside twelve differential ones the decision is wrong in every fourth symbol. The lock is reached and held at the default hysteresis (`zk_pilot` test `mode1_unknown_qpsk1`). A hysteresis count of 1 was not run |
 | CPE at a change of carrier range | the CPE is held, so the output phase steps once by one symbol's residual drift. The top tests with a 64QAM center segment did not show the former loss at 24 clocks a sample, so the rule rests on the `zk_pilot` tests `mode1_range_switch` and `mode1_abandon_phase`. |
-| first packet of a stream | the first 120 cells of a started or restarted layer carry the bit deinterleaver's fill erasures (doc/demap.rst), so at every rate but QPSK 1/2 the first information bits of the stream are lost. Their branch-0 bytes leave in packet 11, the first packet delivered, which is then corrected with no noise (7 bytes at 64QAM 7/8 in `hier_partial_switch_64qam` and `hier_partial_leave_64qam`, 5 to 7 in model runs) and keeps a margin of 1 to 3 bytes, so at low C/N it is more often flagged |
+| first packet of a stream | the first 120 cells of a started or restarted layer carry the bit deinterleaver's fill erasures (doc/demap.rst), so at every rate but QPSK 1/2 the first information bits of the stream are lost. Their branch-0 bytes leave in packet 11, the first packet delivered, which is then corrected with no noise (7 bytes at 64QAM 7/8 in `hier_partial_switch_64qam` and `hier_partial_leave_64qam`, 5 to 7 in model runs) and keeps a margin of 1 to 3 bytes, so at low C/N it is more often flagged. A starting DQPSK layer has its whole first symbol erased (doc/demap.rst), so with 8 or more segments at rate 1/2 its packet 11 leaves uncorrectable on a clean signal, as `hier_sp_one_coherent` shows |
 | DQPSK and coherent switches | the held columns and the delay-profile job rule at a change between DQPSK and a coherent modulation are checked in the `zk_chest` bench, and at the top by layer A's switches at I = 0 only. The model's double-precision receiver keeps the old parameter set for the layer that such a switch leaves unchanged, so it does not decode B after the switch and those tests take B's expected packets from the transmitter |
 | window moves | at start-up the window can move twice where once would do, and a first path more than about 43 samples from G/8 can be read as its alias |
 | lock hysteresis | the GI lock decides on a failure score whose limit is 4 or 16 times `LOCK_HYSTERESIS`, so a real loss takes up to 17 symbols to detect, or 65 while frame or SP lock holds (four times as many periods in the small build); values below the reset value of 4 were not run at low C/N. At guards of 256 samples or more, where the block position follows the leading edge measured against the previous block's peak, a signal with every other symbol replaced by noise lost GI lock after 23 symbols in a probe of the `zk_sync` bench (mode 1 GI 1/8), so `gap_lock` runs at GI 1/16 |
