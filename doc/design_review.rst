@@ -301,7 +301,9 @@ and the test is in the test plan (doc/verification.rst).
      - ``zk_demod`` ``hier_partial_leave`` (``tests_long``) leaves partial
        reception with a QPSK center segment, so SP lock is required on both
        sides of the switch. It passes.
-       The DQPSK center segment of this finding is not run at the top.
+       ``hier_partial_leave_dqpsk`` and ``hier_partial_leave_dqpsk_ab``
+       leave it with a DQPSK center segment, the second with no SP in the
+       pruned range and SP lock low at the switch, and pass.
    * - DR-27 small build without a partial segment
      - A small-build receiver of a broadcast with no partial-reception
        segment decodes erasures in layer A and reports no configuration

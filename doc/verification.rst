@@ -449,6 +449,28 @@ counting starts again for the new stream. The forced tests also compare
        the checks of ``hier_partial_leave``.
      - 23 M
      - ``make test-long``
+   * - ``hier_partial_leave_dqpsk``
+     - mode 1 GI 1/32, partial-reception flag, A DQPSK 1/2 on segment 0, B
+       16QAM 1/2 on 12, no noise, forced parameters and frame timing,
+       started in partial reception. ``PARTIAL_RX`` cleared at index 100 of
+       OFDM frame 2 with bank 1 holding the whole map. A compared from its
+       packet 11 of multiplex frame 0 over frames 1 and 2 without a flagged
+       packet, B nulls in frames 0 and 1 and equal to the model from its
+       packet 11 in frame 2. GI and offset lock at every poll, pruning at
+       every poll of partial reception, because SP lock is not required
+       there (doc/acquisition.rst), ``LOCK_LOST`` before the switch only
+       as an SP fall, ``SP_LOCK`` high from B's first packet out of zk_rs,
+       ``RS_UNCORRECTABLE`` 0 for every layer, and the checks of
+       ``hier_partial_leave``.
+     - 34 M
+     - ``make test-long``
+   * - ``hier_partial_leave_dqpsk_ab``
+     - the same with B DQPSK 1/2 on segments 1 and 2 and C 16QAM 1/2 on the
+       other 10, so the pruned range holds no SP, and the commit in symbol
+       200 or 201 of OFDM frame 2, so that SP lock can still be low when C
+       needs it (DR-26). C takes B's place in the SP check.
+     - 34 M
+     - ``make test-long``
 
 Other top-level runs in ``tests_long``: ``ts_stall_drop`` stalls the sink
 for 9.5 M clocks from the first packet of a frame, so 54 packets are dropped
@@ -901,6 +923,22 @@ tree it was made on.
        flows as changed for these tests on the tree before the weighted
        offset metric and zk_demap's end marker, where the 64QAM tests gave
        the same figures.
+   * - ``hier_partial_leave_dqpsk``, ``hier_partial_leave_dqpsk_ab``
+     - pass
+     - the RTL of this tree, which these tests did not change, run one
+       after the other. ``PARAM_SWITCH`` at symbol 612, ``SLOT_SWITCH``
+       at 646, one grid step of +150 samples at expected packet 2112
+       against the bound of 152, expected packets 969 and 970 on to 3167
+       equal, no flagged packet, ``RS_UNCORRECTABLE`` 0 and no
+       ``LOCK_LOST``, 34.1 M clocks and about 6.5 minutes each. With B
+       coherent beside A, SP lock was set at symbol 203 and held through
+       partial reception by the SPs of B's segments in the pruned range's
+       margins. With a DQPSK B it stayed low while pruned, and after the
+       commit in symbol 610 (index 202) it was low at the switch and set at
+       symbol 614, with A streaming on and C decoded from its packet 11.
+       A run of the variant with the commit at index 100, before the check
+       of SP lock at the switch was added, also passed, with SP lock set at
+       symbol 512, before the switch.
    * - ``hier_partial_switch_64qam``, ``hier_partial_leave_64qam``
      - fail
      - the tree before both changes. No ``SLOT_SWITCH``, so B's slots of
@@ -2095,7 +2133,8 @@ built yet.
        of the new frame has entered the block leaves that symbol pruned
        when leaving partial reception. doc/interface.rst forbids that
        timing, and no test checks it. Leaving partial reception with a
-       DQPSK center segment (DR-26) is not run at the top.
+       DQPSK center segment (DR-26) is run with forced frame timing only,
+       so ``FRAME_LOCK`` from the TMCC search is not shown held across it.
    * - first slot-map bank switch, top level
      - ``small_bank_first_switch`` loads bank 1 with the map in use, so
        the TS is the same from either bank, and the change of bank is seen

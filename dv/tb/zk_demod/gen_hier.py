@@ -14,6 +14,10 @@ sys.path.insert(0, str(MODEL))
 
 from zkmodel import params, transmitter  # noqa: E402
 
+# leaving partial reception on a DQPSK center segment
+LEAVE_DQPSK = dict(first=180, symbols=700, from_frame=1, frames=2, partial_until=2,
+                   prefix_compared=[0])
+
 # case, first symbol and symbols of the run, the first multiplex frame taken
 # into the expected TS, the frames in it, and options:
 #   packets          packets compared from the first frame taken, all if absent
@@ -65,6 +69,8 @@ TESTS = {
     "hier_partial_leave_64qam": dict(case="mode1_partial_64qam_a", first=180, symbols=500,
                                      from_frame=1, frames=1, partial_until=1,
                                      prefix_compared=[0]),
+    "hier_partial_leave_dqpsk": dict(LEAVE_DQPSK, case="mode1_partial_dqpsk_a"),
+    "hier_partial_leave_dqpsk_ab": dict(LEAVE_DQPSK, case="mode1_partial_dqpsk_ab"),
     "hier_mode2_ti": dict(case="mode2_three_layers_ti", first=186, symbols=650,
                           from_frame=1, frames=1, packets=400),
     "hier_mode3_ti": dict(case="mode3_three_layers_ti", first=190, symbols=640,

@@ -366,6 +366,7 @@ module tb_zk_demod;
   `include "zk_demod_path_tests.svh"
   `include "zk_demod_hier_tests.svh"
   `include "zk_demod_layer_tests.svh"
+  `include "zk_demod_leave_tests.svh"
 
   task automatic check_packet(input packet_t p);
     expected_t got;

@@ -34,6 +34,12 @@
   // clock and failed at the end, so that the whole burst is reported
   bit          hier_a_clean = 1'b0;
   int          hier_wrong_a = 0;
+  // only a differential center segment received, so SP lock is not required
+  // and LOCK_LOST is judged by leave_dqpsk_poll
+  bit          hier_sp_optional = 1'b0;
+  // index in the frame before the switch from which a change of receive
+  // choice is committed
+  int          hier_commit_index = 100;
 
   function automatic bit hier_layer_used(input int l);
     return hier_words[l][15:0] != UNUSED_LAYER[15:0];
@@ -474,8 +480,9 @@
     if (status != 0) apb.write_ok(ADDR_IRQ_STATUS, status);
     if (hier_frame_forced && status[IRQ_FRAME_LOCK])
       $fatal(1, "FRAME_LOCK at symbol %0d under forced frame timing", symbol_now());
-    if (status[IRQ_LOCK_LOST] || status[IRQ_PARAM_MISMATCH] || status[IRQ_SYMBOL_OVERRUN] ||
-        status[IRQ_TS_DROP] || status[IRQ_CFG_TMCC_CODE] || status[IRQ_CFG_TDI_REGION])
+    if ((status[IRQ_LOCK_LOST] && !hier_sp_optional) || status[IRQ_PARAM_MISMATCH] ||
+        status[IRQ_SYMBOL_OVERRUN] || status[IRQ_TS_DROP] || status[IRQ_CFG_TMCC_CODE] ||
+        status[IRQ_CFG_TDI_REGION])
       $fatal(1, "IRQ_STATUS 0x%03h at symbol %0d", status, symbol_now());
   endtask
 
@@ -810,8 +817,9 @@
       poll_status(status);
       hier_irq(irq_status);
       if (hier_a_clean) hier_check_a($sformatf("symbol %0d", symbol_now()));
+      if (hier_sp_optional) leave_dqpsk_poll(status, irq_status, switched);
       if (!committed && symbol_now() / FRAME_SYMBOLS == hier_switch_frame - 1 &&
-          symbol_now() % FRAME_SYMBOLS >= 100) begin
+          symbol_now() % FRAME_SYMBOLS >= hier_commit_index) begin
         if (rs_packets[1] != 0 || rs_packets[2] != 0)
           $fatal(1, "B and C decoding in partial reception (%0d and %0d packets)", rs_packets[1],
                  rs_packets[2]);
@@ -902,6 +910,7 @@
         hier_a_clean = 1'b1;
         test_hier_partial_leave();
       end
+      "hier_partial_leave_dqpsk", "hier_partial_leave_dqpsk_ab": test_leave_dqpsk();
       "hier_switch_a_dqpsk", "hier_switch_a_coherent", "hier_switch_mixed_i2", "hier_broadcast":
       test_layers();
       // +100 ppm: one slip every 10,000 samples

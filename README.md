@@ -145,7 +145,7 @@ These run in `make test-long`. Every one of them was run on this tree's RTL
 | integer carrier offset of -4 carriers at GI 1/16 found by the first decision, then offset lock and decoding | `acquire_offset_m4` | pass |
 | countdown switch of layer B's code rate and segment count while layer A streams without loss, also with the last countdown field erased | `hier_switch_b`, `hier_switch_b_erased` | pass |
 | countdown switch of layer B's modulation and segment count | `hier_switch_b_mixed` | pass |
-| switch into partial reception during decoding, and out of it, also with a 64QAM 7/8 center segment delivered without error | `hier_partial_switch`, `hier_partial_leave`, `hier_partial_switch_64qam`, `hier_partial_leave_64qam` | pass |
+| switch into partial reception during decoding, and out of it, also with a 64QAM 7/8 center segment delivered without error, and out of it with a DQPSK center segment, where SP lock becomes required at the switch | `hier_partial_switch`, `hier_partial_leave`, `hier_partial_switch_64qam`, `hier_partial_leave_64qam`, `hier_partial_leave_dqpsk`, `hier_partial_leave_dqpsk_ab` | pass |
 | a `FRAME_EN` and `PARTIAL_RX` commit written under `DP_RESET` and released while samples flow | `commit_under_reset_frame` | pass |
 | the unit boundaries equal to the bit-true chain in mode 1 and mode 2 | `boundary_qpsk12`, `boundary_qpsk23_offsets`, `boundary_mode2` | pass |
 | path selection on a transmitter handover | `path_handover` | pass |
@@ -225,7 +225,7 @@ matter when the block is integrated are these.
 | low input level | 12 dB below normal input costs 5.6 dB of SDR against the double-precision estimator |
 | long echoes | SDR on the 0/500 and 5:3:2 profiles meets its target but is low for 64QAM |
 | first frame after a start | a layer loses its first frame when four or more sync bytes after its frame-start byte are wrong (not tested) |
-| change of receive choice | a `PARTIAL_RX` commit written after symbol 0 of the new frame leaves that symbol pruned (doc/interface.rst forbids that timing), and leaving partial reception with a DQPSK center segment is not run at the top |
+| change of receive choice | a `PARTIAL_RX` commit written after symbol 0 of the new frame leaves that symbol pruned (doc/interface.rst forbids that timing). Leaving partial reception with a DQPSK center segment passes at the top with forced frame timing only, so `FRAME_LOCK` from the TMCC search is not held across it in any run |
 | parameter forcing | a `DP_RESET` after a commit has taken effect, with no new commit, leaves zk_sync on the forced mode and guard while zk_tmcc returns to unforced parameters and frame timing, and a commit waiting for a frame boundary is dropped. Firmware commits again after each `DP_RESET` (doc/interface.rst) |
 | slot-map banks | when a countdown switch restarts every running layer and the first frame-start packet of the new streams reaches zk_ts after the output frame of the new epoch has started, that frame keeps the old bank and the switch is taken one frame late. Found by reasoning, not run. The first bank switch after a start is tested on the small build with one layer and the same map in both banks |
 | integer offset search | every offset from -32 to +32 is found by the first decision in the `zk_pilot` benches with little noise. The error rate at the C/N of the BER targets was not measured, and it is expected to be worst for one coherent segment of the small build in mode 1 |
