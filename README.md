@@ -146,7 +146,7 @@ These run in `make test-long`. Every one of them was run on this tree's RTL
 | integer carrier offset of -4 carriers at GI 1/16 found by the first decision, then offset lock and decoding | `acquire_offset_m4` | pass |
 | countdown switch of layer B's code rate and segment count while layer A streams without loss, also with the last countdown field erased | `hier_switch_b`, `hier_switch_b_erased` | pass |
 | countdown switch of layer B's modulation and segment count | `hier_switch_b_mixed` | pass |
-| switch into partial reception during decoding, and out of it, also with a 64QAM 7/8 center segment delivered without error | `hier_partial_switch`, `hier_partial_leave`, `hier_partial_switch_64qam`, `hier_partial_leave_64qam` | pass |
+| switch into partial reception during decoding, and out of it, also with a 64QAM 7/8 center segment delivered without error, and out of it with a DQPSK center segment, where SP lock becomes required at the switch | `hier_partial_switch`, `hier_partial_leave`, `hier_partial_switch_64qam`, `hier_partial_leave_64qam`, `hier_partial_leave_dqpsk`, `hier_partial_leave_dqpsk_ab` | pass |
 | a `FRAME_EN` and `PARTIAL_RX` commit written under `DP_RESET` and released while samples flow | `commit_under_reset_frame` | pass |
 | the unit boundaries equal to the bit-true chain in mode 1 and mode 2 | `boundary_qpsk12`, `boundary_qpsk23_offsets`, `boundary_mode2` | pass |
 | path selection on a transmitter handover | `path_handover` | pass |
@@ -226,7 +226,7 @@ matter when the block is integrated are these.
 | low input level | 12 dB below normal input costs 5.6 dB of SDR against the double-precision estimator |
 | long echoes | SDR on the 0/500 and 5:3:2 profiles meets its target but is low for 64QAM |
 | first frame after a start | a layer loses its first frame when four or more sync bytes after its frame-start byte are wrong (not tested) |
-| change of receive choice | a `PARTIAL_RX` commit written after symbol 0 of the new frame leaves that symbol pruned (doc/interface.rst forbids that timing), and leaving partial reception with a DQPSK center segment is not run at the top |
+| change of receive choice | a `PARTIAL_RX` commit written after symbol 0 of the new frame leaves that symbol pruned (doc/interface.rst forbids that timing). Leaving partial reception with a DQPSK center segment passes at the top with forced frame timing only, so `FRAME_LOCK` from the TMCC search is not held across it in any run |
 | parameter forcing | a `DP_RESET` after a commit has taken effect, with no new commit, leaves zk_sync on the forced mode and guard while zk_tmcc returns to unforced parameters and frame timing, and a commit waiting for a frame boundary is dropped. Firmware commits again after each `DP_RESET` (doc/interface.rst). A commit that clears `FRAME_EN` while frame timing is forced sends zk_tmcc back to its frame search, and the frame decoded meanwhile is lost: in `small_bank_countdown_restart` multiplex frame 1 had no output frame and its 12 packets of A counted in `RS_UNCORRECTABLE` on a clean signal. Keeping the forced timing until zk_tmcc has its own frame lock was not looked into |
 | integer offset search | `make offset-search` (bit-true `zk_pilot` model, 4.9 and 3.9 dB): on the small build in mode 1, 9 to 25% of first decisions are wrong, 3 of 5,200 acquisitions locked on a wrong offset, and a held offset lock fell 11 times in 32,533 symbols, each fall a restart of every layer. The large build in mode 1 made no wrong decision |
 | SP search with the layout unknown | until the segment layouts are known, SP candidate 0 has fewer counted positions than the others, so with one coherent segment beside twelve differential ones the decision is wrong in every fourth symbol. The lock is reached and held at the default hysteresis (`zk_pilot` test `mode1_unknown_qpsk1`). A hysteresis count of 1 was not run |
