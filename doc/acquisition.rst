@@ -46,12 +46,7 @@ back stage 4. Once they are known, a signal whose received segments are all
 differential (13 DQPSK segments, or a DQPSK center segment received alone in
 partial reception or on the small build) clears the SP requirement. Its timing
 and window position are then tracked from the GI correlation and the CP, TMCC
-and AC carriers, and a loss of SP lock is not a loss of lock. In the same way,
-pruning to a differential center segment does not drop SP lock into a restart.
-Only a fall of the SP lock while it is required is a loss. An SP lock that
-becomes required while it is low, as when partial reception on a
-differential center segment ends, restarts nothing, so layer A streams on
-and B and C start with the switch as usual.
+and AC carriers, and the SP lock is not needed (Loss of lock).
 
 Loss of lock
 ------------
@@ -74,8 +69,19 @@ frame index wrong, so stage 4 is found again from the sync word and stage 5
 follows at the next frame boundary with the set in use kept. Forced frame
 timing is kept through a loss and must be committed again by firmware.
 
-Every lock that falls, the GI lock included, restarts every layer through
-zk_demod_control.
+zk_demod_control restarts every layer when the GI, offset or SP lock falls or
+zk_tmcc's frame timing (``o_frame_valid``) ends. The SP lock counts only while
+it is required. Its fall while it is not required restarts nothing and does
+not lift pruning, as when pruning to a differential center segment removes the
+last SPs, so layer A streams on. The interrupt still reports it, because
+``LOCK_LOST`` follows the ``STATUS`` lock bits and not the restarts
+(doc/interface.rst, IRQ_STATUS). Firmware that re-acquires on ``LOCK_LOST``
+need not do so in this case, which it can tell from ``STATUS``, where only
+``SP_LOCK`` has fallen, and from the set in use, which has no coherent segment
+among those received. An SP lock that becomes required while it is low, as
+when partial reception on a differential center segment ends, is not a fall
+either. It restarts nothing, so layer A streams on and B and C start with the
+switch as usual.
 
 Window position
 ---------------

@@ -550,7 +550,8 @@ to 0.
      - ``STATUS.FRAME_LOCK`` rising while the datapath runs
    * - 1
      - ``LOCK_LOST``
-     - any ``STATUS`` lock bit falling while the datapath runs
+     - any ``STATUS`` lock bit falling while the datapath runs, including a
+       fall that restarts nothing (doc/acquisition.rst, Loss of lock)
    * - 2
      - ``PARAM_SWITCH``
      - a parameter switch taking effect, from the countdown or a commit (zk_tmcc)
