@@ -227,6 +227,7 @@ matter when the block is integrated are these.
 | long echoes | SDR on the 0/500 and 5:3:2 profiles meets its target but is low for 64QAM |
 | first frame after a start | a layer loses its first frame when four or more sync bytes after its frame-start byte are wrong (not tested) |
 | change of receive choice | a `PARTIAL_RX` commit written after symbol 0 of the new frame leaves that symbol pruned (doc/interface.rst forbids that timing). Leaving partial reception with a DQPSK center segment passes at the top with forced frame timing only, so `FRAME_LOCK` from the TMCC search is not held across it in any run |
+| LOCK_LOST without a loss | an `SP_LOCK` fall while SP lock is not required (no coherent segment received, as when pruning to a DQPSK center segment removes the last SPs) sets `LOCK_LOST`, although nothing restarts and layer A streams on. Firmware that re-acquires on every `LOCK_LOST` would drop a good stream, so doc/acquisition.rst (Loss of lock) tells how to recognise the case. A `FRAME_EN` commit while `FRAME_LOCK` is high does the same with `FRAME_LOCK` (found by reading the RTL). No test makes the SP lock fall while it is not required |
 | parameter forcing | a `DP_RESET` after a commit has taken effect, with no new commit, leaves zk_sync on the forced mode and guard while zk_tmcc returns to unforced parameters and frame timing, and a commit waiting for a frame boundary is dropped. Firmware commits again after each `DP_RESET` (doc/interface.rst). A commit that clears `FRAME_EN` while frame timing is forced sends zk_tmcc back to its frame search, and the frame decoded meanwhile is lost: in `small_bank_countdown_restart` multiplex frame 1 had no output frame and its 12 packets of A counted in `RS_UNCORRECTABLE` on a clean signal. Keeping the forced timing until zk_tmcc has its own frame lock was not looked into |
 | integer offset search | `make offset-search` (bit-true `zk_pilot` model, 4.9 and 3.9 dB): on the small build in mode 1, 9 to 25% of first decisions are wrong, 3 of 5,200 acquisitions locked on a wrong offset, and a held offset lock fell 11 times in 32,533 symbols, each fall a restart of every layer. The large build in mode 1 made no wrong decision |
 | SP search with the layout unknown | until the segment layouts are known, SP candidate 0 has fewer counted positions than the others, so with one coherent segment beside twelve differential ones the decision is wrong in every fourth symbol. The lock is reached and held at the default hysteresis (`zk_pilot` test `mode1_unknown_qpsk1`). A hysteresis count of 1 was not run |
