@@ -800,6 +800,12 @@ into its first iteration of detailed routing (7,431 violations, 14.9 GB),
 when the machine's used memory passed 20 GB beside the CI run, and has no
 routed result.
 
+zk_regs of the small build, run with ``make pnr UNIT=zk_regs BUILD=small
+NUM_CORES=2`` at commit d78e7f1, passes in about 20 minutes: every one of
+7,247 signal nets routed, no DRC violation, setup slack 73.8 ps at WC and
+168.1 ps at BC, hold slack 24.6 ps at WC and 11.3 ps at BC, with the same port
+delays read back.
+
 .. list-table::
    :header-rows: 1
 
@@ -833,6 +839,17 @@ routed result.
      - 85.3
      - 10.3 (WC 25.9)
      - 3,326
+     - 0
+     - passes
+     - this tree's zk_regs, the port budget
+   * - zk_regs
+     - small
+     - full
+     - 7,220
+     - 0
+     - 73.8
+     - 11.3 (WC 24.6)
+     - 2,112
      - 0
      - passes
      - this tree's zk_regs, the port budget
