@@ -15,7 +15,7 @@ Flow
 ``syn/synth.sh`` runs ``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk
 UNIT=<module> synth`` for each unit, two at a time unless ``JOBS`` says
 otherwise, with every job held to 5 GB. Run one at a time (``JOBS=1``) on the
-shared 8-core machine, a unit of this release's tree takes 40 seconds to 11 minutes for
+shared 8-core machine, a unit of this release's tree takes 20 seconds to 11 minutes for
 synthesis and timing together. A top took 42 to 92 minutes on earlier trees.
 The one config takes the unit as ``UNIT`` and the build as ``BUILD``
 (``large`` by default), reads the file list ``rtl/zk_demod_<build>.f`` through
@@ -107,10 +107,13 @@ such a net from deep logic.
 Results
 -------
 
-Every unit row of both builds was measured on this release's tree with the
-constraints above, by ``make synth`` with ``JOBS=3`` for the large build and
-``BUILD=small make synth`` with ``JOBS=2`` for the small one, on the shared
-machine. Area is the Yosys cell area including the macros. Each unit's
+Every unit row of both builds was measured with the constraints above, by
+``make synth`` for the large build and ``BUILD=small make synth`` for the
+small one, on the shared machine. zk_regs, zk_ts, zk_demap, zk_vit and
+zk_pilot were run one unit at a time (``JOBS=1``) at commit 72bc7bb. The rows
+of the other units were recorded at commit 1b4731a with ``JOBS=3`` and
+``JOBS=2``, and their RTL, the packages and ``syn/constraints.sdc`` have not
+changed since. Area is the Yosys cell area including the macros. Each unit's
 ``zk_cg`` instances map to ``ICGx1_ASAP7_75t_R`` (18 in zk_sync, 6 in zk_vit).
 A unit passes the memory check when ``syn/summary.py`` finds no writable
 memory over 4,096 bits left outside the macros. Every unit of both builds
@@ -132,13 +135,13 @@ with the earlier port delays of 513 ps on each side.
      - worst path
      - measured by
    * - zk_regs
-     - 10,120
-     - 1,340
+     - 10,073
+     - 1,329
      - 0
      - 184
      - --
      - register ``o_dp_rst_n`` to its port
-     - ``make synth``
+     - ``make synth`` at 72bc7bb
    * - zk_fdi
      - 14,229
      - 25,405
@@ -148,21 +151,21 @@ with the earlier port delays of 513 ps on each side.
      - a register to ``o_out_tag``
      - ``make synth``
    * - zk_ts
-     - 32,141
-     - 37,454
+     - 33,186
+     - 37,496
      - 10
      - 648
-     - 46 / 0
+     - 47 / 0
      - ``u_slot_map.ack_r`` to ``o_tbus_rsp``
-     - ``make synth``
+     - ``make synth`` at 72bc7bb
    * - zk_demap
-     - 39,984
-     - 15,416
+     - 39,475
+     - 15,421
      - 3
-     - 431
-     - 54 / 10
+     - 433
+     - 55 / 10
      - a register to ``o_llr_tag``
-     - ``make synth``
+     - ``make synth`` at 72bc7bb
    * - zk_tmcc
      - 13,086
      - 8,540
@@ -172,13 +175,13 @@ with the earlier port delays of 513 ps on each side.
      - ``u_frame.state_r`` to ``o_frame_valid``
      - ``make synth``
    * - zk_vit
-     - 23,759
-     - 36,800
+     - 25,161
+     - 36,885
      - 10
-     - 312
-     - 78 / 1
+     - 211
+     - 57 / 1
      - ``i_llr_tag`` to ``o_llr_ready``
-     - ``make synth``
+     - ``make synth`` at 72bc7bb
    * - zk_fft
      - 24,396
      - 43,249
@@ -212,13 +215,13 @@ with the earlier port delays of 513 ps on each side.
      - ``u_table.state_r`` to ``o_in_ready``
      - ``make synth``
    * - zk_pilot
-     - 78,785
-     - 40,271
+     - 106,649
+     - 43,677
      - 9
      - 642
      - 46 / 0
      - ``u_estimate.o_cfo_valid`` to ``o_sfo_valid``
-     - ``make synth``
+     - ``make synth`` at 72bc7bb
    * - zk_chest
      - 52,149
      - 56,824
@@ -255,8 +258,8 @@ to 1,400 ps. Every other output is held to 800 ps, and only zk_rs's
      - worst input slack (ps)
      - input to output slack (ps)
    * - zk_regs
-     - 166 (``o_apb_pready``)
-     - 1,190 (``i_apb_psel``)
+     - 151 (``o_apb_pready``)
+     - 1,193 (``i_apb_psel``)
      - --
    * - zk_fdi
      - 453 (``o_out_tag``)
@@ -264,20 +267,20 @@ to 1,400 ps. Every other output is held to 800 ps, and only zk_rs's
      - --
    * - zk_ts
      - 152 (``o_tbus_rsp``)
-     - 872 (``i_output_delay``)
+     - 930 (``i_output_delay``)
      - --
    * - zk_demap
-     - 369 (``o_llr_tag``)
-     - 810 (``i_cell_tag``)
+     - 367 (``o_llr_tag``)
+     - 862 (``i_tbus_req``)
      - --
    * - zk_tmcc
      - 342 (``o_frame_valid``)
      - 1,181 (``i_sync_tolerance``)
      - --
    * - zk_vit
-     - 427 (``o_llr_ready``)
-     - 939 (``i_llr_tag``)
-     - 312 (``i_llr_tag`` to ``o_llr_ready``)
+     - 528 (``o_llr_ready``)
+     - 931 (``i_llr_tag``)
+     - 211 (``i_llr_tag`` to ``o_llr_ready``)
    * - zk_fft
      - 381 (``o_fd_data``)
      - 906 (``i_fd_ready``)
@@ -296,7 +299,7 @@ to 1,400 ps. Every other output is held to 800 ps, and only zk_rs's
      - --
    * - zk_pilot
      - 158 (``o_sfo_valid``)
-     - 685 (``i_fd_ready``)
+     - 713 (``i_fd_ready``)
      - --
    * - zk_chest
      - 535 (``o_fd_ready``)
@@ -312,28 +315,28 @@ to 1,400 ps. Every other output is held to 800 ps, and only zk_rs's
      - input to output slack (ps)
    * - zk_regs
      - 151 (``o_apb_pready``)
-     - 1,229 (``i_apb_psel``)
+     - 1,193 (``i_apb_psel``)
      - --
    * - zk_fdi
      - 453 (``o_out_data``)
      - 1,111 (``i_mode``)
      - --
    * - zk_ts
-     - 167 (``o_ts_tvalid``)
-     - 1,094 (``i_output_delay``)
+     - 151 (``o_tbus_rsp``)
+     - 1,070 (``i_output_delay``)
      - --
    * - zk_demap
-     - 396 (``o_llr_tag``)
-     - 867 (``i_tbus_req``)
+     - 397 (``o_llr_tag``)
+     - 843 (``i_tbus_req``)
      - --
    * - zk_tmcc
      - 348 (``o_frame_valid``)
      - 1,138 (``i_sync_tolerance``)
      - --
    * - zk_vit
-     - 496 (``o_llr_ready``)
-     - 1,020 (``i_restart``)
-     - 511 (``i_llr_tag`` to ``o_llr_ready``)
+     - 440 (``o_llr_ready``)
+     - 993 (``i_llr_tag``)
+     - 494 (``i_llr_tag`` to ``o_llr_ready``)
    * - zk_fft
      - 381 (``o_fd_data``)
      - 880 (``i_fd_ready``)
@@ -352,7 +355,7 @@ to 1,400 ps. Every other output is held to 800 ps, and only zk_rs's
      - --
    * - zk_pilot
      - 158 (``o_sfo_valid``)
-     - 691 (``i_fd_ready``)
+     - 732 (``i_fd_ready``)
      - --
    * - zk_chest
      - 537 (``o_fd_ready``)
@@ -414,12 +417,12 @@ Small build
      - worst path
      - measured by
    * - zk_regs
-     - 6,280
-     - 835
+     - 6,417
+     - 850
      - 0
-     - 184
+     - 185
      - register ``o_dp_rst_n`` to its port
-     - ``BUILD=small make synth``
+     - ``BUILD=small make synth`` at 72bc7bb
    * - zk_fdi
      - 13,504
      - 11,900
@@ -428,19 +431,19 @@ Small build
      - a register to ``o_out_data``
      - ``BUILD=small make synth``
    * - zk_ts
-     - 4,003
+     - 4,018
      - 7,230
      - 2
-     - 633
-     - ``u_sender.tvalid_r`` to ``o_ts_tvalid``
-     - ``BUILD=small make synth``
+     - 649
+     - ``u_slot_map.ack_r`` to ``o_tbus_rsp``
+     - ``BUILD=small make synth`` at 72bc7bb
    * - zk_demap
-     - 21,972
-     - 6,257
+     - 22,157
+     - 6,246
      - 1
      - 404
      - a register to ``o_llr_tag``
-     - ``BUILD=small make synth``
+     - ``BUILD=small make synth`` at 72bc7bb
    * - zk_tmcc
      - 11,587
      - 2,293
@@ -449,12 +452,12 @@ Small build
      - ``u_frame.state_r`` to ``o_frame_valid``
      - ``BUILD=small make synth``
    * - zk_vit
-     - 20,508
-     - 22,997
+     - 20,372
+     - 22,992
      - 6
-     - 511
+     - 494
      - ``i_llr_tag`` to ``o_llr_ready``
-     - ``BUILD=small make synth``
+     - ``BUILD=small make synth`` at 72bc7bb
    * - zk_fft
      - 22,784
      - 12,898
@@ -484,12 +487,12 @@ Small build
      - a register to ``o_out_data``
      - ``BUILD=small make synth``
    * - zk_pilot
-     - 77,929
-     - 26,762
+     - 106,221
+     - 30,195
      - 5
      - 642
      - ``u_estimate.o_cfo_valid`` to ``o_sfo_valid``
-     - ``BUILD=small make synth``
+     - ``BUILD=small make synth`` at 72bc7bb
    * - zk_chest
      - 46,301
      - 20,221
