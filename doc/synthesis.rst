@@ -844,7 +844,7 @@ delays read back.
      - 3,326
      - 0
      - passes
-     - this tree's zk_regs, the port budget
+     - bb1f5a1, before zk_regs keeps a commit under DP reset, the port budget
    * - zk_regs
      - small
      - full
@@ -1000,7 +1000,8 @@ both builds and ``o_busy`` in the large one. Neither change alters a flop
 count of ``make power-flops``.
 
 Both zk_vit builds were run by ``make gate`` and ``make gate BUILD=small`` on
-the netlists of ``make synth UNITS=zk_vit`` from this tree. Both pass. On the
+the netlists of ``make synth UNITS=zk_vit`` from an earlier tree, before
+zk_vit ends a switched stream at zk_demap's end marker. Both pass. On the
 shared machine the runs took 24 and 61 minutes.
 
 .. list-table::
