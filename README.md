@@ -38,7 +38,7 @@ their figures are in Results.
 |---|---|
 | every block passes `make pnr` (every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, at 390.1 MHz) | open. zk_regs of the small build passes on this tree and the present port budget, the other units and builds do not yet |
 | the full-size design is synthesized and timed (`make synth`) | open. Neither top was synthesized on this tree |
-| the synthesized netlist passes one top-level test and leaves reset from X in Icarus with every control output known (`make gate`) | open. No top netlist has been simulated. The zk_vit and zk_rs unit netlists of both builds pass from X |
+| the synthesized netlist passes one top-level test and leaves reset from X in Icarus with every control output known (`make gate`) | open. No top netlist has been simulated. The zk_vit and zk_rs unit netlists of both builds pass from X, zk_vit's on its RTL before the end marker of a switched stream |
 | every target of the requirements is met | open. The BER, SDR, throughput and power targets and the CI run time are met by the figures below, but coverage was not measured on this tree. The power-down of idle zk_tdi banks is not met with the ASAP7 fakeram (Known issues) |
 | every feature built, with no known data corruption or hang | open. Idle zk_tdi banks are not powered down (Known issues) |
 | proofs, coverage, mutants and the long runs taken on one final tree | open. The mutants and the CI proofs ran on this tree in `.ci/run`. The long runs, `ts_queue.sby`, the bounded `tdi.sby` and coverage ran on an earlier tree, before the zk_pilot SP power and zk_ts frame epoch changes |
