@@ -1121,13 +1121,13 @@ tree it was made on.
 
 The CI tests of ``zk_demod`` and ``zk_demod_small`` take 6 to 35 M clocks
 each and run in parallel with the other benches. On the 8-core machine,
-``.ci/run`` took 20 minutes on a fresh clone of this release's tree with an
-empty home directory (later changes are to documents), and 36 minutes on the
-same RTL and benches while two layouts and the long runs shared the
-machine. Lint, elab, the flop-table check and the proofs of ``make
-formal-ci`` passed, 460 tests passed with none listed as a known issue, and
-of the 46 mutants 43 were killed, one was proved equivalent and two are
-waived. ``make test`` allows each test 3,600 s of wall-clock time,
+``.ci/run`` took 28 minutes on a fresh clone of this release's tree at
+fa9f2fb with an empty home directory (later changes are to documents), while
+a layout router and the long runs shared the machine. An earlier tree took 20
+minutes on the idle machine. Lint, elab, the flop-table check and the proofs
+of ``make formal-ci`` passed, 467 tests passed with none listed as a known
+issue, and of the 46 mutants 43 were killed, one was proved equivalent and
+two are waived. ``make test`` allows each test 3,600 s of wall-clock time,
 and each test's clock budget remains its own limit. Each test group of the top bench runs from its own process,
 so its test tasks compile as separate C++ functions. In one process they
 formed one function of about 13 MB whose compile took about 15 minutes.
@@ -2051,11 +2051,12 @@ zk_vit, zk_tmcc, zk_ts sender, zk_ts input, zk_fft order and mutant proofs.
 It leaves to ``make formal`` the zk_ts pool proof, which takes most of an
 hour, and the zk_tdi proof, whose five tasks take 545 s run one at a time and
 would take ``make formal-ci`` well past its 9 minutes. On this release's
-RTL, ``make formal-ci`` passed in CI, and the two proofs left out of it were
-run with ``make formal PROOFS=...`` beside the long runs: ``ts_queue.sby``
-passed (``lists`` in 10 minutes 47 s, ``words`` in about 2 minutes), and
-every ``tdi.sby`` task ended as its file expects, ``steady`` and ``free``
-passing and ``late``, ``reach`` and ``stall`` failing as they must.
+tree, ``make formal-ci`` passed in CI, and the two proofs left out of it were
+run at 72bc7bb (the RTL and proofs of fa9f2fb) with ``make formal
+PROOFS=...`` beside the long runs: ``ts_queue.sby`` passed (``lists`` in 8
+minutes 18 s, ``words`` in 3 minutes 56 s of wall-clock time), and every
+``tdi.sby`` task ended as its file expects, ``steady`` and ``free`` passing
+(41 s and 84 s) and ``late``, ``reach`` and ``stall`` failing as they must.
 With ``pool_gated``, ``words_ahead`` and the DP reset of the sender proof,
 ``make formal-ci`` took 8 minutes 59 s held to two cores on the shared
 machine, the run that gave the times above.
