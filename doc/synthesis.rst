@@ -784,9 +784,28 @@ the flow's own report. Its worst setup path is also a reset to an output
 (``i_rst_n`` to ``o_llr_valid``). The first iteration of detailed routing
 ended after 23.5 minutes with 8,608 violations and the router at 15.1 GB
 (15.4 GB at its peak). The run was stopped 20 % into the next iteration,
-when the machine's used memory passed 21 GB, and has no routed result. A
-second attempt needs a smaller core or more free memory than the shared
-machine had.
+when the machine's used memory passed 21 GB, and has no routed result.
+
+The second attempt, at commit d78e7f1 with the same zk_demap RTL, failed in
+clock tree synthesis. The macro placer had set two macros 4 um apart, which
+with the halo of 2 um leaves no row between them, and the detailed placement
+after CTS could not legalize a latency buffer that CTS had put in that channel
+(DPL-0036). ``syn/pnr.mk`` now sets a halo of 5 um for this block, so the
+channels between its macros hold rows. The third run, at fd50a3e, passes
+``make pnr``: 44,335 cells on a core at 40.8 % utilization, every one of
+37,387 signal nets routed, no DRC violation, setup slack 169.8 ps at WC and
+321.3 ps at BC, hold slack 33.8 ps at WC and 0.9 ps at BC, with the port
+delays of the budget read back. Detailed routing took 2 hours 1 minute with
+the router at up to 15.7 GB, and the whole run about 2 hours 20 minutes on
+two threads. A router of another unit was stopped by the kernel for lack of
+memory beside it (zk_sync, below).
+
+zk_sync of the large build ran with ``make pnr UNIT=zk_sync NUM_CORES=2`` at
+fd50a3e beside the zk_demap run. After global routing it had a worst setup
+slack of 4.85 ps at WC (``i_impulse_threshold`` to ``u_impulse.limit_r``), by
+the flow's own report. Its router was stopped by the kernel 60 % into the
+first iteration of detailed routing at 14.8 GB, when the two routers together
+exhausted the machine's memory, and it has no routed result.
 
 zk_regs and zk_ts of the large build were started with ``make pnr UNIT=<unit>
 NUM_CORES=2`` at commit bb1f5a1 (logs ``build/pnr/zk_regs_large.log`` and
@@ -955,6 +974,17 @@ delays read back.
      - not routed
      - stopped in detailed routing (first attempt)
      - b29873b
+   * - zk_demap
+     - large
+     - full
+     - 44,335
+     - 3
+     - 169.8
+     - 0.9 (WC 33.8)
+     - 36,355
+     - 0
+     - passes (third run, macro halo 5 um)
+     - this tree's zk_demap, the port budget
 
 zk_ts of the small build was run twice with ``make pnr UNIT=zk_ts
 BUILD=small``. At 40 % utilization the core (135 um square) was lower than
@@ -1102,11 +1132,11 @@ differed from the RTL.
 Not run
 -------
 
-zk_sync, zk_chest, zk_ts, zk_rs, zk_tdi, zk_pilot and both tops were not laid
-out on this tree, nor was any unit of the small build. zk_fdi and zk_demap have
-no routed result, nor has zk_ts (Results). The
-detailed routing of one macro-heavy block takes hours on the shared machine
-and its router holds 10 GB or more, so two layouts at most run side by side.
+zk_chest, zk_ts, zk_rs, zk_tdi, zk_pilot and both tops were not laid out on
+this tree, nor was any unit of the small build but zk_regs. zk_fdi, zk_sync
+and zk_ts have no routed result (Results). The detailed routing of one
+macro-heavy block takes hours on the shared machine and its router holds 10
+to 16 GB, so only one such router fits the machine's 24 GB at a time.
 zk_tdi (388 macros) and zk_pilot (past 40,000 cells, to be laid out at a
 reduced size) were not started. zk_vit was not run again with its new core.
 
