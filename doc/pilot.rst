@@ -683,8 +683,8 @@ offset lock through its hysteresis (doc/model.rst, Offset search at low C/N).
 
 The clock that applies the decisions evaluates the offset lock, then the SP
 lock that depends on it, the symbol index with its reduction modulo 204, and
-the enable of the epoch and parameter copy, in series. The path has not been
-through synthesis timing at 390.1 MHz. It stays in one clock because
+the enable of the epoch and parameter copy, in series. The path meets 390.1
+MHz in unit synthesis (doc/synthesis.rst) but has not been laid out. It stays in one clock because
 ``i_frame_valid`` is sampled in that clock and an ``i_frame_load`` pulse counts
 up to the clock before, so taking any of these steps earlier would change the
 symbol index or the SP lock when those inputs change during the scan.

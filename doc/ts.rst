@@ -595,7 +595,7 @@ fail the check.
      - fails at step 10 (bmc, 24 steps)
    * - ``bank_sanity``
      - must fail: the epoch of the last frame reached kept across a DP reset
-     - fails at step STEP (bmc, 16 steps)
+     - fails at step 8 (bmc, 16 steps)
 
 So no packet of a layer is sent twice, reordered, mixed with another or lost,
 except a purged one, which is counted, and those that a DP reset discards

@@ -2183,7 +2183,11 @@ built yet.
        resets zk_tmcc to unforced parameters and frame timing while zk_sync
        keeps the committed mode and guard (doc/interface.rst). The rule is
        specified and not changed, and no test covers a release without a
-       new commit.
+       new commit. A commit that clears ``FRAME_EN`` while frame timing is
+       forced sends zk_tmcc back to its frame search, and the frame decoded
+       meanwhile is lost: in ``small_bank_countdown_restart`` (at c54022a)
+       multiplex frame 1 had no output frame and its 12 packets of A counted
+       in ``RS_UNCORRECTABLE`` on a clean signal.
    * - change of receive choice
      - ``hier_partial_switch`` and ``hier_partial_leave`` pass with
        steps of -149 and +150 samples against the bound of 152, with 3
@@ -2239,8 +2243,9 @@ built yet.
        B streaming (``hier_switch_a_dqpsk``, ``hier_switch_a_coherent``)
        pass on this release's tree, at I = 0 only.
    * - long tests on one tree
-     - The long runs and every proof were run on this release's RTL, but
-       coverage was not (Coverage).
+     - The proofs ran on this release's RTL (``make formal-ci`` in
+       ``.ci/run`` at fa9f2fb, ``ts_queue.sby`` and ``tdi.sby`` at 72bc7bb).
+       Coverage did not (Coverage). LONGRUN_STATE
    * - top-level test plan
      - Every case that the requirements name has a top-level test, but
        several run only in ``tests_long`` and some have no result on the
@@ -2346,9 +2351,12 @@ built yet.
      - zk_tdi runs its small-build sizes as a second instance under the
        large package rather than from the small file list.
    * - timing and layout
-     - zk_regs of the large build is the only block that has passed
-       ``make pnr`` (second attempt, 15.4 ps of hold slack at BC after
-       routing). zk_tmcc failed on hold in its first attempt and stopped
+     - zk_regs of the small build and zk_demap of the large build pass
+       ``make pnr`` on this tree and the present port budget, zk_demap
+       with 0.9 ps of hold slack at BC. zk_regs of the large build passed
+       on an earlier tree, before its commit is kept under DP reset. zk_sync
+       had 4.85 ps of setup slack after global routing and its router was
+       stopped for lack of memory. zk_tmcc failed on hold in its first attempt and stopped
        at the hold repair's buffer limit in its second. Both ran with
        50 ps of hold uncertainty, which made nearly every short register
        path a hold endpoint. The hold uncertainty is now 10 ps, with the
@@ -2358,8 +2366,8 @@ built yet.
        zk_tmcc (third run) and zk_vit (second attempt) met hold and setup
        after global routing, and their detailed routing had not finished
        when these results were collected. zk_fft was stopped in detailed
-       routing under the earlier settings. zk_sync, zk_tdi, zk_pilot,
-       zk_chest and the other units were not laid out, and neither top was
+       routing under the earlier settings. zk_tdi, zk_pilot, zk_chest and
+       the other units were not laid out, and neither top was
        synthesized again on this tree (doc/synthesis.rst).
    * - gate level
      - ``make gate`` runs one zk_vit bench test on its netlist per

@@ -41,7 +41,7 @@ their figures are in Results.
 | the synthesized netlist passes one top-level test and leaves reset from X in Icarus with every control output known (`make gate`) | open. No top netlist has been simulated. The zk_vit and zk_rs unit netlists of both builds pass from X, zk_vit's on its RTL before the end marker of a switched stream |
 | every target of the requirements is met | open. The BER, SDR, throughput and power targets and the CI run time are met by the figures below, but coverage was not measured on this tree. The power-down of idle zk_tdi banks is not met with the ASAP7 fakeram (Known issues) |
 | every feature built, with no known data corruption or hang | open. Idle zk_tdi banks are not powered down (Known issues) |
-| proofs, coverage, mutants and the long runs taken on one final tree | open. The mutants and the CI proofs ran on this tree in `.ci/run`. The long runs, `ts_queue.sby`, the bounded `tdi.sby` and coverage ran on an earlier tree, before the zk_pilot SP power and zk_ts frame epoch changes |
+| proofs, coverage, mutants and the long runs taken on one final tree | open. The mutants and the CI proofs ran in `.ci/run` at fa9f2fb, and `ts_queue.sby` and the bounded `tdi.sby` at 72bc7bb, all on this tree's RTL. LONGRUN_README. Coverage was not run on this tree |
 
 ## Builds
 
@@ -193,10 +193,10 @@ column names the design budget that the test checks.
 | BER over a 10 dB flat fade of eight symbols, QPSK 1/2, I = 4, C/N 4.9 dB | none | 4.0x10^-4 with the averaged CSI reference against 7.3x10^-4 with the per-symbol one, one seed, GI lock kept through the fade at the reset values | `make csi-fade` |
 | GI lock at 3.77 dB, 1 dB below the double-precision QPSK 1/2 crossing, AWGN, reset values | design review case DR-38, no loss over 20,000 locked symbols in mode 1 at every guard and in mode 3 at GI 1/32 | no loss in any of the five, highest failure score 6 of its limit of 16 (mode 1 GI 1/8, 1,733 failed blocks) | `make sync-lock` |
 | synthesis at the slow corner | one clock of 390.1 MHz (2,563 ps) on both builds | every unit of both builds meets it before placement and passes the memory check, least slack 33 ps (zk_rs's `o_byte_ready`, large build, 767 ps after the clock). Neither top was synthesized on this tree: with the earlier port delays of 513 ps the small top met it with 624 ps before zk_chest was time-shared, the large top with 777 ps before path selection | `make synth` |
-| layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met on this tree and the present port budget by zk_regs of the small build (every net routed, no DRC violation, 73.8 ps setup slack at WC and 11.3 ps hold slack at BC) and zk_demap of the large build (every net routed, no DRC violation, 169.8 ps setup slack at WC and 0.9 ps hold slack at BC, with a macro halo of 5 um after its second attempt failed in clock tree synthesis), with the port delays of the budget read back in the report. zk_regs of the large build passed on the same budget (85.3 ps setup at WC, 10.3 ps hold at BC) on an earlier tree, before its commit is kept under `DP_RESET`, and was not laid out again. zk_tmcc (large) is listed with its first attempt (no DRC violation, 960 ps setup slack at WC, hold missed by 2.6 ps at WC and 1.8 ps at BC); its run with the present constraints, and zk_vit's second attempt, reached the first iteration of detailed routing (1,043 and 606 ps setup, 15.2 and 15.9 ps hold after global routing, worst of both corners) and did not finish. zk_fft's first attempt was stopped in detailed routing to free memory. These runs used the earlier port delays of 513 ps. On the present port budget zk_fdi (large) failed setup by 21.3 ps after global routing on its second attempt (`i_rst_n` to `o_tbus_rsp`, 471 ps from port to port against 450 ps) and was stopped in detailed routing,. zk_sync (large) had 4.85 ps of setup slack after global routing, and its router was stopped by the kernel for lack of memory beside zk_demap's. zk_ts (large) was stopped 90% into its first iteration of detailed routing (7,431 violations, 14.9 GB) when the machine's memory ran short beside the CI run. No other unit was laid out | `make pnr` |
+| layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met on this tree and the present port budget by zk_regs of the small build (every net routed, no DRC violation, 73.8 ps setup slack at WC and 11.3 ps hold slack at BC) and zk_demap of the large build (every net routed, no DRC violation, 169.8 ps setup slack at WC and 0.9 ps hold slack at BC, with a macro halo of 5 um after its second attempt failed in clock tree synthesis), with the port delays of the budget read back in the report. zk_regs of the large build passed on the same budget (85.3 ps setup at WC, 10.3 ps hold at BC) on an earlier tree, before its commit is kept under `DP_RESET`, and was not laid out again. zk_tmcc (large) is listed with its first attempt (no DRC violation, 960 ps setup slack at WC, hold missed by 2.6 ps at WC and 1.8 ps at BC); its third run, after the hold-uncertainty and core changes, and zk_vit's second attempt, reached the first iteration of detailed routing (1,043 and 606 ps setup, 15.2 and 15.9 ps hold after global routing, worst of both corners) and did not finish. zk_fft's first attempt was stopped in detailed routing to free memory. These runs used the earlier port delays of 513 ps. On the present port budget zk_fdi (large) failed setup by 21.3 ps after global routing on its second attempt (`i_rst_n` to `o_tbus_rsp`, 471 ps from port to port against 450 ps) and was stopped in detailed routing. zk_sync (large) had 4.85 ps of setup slack after global routing, and its router was stopped by the kernel for lack of memory beside zk_demap's. zk_ts (large) was stopped 90% into its first iteration of detailed routing (7,431 violations, 14.9 GB) when the machine's memory ran short beside the CI run. zk_ts (small) failed in clock tree synthesis on its second attempt, on the earlier port delays. No other unit was laid out | `make pnr` |
 | gate-level simulation | the netlist passes one top-level test and leaves reset from X with every control output known | not met. The zk_vit and zk_rs netlists of both builds each pass one bench test from X with every output known and equal to the RTL (zk_rs 100,700 and 43,582 clocks compared). No top netlist has been simulated | `make gate` |
 | coverage | 90% of lines and of branches in every unit, and the test plan's cover points | not measured on this tree. An earlier tree, with the earlier report, met it on the measured units with at least 94.1% of lines (zk_rs) and 93.9% of branches (zk_chest), every cover point hit and all 384 CI tests run, `rtl/pkg` not measured and arms that end in a `return` counted as not hit | `make coverage` |
-| CI run time | about half an hour | met. 20 minutes for `.ci/run` on a fresh clone of this tree with an empty home directory on the 8-core machine (lint, elab, flop tables, proofs, 460 tests, 46 mutants), and 36 minutes on the same RTL and benches beside two layouts and the long runs | `.ci/run` |
+| CI run time | about half an hour | met. 28 minutes for `.ci/run` on a fresh clone at fa9f2fb (this tree's RTL and benches) with an empty home directory on the 8-core machine beside a layout router and the long runs (lint, elab, flop tables, proofs, 467 tests, 46 mutants). An earlier tree took 20 minutes on the idle machine | `.ci/run` |
 
 The BER figures come from `make ber` on this tree's model, with the
 leading-edge timing and the failure-score lock monitor in its zk_sync and the
@@ -215,8 +215,8 @@ matter when the block is integrated are these.
 
 | item | in short |
 |---|---|
-| long runs | the long runs, `ts_queue.sby`, `tdi.sby` and coverage ran on an earlier tree's RTL, not on this one. Switches at the top with time interleaving run in mode 2 at I = 2 only, with QPSK and 16QAM layers |
-| layout and timing | of the units only zk_regs (small build on this tree, large build on an earlier one) and zk_demap (large) have passed `make pnr`, zk_demap with 0.9 ps of hold slack at BC, zk_tmcc misses hold by 2.6 ps, zk_vit, zk_tmcc and zk_sync did not finish detailed routing, zk_fdi misses setup by 21.3 ps on its reset-to-output paths under the present budget, and the large top was last synthesized before path selection |
+| long runs | coverage did not run on this tree. LONGRUN_KNOWN Switches at the top with time interleaving run in mode 2 at I = 2 only, with QPSK and 16QAM layers |
+| layout and timing | of the units only zk_regs (small build on this tree, large build on an earlier one) and zk_demap (large) have passed `make pnr`, zk_demap with 0.9 ps of hold slack at BC, zk_tmcc misses hold by 2.6 ps, zk_vit, zk_tmcc, zk_sync, zk_ts (large), zk_fft and zk_fdi did not finish detailed routing, zk_ts (small) failed in clock tree synthesis, zk_fdi misses setup by 21.3 ps on its reset-to-output paths under the present budget, and the large top was last synthesized before path selection |
 | port budget | zk_rs's `o_byte_ready` is combinational and reaches its port 767 ps after the clock before placement (large build), beyond the 750 ps that `make pnr` allows with its setup uncertainty. It was not made faster without changing the handshake's cycle behaviour, and zk_rs was not laid out. The budget gives the wires between units at the top no time beyond a 5 fF load |
 | gate level | no top-level test has run on a netlist |
 | coverage | the whole-suite figures come from an earlier tree and the earlier report, and the report that sums `verilator_coverage`'s output has run on nine unit benches only |
