@@ -839,8 +839,8 @@ tree it was made on.
      - tree and figures
    * - ``commit_under_reset_frame``
      - pass
-     - this tree, with the commit kept under ``DP_RESET`` and the
-       first-epoch reference of zk_ts. Released at symbol 186, first window index 194,
+     - the tree before zk_ts took each frame's epoch from its received
+       frame, with the commit kept under ``DP_RESET``. Released at symbol 186, first window index 194,
        pruning from symbol 205. The grid stepped -161 samples at expected
        packet 1152, -11 of them from a window move at symbol 209 and -150
        from the change against the bound of 152. Expected packets 792 to
@@ -973,8 +973,8 @@ tree it was made on.
        the same figures.
    * - ``hier_partial_leave_dqpsk``, ``hier_partial_leave_dqpsk_ab``
      - pass
-     - the RTL of this tree, which these tests did not change, run one
-       after the other. ``PARAM_SWITCH`` at symbol 612, ``SLOT_SWITCH``
+     - cc8c183's RTL, before the zk_pilot SP power and zk_ts epoch
+       changes, run one after the other. ``PARAM_SWITCH`` at symbol 612, ``SLOT_SWITCH``
        at 646, one grid step of +150 samples at expected packet 2112
        against the bound of 152, expected packets 969 and 970 on to 3167
        equal, no flagged packet, ``RS_UNCORRECTABLE`` 0 and no
@@ -1107,8 +1107,8 @@ tree it was made on.
        failed.
    * - ``hier_switch_mixed_i2``
      - pass
-     - this tree, with zk_demap's end marker and the zk_vit stream end at
-       it. Expected packets 6416 to 10859 equal, countdown switch at symbol
+     - the tree before the zk_pilot SP power and zk_ts epoch changes, with
+       zk_demap's end marker and the zk_vit stream end at it. Expected packets 6416 to 10859 equal, countdown switch at symbol
        1020, B's marker at symbol 1024 ending its old stream of 352,512
        steps (one multiplex frame, 345 blocks, one short), ``SLOT_SWITCH``
        at 1037, no errored packet, 110.2 M clocks. The tree before the
@@ -2087,7 +2087,7 @@ built yet.
    * - item
      - reason
    * - BER measurement
-     - ``make ber`` on this tree meets the BER target for QPSK 1/2
+     - ``make ber`` on the model before the zk_pilot SP power rule meets the BER target for QPSK 1/2
        (0.15 dB), 16QAM 3/4 (0.16 dB) and 64QAM 7/8 (0.18 dB), see
        doc/model.rst and README. Every bracket point holds at least 500
        bit errors, which at 5 to 14 bits per Viterbi error event are 57

@@ -198,7 +198,9 @@ column names the design budget that the test checks.
 | coverage | 90% of lines and of branches in every unit, and the test plan's cover points | not measured on this tree. An earlier tree, with the earlier report, met it on the measured units with at least 94.1% of lines (zk_rs) and 93.9% of branches (zk_chest), every cover point hit and all 384 CI tests run, `rtl/pkg` not measured and arms that end in a `return` counted as not hit | `make coverage` |
 | CI run time | about half an hour | met. 28 minutes for `.ci/run` on a fresh clone at fa9f2fb (this tree's RTL and benches) with an empty home directory on the 8-core machine beside a layout router and the long runs (lint, elab, flop tables, proofs, 467 tests, 46 mutants). An earlier tree took 20 minutes on the idle machine | `.ci/run` |
 
-The BER figures come from `make ber` on this tree's model, with the
+The BER figures come from `make ber` on the model before the zk_pilot SP
+power rule, which changes only the SP phase decision, and were not measured
+again. That model has the
 leading-edge timing and the failure-score lock monitor in its zk_sync and the
 averaged CSI reference (doc/model.rst). Two processes of one job each ran on
 the same results folder and were stopped once every crossing held 500 errors
