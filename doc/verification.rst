@@ -680,19 +680,24 @@ and plays the first part.
      - 3 M, 3 M, 4 M
      - ``make test-long``
 
-The long runs of both benches' ``tests_long`` files were run on one tree:
-the RTL and the long-test lines of this release before the tests added last
-(``acquire_offset_m4``, ``hier_partial_switch_64qam``,
-``hier_partial_leave_64qam``, ``commit_under_reset_frame``), which were run on
-the same RTL test by test. The runner took them five at a time beside the CI
-run (``python3 dv/run_tests.py --long`` with every long test named). 37 of 38
-passed. ``hier_acquire`` failed on its expected list, which marked every
-packet of the first decoded multiplex frame as compared: B's packet 8 of that
-frame left as a late null, which the start rule of doc/rs.rst allows. The same
-failure was seen on the tree before this release's RTL changes. The expected
-list now frees the packets before packet 11 of that frame, as the forced
-switch tests do, and ``hier_acquire`` then passed on the same RTL: expected
-packets 2,422 to 4,607 equal, 47.8 M clocks.
+The long runs of both benches' ``tests_long`` files were run on one tree,
+58f3b9d, whose RTL and benches are those of this release (later changes are to
+documents and the known-issue list). The runner took them three and four at a time in three runs of
+``python3 dv/run_tests.py --long`` with every long test named once, beside the
+CI run, a layout router and the long proofs. 45 of 47 passed, 1 failed and 1
+had not finished when this record was made.
+
+``acquire_dqpsk13`` fails on this tree, and it is listed as a known issue.
+With 13 DQPSK segments and nothing forced, ``SP_LOCK`` rose and fell several
+times between symbols 222 and 408, while the layout was still unknown, and
+rose again at symbol 440 after frame lock. It then fell, and ``LOCK_LOST``
+was raised at symbol 455, which the test forbids once locked (clock
+30,639,978). Before the SP power rule, the CP of every differential segment
+held j* at candidate 0, so the decisions never followed the SP sequence on
+such a signal. Now the candidates of a DQPSK signal differ by their count of
+positions and by noise only, so the decisions follow the sequence now and
+then and set a false lock. Its fall restarts nothing, because SP lock is not
+required, but ``LOCK_LOST`` still reports it (README, Known issues).
 
 .. list-table::
    :header-rows: 1
@@ -702,11 +707,14 @@ packets 2,422 to 4,607 equal, 47.8 M clocks.
      - result
      - M clocks
    * - ``acquire_dqpsk13``
-     - pass
-     - 28.5
+     - fail
+     - 30.6
    * - ``acquire_dqpsk_a``
      - pass
      - 39.2
+   * - ``acquire_offset_m4``
+     - pass
+     - 26.8
    * - ``boundary_mode2``
      - pass
      - 26.9
@@ -716,6 +724,9 @@ packets 2,422 to 4,607 equal, 47.8 M clocks.
    * - ``boundary_qpsk23_offsets``
      - pass
      - 13.7
+   * - ``commit_under_reset_frame``
+     - pass
+     - 25.5
    * - ``dp_reset_three_layers``
      - pass
      - 18.0
@@ -737,9 +748,27 @@ packets 2,422 to 4,607 equal, 47.8 M clocks.
    * - ``hier_partial_leave``
      - pass
      - 36.8
+   * - ``hier_partial_leave_64qam``
+     - pass
+     - 22.9
+   * - ``hier_partial_leave_dqpsk``
+     - pass
+     - 34.1
+   * - ``hier_partial_leave_dqpsk_ab``
+     - pass
+     - 34.1
    * - ``hier_partial_switch``
      - pass
      - 36.8
+   * - ``hier_partial_switch_64qam``
+     - pass
+     - 22.9
+   * - ``hier_sp_one_coherent``
+     - pass
+     - 88.7
+   * - ``hier_sp_one_coherent_partial``
+     - not finished
+     - --
    * - ``hier_switch_a_coherent``
      - pass
      - 55.7
@@ -809,6 +838,9 @@ packets 2,422 to 4,607 equal, 47.8 M clocks.
    * - ``small_acquire_mode1``
      - pass
      - 12.6
+   * - ``small_bank_countdown_restart``
+     - pass
+     - 13.9
    * - ``small_main_mode1``
      - pass
      - 6.9
@@ -816,13 +848,14 @@ packets 2,422 to 4,607 equal, 47.8 M clocks.
      - pass
      - 23.9
 
-``hier_broadcast`` compared expected packets 4,628 to 24,337 equal to the
-model, 11,287 data packets and none errored, and read ``MER_A`` 23.21 dB and
-``MER_B`` 23.27 dB at its end against the model's 23.35 and 23.38 dB.
+On this tree ``hier_broadcast`` compared expected packets 4,628 to 24,337
+equal to the model, 11,287 data packets and none errored, and read ``MER_A``
+23.21 dB and ``MER_B`` 23.27 dB at its end against the model's 23.35 and
+23.38 dB.
 ``hier_switch_mixed_i2`` compared expected packets 6,416 to 10,859 equal.
-``power_partial`` measured 14.6 % of the enabled flop-cycles (90.4 M against
-617.6 M per symbol) and 7.7 % of the zk_tdi accesses (476 against 6,188 at
-I = 4), and ``power_partial_qpsk12`` 26.4 %. ``throughput_64qam78`` measured
+``power_partial`` measured 14.6 % of the enabled flop-cycles and 7.7 % of the
+zk_tdi accesses (476 against 6,188 at I = 4), and ``power_partial_qpsk12``
+26.3 %. ``throughput_64qam78`` measured
 a zk_vit occupancy of 58.62 % over 2,676 blocks. ``lock_loss`` read
 ``GI_LOCK`` low 36,586 samples after the first noise sample against the bound
 of 149,762.
@@ -2139,6 +2172,13 @@ built yet.
        every layer. The small build in mode 2 makes 1.3 to 7.8% wrong first
        decisions without a wrong lock or a loss, and the large build in
        mode 1 made none (doc/model.rst). The RTL has not run at these C/N.
+   * - false SP lock in a DQPSK signal
+     - With every segment DQPSK and nothing forced, the SP candidates
+       differ only by their count of positions and by noise, so the
+       decisions now and then follow the SP sequence and ``SP_LOCK`` rises
+       falsely. Its fall restarts nothing but raises ``LOCK_LOST``, so
+       ``acquire_dqpsk13`` fails on this tree (listed in
+       ``dv/known_issues.txt``). Not mended in this release.
    * - SP search with the layout unknown
      - Until the parameter copy gives the segment layouts, SP candidate 0
        has fewer positions than the others, and with one coherent segment
@@ -2245,7 +2285,11 @@ built yet.
    * - long tests on one tree
      - The proofs ran on this release's RTL (``make formal-ci`` in
        ``.ci/run`` at fa9f2fb, ``ts_queue.sby`` and ``tdi.sby`` at 72bc7bb).
-       Coverage did not (Coverage). LONGRUN_STATE
+       Coverage did not (Coverage). The long runs ran at 58f3b9d with
+       this release's RTL and benches: 45 of 47 passed,
+       ``acquire_dqpsk13`` fails (false SP lock in a DQPSK signal) and
+       ``hier_sp_one_coherent_partial`` had not finished when this record
+       was made.
    * - top-level test plan
      - Every case that the requirements name has a top-level test, but
        several run only in ``tests_long`` and some have no result on the

@@ -40,8 +40,8 @@ their figures are in Results.
 | the full-size design is synthesized and timed (`make synth`) | open. Neither top was synthesized on this tree |
 | the synthesized netlist passes one top-level test and leaves reset from X in Icarus with every control output known (`make gate`) | open. No top netlist has been simulated. The zk_vit and zk_rs unit netlists of both builds pass from X, zk_vit's on its RTL before the end marker of a switched stream |
 | every target of the requirements is met | open. The BER, SDR, throughput and power targets and the CI run time are met by the figures below, but coverage was not measured on this tree. The power-down of idle zk_tdi banks is not met with the ASAP7 fakeram (Known issues) |
-| every feature built, with no known data corruption or hang | open. Idle zk_tdi banks are not powered down (Known issues) |
-| proofs, coverage, mutants and the long runs taken on one final tree | open. The mutants and the CI proofs ran in `.ci/run` at fa9f2fb, and `ts_queue.sby` and the bounded `tdi.sby` at 72bc7bb, all on this tree's RTL. LONGRUN_README. Coverage was not run on this tree |
+| every feature built, with no known data corruption or hang | open. Idle zk_tdi banks are not powered down, and a 13-segment DQPSK signal raises a false `LOCK_LOST` after frame lock (Known issues) |
+| proofs, coverage, mutants and the long runs taken on one final tree | open. The mutants and the CI proofs ran in `.ci/run` at fa9f2fb, and `ts_queue.sby` and the bounded `tdi.sby` at 72bc7bb, all on this tree's RTL. The long runs ran at 58f3b9d, with this tree's RTL and benches: 45 of 47 passed, `acquire_dqpsk13` fails (Known issues) and `hier_sp_one_coherent_partial` had not finished when this record was made. Coverage was not run on this tree |
 
 ## Builds
 
@@ -137,12 +137,13 @@ These run in `make test`, and dv/known_issues.txt lists none of them.
 | the first slot-map bank switch after a start, at the output frame of the first switch, or `CFG_SLOT_BANK` when no bank is ready | `small_bank_first_switch`, `small_bank_first_switch_unready` |
 
 These run in `make test-long`. Every one of them was run on this tree's RTL
-(doc/verification.rst gives the clocks and figures of each run).
+and benches at 58f3b9d (doc/verification.rst gives the clocks and figures of
+each run).
 
 | feature | tests | result |
 |---|---|---|
 | acquisition with nothing forced, three layers | `hier_acquire` | pass, with its expected list corrected to the first-frame rule of doc/rs.rst |
-| acquisition with nothing forced, 13 DQPSK segments, and a DQPSK center segment beside 12 coherent ones in partial reception | `acquire_dqpsk13`, `acquire_dqpsk_a` | pass |
+| acquisition with nothing forced, 13 DQPSK segments, and a DQPSK center segment beside 12 coherent ones in partial reception | `acquire_dqpsk13`, `acquire_dqpsk_a` | `acquire_dqpsk_a` passes. `acquire_dqpsk13` fails: a false SP lock falls after frame lock and raises `LOCK_LOST` (Known issues) |
 | integer carrier offset of -4 carriers at GI 1/16 found by the first decision, then offset lock and decoding | `acquire_offset_m4` | pass |
 | countdown switch of layer B's code rate and segment count while layer A streams without loss, also with the last countdown field erased | `hier_switch_b`, `hier_switch_b_erased` | pass |
 | countdown switch of layer B's modulation and segment count | `hier_switch_b_mixed` | pass |
@@ -166,6 +167,8 @@ These run in `make test-long`. Every one of them was run on this tree's RTL
 | `MER_A` within 0.5 dB of the model for 13 segments of QPSK 1/2, 16QAM 3/4 (20 dB) and 64QAM 7/8 (26 dB) | `mer_qpsk`, `mer_16qam`, `mer_64qam` | pass |
 | a stall past the absorbed length, with counted drops | `ts_stall_drop` | pass |
 | small build in modes 1 and 3, and acquisition with nothing forced but `PARTIAL_RX` at a -20-carrier offset | `small_main_mode1`, `small_main_mode3`, `small_acquire_mode1` | pass |
+| SP lock with one coherent segment beside twelve DQPSK segments, the coherent one last or on the partial-reception segment | `hier_sp_one_coherent`, `hier_sp_one_coherent_partial` | `hier_sp_one_coherent` passes. `hier_sp_one_coherent_partial` passed with the zk_pilot change alone and had not finished on this tree when this record was made |
+| a countdown switch that restarts every running layer takes the new slot-map bank at the output frame of the new epoch (small build) | `small_bank_countdown_restart` | pass |
 
 ## Results
 
@@ -182,7 +185,7 @@ column names the design budget that the test checks.
 | SDR, 1:1 0/500 | the same | 11.68 against 11.68 dB static, 12.06 against 12.06 dB at 39.5 Hz | `make test` (`zk_chest` `sdr_11_500_*`) |
 | SDR, 5:3:2 0/250/500 | the same | 15.18 against 15.18 dB static, 20.27 against 20.27 dB at 39.5 Hz | `make test` (`zk_chest` `sdr_532_*`) |
 | zk_vit occupancy, 13 segments 64QAM 7/8 GI 1/32 | at most 65%, no TS buffer overflow | 58.60% at the configuration's input rate | `make test` (`zk_vit` `occupancy`) |
-| the same in the chain at nominal spacing | at most 65%, no TS buffer overflow | 58.62% over 2,676 blocks, no drop or overrun, on this tree | `make test-long` (`throughput_64qam78`) |
+| the same in the chain at nominal spacing | at most 65%, no TS buffer overflow | 58.62% over 2,676 blocks, no drop or overrun, on this tree (58f3b9d) | `make test-long` (`throughput_64qam78`) |
 | partial-reception power, large build | at most 35% of the enabled flop-cycles and 10% of the zk_tdi accesses of full 13-segment 64QAM decoding | 14.6% (90.4 M against 617.6 M flop-cycles per symbol) and 7.7% (476 against 6,188 accesses at I = 4), no gate enabled in the idle states, and 26.4% against 13-segment QPSK 1/2 | `make test-long` (`power_partial`, `power_partial_qpsk12`) |
 | FFT SQNR against double precision | at least 55 dB | 66.2 to 67.0 dB over the whole band, 60.6 dB or more on pruned ranges, 62.8 dB or more for IFFT jobs | `make test` (`zk_fft`, `zk_fft_small`) |
 | FFT busy clocks per symbol, modes 1 / 2 / 3 | design budget of 20% of a GI 1/32 symbol, 20,275 / 40,550 / 81,101 | 13,786 / 27,478 / 63,069, pruned 10,177 / 21,973 / 46,524 | `make test` (`zk_fft` `busy`, `busy_pruned`) |
@@ -217,7 +220,7 @@ matter when the block is integrated are these.
 
 | item | in short |
 |---|---|
-| long runs | coverage did not run on this tree. LONGRUN_KNOWN Switches at the top with time interleaving run in mode 2 at I = 2 only, with QPSK and 16QAM layers |
+| long runs | coverage did not run on this tree, and of the long runs on it `hier_sp_one_coherent_partial` had not finished when this record was made (it passed on the zk_pilot change alone). Switches at the top with time interleaving run in mode 2 at I = 2 only, with QPSK and 16QAM layers |
 | layout and timing | of the units only zk_regs (small build on this tree, large build on an earlier one) and zk_demap (large) have passed `make pnr`, zk_demap with 0.9 ps of hold slack at BC, zk_tmcc misses hold by 2.6 ps, zk_vit, zk_tmcc, zk_sync, zk_ts (large), zk_fft and zk_fdi did not finish detailed routing, zk_ts (small) failed in clock tree synthesis, zk_fdi misses setup by 21.3 ps on its reset-to-output paths under the present budget, and the large top was last synthesized before path selection |
 | port budget | zk_rs's `o_byte_ready` is combinational and reaches its port 767 ps after the clock before placement (large build), beyond the 750 ps that `make pnr` allows with its setup uncertainty. It was not made faster without changing the handshake's cycle behaviour, and zk_rs was not laid out. The budget gives the wires between units at the top no time beyond a 5 fF load |
 | gate level | no top-level test has run on a netlist |
@@ -229,6 +232,7 @@ matter when the block is integrated are these.
 | long echoes | SDR on the 0/500 and 5:3:2 profiles meets its target but is low for 64QAM |
 | first frame after a start | a layer loses its first frame when four or more sync bytes after its frame-start byte are wrong (not tested) |
 | change of receive choice | a `PARTIAL_RX` commit written after symbol 0 of the new frame leaves that symbol pruned (doc/interface.rst forbids that timing). Leaving partial reception with a DQPSK center segment passes at the top with forced frame timing only, so `FRAME_LOCK` from the TMCC search is not held across it in any run |
+| false SP lock in a DQPSK signal | with every segment DQPSK and nothing forced, the SP candidates differ only by their count of positions and by noise, so the SP decisions now and then follow the SP sequence and `SP_LOCK` rises falsely, before and after frame lock. Its fall restarts nothing, but it raises `LOCK_LOST`: `acquire_dqpsk13` fails on this tree (`LOCK_LOST` at symbol 455 after frame lock at 425) and is listed in dv/known_issues.txt. Before the SP power rule the CP of the differential segments held the decision on one candidate. Not mended in this tree |
 | LOCK_LOST without a loss | an `SP_LOCK` fall while SP lock is not required (no coherent segment received, as when pruning to a DQPSK center segment removes the last SPs) sets `LOCK_LOST`, although nothing restarts and layer A streams on. Firmware that re-acquires on every `LOCK_LOST` would drop a good stream, so doc/acquisition.rst (Loss of lock) tells how to recognise the case. A `FRAME_EN` commit while `FRAME_LOCK` is high does the same with `FRAME_LOCK` (found by reading the RTL). No test makes the SP lock fall while it is not required |
 | parameter forcing | a `DP_RESET` after a commit has taken effect, with no new commit, leaves zk_sync on the forced mode and guard while zk_tmcc returns to unforced parameters and frame timing, and a commit waiting for a frame boundary is dropped. Firmware commits again after each `DP_RESET` (doc/interface.rst). A commit that clears `FRAME_EN` while frame timing is forced sends zk_tmcc back to its frame search, and the frame decoded meanwhile is lost: in `small_bank_countdown_restart` multiplex frame 1 had no output frame and its 12 packets of A counted in `RS_UNCORRECTABLE` on a clean signal. Keeping the forced timing until zk_tmcc has its own frame lock was not looked into |
 | integer offset search | `make offset-search` (bit-true `zk_pilot` model, 4.9 and 3.9 dB): on the small build in mode 1, 9 to 25% of first decisions are wrong, 3 of 5,200 acquisitions locked on a wrong offset, and a held offset lock fell 11 times in 32,533 symbols, each fall a restart of every layer. The large build in mode 1 made no wrong decision |
