@@ -684,8 +684,7 @@ The long runs of both benches' ``tests_long`` files were run on one tree,
 58f3b9d, whose RTL and benches are those of this release (later changes are to
 documents and the known-issue list). The runner took them three and four at a time in three runs of
 ``python3 dv/run_tests.py --long`` with every long test named once, beside the
-CI run, a layout router and the long proofs. 45 of 47 passed, 1 failed and 1
-had not finished when this record was made.
+CI run, a layout router and the long proofs. 46 of 47 passed and one failed.
 
 ``acquire_dqpsk13`` fails on this tree, and it is listed as a known issue.
 With 13 DQPSK segments and nothing forced, ``SP_LOCK`` rose and fell several
@@ -767,8 +766,8 @@ required, but ``LOCK_LOST`` still reports it (README, Known issues).
      - pass
      - 88.7
    * - ``hier_sp_one_coherent_partial``
-     - not finished
-     - --
+     - pass
+     - 44.4
    * - ``hier_switch_a_coherent``
      - pass
      - 55.7
@@ -2286,10 +2285,8 @@ built yet.
      - The proofs ran on this release's RTL (``make formal-ci`` in
        ``.ci/run`` at fa9f2fb, ``ts_queue.sby`` and ``tdi.sby`` at 72bc7bb).
        Coverage did not (Coverage). The long runs ran at 58f3b9d with
-       this release's RTL and benches: 45 of 47 passed,
-       ``acquire_dqpsk13`` fails (false SP lock in a DQPSK signal) and
-       ``hier_sp_one_coherent_partial`` had not finished when this record
-       was made.
+       this release's RTL and benches: 46 of 47 passed, and
+       ``acquire_dqpsk13`` fails (false SP lock in a DQPSK signal).
    * - top-level test plan
      - Every case that the requirements name has a top-level test, but
        several run only in ``tests_long`` and some have no result on the

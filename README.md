@@ -41,7 +41,7 @@ their figures are in Results.
 | the synthesized netlist passes one top-level test and leaves reset from X in Icarus with every control output known (`make gate`) | open. No top netlist has been simulated. The zk_vit and zk_rs unit netlists of both builds pass from X, zk_vit's on its RTL before the end marker of a switched stream |
 | every target of the requirements is met | open. The BER, SDR, throughput and power targets and the CI run time are met by the figures below, but coverage was not measured on this tree. The power-down of idle zk_tdi banks is not met with the ASAP7 fakeram (Known issues) |
 | every feature built, with no known data corruption or hang | open. Idle zk_tdi banks are not powered down, and a 13-segment DQPSK signal raises a false `LOCK_LOST` after frame lock (Known issues) |
-| proofs, coverage, mutants and the long runs taken on one final tree | open. The mutants and the CI proofs ran in `.ci/run` at fa9f2fb, and `ts_queue.sby` and the bounded `tdi.sby` at 72bc7bb, all on this tree's RTL. The long runs ran at 58f3b9d, with this tree's RTL and benches: 45 of 47 passed, `acquire_dqpsk13` fails (Known issues) and `hier_sp_one_coherent_partial` had not finished when this record was made. Coverage was not run on this tree |
+| proofs, coverage, mutants and the long runs taken on one final tree | open. The mutants and the CI proofs ran in `.ci/run` at fa9f2fb, and `ts_queue.sby` and the bounded `tdi.sby` at 72bc7bb, all on this tree's RTL. The long runs ran at 58f3b9d, with this tree's RTL and benches: 46 of 47 passed and `acquire_dqpsk13` fails (Known issues). Coverage was not run on this tree |
 
 ## Builds
 
@@ -167,7 +167,7 @@ each run).
 | `MER_A` within 0.5 dB of the model for 13 segments of QPSK 1/2, 16QAM 3/4 (20 dB) and 64QAM 7/8 (26 dB) | `mer_qpsk`, `mer_16qam`, `mer_64qam` | pass |
 | a stall past the absorbed length, with counted drops | `ts_stall_drop` | pass |
 | small build in modes 1 and 3, and acquisition with nothing forced but `PARTIAL_RX` at a -20-carrier offset | `small_main_mode1`, `small_main_mode3`, `small_acquire_mode1` | pass |
-| SP lock with one coherent segment beside twelve DQPSK segments, the coherent one last or on the partial-reception segment | `hier_sp_one_coherent`, `hier_sp_one_coherent_partial` | `hier_sp_one_coherent` passes. `hier_sp_one_coherent_partial` passed with the zk_pilot change alone and had not finished on this tree when this record was made |
+| SP lock with one coherent segment beside twelve DQPSK segments, the coherent one last or on the partial-reception segment | `hier_sp_one_coherent`, `hier_sp_one_coherent_partial` | pass |
 | a countdown switch that restarts every running layer takes the new slot-map bank at the output frame of the new epoch (small build) | `small_bank_countdown_restart` | pass |
 
 ## Results
@@ -220,7 +220,7 @@ matter when the block is integrated are these.
 
 | item | in short |
 |---|---|
-| long runs | coverage did not run on this tree, and of the long runs on it `hier_sp_one_coherent_partial` had not finished when this record was made (it passed on the zk_pilot change alone). Switches at the top with time interleaving run in mode 2 at I = 2 only, with QPSK and 16QAM layers |
+| long runs | coverage did not run on this tree, and `acquire_dqpsk13` fails on it (false SP lock in a DQPSK signal). Switches at the top with time interleaving run in mode 2 at I = 2 only, with QPSK and 16QAM layers |
 | layout and timing | of the units only zk_regs (small build on this tree, large build on an earlier one) and zk_demap (large) have passed `make pnr`, zk_demap with 0.9 ps of hold slack at BC, zk_tmcc misses hold by 2.6 ps, zk_vit, zk_tmcc, zk_sync, zk_ts (large), zk_fft and zk_fdi did not finish detailed routing, zk_ts (small) failed in clock tree synthesis, zk_fdi misses setup by 21.3 ps on its reset-to-output paths under the present budget, and the large top was last synthesized before path selection |
 | port budget | zk_rs's `o_byte_ready` is combinational and reaches its port 767 ps after the clock before placement (large build), beyond the 750 ps that `make pnr` allows with its setup uncertainty. It was not made faster without changing the handshake's cycle behaviour, and zk_rs was not laid out. The budget gives the wires between units at the top no time beyond a 5 fF load |
 | gate level | no top-level test has run on a netlist |
