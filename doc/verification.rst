@@ -852,8 +852,9 @@ equal to the model, 11,287 data packets and none errored, and read ``MER_A``
 23.21 dB and ``MER_B`` 23.27 dB at its end against the model's 23.35 and
 23.38 dB.
 ``hier_switch_mixed_i2`` compared expected packets 6,416 to 10,859 equal.
-``power_partial`` measured 14.6 % of the enabled flop-cycles and 7.7 % of the
-zk_tdi accesses (476 against 6,188 at I = 4), and ``power_partial_qpsk12``
+``power_partial`` measured 14.6 % of the enabled flop-cycles (90.5 M against
+618.5 M per symbol) and 7.7 % of the zk_tdi accesses (476 against 6,188 at
+I = 4), and ``power_partial_qpsk12``
 26.3 %. ``throughput_64qam78`` measured
 a zk_vit occupancy of 58.62 % over 2,676 blocks. ``lock_loss`` read
 ``GI_LOCK`` low 36,586 samples after the first noise sample against the bound

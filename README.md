@@ -39,7 +39,7 @@ their figures are in Results.
 | every block passes `make pnr` (every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, at 390.1 MHz) | open. zk_regs of the small build and zk_demap of the large build pass on this tree and the present port budget, the other units and builds do not yet |
 | the full-size design is synthesized and timed (`make synth`) | open. Neither top was synthesized on this tree |
 | the synthesized netlist passes one top-level test and leaves reset from X in Icarus with every control output known (`make gate`) | open. No top netlist has been simulated. The zk_vit and zk_rs unit netlists of both builds pass from X, zk_vit's on its RTL before the end marker of a switched stream |
-| every target of the requirements is met | open. The BER, SDR, throughput and power targets and the CI run time are met by the figures below, but coverage was not measured on this tree. The power-down of idle zk_tdi banks is not met with the ASAP7 fakeram (Known issues) |
+| every target of the requirements is met | open. The BER, SDR, throughput and power targets and the CI run time are met by the figures below (the BER figures on the model before the zk_pilot SP power rule), but coverage was not measured on this tree. The power-down of idle zk_tdi banks is not met with the ASAP7 fakeram (Known issues) |
 | every feature built, with no known data corruption or hang | open. Idle zk_tdi banks are not powered down, and a 13-segment DQPSK signal raises a false `LOCK_LOST` after frame lock (Known issues) |
 | proofs, coverage, mutants and the long runs taken on one final tree | open. The mutants and the CI proofs ran in `.ci/run` at fa9f2fb, and `ts_queue.sby` and the bounded `tdi.sby` at 72bc7bb, all on this tree's RTL. The long runs ran at 58f3b9d, with this tree's RTL and benches: 46 of 47 passed and `acquire_dqpsk13` fails (Known issues). Coverage was not run on this tree |
 
@@ -186,7 +186,7 @@ column names the design budget that the test checks.
 | SDR, 5:3:2 0/250/500 | the same | 15.18 against 15.18 dB static, 20.27 against 20.27 dB at 39.5 Hz | `make test` (`zk_chest` `sdr_532_*`) |
 | zk_vit occupancy, 13 segments 64QAM 7/8 GI 1/32 | at most 65%, no TS buffer overflow | 58.60% at the configuration's input rate | `make test` (`zk_vit` `occupancy`) |
 | the same in the chain at nominal spacing | at most 65%, no TS buffer overflow | 58.62% over 2,676 blocks, no drop or overrun, on this tree (58f3b9d) | `make test-long` (`throughput_64qam78`) |
-| partial-reception power, large build | at most 35% of the enabled flop-cycles and 10% of the zk_tdi accesses of full 13-segment 64QAM decoding | 14.6% (90.4 M against 617.6 M flop-cycles per symbol) and 7.7% (476 against 6,188 accesses at I = 4), no gate enabled in the idle states, and 26.4% against 13-segment QPSK 1/2 | `make test-long` (`power_partial`, `power_partial_qpsk12`) |
+| partial-reception power, large build | at most 35% of the enabled flop-cycles and 10% of the zk_tdi accesses of full 13-segment 64QAM decoding | 14.6% (90.5 M against 618.5 M flop-cycles per symbol) and 7.7% (476 against 6,188 accesses at I = 4), no gate enabled in the idle states, and 26.3% against 13-segment QPSK 1/2, on this tree (58f3b9d) | `make test-long` (`power_partial`, `power_partial_qpsk12`) |
 | FFT SQNR against double precision | at least 55 dB | 66.2 to 67.0 dB over the whole band, 60.6 dB or more on pruned ranges, 62.8 dB or more for IFFT jobs | `make test` (`zk_fft`, `zk_fft_small`) |
 | FFT busy clocks per symbol, modes 1 / 2 / 3 | design budget of 20% of a GI 1/32 symbol, 20,275 / 40,550 / 81,101 | 13,786 / 27,478 / 63,069, pruned 10,177 / 21,973 / 46,524 | `make test` (`zk_fft` `busy`, `busy_pruned`) |
 | FFT with the delay-profile IFFT job | design budget of 25%, 25,344 / 50,688 / 101,376 | 19,989 / 39,825 / 91,811 with the N/4 job, pruned 10,726 / 23,301 / 49,132 with the narrow job | `make test` (`zk_fft` `job`, `job_narrow`) |
