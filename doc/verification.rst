@@ -1683,7 +1683,7 @@ zk_tmcc
    * - place
      - lines, branches
      - reason
-   * - ``tmcc/zk_tmcc_detect.sv`` 109
+   * - ``tmcc/zk_tmcc_detect.sv`` 98
      - 0, 1
      - TMCC position counter held at its full count, for a symbol whose items
        never end with ``last``. Every bench ends each symbol's items with

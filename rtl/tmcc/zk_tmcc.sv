@@ -49,6 +49,10 @@ module zk_tmcc
   logic            parse;
   logic            boundary;
   zk_tmcc_erased_t erased;
+  zk_tmcc_segment_bits_t segment_bits;
+  zk_tmcc_layout_e [CHOICE_SEGMENTS-1:0] known_r;
+  zk_tmcc_layout_e [CHOICE_SEGMENTS-1:0] choice;
+  zk_tmcc_layout_e [CHOICE_SEGMENTS-1:0] layout;
 
   // unit clock
   logic clk;
@@ -77,8 +81,10 @@ module zk_tmcc
       .i_tm_valid    (i_tm_valid),
       .o_tm_ready    (o_tm_ready),
       .i_tm_item     (i_tm_item),
+      .i_layout      (layout),
       .o_symbol_valid(symbol_valid),
       .o_symbol      (symbol),
+      .o_segment_bits(segment_bits),
       .o_ac_valid    (o_ac_valid),
       .o_ac_symbol   (o_ac_symbol),
       .o_ac_count    (o_ac_count),
@@ -93,6 +99,8 @@ module zk_tmcc
       .i_gi_lock       (i_gi_lock),
       .i_symbol_valid  (symbol_valid),
       .i_symbol        (symbol),
+      .i_segment_bits  (segment_bits),
+      .i_known         (known_r),
       .i_sync_tolerance(i_sync_tolerance),
       .i_hyst_frame    (i_hyst_frame),
       .i_force         (i_force),
@@ -104,6 +112,7 @@ module zk_tmcc
       .o_frame_seq     (o_frame_seq),
       .o_frame_symbol  (o_frame_symbol),
       .o_frame_lock    (o_frame_lock),
+      .o_choice        (choice),
       .o_parse         (parse),
       .o_boundary      (boundary),
       .o_bits          (o_tmcc_frame),
@@ -113,6 +122,23 @@ module zk_tmcc
   );
 
   assign o_frame_valid = frame_valid;
+
+  // segment layouts: the set in use where it gives one, else the choice from the segment's head
+  always_ff @(posedge clk) begin
+    if (!i_rst_n || !i_dp_rst_n) begin
+      known_r <= '{default: LAYOUT_NONE};
+    end else begin
+      for (int segment = 0; segment < CHOICE_SEGMENTS; segment++) begin
+        known_r[segment] <= set_layout(o_info.current, segment);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int segment = 0; segment < CHOICE_SEGMENTS; segment++) begin
+      layout[segment] = (known_r[segment] != LAYOUT_NONE) ? known_r[segment] : choice[segment];
+    end
+  end
 
   zk_tmcc_params u_params (
       .i_clk           (clk),

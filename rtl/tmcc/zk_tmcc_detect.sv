@@ -5,23 +5,22 @@ module zk_tmcc_detect
   import zk_pilot_pkg::*;
   import zk_tmcc_pkg::*;
 (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic                             i_dp_rst_n,
-    input  logic                             i_test_mode,
-    input  logic                             i_tm_valid,
-    output logic                             o_tm_ready,
-    // segment is not needed for detection
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  zk_pilot_tm_t                     i_tm_item,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic                             o_symbol_valid,
-    output zk_tmcc_symbol_t                  o_symbol,
-    output logic                             o_ac_valid,
-    output zk_symbol_t                       o_ac_symbol,
-    output logic            [AC_COUNT_W-1:0] o_ac_count,
-    output logic            [   AC_BITS-1:0] o_ac_bits,
-    output logic                             o_busy
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  logic                                        i_dp_rst_n,
+    input  logic                                        i_test_mode,
+    input  logic                                        i_tm_valid,
+    output logic                                        o_tm_ready,
+    input  zk_pilot_tm_t                                i_tm_item,
+    input  zk_tmcc_layout_e       [CHOICE_SEGMENTS-1:0] i_layout,
+    output logic                                        o_symbol_valid,
+    output zk_tmcc_symbol_t                             o_symbol,
+    output zk_tmcc_segment_bits_t                       o_segment_bits,
+    output logic                                        o_ac_valid,
+    output zk_symbol_t                                  o_ac_symbol,
+    output logic                  [     AC_COUNT_W-1:0] o_ac_count,
+    output logic                  [        AC_BITS-1:0] o_ac_bits,
+    output logic                                        o_busy
 );
 
   localparam int POSITION_W = ITEM_ADDR_W + 1;
@@ -32,32 +31,22 @@ module zk_tmcc_detect
   localparam logic [AC_COUNT_W-1:0] AC_FULL = AC_COUNT_W'(AC_BITS);
 
   typedef struct packed {
-    zk_cplx_t    value;
-    zk_carrier_t carrier;
-    logic        tmcc;
+    zk_segment_t segment;
+    logic        tmcc_coh;
+    logic        tmcc_dif;
     logic        ac;
     zk_symbol_t  symbol;
     logic [7:0]  seq;
-    logic        impulse;
     logic        last;
-  } stage_t;
-
-  typedef struct packed {
-    logic       tmcc;
-    logic       ac;
-    zk_symbol_t symbol;
-    logic [7:0] seq;
-    logic       last;
   } tail_t;
 
   // value, carrier and impulse end at stage 2
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic tail_t tail_of(input stage_t stage);
-    return
-    '{tmcc: stage.tmcc, ac: stage.ac, symbol: stage.symbol, seq: stage.seq, last: stage.last}
-    ;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  typedef struct packed {
+    zk_cplx_t    value;
+    zk_carrier_t carrier;
+    logic        impulse;
+    tail_t       tail;
+  } stage_t;
 
   logic rst_n;
   assign rst_n = i_rst_n && i_dp_rst_n;
@@ -117,12 +106,14 @@ module zk_tmcc_detect
     if (accept) begin
       s1_r.value <= i_tm_item.value;
       s1_r.carrier <= i_tm_item.carrier;
-      s1_r.tmcc <= (i_tm_item.code_coh == CODE_TMCC) || (i_tm_item.code_dif == CODE_TMCC);
-      s1_r.ac <= (i_tm_item.code_coh == CODE_AC) || (i_tm_item.code_dif == CODE_AC);
-      s1_r.symbol <= i_tm_item.symbol;
-      s1_r.seq <= i_tm_item.seq;
+      s1_r.tail.segment <= i_tm_item.segment;
+      s1_r.tail.tmcc_coh <= (i_tm_item.code_coh == CODE_TMCC);
+      s1_r.tail.tmcc_dif <= (i_tm_item.code_dif == CODE_TMCC);
+      s1_r.tail.ac <= (i_tm_item.code_coh == CODE_AC) || (i_tm_item.code_dif == CODE_AC);
+      s1_r.tail.symbol <= i_tm_item.symbol;
+      s1_r.tail.seq <= i_tm_item.seq;
       s1_r.impulse <= i_tm_item.impulse;
-      s1_r.last <= i_tm_item.last;
+      s1_r.tail.last <= i_tm_item.last;
       s1_position_r <= position_r;
     end
   end
@@ -134,8 +125,8 @@ module zk_tmcc_detect
   logic                    s1_stored;
   logic                    s2_stored;
 
-  assign s1_stored = s1_valid_r && !s1_r.last && (s1_position_r != COUNT_FULL);
-  assign s2_stored = s2_valid_r && !s2_r.last && (s2_position_r != COUNT_FULL);
+  assign s1_stored = s1_valid_r && !s1_r.tail.last && (s1_position_r != COUNT_FULL);
+  assign s2_stored = s2_valid_r && !s2_r.tail.last && (s2_position_r != COUNT_FULL);
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -191,15 +182,15 @@ module zk_tmcc_detect
       prev_seq_r     <= '0;
       prev_count_r   <= '0;
       prev_impulse_r <= 1'b0;
-    end else if (s2_valid_r && s2_r.last) begin
+    end else if (s2_valid_r && s2_r.tail.last) begin
       prev_closed_r  <= 1'b1;
-      prev_seq_r     <= s2_r.seq;
+      prev_seq_r     <= s2_r.tail.seq;
       prev_count_r   <= s2_position_r;
       prev_impulse_r <= s2_r.impulse;
     end
   end
 
-  assign usable = s2_stored && prev_closed_r && (s2_r.seq == prev_seq_r + 8'd1) &&
+  assign usable = s2_stored && prev_closed_r && (s2_r.tail.seq == prev_seq_r + 8'd1) &&
       (s2_position_r < prev_count_r) && (ram_rdata[WORD_W-1-:CARRIER_W] == s2_r.carrier) &&
       !s2_r.impulse && !prev_impulse_r;
 
@@ -220,7 +211,7 @@ module zk_tmcc_detect
 
   always_ff @(posedge i_clk) begin
     if (s2_valid_r) begin
-      s3_r <= tail_of(s2_r);
+      s3_r <= s2_r.tail;
       s3_value_r <= s2_r.value;
       s3_usable_r <= usable;
       s3_previous_r <= ram_rdata[2*FD_W-1:0];
@@ -251,12 +242,23 @@ module zk_tmcc_detect
     end
   end
 
-  // stage 5: soft product
-  logic                        s5_valid_r;
-  tail_t                       s5_r;
-  logic                        s5_usable_r;
-  logic signed [PRODUCT_W-1:0] s5_product_r;
-  logic signed [     2*FD_W:0] product_full;
+  // stage 5: soft product, and whether the layout in use counts the item
+  logic                            s5_valid_r;
+  tail_t                           s5_r;
+  logic                            s5_usable_r;
+  logic                            s5_counted_r;
+  logic signed     [PRODUCT_W-1:0] s5_product_r;
+  logic signed     [     2*FD_W:0] product_full;
+  zk_tmcc_layout_e                 s4_layout;
+
+  always_comb begin
+    s4_layout = LAYOUT_NONE;
+    for (int segment = 0; segment < CHOICE_SEGMENTS; segment++) begin
+      if (s4_r.segment == SEGMENT_W'(unsigned'(segment))) begin
+        s4_layout = i_layout[segment];
+      end
+    end
+  end
 
   assign product_full = (2 * FD_W + 1)'(s4_real_r) + (2 * FD_W + 1)'(s4_imag_r);
 
@@ -272,11 +274,14 @@ module zk_tmcc_detect
     if (s4_valid_r) begin
       s5_r <= s4_r;
       s5_usable_r <= s4_usable_r;
+      s5_counted_r <= ((s4_layout == LAYOUT_COH) && s4_r.tmcc_coh) ||
+          ((s4_layout == LAYOUT_DIF) && s4_r.tmcc_dif);
       s5_product_r <= PRODUCT_W'(product_full >>> PRODUCT_SHIFT);
     end
   end
 
   // combining over the carriers of a symbol
+  logic signed [SUM_W-1:0] product_wide;
   logic signed [SUM_W-1:0] sum_r;
   logic                    tmcc_used_r;
   logic                    ac_used_r;
@@ -285,6 +290,7 @@ module zk_tmcc_detect
 
   assign combine = s5_valid_r && !s5_r.last;
   assign closing = s5_valid_r && s5_r.last;
+  assign product_wide = SUM_W'(s5_product_r);
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -296,12 +302,68 @@ module zk_tmcc_detect
       tmcc_used_r <= 1'b0;
       ac_used_r   <= 1'b0;
     end else if (combine && s5_usable_r) begin
-      if (s5_r.tmcc) begin
-        sum_r       <= sum_r + SUM_W'(s5_product_r);
+      if (s5_counted_r) begin
+        sum_r       <= sum_r + product_wide;
         tmcc_used_r <= 1'b1;
       end
       if (s5_r.ac) begin
         ac_used_r <= 1'b1;
+      end
+    end
+  end
+
+  // per-segment sums under both layouts, a segment's items being contiguous
+  logic                              segment_open_r;
+  zk_segment_t                       segment_r;
+  logic signed           [SUM_W-1:0] segment_sum_r   [2];
+  logic                  [      1:0] segment_used_r;
+  zk_tmcc_segment_bits_t             segment_bits_r;
+  zk_tmcc_segment_bits_t             segment_flushed;
+  logic                              segment_change;
+  logic                  [      1:0] segment_take;
+
+  assign segment_change  = combine && (!segment_open_r || (s5_r.segment != segment_r));
+  assign segment_take[0] = combine && s5_usable_r && s5_r.tmcc_coh;
+  assign segment_take[1] = combine && s5_usable_r && s5_r.tmcc_dif;
+
+  always_comb begin
+    segment_flushed = segment_bits_r;
+    for (int segment = 0; segment < CHOICE_SEGMENTS; segment++) begin
+      if (segment_open_r && (segment_r == SEGMENT_W'(unsigned'(segment)))) begin
+        for (int layout = 0; layout < 2; layout++) begin
+          segment_flushed.bit_value[layout][segment] = segment_sum_r[layout][SUM_W-1];
+          segment_flushed.erased[layout][segment] = !segment_used_r[layout];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n || closing) begin
+      segment_open_r <= 1'b0;
+      segment_bits_r <= '{bit_value: '0, erased: '1};
+    end else if (segment_change) begin
+      segment_open_r <= 1'b1;
+      segment_bits_r <= segment_flushed;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (segment_change) begin
+      segment_r <= s5_r.segment;
+      for (int layout = 0; layout < 2; layout++) begin
+        segment_sum_r[layout]  <= '0;
+        segment_used_r[layout] <= segment_take[layout];
+        if (segment_take[layout]) begin
+          segment_sum_r[layout] <= product_wide;
+        end
+      end
+    end else if (combine) begin
+      for (int layout = 0; layout < 2; layout++) begin
+        if (segment_take[layout]) begin
+          segment_sum_r[layout]  <= segment_sum_r[layout] + product_wide;
+          segment_used_r[layout] <= 1'b1;
+        end
       end
     end
   end
@@ -340,11 +402,12 @@ module zk_tmcc_detect
   assign o_ac_bits = ac_bits_r;
 
   // symbol result
-  logic                             symbol_valid_r;
-  zk_tmcc_symbol_t                  symbol_r;
-  logic                             ac_valid_r;
-  zk_symbol_t                       ac_symbol_r;
-  logic            [AC_COUNT_W-1:0] ac_total_r;
+  logic                                   symbol_valid_r;
+  zk_tmcc_symbol_t                        symbol_r;
+  zk_tmcc_segment_bits_t                  symbol_segments_r;
+  logic                                   ac_valid_r;
+  zk_symbol_t                             ac_symbol_r;
+  logic                  [AC_COUNT_W-1:0] ac_total_r;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -362,6 +425,7 @@ module zk_tmcc_detect
       symbol_r.erased <= !tmcc_used_r;
       symbol_r.seq <= s5_r.seq;
       symbol_r.symbol <= s5_r.symbol;
+      symbol_segments_r <= segment_flushed;
       ac_symbol_r <= s5_r.symbol;
       ac_total_r <= ac_count_r;
     end
@@ -369,6 +433,7 @@ module zk_tmcc_detect
 
   assign o_symbol_valid = symbol_valid_r;
   assign o_symbol = symbol_r;
+  assign o_segment_bits = symbol_segments_r;
   assign o_ac_valid = ac_valid_r;
   assign o_ac_symbol = ac_symbol_r;
   assign o_ac_count = ac_total_r;

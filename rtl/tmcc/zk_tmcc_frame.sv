@@ -4,35 +4,40 @@ module zk_tmcc_frame
   import zk_regs_pkg::*;
   import zk_tmcc_pkg::*;
 (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  logic                            i_dp_rst_n,
-    input  logic                            i_gi_lock,
-    input  logic                            i_symbol_valid,
-    input  zk_tmcc_symbol_t                 i_symbol,
-    input  logic            [          3:0] i_sync_tolerance,
-    input  logic            [          3:0] i_hyst_frame,
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  logic                                        i_dp_rst_n,
+    input  logic                                        i_gi_lock,
+    input  logic                                        i_symbol_valid,
+    input  zk_tmcc_symbol_t                             i_symbol,
+    input  zk_tmcc_segment_bits_t                       i_segment_bits,
+    input  zk_tmcc_layout_e       [CHOICE_SEGMENTS-1:0] i_known,
+    input  logic                  [                3:0] i_sync_tolerance,
+    input  logic                  [                3:0] i_hyst_frame,
     // only the frame force fields are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  zk_force_t                       i_force,
+    input  zk_force_t                                   i_force,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                            i_commit,
-    output logic                            o_frame_valid,
-    output logic                            o_frame_tracked,
-    output logic                            o_frame_load,
-    output logic                            o_frame_force,
-    output logic            [          7:0] o_frame_seq,
-    output logic            [          7:0] o_frame_symbol,
-    output logic                            o_frame_lock,
-    output logic                            o_parse,
-    output logic                            o_boundary,
-    output logic            [TMCC_BITS-1:0] o_bits,
-    output zk_tmcc_erased_t                 o_erased,
-    output logic                            o_raw_valid,
-    output logic                            o_busy
+    input  logic                                        i_commit,
+    output logic                                        o_frame_valid,
+    output logic                                        o_frame_tracked,
+    output logic                                        o_frame_load,
+    output logic                                        o_frame_force,
+    output logic                  [                7:0] o_frame_seq,
+    output logic                  [                7:0] o_frame_symbol,
+    output logic                                        o_frame_lock,
+    output zk_tmcc_layout_e       [CHOICE_SEGMENTS-1:0] o_choice,
+    output logic                                        o_parse,
+    output logic                                        o_boundary,
+    output logic                  [      TMCC_BITS-1:0] o_bits,
+    output zk_tmcc_erased_t                             o_erased,
+    output logic                                        o_raw_valid,
+    output logic                                        o_busy
 );
 
   localparam zk_symbol_t INDEX_SYNC = zk_symbol_t'(SYNC_INDEX);
+  localparam zk_symbol_t INDEX_TYPE = zk_symbol_t'(TYPE_INDEX);
+  localparam logic [4:0] RUN_FULL = 5'(HEAD_BITS);
   localparam zk_symbol_t INDEX_PARSE = zk_symbol_t'(PARSE_INDEX);
   localparam zk_symbol_t INDEX_LAST = zk_symbol_t'(LAST_INDEX);
 
@@ -80,6 +85,42 @@ module zk_tmcc_frame
     end
   end
 
+  // per-segment heads under both layouts, B1 to B19, with the run of unerased bits
+  logic [HEAD_BITS-1:0] head_r[2][CHOICE_SEGMENTS];
+  logic [          4:0] run_r [2][CHOICE_SEGMENTS];
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      for (int layout = 0; layout < 2; layout++) begin
+        for (int segment = 0; segment < CHOICE_SEGMENTS; segment++) begin
+          run_r[layout][segment] <= '0;
+        end
+      end
+    end else if (i_symbol_valid) begin
+      for (int layout = 0; layout < 2; layout++) begin
+        for (int segment = 0; segment < CHOICE_SEGMENTS; segment++) begin
+          if (i_segment_bits.erased[layout][segment]) begin
+            run_r[layout][segment] <= '0;
+          end else if (run_r[layout][segment] != RUN_FULL) begin
+            run_r[layout][segment] <= run_r[layout][segment] + 5'd1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_symbol_valid) begin
+      for (int layout = 0; layout < 2; layout++) begin
+        for (int segment = 0; segment < CHOICE_SEGMENTS; segment++) begin
+          head_r[layout][segment] <= {
+            head_r[layout][segment][HEAD_BITS-2:0], i_segment_bits.bit_value[layout][segment]
+          };
+        end
+      end
+    end
+  end
+
   // stage b: sync word errors
   logic                  b_valid_r;
   zk_tmcc_symbol_t       b_symbol_r;
@@ -101,6 +142,30 @@ module zk_tmcc_frame
     end
   end
 
+  // exact heads of the segments that the set in use gives no layout
+  logic [CHOICE_SEGMENTS-1:0] b_head_r[2][2];
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      for (int polarity = 0; polarity < 2; polarity++) begin
+        for (int layout = 0; layout < 2; layout++) begin
+          b_head_r[polarity][layout] <= '0;
+        end
+      end
+    end else if (a_valid_r) begin
+      for (int polarity = 0; polarity < 2; polarity++) begin
+        for (int layout = 0; layout < 2; layout++) begin
+          for (int segment = 0; segment < CHOICE_SEGMENTS; segment++) begin
+            b_head_r[polarity][layout][segment] <= (run_r[layout][segment] == RUN_FULL) &&
+                (i_known[segment] == LAYOUT_NONE) && (head_r[layout][segment] == {
+              (polarity == 0) ? SYNC_W0 : ~SYNC_W0, (layout == 0) ? 3'b000 : 3'b111
+            });
+          end
+        end
+      end
+    end
+  end
+
   // stage c: lock and index
   logic             forced_r;
   state_e           state_r;
@@ -118,6 +183,9 @@ module zk_tmcc_frame
   logic             taken_expected;
   zk_symbol_t       index_step;
   logic       [3:0] hysteresis;
+  logic       [1:0] head_seen;
+  logic             head_pick;
+  logic             enter_nxt;
 
   assign match[0] = b_errors_r[0] <= 5'(i_sync_tolerance);
   assign match[1] = b_errors_r[1] <= 5'(i_sync_tolerance);
@@ -131,12 +199,18 @@ module zk_tmcc_frame
   assign index_step = (index_r == INDEX_LAST) ? '0 : index_r + 1'b1;
   assign hysteresis = (i_hyst_frame == '0) ? 4'd1 : i_hyst_frame;
 
+  // a segment head names index 19, with w0 taken first
+  assign head_seen[0] = (b_head_r[0][0] | b_head_r[0][1]) != '0;
+  assign head_seen[1] = (b_head_r[1][0] | b_head_r[1][1]) != '0;
+  assign head_pick = !head_seen[0];
+
   always_comb begin
     state_nxt = state_r;
     index_nxt = index_step;
     polarity_nxt = polarity_r;
     failures_nxt = failures_r;
     load_nxt = 1'b0;
+    enter_nxt = 1'b0;
     if (forced_r) begin
       state_nxt = SEARCH;
       index_nxt = b_symbol_r.symbol;
@@ -148,6 +222,12 @@ module zk_tmcc_frame
             state_nxt = CONFIRM;
             index_nxt = INDEX_SYNC;
             polarity_nxt = pick;
+            enter_nxt = 1'b1;
+          end else if (head_seen != 2'b00) begin
+            state_nxt = CONFIRM;
+            index_nxt = INDEX_TYPE;
+            polarity_nxt = head_pick;
+            enter_nxt = 1'b1;
           end
         end
         CONFIRM: begin
@@ -179,6 +259,52 @@ module zk_tmcc_frame
       endcase
     end
   end
+
+  // segment layout choice
+  zk_tmcc_layout_e [CHOICE_SEGMENTS-1:0] choice_r;
+  zk_tmcc_layout_e [CHOICE_SEGMENTS-1:0] choice_nxt;
+  logic                                  choose;
+  logic                                  choose_polarity;
+  logic                                  either_polarity;
+
+  always_comb begin
+    choice_nxt = choice_r;
+    choose = 1'b0;
+    choose_polarity = polarity_r;
+    either_polarity = forced_r;
+    if (enter_nxt) begin
+      choice_nxt = '{default: LAYOUT_NONE};
+      choose = (match == 2'b00);
+      choose_polarity = head_pick;
+    end else if ((forced_r || (state_r != SEARCH)) && (index_nxt == INDEX_TYPE)) begin
+      choose = 1'b1;
+    end
+    for (int segment = 0; segment < CHOICE_SEGMENTS; segment++) begin
+      logic coherent;
+      logic differential;
+      coherent = b_head_r[choose_polarity][0][segment] ||
+          (either_polarity && b_head_r[!choose_polarity][0][segment]);
+      differential = b_head_r[choose_polarity][1][segment] ||
+          (either_polarity && b_head_r[!choose_polarity][1][segment]);
+      if (choose && (coherent != differential)) begin
+        choice_nxt[segment] = coherent ? LAYOUT_COH : LAYOUT_DIF;
+      end
+    end
+    if (!forced_r && (state_nxt == SEARCH)) begin
+      choice_nxt = '{default: LAYOUT_NONE};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      choice_r <= '{default: LAYOUT_NONE};
+    end else if (b_valid_r) begin
+      choice_r <= choice_nxt;
+    end
+  end
+
+  // a choice holds only while the frame timing is tracked
+  assign o_choice = o_frame_tracked ? choice_r : '{default: LAYOUT_NONE};
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -245,6 +371,7 @@ module zk_tmcc_frame
   logic       d_erased_r;
   logic       d_tracked_r;
   logic       d_timed_r;
+  logic       d_enter_r;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -261,6 +388,7 @@ module zk_tmcc_frame
       d_erased_r  <= b_symbol_r.erased;
       d_tracked_r <= forced_r || (state_nxt != SEARCH);
       d_timed_r   <= forced_r || (state_nxt == LOCK);
+      d_enter_r   <= enter_nxt;
     end
   end
 
@@ -288,10 +416,10 @@ module zk_tmcc_frame
     end
   end
 
-  // the fields follow the sync word, so the frame of the first match can be read
+  // the fields follow the segment type, so the frame of the first match can be read
   always_comb begin
     readable_nxt = readable_r;
-    if (d_index_r == INDEX_SYNC) begin
+    if ((d_index_r == INDEX_SYNC) || d_enter_r) begin
       readable_nxt = d_tracked_r;
     end else if (!d_tracked_r) begin
       readable_nxt = 1'b0;
@@ -321,7 +449,7 @@ module zk_tmcc_frame
             end
           end
         end
-        if (d_index_r == '0) begin
+        if ((d_index_r == '0) || d_enter_r) begin
           field_erased_r <= '0;
         end else begin
           if (d_erased_r && in_range(

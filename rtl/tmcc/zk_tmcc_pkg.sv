@@ -13,6 +13,9 @@ package zk_tmcc_pkg;
   // sync word B1..B16, B1 in the top bit
   localparam logic [15:0] SYNC_W0 = 16'h35EE;
   localparam int SYNC_INDEX = 16;
+  localparam int TYPE_INDEX = 19;
+  localparam int TYPE_BITS = 3;
+  localparam int HEAD_BITS = 16 + TYPE_BITS;
   localparam int PARSE_INDEX = 121;
   localparam int LAST_INDEX = SYMBOLS_PER_FRAME - 1;
 
@@ -38,6 +41,21 @@ package zk_tmcc_pkg;
     FIELD_INTERLEAVE = 2'd2,
     FIELD_SEGMENTS   = 2'd3
   } zk_tmcc_field_e;
+
+  // segments with a layout choice of their own, the small build receives 0 and its neighbours 1, 2
+  localparam int CHOICE_SEGMENTS = SMALL_BUILD ? 3 : SEGMENTS_MAX;
+
+  typedef enum logic [1:0] {
+    LAYOUT_NONE = 2'd0,
+    LAYOUT_COH  = 2'd1,
+    LAYOUT_DIF  = 2'd2
+  } zk_tmcc_layout_e;
+
+  // per-segment bits of one symbol, index 0 under the coherent and 1 under the differential layout
+  typedef struct packed {
+    logic [1:0][CHOICE_SEGMENTS-1:0] bit_value;
+    logic [1:0][CHOICE_SEGMENTS-1:0] erased;
+  } zk_tmcc_segment_bits_t;
 
   // one detected symbol
   typedef struct packed {
@@ -74,6 +92,33 @@ package zk_tmcc_pkg;
       start = start + 5'(set.layer[earlier].segments);
     end
     return start;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // layout of a segment under a parameter set, as zk_pilot derives it
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic zk_tmcc_layout_e set_layout(input zk_param_set_t set, input int segment);
+    logic [4:0] bound;
+    logic [4:0] count;
+    logic found;
+    zk_tmcc_layout_e layout;
+    bound  = '0;
+    found  = 1'b0;
+    layout = LAYOUT_NONE;
+    for (int layer = 0; layer < LAYERS_MAX; layer++) begin
+      count = (set.layer[layer].segments == 4'd15) ? 5'd0 : {1'b0, set.layer[layer].segments};
+      bound = bound + count;
+      if (!found && (5'(unsigned'(segment)) < bound)) begin
+        found = 1'b1;
+        case (set.layer[layer].modulation)
+          MOD_DQPSK: layout = LAYOUT_DIF;
+          MOD_QPSK, MOD_16QAM, MOD_64QAM: layout = LAYOUT_COH;
+          MOD_NONE: layout = LAYOUT_NONE;
+          default: layout = LAYOUT_NONE;
+        endcase
+      end
+    end
+    return layout;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

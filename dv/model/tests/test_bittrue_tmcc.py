@@ -99,7 +99,7 @@ class Link:
         values += 150 * (self.rng.standard_normal(14) + 1j * self.rng.standard_normal(14))
         if impulse:
             values = 20000 * (self.rng.standard_normal(14) + 1j * self.rng.standard_normal(14))
-        items = [(c, k, 0, int(round(v.real)), int(round(v.imag)))
+        items = [(c, k, 0, int(round(v.real)), int(round(v.imag)), 0)
                  for c, k, v in zip(self.carriers, self.kinds, values)]
         symbol = zktmcc.pilot_index_rule(self.pilot, self.model.frame_valid(), self.seq)
         result = self.model.symbol(items, symbol, self.seq, impulse)
@@ -247,8 +247,9 @@ def tolerance():
     for tol, wrong in ((2, 1), (2, 2), (0, 0), (0, 1), (4, 2)):
         frames = [(SET_1, SET_1, 15)] * (4 if tol < 4 else 12)
         link = Link(9, tolerance=tol)
-        # wrong bits by impulses on the word of every frame
-        impulses = {(number, 1 + 3 * i) for number in range(len(frames)) for i in range(wrong)}
+        # wrong bits by impulses on the word of every frame after the first, because the
+        # search starts from a segment head of 19 unerased bits while the layout is unknown
+        impulses = {(number, 1 + 3 * i) for number in range(2, len(frames)) for i in range(wrong)}
         log = link.run(frames, impulses=impulses)
         # an impulse erases its own bit and the next, so w errors need w/2 impulses
         locked = any(e["lock"] for e in log)
@@ -290,7 +291,9 @@ def designer_opinion(countdowns, armed_frames, armed_impulses):
                     continue
                 impulse = (number, index) in impulses
                 erased = first or impulse or previous_impulse
-                model.symbol(bits[index] if index else 0, int(erased))
+                bit = bits[index] if index else 0
+                combined = model.layout(0) == gen.COH
+                model.symbol(bit, int(erased or not combined), {0: (gen.COH, bit, int(erased))})
                 history.append((number, index, model.epoch))
                 previous_impulse = impulse
                 first = False

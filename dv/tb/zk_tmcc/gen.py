@@ -22,6 +22,9 @@ QPSK_12_A = (1, 0, 2, 1)
 QAM64_78_B = (3, 4, 2, 12)
 QAM16_34_B = (2, 2, 1, 8)
 DQPSK_C = (0, 0, 1, 4)
+COH, DIF = 0, 1
+HEAD_BITS = 19
+CHOICE_SEGMENTS = {False: 13, True: 3}
 
 
 class Stream:
@@ -72,11 +75,13 @@ def set_bits(pset):
     return out
 
 
-def frame_bits(polarity, current, nxt, countdown, alarm=0, system=0):
+def frame_bits(polarity, current, nxt, countdown, alarm=0, system=0, layout=COH):
     bits = [0] * FRAME
     word = SYNC_W0 ^ (0xFFFF if polarity else 0)
     for i in range(16):
         bits[1 + i] = (word >> (15 - i)) & 1
+    # segment type, 111 for the differential layout
+    bits[17:20] = [layout] * 3
     info = [system >> 1, system & 1] + [(countdown >> (3 - i)) & 1 for i in range(4)] + [alarm]
     info += set_bits(current) + set_bits(nxt) + [1] * 15
     bits[20:122] = info
@@ -138,6 +143,20 @@ def norm(pset):
     return (partial, tuple(UNUSED if l is None else l for l in layers))
 
 
+def set_layout(pset, segment):
+    """Segment layout under a set, as zk_pilot derives it (None when unknown)."""
+    bound = 0
+    for mod, _, _, seg in pset[1]:
+        bound = (bound + (0 if seg == 15 else seg)) % 32
+        if segment < bound:
+            return DIF if mod == 0 else (COH if mod in (1, 2, 3) else None)
+    return None
+
+
+def head_word(polarity, layout):
+    return ((SYNC_W0 ^ (0xFFFF if polarity else 0)) << 3) | (7 if layout == DIF else 0)
+
+
 def starts(pset):
     out = []
     total = 0
@@ -150,7 +169,8 @@ def starts(pset):
 class Model:
     """zk_tmcc as doc/tmcc.rst states it, symbol by symbol."""
 
-    def __init__(self, tolerance=2, hysteresis=4):
+    def __init__(self, tolerance=2, hysteresis=4, small=False):
+        self.choice_segments = CHOICE_SEGMENTS[small]
         self.tolerance = tolerance
         self.hysteresis = hysteresis
         self.reset()
@@ -185,6 +205,9 @@ class Model:
         self.seq = 0
         self.alarm = 0
         self.system = 0
+        self.heads = {}
+        self.runs = {}
+        self.choice = {}
         self.clear_readings()
 
     def clear_readings(self):
@@ -205,6 +228,40 @@ class Model:
     def frame_valid(self):
         return self.state == "lock" or self.forced_frame
 
+    def tracked(self):
+        return self.forced_frame or self.state != "search"
+
+    def layout(self, segment):
+        """Layout whose TMCC items are combined in a segment."""
+        if segment >= self.choice_segments:
+            return None
+        known = set_layout(self.in_use, segment)
+        if known is not None:
+            return known
+        return self.choice.get(segment) if self.tracked() else None
+
+    def heads_of(self, segments):
+        """Shift each segment's head under its own layout; the other layout carries data or
+        nothing, and the bit-true model checks that it never matches."""
+        hits = [set(), set()]
+        for segment in range(self.choice_segments):
+            layout, bit, erased = segments.get(segment, (COH, 0, 1))
+            head = ((self.heads.get(segment, 0) << 1) | (0 if erased else bit)) & 0x7FFFF
+            run = 0 if erased else min(HEAD_BITS, self.runs.get(segment, 0) + 1)
+            self.heads[segment], self.runs[segment] = head, run
+            if run == HEAD_BITS and set_layout(self.in_use, segment) is None:
+                for polarity in (0, 1):
+                    if head == head_word(polarity, layout):
+                        hits[polarity].add((segment, layout))
+        return hits
+
+    def peek_symbol(self):
+        """Index that zk_pilot gives the next symbol, with no state changed."""
+        saved = (self.pilot_force, self.pilot_load, self.pilot_index)
+        index = self.pilot_symbol()
+        self.pilot_force, self.pilot_load, self.pilot_index = saved
+        return index
+
     def pilot_symbol(self):
         if self.pilot_force is not None:
             index = self.pilot_force
@@ -218,7 +275,11 @@ class Model:
         self.pilot_index = index
         return index
 
-    def symbol(self, bit, erased):
+    def symbol(self, bit, erased, segments):
+        """segments: segment -> (its layout, its bit, erased) for the segments sent."""
+        hits = self.heads_of(segments)
+        was_state, was_polarity = self.state, self.polarity
+        entered = False
         seq = self.seq
         pilot_index = self.pilot_symbol()
         self.seq = (self.seq + 1) % 256
@@ -242,6 +303,11 @@ class Model:
             self.index = step
             if any(match):
                 self.state, self.index, self.polarity = "confirm", 16, pick
+                entered = True
+            elif hits[0] or hits[1]:
+                self.state, self.index = "confirm", 19
+                self.polarity = 0 if hits[0] else 1
+                entered = True
         elif self.state == "confirm":
             self.index = step
             if step == 16:
@@ -259,6 +325,7 @@ class Model:
                     self.state, self.failures = "search", 0
                 else:
                     self.failures += 1
+        self.choose(hits, entered, any(match), was_state, was_polarity)
         if not self.gi_lock and not self.forced_frame:
             self.state, self.failures, load = "search", 0, False
         if load:
@@ -272,13 +339,13 @@ class Model:
             self.complete = tracked
         elif not tracked:
             self.complete = False
-        if index == 16:
+        if index == 16 or entered:
             self.readable = tracked
         elif not tracked:
             self.readable = False
         if tracked:
             self.bits[index] = 0 if index == 0 else (bit if not erased else 0)
-        if index == 0:
+        if index == 0 or entered:
             self.erased = set()
         elif erased:
             for name, first, last in (("system", 20, 21), ("countdown", 22, 25), ("alarm", 26, 26),
@@ -292,6 +359,26 @@ class Model:
                 self.raw = sum(b << i for i, b in enumerate(self.bits))
                 self.raw_count += 1
             self.boundary()
+
+    def choose(self, hits, entered, matched, was_state, was_polarity):
+        polarities = [was_polarity]
+        choose = False
+        if entered:
+            self.choice = {}
+            choose = not matched
+            polarities = [self.polarity]
+        elif (self.forced_frame or was_state != "search") and self.index == 19:
+            choose = True
+            if self.forced_frame:
+                polarities = [0, 1]
+        if choose:
+            for segment in range(self.choice_segments):
+                found = [any((segment, layout) in hits[p] for p in polarities)
+                         for layout in (COH, DIF)]
+                if found[0] != found[1]:
+                    self.choice[segment] = COH if found[0] else DIF
+        if not self.forced_frame and self.state == "search":
+            self.choice = {}
 
     def set_gi_lock(self, level):
         self.gi_lock = level
@@ -455,10 +542,11 @@ def schedule(test):
                 frames[k]["cur"] = SET_3
     elif test == "commit_switch":
         frames = [dict(cur=SET_1, nxt=SET_1, cd=15) for _ in range(6)]
-        # frame 3 symbol 40: forced parameters, then timing forced and parameters handed back
+        # frame 2 symbol 40, in the lock frame: forced parameters, then timing forced and
+        # parameters handed back
         opts["commits"] = {
-            (3, 40): dict(frame_en=0, frame_symbol=0, params_en=1, params=SET_3, partial_rx=1),
-            (4, 100): dict(frame_en=1, frame_symbol=120, params_en=0, params=SET_3, partial_rx=0),
+            (2, 40): dict(frame_en=0, frame_symbol=0, params_en=1, params=SET_3, partial_rx=1),
+            (3, 100): dict(frame_en=1, frame_symbol=120, params_en=0, params=SET_3, partial_rx=0),
         }
     elif test == "reserved_code":
         bad = (0, (QPSK_12_A, (5, 2, 1, 8), None))
@@ -508,6 +596,10 @@ def schedule(test):
         frames += [dict(cur=SET_1, nxt=SET_2, cd=15, alarm=1, system=2) for _ in range(5)]
         opts["impulses"] = {(5, 20), (5, 80)}
         opts["fields"] = True
+    elif test in LAYOUT_TESTS:
+        mode, kinds, pset = LAYOUT_TESTS[test]
+        frames = [dict(cur=pset, nxt=pset, cd=15) for _ in range(7)]
+        opts["layout"] = (mode, kinds)
     else:
         raise SystemExit(f"unknown test {test}")
     return frames, opts
@@ -522,13 +614,18 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     frames, opts = schedule(args.test)
     seed = sum(ord(c) for c in args.test)
+    small = args.test.startswith("small_")
     stream = Stream(seed, opts["ac_carriers"])
-    model = Model(opts["tolerance"], opts["hysteresis"])
+    model = Model(opts["tolerance"], opts["hysteresis"], small)
     lines = []
     expect = []
     for table_index, data in code_entries():
         lines.append(f"T {table_index} {data}")
     lines.append("G")
+    if "layout" in opts:
+        history, places = layout_run(seed, frames, opts, model, small, lines, expect)
+        finish(args, out, opts, small, lines, expect, history, places, {})
+        return
     first = True
     position = 0
     history = []
@@ -574,12 +671,15 @@ def main():
                 coh = int(stream.kinds[k])
                 lines.append(f"I {stream.carriers[k]} {coh} 0 "
                              f"{int(np.clip(np.round(value.real), -32768, 32767))} "
-                             f"{int(np.clip(np.round(value.imag), -32768, 32767))}")
+                             f"{int(np.clip(np.round(value.imag), -32768, 32767))} 0")
             lines.append("C")
             prev_impulse = position > 0 and stream.symbols[-2]["impulse"]
             erased = first or impulse or prev_impulse or reset_here or (
                 position > 0 and lines_reset_prev(opts, number, index))
-            model.symbol(bit_now if index else model_b0(stream), int(erased))
+            # every carrier is of segment 0, whose coherent layout the set in use gives
+            bit_sent = bit_now if index else model_b0(stream)
+            combined = model.layout(0) == COH
+            model.symbol(bit_sent, int(erased or not combined), {0: (COH, bit_sent, int(erased))})
             if not erased:
                 ac_bits = ac_now
                 expect.append(f"A {position} {len(ac_bits)} "
@@ -604,8 +704,14 @@ def main():
                 model.tolerance, model.hysteresis = tuning
             first = False
             position += 1
+    finish(args, out, opts, small, lines, expect, history, places, fields,
+           field_history)
+
+
+def finish(args, out, opts, small, lines, expect, history, places, fields, field_history=None):
     (out / "items.txt").write_text("\n".join(lines) + "\nX\n")
-    (out / "tuning.txt").write_text(f"{opts['tolerance']} {opts['hysteresis']}\n")
+    build = " small" if small else ""
+    (out / "tuning.txt").write_text(f"{opts['tolerance']} {opts['hysteresis']}{build}\n")
 
     # independent model of the chapter over the same items
     from zkmodel.bittrue import tmcc as bittrue_tmcc
@@ -646,6 +752,221 @@ def main():
 
 
 MODEL_EXPECTED = ("countdown_trust", "countdown_unknown", "sync_tie", "rst_mid")
+
+# segment layouts unknown at the start: mode, modulation of each segment sent, and the set sent
+LAYOUT_TESTS = {
+    # coherent center segment with the neighbours' 32 nearest carriers, small build
+    "layout_center": (1, {0: 1, 1: 2, 2: 2}, (1, ((1, 0, 0, 1), (2, 0, 0, 12), None))),
+    "layout_center3": (3, {0: 2, 1: 3, 2: 3}, (1, ((2, 1, 2, 1), (3, 2, 2, 12), None))),
+    "layout_dqpsk12": (1, {s: 0 if s < 12 else 1 for s in range(13)},
+                       (0, ((0, 1, 2, 12), (1, 0, 2, 1), None))),
+    "layout_coherent11": (1, {s: 0 if s < 2 else 3 for s in range(13)},
+                          (0, ((0, 1, 2, 2), (3, 4, 2, 11), None))),
+    "layout_mode3": (3, {s: 0 if s < 1 else 2 for s in range(13)},
+                     (0, ((0, 0, 1, 1), (2, 2, 1, 12), None))),
+}
+BAND_ORDER = (11, 9, 7, 5, 3, 1, 0, 2, 4, 6, 8, 10, 12)
+AC2_COUNTS = {1: 4, 2: 9, 3: 19}
+PILOT_GAIN = 4 / 3
+
+
+def constellation(modulation):
+    levels = {1: (1,), 2: (1, 3), 3: (1, 3, 5, 7)}[modulation]
+    axis = np.array([sign * level for level in levels for sign in (-1, 1)], float)
+    points = (axis[:, None] + 1j * axis[None, :]).ravel()
+    return points / np.sqrt(np.mean(np.abs(points) ** 2))
+
+
+class LayoutStream:
+    """Segments of both layouts with drawn pilot positions off the SP grid (the standard's
+    counts per segment), full-power data on every carrier that is no pilot of the segment's
+    own layout, no noise. On the small build segments 1 and 2 keep their pilots in the 32
+    (mode 1) to 128 (mode 3) carriers nearest segment 0."""
+
+    def __init__(self, seed, mode, kinds, small):
+        self.rng = np.random.default_rng(seed)
+        self.kinds = kinds
+        self.size = 108 << (mode - 1)
+        factor = 1 << (mode - 1)
+        self.tables = {}
+        near = 32 * factor
+        for segment in kinds:
+            if small and segment == 1:
+                window = range(self.size - near, self.size)
+            elif small and segment == 2:
+                window = range(1, near)
+            else:
+                window = range(1, self.size)
+            free = [k for k in window if k % 3]
+            picks = [int(k) for k in self.rng.choice(free, 8 * factor + AC2_COUNTS[mode],
+                                                     replace=False)]
+            coh = [0] * self.size
+            dif = [0] * self.size
+            dif[0] = 3
+            for k in picks[:factor]:
+                coh[k] = 1
+            for k in picks[factor:3 * factor]:
+                coh[k] = dif[k] = 2
+            for k in picks[3 * factor:8 * factor]:
+                dif[k] = 1
+            for k in picks[8 * factor:]:
+                dif[k] = 2
+            self.tables[segment] = (coh, dif)
+        self.channel = {}
+        self.state = {}
+        self.phase = {}
+        for segment in self.order():
+            for k in self.positions(segment):
+                carrier = self.size * BAND_ORDER.index(segment) + k
+                self.channel[carrier] = 3000 * (0.7 + 0.6 * self.rng.random()) * np.exp(
+                    2j * np.pi * self.rng.random())
+                self.state[carrier] = int(self.rng.integers(0, 2))
+                self.phase[carrier] = 2 * np.pi * self.rng.random()
+
+    def order(self):
+        return [s for s in BAND_ORDER if s in self.kinds]
+
+    def positions(self, segment):
+        coh, dif = self.tables[segment]
+        return [k for k in range(self.size) if coh[k] in (1, 2) or dif[k] in (1, 2)]
+
+    def own(self, segment):
+        return DIF if self.kinds[segment] == 0 else COH
+
+    def symbol(self, bits, known):
+        """Items (carrier, coh, dif, re, im, segment) of one symbol; bits per segment, known
+        per segment the layout that zk_pilot has (None while unknown)."""
+        items = []
+        for segment in self.order():
+            codes = self.tables[segment]
+            own = self.own(segment)
+            for k in self.positions(segment):
+                carrier = self.size * BAND_ORDER.index(segment) + k
+                code = codes[own][k]
+                channel = self.channel[carrier]
+                if code == 1:
+                    self.state[carrier] ^= bits[segment]
+                    value = PILOT_GAIN * channel * (1 - 2 * self.state[carrier])
+                elif code == 2:
+                    self.state[carrier] ^= int(self.rng.integers(0, 2))
+                    value = PILOT_GAIN * channel * (1 - 2 * self.state[carrier])
+                elif own == DIF:
+                    self.phase[carrier] += np.pi / 4 + np.pi / 2 * int(self.rng.integers(0, 4))
+                    value = channel * np.exp(1j * self.phase[carrier])
+                else:
+                    value = channel * self.rng.choice(constellation(self.kinds[segment]))
+                sent = [codes[0][k], codes[1][k]]
+                if known[segment] is not None:
+                    sent[1 - known[segment]] = 0
+                if not (sent[0] in (1, 2) or sent[1] in (1, 2)):
+                    continue
+                items.append((carrier, sent[0], sent[1],
+                              int(np.clip(np.round(value.real), -32768, 32767)),
+                              int(np.clip(np.round(value.imag), -32768, 32767)), segment))
+        return items
+
+
+def wrap(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def layout_run(seed, frames, opts, model, small, lines, expect):
+    """Items, expectation and the checks of a test whose segment layouts start unknown."""
+    mode, kinds = opts["layout"]
+    stream = LayoutStream(seed, mode, kinds, small)
+    ram_words = 256 if small else 1024
+    ac_cap = 24 if small else 13 * 24
+    mixed = len({stream.own(s) for s in kinds}) > 1
+    pilot_set = model.published[0]
+    previous = None
+    history = []
+    places = []
+    decided = 0
+    raw_seen = 0
+    for number, frame in enumerate(frames):
+        sent = {layout: frame_bits(number % 2, frame["cur"], frame["nxt"], frame["cd"],
+                                   layout=layout) for layout in (COH, DIF)}
+        want = sent[stream.own(min(kinds))]
+        for index in range(FRAME):
+            if number == 0 and index < opts["start"]:
+                continue
+            # zk_pilot loads its parameter copy at a frame start or while frame timing is unknown
+            if not model.frame_valid() or model.peek_symbol() == 0:
+                pilot_set = model.published[model.epoch & 1]
+            known = {s: set_layout(pilot_set, s) for s in kinds}
+            bits = {s: sent[stream.own(s)][index] for s in kinds}
+            items = stream.symbol(bits, known)
+            lines.append("S 0")
+            for item in items:
+                lines.append("I " + " ".join(str(v) for v in item))
+            lines.append("C")
+
+            # products of the items whose stored word matches
+            products = []
+            stored = previous or []
+            for n, (carrier, coh, dif, re, im, segment) in enumerate(items):
+                usable = n < ram_words and n < len(stored) and stored[n][0] == carrier
+                product = wrap((re * stored[n][1] + im * stored[n][2]) >> 12, 21) if usable else 0
+                products.append((usable, product))
+            previous = [(item[0], item[3], item[4]) for item in items[:ram_words]]
+
+            total = 0
+            counted = False
+            per_segment = {}
+            for (carrier, coh, dif, re, im, segment), (usable, product) in zip(items, products):
+                layout = model.layout(segment)
+                if usable and layout is not None and (coh, dif)[layout] == 1:
+                    total += product
+                    counted = True
+                own = stream.own(segment)
+                if usable and (coh, dif)[own] == 1:
+                    value = per_segment.setdefault(segment, 0)
+                    per_segment[segment] = value + product
+            bit = int(wrap(total, 32) < 0)
+            segments = {}
+            for segment in kinds:
+                if segment in per_segment:
+                    # a clean signal: every segment's own TMCC carriers give its bit
+                    assert int(per_segment[segment] < 0) == bits[segment]
+                    segments[segment] = (stream.own(segment), bits[segment], 0)
+                else:
+                    segments[segment] = (stream.own(segment), 0, 1)
+            # the segment type bits differ between the layouts of a mixed signal
+            if counted and not (mixed and 17 <= index <= 19):
+                assert bit == want[index], f"bit {index} of frame {number} decided wrong"
+                decided += 1
+            raw_before = model.raw_count
+            model.symbol(bit if counted else 0, int(not counted), segments)
+            if model.raw_count > raw_before:
+                raw = [(model.raw >> i) & 1 for i in range(FRAME)]
+                wrong = [i for i in range(1, FRAME) if raw[i] != want[i]
+                         and not (mixed and 17 <= i <= 19)]
+                assert not wrong, f"raw frame {number} wrong in {wrong}"
+                raw_seen += 1
+
+            # AC items in arrival order
+            ac_bits = []
+            ac_usable = False
+            for (carrier, coh, dif, re, im, segment), (usable, product) in zip(items, products):
+                if coh == 2 or dif == 2:
+                    ac_usable = ac_usable or usable
+                    if len(ac_bits) < ac_cap:
+                        ac_bits.append(int(usable and product < 0))
+            position = len(history)
+            if ac_usable:
+                expect.append(f"A {position} {len(ac_bits)} "
+                              f"{sum(b << i for i, b in enumerate(ac_bits)):x}")
+            expect.append(f"E {position} {model.expect()}")
+            history.append((number, index, model.state == "lock", model.epoch,
+                            list(model.source), list(model.counts)))
+            places.append((number, index))
+    # the sent set taken with no reserved code or mismatch, and every raw frame right
+    final = history[-1]
+    assert model.in_use == norm(frames[-1]["cur"]), "sent set not acquired"
+    assert final[5][0] == 1 and final[5][1] == 0 and final[5][2] == 0, final
+    assert raw_seen >= 4 and decided > 800, (raw_seen, decided)
+    return history, places
 
 
 def check_intent(test, history):

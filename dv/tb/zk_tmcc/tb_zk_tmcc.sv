@@ -318,7 +318,7 @@ module tb_zk_tmcc;
     int position = 0;
     zk_pilot_tm_t item;
     logic impulse = 1'b0;
-    int carrier, coh, dif, re, im, index, data;
+    int carrier, coh, dif, re, im, segment, index, data;
     int frame_en, frame_sym, params_en, partial_rx;
     logic [63:0] params;
 
@@ -385,13 +385,14 @@ module tb_zk_tmcc;
         start_symbol();
         ac_seen = 1'b0;
       end else if (kind == "I") begin
-        void'($fscanf(items, "%d %d %d %d %d", carrier, coh, dif, re, im));
+        void'($fscanf(items, "%d %d %d %d %d %d", carrier, coh, dif, re, im, segment));
         item = '0;
         item.value.re = 16'(re);
         item.value.im = 16'(im);
         item.carrier = 13'(carrier);
         item.code_coh = 2'(coh);
         item.code_dif = 2'(dif);
+        item.segment = 4'(segment);
         item.symbol = pilot_index;
         item.seq = seq;
         item.impulse = impulse;

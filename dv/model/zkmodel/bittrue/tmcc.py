@@ -10,6 +10,12 @@ SOURCE_COUNTDOWN, SOURCE_COMMIT = 0, 1
 SEARCH, CONFIRM, LOCK = "search", "confirm", "lock"
 LARGE_RAM_WORDS, SMALL_RAM_WORDS = 1024, 256
 LARGE_AC_BITS, SMALL_AC_BITS = 13 * 24, 24
+# segments with a layout choice, the small build receiving segment 0 and its neighbours
+LARGE_CHOICE_SEGMENTS, SMALL_CHOICE_SEGMENTS = 13, 3
+COHERENT, DIFFERENTIAL = 0, 1
+MOD_DQPSK = 0
+HEAD_BITS = 19
+TYPE_INDEX = 19
 FIELD_WIDTHS = (3, 3, 3, 4)
 FIELD_CODES = (8, 8, 8, 16)
 
@@ -40,6 +46,24 @@ def unpack(word):
         field = (word >> (12 * layer)) & 0xFFF
         layers.append(((field >> 9) & 7, (field >> 6) & 7, (field >> 4) & 3, field & 15))
     return ((word >> 36) & 1, tuple(layers))
+
+
+def set_layout(param_set, segment):
+    """Layout of a segment under a set as zk_pilot derives it, None when unknown."""
+    bound = 0
+    for modulation, _, _, segments in param_set[1]:
+        bound = (bound + (0 if segments == 15 else segments)) % 32
+        if segment < bound:
+            if modulation == MOD_DQPSK:
+                return DIFFERENTIAL
+            return COHERENT if modulation in (1, 2, 3) else None
+    return None
+
+
+def head_pattern(polarity, layout):
+    """B1 to B19 of a segment: the sync word of the polarity and the segment type."""
+    word = SYNC_WORD ^ (0xFFFF if polarity else 0)
+    return (word << 3) | (0b111 if layout == DIFFERENTIAL else 0)
 
 
 def first_segments(param_set):
@@ -90,8 +114,9 @@ class Tmcc:
     pulse with the committed force set."""
 
     def __init__(self, codes=None, tolerance=2, hysteresis=4, ram_words=LARGE_RAM_WORDS,
-                 ac_bits=LARGE_AC_BITS):
+                 ac_bits=LARGE_AC_BITS, choice_segments=LARGE_CHOICE_SEGMENTS):
         self.codes = codes or CodeTable()
+        self.choice_segments = choice_segments
         self.tolerance = tolerance
         self.hysteresis = hysteresis or 1
         self.ram_words = ram_words
@@ -114,6 +139,10 @@ class Tmcc:
         # the reset value of the histories is not given, so every bit starts
         # erased and no word can match before 16 symbols minus the tolerance
         self.erasure_history = 0xFFFF
+        # heads and runs of unerased bits per layout and segment, and the layout choices
+        self.heads = [[0] * self.choice_segments for _ in range(2)]
+        self.runs = [[0] * self.choice_segments for _ in range(2)]
+        self.choice = [None] * self.choice_segments
         self.state = SEARCH
         self.index = 0
         self.polarity = 0
@@ -162,16 +191,32 @@ class Tmcc:
 
     # detection
 
+    def known(self, segment):
+        return set_layout(self.in_use, segment)
+
+    def layout(self, segment):
+        """Layout whose TMCC items are combined: the set in use, else a tracked choice."""
+        if segment >= self.choice_segments:
+            return None
+        known = self.known(segment)
+        if known is not None:
+            return known
+        return self.choice[segment] if self.tracked() else None
+
     def _detect(self, items, seq, impulse):
-        """Bit, erasure and AC bits of one symbol; items are (carrier, coh, dif, re, im)."""
+        """Bit, erasure, AC bits and per-segment bits of one symbol; items are
+        (carrier, coh, dif, re, im, segment)."""
         previous = self.previous
+        layouts = [self.layout(s) for s in range(16)]
+        segment_bits = [[None] * self.choice_segments for _ in range(2)]
+        sums = None
         linked = (self.trusted_ram and previous is not None
                   and previous["seq"] == (seq - 1) % 256)
         total = 0
         tmcc_usable = 0
         ac_bits = []
         ac_usable = 0
-        for n, (carrier, coh, dif, re, im) in enumerate(items):
+        for n, (carrier, coh, dif, re, im, segment) in enumerate(items):
             usable = False
             p = 0
             if n < self.ram_words:
@@ -181,11 +226,19 @@ class Tmcc:
                 if usable:
                     p = wrap((re * stored[1] + im * stored[2]) >> 12, 21)
                 self.ram[n] = (carrier, re, im)
-            is_tmcc = coh == 1 or dif == 1
             is_ac = coh == 2 or dif == 2
-            if is_tmcc and usable:
+            codes = (coh, dif)
+            if layouts[segment] is not None and codes[layouts[segment]] == 1 and usable:
                 total = wrap(total + p, 32)
                 tmcc_usable += 1
+            # a segment's items are contiguous, and its sums close at the next segment
+            if sums is None or sums[0] != segment:
+                self._close_segment(sums, segment_bits)
+                sums = [segment, [0, 0], [False, False]]
+            for layout in (COHERENT, DIFFERENTIAL):
+                if codes[layout] == 1 and usable:
+                    sums[1][layout] = wrap(sums[1][layout] + p, 32)
+                    sums[2][layout] = True
             if is_ac:
                 if usable:
                     ac_usable += 1
@@ -197,13 +250,37 @@ class Tmcc:
         ac = None
         if ac_usable and not impulse and not previous_impulse:
             ac = (len(ac_bits), sum(b << i for i, b in enumerate(ac_bits)))
+        self._close_segment(sums, segment_bits)
         self.previous = dict(seq=seq, count=len(items), impulse=impulse)
         self.trusted_ram = True
-        return bit, erased, ac
+        return bit, erased, ac, segment_bits
+
+    def _close_segment(self, sums, segment_bits):
+        if sums is None or sums[0] >= self.choice_segments:
+            return
+        for layout in (COHERENT, DIFFERENTIAL):
+            segment_bits[layout][sums[0]] = int(sums[1][layout] < 0) if sums[2][layout] else None
+
+    def _heads(self, segment_bits):
+        """Shift the heads and return the exact ones, [polarity][layout] -> segments."""
+        hits = [[set(), set()], [set(), set()]]
+        for layout in (COHERENT, DIFFERENTIAL):
+            for segment in range(self.choice_segments):
+                value = segment_bits[layout][segment]
+                head = self.heads[layout][segment]
+                self.heads[layout][segment] = ((head << 1) | (value or 0)) & ((1 << HEAD_BITS) - 1)
+                self.runs[layout][segment] = 0 if value is None else min(
+                    HEAD_BITS, self.runs[layout][segment] + 1)
+                if self.runs[layout][segment] < HEAD_BITS or self.known(segment) is not None:
+                    continue
+                for polarity in (0, 1):
+                    if self.heads[layout][segment] == head_pattern(polarity, layout):
+                        hits[polarity][layout].add(segment)
+        return hits
 
     # frame synchronization
 
-    def _sync(self, bit, erased, symbol):
+    def _sync(self, bit, erased, symbol, hits):
         self.history = ((self.history << 1) | bit) & 0xFFFF
         self.erasure_history = ((self.erasure_history << 1) | int(erased)) & 0xFFFF
         errors = [bin((self.history ^ word) | self.erasure_history).count("1")
@@ -215,6 +292,10 @@ class Tmcc:
         elif match[0] or match[1]:
             taken = 0 if match[0] else 1
         was_tracked = self.tracked()
+        was_state = self.state
+        was_polarity = self.polarity
+        head_seen = [bool(hits[p][0] or hits[p][1]) for p in (0, 1)]
+        self.entered = False
         load = None
         following = 0 if self.index == FRAME_SYMBOLS - 1 else self.index + 1
         if self.force_set["frame_en"]:
@@ -225,6 +306,12 @@ class Tmcc:
             self.index = following
             if taken is not None:
                 self.state, self.index, self.polarity = CONFIRM, 16, taken
+                self.entered = True
+            elif any(head_seen):
+                # a segment head names index 19 of a frame
+                self.state, self.index = CONFIRM, TYPE_INDEX
+                self.polarity = 0 if head_seen[0] else 1
+                self.entered = True
         elif self.state == CONFIRM:
             self.index = following
             if following == 16:
@@ -246,12 +333,34 @@ class Tmcc:
                     if self.failures >= self.hysteresis:
                         # the search starts with the next symbol
                         self.state, self.failures = SEARCH, 0
+        self._choose(hits, taken, was_state, was_polarity)
         # the search is held while zk_sync is unlocked
         if not self.gi_lock and not self.force_set["frame_en"]:
             self.state, self.failures, load = SEARCH, 0, None
         if was_tracked and not self.tracked():
             self.restart_readings()
         return load
+
+    def _choose(self, hits, taken, was_state, was_polarity):
+        forced = bool(self.force_set["frame_en"])
+        choose = False
+        polarities = [was_polarity]
+        if self.entered:
+            self.choice = [None] * self.choice_segments
+            choose = taken is None
+            polarities = [self.polarity]
+        elif (forced or was_state != SEARCH) and self.index == TYPE_INDEX:
+            choose = True
+            if forced:
+                polarities = [0, 1]
+        if choose:
+            for segment in range(self.choice_segments):
+                found = [any(segment in hits[p][layout] for p in polarities)
+                         for layout in (COHERENT, DIFFERENTIAL)]
+                if found[0] != found[1]:
+                    self.choice[segment] = COHERENT if found[0] else DIFFERENTIAL
+        if not forced and self.state == SEARCH:
+            self.choice = [None] * self.choice_segments
 
     def set_gi_lock(self, level):
         """``i_gi_lock``; a fall holds the search at once."""
@@ -426,19 +535,22 @@ class Tmcc:
 
     def symbol(self, items, symbol, seq, impulse):
         impulse = bool(impulse)
-        bit, erased, ac = self._detect(items, seq, impulse)
-        load = self._sync(bit, erased, symbol)
+        bit, erased, ac, segment_bits = self._detect(items, seq, impulse)
+        hits = self._heads(segment_bits)
+        load = self._sync(bit, erased, symbol, hits)
         if load is not None:
             self.frame_load = (seq, 16)
         tracked = self.tracked()
         index = self.index
         if index == 0:
             self.complete = tracked
-            self.erased_fields = set()
         elif not tracked:
             self.complete = False
-        # the fields follow the sync word, so the frame of the first match is read
-        if index == 16:
+        if index == 0 or self.entered:
+            self.erased_fields = set()
+        # the fields follow the sync word and segment type, so the frame of the first
+        # match is read
+        if index == 16 or self.entered:
             self.readable = tracked
         elif not tracked:
             self.readable = False
@@ -487,8 +599,13 @@ def replay_bench(folder):
     AC captures by symbol position, and any lines that could not be run."""
     import pathlib
     folder = pathlib.Path(folder)
-    tolerance, hysteresis = (int(v) for v in folder.joinpath("tuning.txt").read_text().split())
-    model = Tmcc(tolerance=tolerance, hysteresis=hysteresis)
+    tuning = folder.joinpath("tuning.txt").read_text().split()
+    tolerance, hysteresis = int(tuning[0]), int(tuning[1])
+    if tuning[2:] == ["small"]:
+        model = Tmcc(tolerance=tolerance, hysteresis=hysteresis, ram_words=SMALL_RAM_WORDS,
+                     ac_bits=SMALL_AC_BITS, choice_segments=SMALL_CHOICE_SEGMENTS)
+    else:
+        model = Tmcc(tolerance=tolerance, hysteresis=hysteresis)
     pilot = dict(force=None, load=None, index=0)
     seq = 0
     items = []
@@ -514,7 +631,7 @@ def replay_bench(folder):
             symbol = pilot_index_rule(pilot, model.frame_valid(), seq)
             items = []
         elif kind == "I":
-            items.append(tuple(int(v) for v in fields[1:6]))
+            items.append(tuple(int(v) for v in fields[1:7]))
         elif kind in ("D", "R"):
             # i_rst_n also resets zk_regs, so no committed force survives it,
             # while the code table is a RAM and keeps its contents
