@@ -39,6 +39,10 @@ TMCC detection does not wait for the SP phase. TMCC carriers are DBPSK
 modulated across symbols and their positions are known per segment from the
 pilot position table for both the coherent and the differential segment
 layout, so stage 4 needs only the integer offset. Stage 3 runs beside it.
+Until the parameters are known, zk_tmcc combines each segment's TMCC
+carriers under the layout that the segment-type bits of its own TMCC name,
+and the data carriers at the other layout's positions take no part
+(doc/tmcc.rst, Segment layouts).
 
 SP lock is required only while at least one received segment is coherent.
 Until the TMCC segment-type bits are known, a failed SP search does not hold

@@ -106,14 +106,73 @@ scale common to every carrier, so it is ignored.
 Combining
 ~~~~~~~~~
 
-An item is a TMCC item when ``code_coh`` or ``code_dif`` is 1, and an AC item
-when either is 2. Both can hold while zk_pilot does not know the segment's
-layout, and then carriers of the wrong layout add zero-mean noise. The soft
-products p of every usable TMCC item of a symbol are summed in a 32-bit
-accumulator S over all TMCC carriers of all segments. The symbol's bit is 1
+An item is an AC item when ``code_coh`` or ``code_dif`` is 2. Whether it is a
+TMCC item depends on the layout in use for its segment: it is one when
+``code_coh`` is 1 under the coherent layout and when ``code_dif`` is 1 under
+the differential layout. The layout in use is the one that the set in use
+gives the segment, by the rule of doc/pilot.rst (Segment layout and layer),
+and for a segment that the set gives no layout, the layout chosen from the
+segment's own TMCC (see `Segment layouts`_). A segment with neither has no
+TMCC items. The soft products p of every usable TMCC item of a symbol are
+summed in a 32-bit accumulator S over all segments. The symbol's bit is 1
 when S < 0 and 0 otherwise. The bit is erased when the symbol or the one
 before it has the impulse flag, or when no TMCC item of the symbol was
-usable. An impulse on symbol k therefore erases bits k and k + 1.
+usable, which is the case in every symbol before any segment has a layout.
+An impulse on symbol k therefore erases bits k and k + 1.
+
+Segment layouts
+~~~~~~~~~~~~~~~
+
+While zk_pilot does not know a segment's layout it sends the positions of
+both layouts, and the positions of the other layout carry data at full power.
+A segment has more TMCC carriers in the differential layout (five per 108
+carriers) than in the coherent layout (one), so its data carriers can
+outweigh its TMCC carriers. The layout is therefore taken from the segment's
+own TMCC, whose B17 to B19 give the segment type (000 coherent, 111
+differential).
+
+Segments 0 to C - 1 take part, with C = 13 on the large build and 3 on the
+small build, which receives segment 0 and parts of segments 1 and 2. Items
+of higher segments are never TMCC items. Each segment is summed under both
+layouts, over its usable items with ``code_coh`` = 1 and over those with
+``code_dif`` = 1. zk_pilot sends the items of a segment together in carrier
+order, so both sums close at the first item of another segment or at the
+closing item. The sign of each sum is the segment's bit under that layout,
+erased when no item entered the sum.
+
+For every segment and layout the frame logic keeps a head, the last 19 of
+these bits, and the count of unerased bits in a row. A head is exact for
+polarity P when its 19 bits are unerased and equal the sync word of P
+followed by the segment type of the layout (B1 to B19). Only heads of
+segments to which the set in use gives no layout are exact. Layouts are
+chosen at two kinds of symbol:
+
+=====================================  ===============================================
+symbol                                 choice
+=====================================  ===============================================
+a head starts a confirmation (`Frame   every choice is cleared, then each segment with
+synchronization`_)                     an exact head of the polarity taken under one
+                                       layout only gets that layout
+index 19 while the frame timing is     each segment with an exact head of the frame's
+tracked (confirm or lock state, or     polarity under one layout only gets that layout,
+forced timing)                         and other segments keep theirs. Under forced
+                                       timing either polarity counts
+=====================================  ===============================================
+
+A choice is used from the next symbol on and only while the frame timing is
+tracked. It is cleared whenever the search is in the search state with no
+forced timing, at the start of every confirmation, and by either reset. A
+layout that the set in use gives takes precedence, so from the acquisition
+on the segments follow the set, as zk_pilot does, and a parameter switch
+needs no choice. A segment that the set leaves without a layout is chosen
+again at every index 19, so a change of its type takes effect at index 19 of
+the frame that brings it.
+
+On a clean signal the TMCC carriers of a segment's own layout all carry its
+bit, so their sum has the sign of the bit. Data carriers enter the sum S only
+through a wrong choice, which needs 19 bits decided by data that equal a
+head (about 2^-18 per segment, layout and symbol), and that choice is
+replaced at the next index 19 of the frame.
 
 AC bits
 ~~~~~~~
@@ -143,7 +202,9 @@ frame. Polarity alternates from frame to frame.
 ================  ==================================================================================
 state             at every symbol
 ================  ==================================================================================
-search            a match moves to confirm, with index 16 and the matched polarity
+search            a match moves to confirm, with index 16 and the matched polarity. Else an
+                  exact head of a segment (`Segment layouts`_) moves to confirm, with index 19
+                  and the head's polarity (w0 when heads of both polarities are exact)
 confirm           the index counts on (203 wraps to 0). At index 16 a match of the opposite polarity
                   locks the frame and sends ``o_frame_load`` with the symbol's ``seq`` and index 16.
                   Anything else returns to search from the next symbol on. A false match in
@@ -158,6 +219,16 @@ lock              the index counts on. At index 16 a match of the expected polar
 The expected polarity flips at every index 16. ``o_frame_lock`` is high in
 the lock state. Only the symbol at index 16 is checked once the frame is
 found, so an impulse over the sync word costs one failure and not the lock.
+
+Before any segment has a layout every combined bit is erased, so only a head
+can start the search, and ``i_sync_tolerance`` applies from the confirmation
+on. A head needs B1 to B19 of one segment unerased and exact. On a clean
+signal the confirmation starts at index 19 of the first frame whose B1 to
+B19 were all detected, the lock follows at index 16 of the next frame, and
+the set is switched in at the end of that lock frame. That is at most 609
+symbols after the first symbol detected (when it is the symbol of index 2),
+which is 173 ms in mode 1 at GI 1/8 and 767 ms in mode 3 at GI 1/4. An
+impulse or a wrong bit in B1 to B19 of every segment delays it by a frame.
 
 Forced frame timing
 ~~~~~~~~~~~~~~~~~~~
@@ -183,14 +254,17 @@ confirm or lock state or under forced timing, so the frame in which the lock
 is found is complete. After index 203 of a complete frame the register is offered with
 ``o_tmcc_frame_valid``, parity B122 to B203 undecoded. Erasures are kept per
 field: system (B20 and B21), countdown (B22 to B25), alarm (B26), current set
-(B27 to B66) and next set (B67 to B106).
+(B27 to B66) and next set (B67 to B106). They are cleared at index 0 and at
+the symbol that starts a confirmation. In a frame with segments of both
+types, B17 to B19 hold the sign of their mixed sum.
 
 Parsing
 -------
 
 After index 121 of a readable frame the fields are parsed. A frame is
-readable when every symbol from its index 16 on was taken in the confirm or
-lock state or under forced timing. Every field follows the sync word, so the
+readable when every symbol from its index 16 on, or from the symbol that
+started the confirmation, was taken in the confirm or lock state or under
+forced timing. Every field follows the segment type, so the
 frame of the first match is readable, and with the lock frame it gives the
 two readings that acquire a set at the end of the lock frame. The system bits
 B20 and B21, the countdown B22 to B25 (B22 most significant) and the alarm
@@ -364,10 +438,11 @@ Resets
 ``i_rst_n`` resets everything, including the table bus logic.
 ``i_dp_rst_n`` resets every other flop of control state: the detection
 state, the lock, the index, the frame bits and erasures, the parser, the
-flywheel, the sets, the epoch (0), the published sets (0) and sources (0)
-and the pending commit. Table contents and the previous-value RAM are kept,
-the RAM is not trusted until a symbol has closed after the reset, and no item
-is accepted while ``i_dp_rst_n`` is low. A loss of lock keeps the set in use
+flywheel, the sets, the epoch (0), the published sets (0) and sources (0),
+the pending commit, the segment heads and the layout choices. Table contents
+and the previous-value RAM are kept, the RAM is not trusted until a symbol
+has closed after the reset, and no item is accepted while ``i_dp_rst_n`` is
+low. A loss of lock keeps the set in use
 and the epoch and restarts the flywheel, the readings and any armed switch.
 
 While ``i_gi_lock`` is low and the frame timing is not forced, the sync
@@ -381,9 +456,19 @@ Verification
 The ``zk_tmcc`` bench (large build, ``python3 dv/run_tests.py zk_tmcc``)
 drives item streams built by ``dv/tb/zk_tmcc/gen.py``. The generator encodes
 TMCC frames from the frame layout above, with the parity of the model's
-encoder, and sends them on 13 TMCC and 26 AC carriers with DBPSK, a random
-gain and phase per carrier and Gaussian noise (amplitude 2,000, noise 250 per
-component). Impulse symbols carry large random values and the impulse flag.
+encoder, and sends them on 13 TMCC and 26 AC carriers of segment 0 with the
+coherent code only, with DBPSK, a random gain and phase per carrier and
+Gaussian noise (amplitude 2,000, noise 250 per component). The layout tests
+instead send every segment named with both codes while the layout is unknown
+to zk_pilot, and only the codes of the set's layout from the frame start after
+the switch, as zk_pilot does. Each segment has the standard's counts of TMCC
+and AC positions per layout, drawn off the SP grid, with the coherent AC1
+positions shared. Pilots have amplitude 4,000 and a random gain (0.7 to 1.3)
+and phase per carrier, data carriers 3/4 of that with points of their own
+modulation (DQPSK, QPSK, 16QAM or 64QAM), and there is no noise. The
+generator checks that every decided bit equals the sent bit (B17 to B19
+aside where the layouts are mixed), that every raw frame is the sent frame,
+and that the sent set is acquired with no mismatch and no code event. Impulse symbols carry large random values and the impulse flag.
 Items arrive with random gaps. The testbench gives every item the symbol
 index that zk_pilot's rules give it from the unit's own load and force
 pulses, loads ``TABLE_TMCC_CODES`` in the format above, reads entries back,
@@ -453,17 +538,28 @@ fields_erased          system 2, alarm 1 and a new next set sent from frame 4,
                        and next-set fields, so the alarm is taken in frame 5
                        and the system and next set in frame 6, with the alarm
                        and system compared after every symbol
+layout_dqpsk12         layouts unknown, mode 1, 12 DQPSK segments and a QPSK
+                       segment 12, seven frames
+layout_coherent11      layouts unknown, mode 1, 2 DQPSK segments and 11 64QAM
+                       segments, seven frames
+layout_mode3           layouts unknown, mode 3, a DQPSK segment 0 and 12 16QAM
+                       segments (663 items a symbol), seven frames
 =====================  ==========================================================
 
 The ``zk_tmcc_small`` bench (``python3 dv/run_tests.py zk_tmcc_small``) runs
 the same testbench on the small build with 24 AC carriers (the tests acquire,
-countdown_switch, countdown_unknown and rst_mid). Every test of both benches
+countdown_switch, countdown_unknown and rst_mid), and the layout tests
+small_layout_center (mode 1, a QPSK segment 0 with the 16QAM segments 1 and 2,
+whose pilots lie in the 32 carriers nearest segment 0, in partial reception)
+and small_layout_center3 (the same in mode 3 with 16QAM and 64QAM, 128
+carriers). Every test of both benches
 passes. Only ``gi_loss`` drives
 ``i_gi_lock`` low. The benches do not cover a false sync candidate
 beside a lock, a sync search at tolerances other than 2 (``sync_tie`` raises the tolerance only
 while locked), a loss of lock by hysteresis above 1, the system and alarm
 outputs of ``o_info`` outside ``fields_erased``, ``i_tm_valid`` held against a slow ready beyond random
-gaps, or the layout of mixed and unknown segments (every item has one code).
+gaps, noise in the layout tests, or a layout choice made under forced frame timing or
+changed at index 19.
 Note that an erased countdown field is stored as 0000, so in the
 ``last_frame_erased`` test the erased 0000 frame would also arm a flywheel
 that required a confirmation.
