@@ -108,7 +108,7 @@ function automatic void power_gate_counts(output longint cycles[POWER_GATES],
   cycles[50] = dut.u_tdi.u_gate.u_cg.u_count.count;
   flops[50] = 1969;  // u_tdi.u_gate.u_cg
   cycles[51] = dut.u_tmcc.u_gate.u_cg.u_count.count;
-  flops[51] = 1672;  // u_tmcc.u_gate.u_cg
+  flops[51] = 2602;  // u_tmcc.u_gate.u_cg
   cycles[52] = dut.u_tmcc.u_params.u_codes.g_array.u_read_cg.u_count.count;
   flops[52] = 5;  // u_tmcc.u_params.u_codes.g_array.u_read_cg
   cycles[53] = dut.u_tmcc.u_params.u_codes.g_array.u_write_cg.u_count.count;

@@ -84,7 +84,7 @@ function automatic void power_gate_counts(output longint cycles[POWER_GATES],
   cycles[38] = dut.u_tdi.u_gate.u_cg.u_count.count;
   flops[38] = 1370;  // u_tdi.u_gate.u_cg
   cycles[39] = dut.u_tmcc.u_gate.u_cg.u_count.count;
-  flops[39] = 1376;  // u_tmcc.u_gate.u_cg
+  flops[39] = 1666;  // u_tmcc.u_gate.u_cg
   cycles[40] = dut.u_tmcc.u_params.u_codes.g_array.u_read_cg.u_count.count;
   flops[40] = 5;  // u_tmcc.u_params.u_codes.g_array.u_read_cg
   cycles[41] = dut.u_tmcc.u_params.u_codes.g_array.u_write_cg.u_count.count;
