@@ -93,7 +93,7 @@ zk_pilot                      9,940   an input carrier, busy, a phase other than
                                       carrier, the input and output pipelines, any output valid or
                                       report, an edge of ``i_frame_valid`` or ``i_gi_lock``, a frame
                                       load or force, a table request
-zk_tmcc                       1,672   a TMCC or AC item, a commit, the input pacing, the detection
+zk_tmcc                       2,602   a TMCC or AC item, a commit, the input pacing, the detection
                                       and frame pipelines, the frame pulses, a search due to a lost
                                       GI lock, the parsing, a switch and its events, a commit waiting
                                       without frame timing, readings due to be cleared, a table
