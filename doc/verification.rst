@@ -124,7 +124,9 @@ budget is the cycle watchdog of the bench's longest test.
        current set for one frame and for two, commit switch, reserved code, DP
        reset, GI lock low over a sync word and missed symbols with the search
        held and the set and epoch kept (``gi_loss``), the planned-switch and
-       restart outputs kept apart
+       restart outputs kept apart, acquisition with the segment layouts
+       unknown and full-power data on the other layout's pilot positions in
+       modes 1 and 3 on both builds (``layout_*``)
      - 4 M
    * - ``zk_chest``, ``zk_chest_small``
      - every IFFT job point, path report and cell bit-exact against the
