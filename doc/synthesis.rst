@@ -110,7 +110,8 @@ Results
 Every unit row of both builds was measured with the constraints above, by
 ``make synth`` for the large build and ``BUILD=small make synth`` for the
 small one, on the shared machine. zk_regs, zk_ts, zk_demap, zk_vit and
-zk_pilot were run one unit at a time (``JOBS=1``) at commit 72bc7bb. The rows
+zk_pilot were run one unit at a time (``JOBS=1``) at commit 72bc7bb, and
+zk_tmcc alone (``UNITS=zk_tmcc JOBS=1``) at commit b03f889. The rows
 of the other units were recorded at commit 1b4731a with ``JOBS=3`` and
 ``JOBS=2``, and their RTL, the packages and ``syn/constraints.sdc`` have not
 changed since. Area is the Yosys cell area including the macros. Each unit's
@@ -167,13 +168,13 @@ with the earlier port delays of 513 ps on each side.
      - a register to ``o_llr_tag``
      - ``make synth`` at 72bc7bb
    * - zk_tmcc
-     - 13,086
-     - 8,540
+     - 18,298
+     - 9,255
      - 2
-     - 458
-     - 54 / 7
+     - 495
+     - 47 / 4
      - ``u_frame.state_r`` to ``o_frame_valid``
-     - ``make synth``
+     - ``make synth`` at b03f889
    * - zk_vit
      - 25,161
      - 36,885
@@ -274,8 +275,8 @@ to 1,400 ps. Every other output is held to 800 ps, and only zk_rs's
      - 862 (``i_tbus_req``)
      - --
    * - zk_tmcc
-     - 342 (``o_frame_valid``)
-     - 1,181 (``i_sync_tolerance``)
+     - 305 (``o_frame_valid``)
+     - 951 (``i_sync_tolerance``)
      - --
    * - zk_vit
      - 528 (``o_llr_ready``)
@@ -330,8 +331,8 @@ to 1,400 ps. Every other output is held to 800 ps, and only zk_rs's
      - 843 (``i_tbus_req``)
      - --
    * - zk_tmcc
-     - 348 (``o_frame_valid``)
-     - 1,138 (``i_sync_tolerance``)
+     - 283 (``o_frame_valid``)
+     - 1,037 (``i_sync_tolerance``)
      - --
    * - zk_vit
      - 440 (``o_llr_ready``)
@@ -445,12 +446,12 @@ Small build
      - a register to ``o_llr_tag``
      - ``BUILD=small make synth`` at 72bc7bb
    * - zk_tmcc
-     - 11,587
-     - 2,293
+     - 13,681
+     - 2,557
      - 2
-     - 452
+     - 517
      - ``u_frame.state_r`` to ``o_frame_valid``
-     - ``BUILD=small make synth``
+     - ``BUILD=small make synth`` at b03f889
    * - zk_vit
      - 20,372
      - 22,992
@@ -688,7 +689,9 @@ the error RSZ-0060, while the worst hold endpoint, the data input
 ``wd_in[1]`` of the ``u_detect.u_previous`` macro, stayed at -6.0 ps (TNS
 -23.5 ps) from the first buffer to the last. After two attempts zk_tmcc is
 listed with the first attempt's figures until a run after the flow changes
-above.
+above. Both attempts predate the per-segment layout choice of b03f889, which
+added about 5,200 cells and 930 flops, so no layout of the present zk_tmcc has
+been run.
 
 zk_regs of the large build, with no macros, was laid out with ``make pnr
 UNIT=zk_regs``, the hold constraints of zk_tmcc and an 8 ps margin on a copy
