@@ -95,7 +95,7 @@ package zk_tmcc_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // layout of a segment under a parameter set, as zk_pilot derives it
+  // layout of a segment under a parameter set as zk_pilot derives it, from modulations and counts
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic zk_tmcc_layout_e set_layout(input zk_param_set_t set, input int segment);
     logic [4:0] bound;
