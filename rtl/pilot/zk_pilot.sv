@@ -414,26 +414,28 @@ module zk_pilot
   logic flag_fixed;
   logic flag_est;
   logic flag_sp;
+  logic flag_sp_unknown;
 
   zk_pilot_kind u_kind (
-      .i_layers     (layers),
-      .i_class      (walk_class),
-      .i_symbol     (symbol),
-      .i_carrier    (out_x_d_r),
-      .i_c0         (c0_r),
-      .i_frame_start(frame_start),
-      .i_frame      (frame),
-      .i_epoch      (epoch),
-      .i_impulse    (impulse_r),
-      .o_flag_union (flag_union),
-      .o_flag_fixed (flag_fixed),
-      .o_flag_est   (flag_est),
-      .o_flag_sp    (flag_sp),
-      .o_tag        (out_tag),
-      .o_flip       (out_flip),
-      .o_tm         (out_tm),
-      .o_code_coh   (out_code_coh),
-      .o_code_dif   (out_code_dif)
+      .i_layers         (layers),
+      .i_class          (walk_class),
+      .i_symbol         (symbol),
+      .i_carrier        (out_x_d_r),
+      .i_c0             (c0_r),
+      .i_frame_start    (frame_start),
+      .i_frame          (frame),
+      .i_epoch          (epoch),
+      .i_impulse        (impulse_r),
+      .o_flag_union     (flag_union),
+      .o_flag_fixed     (flag_fixed),
+      .o_flag_est       (flag_est),
+      .o_flag_sp        (flag_sp),
+      .o_flag_sp_unknown(flag_sp_unknown),
+      .o_tag            (out_tag),
+      .o_flip           (out_flip),
+      .o_tm             (out_tm),
+      .o_code_coh       (out_code_coh),
+      .o_code_dif       (out_code_dif)
   );
 
   zk_pilot_tables u_tables (
@@ -471,40 +473,45 @@ module zk_pilot
   end
 
   logic signed [ACC_W-1:0] metric_cross[CANDIDATES];
+  logic [SP_COUNT_W-1:0] sp_count[4];
+  logic sp_unknown;
 
   zk_pilot_in u_in (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_clear       (in_clear),
-      .i_clear_metric(in_clear && group_start),
-      .i_metric_en   (measure),
-      .i_prev_ok     (usable_r),
-      .i_valid       (in_valid),
-      .i_data        (in_data),
-      .i_addr        (BANK_ADDR_W'(in_carrier - c0_r)),
-      .i_upper       (in_carrier >= band_half),
-      .i_sp_slot     (in_sp_slot),
-      .i_sp_index    (in_sp_index),
-      .i_w_re        (w_re),
-      .i_w_im        (w_im),
-      .i_flag_valid  (walk_valid && (state_r != P_OUT) && (state_r != P_SEEK_OUT)),
-      .i_flag_union  (flag_union),
-      .i_flag_fixed  (flag_fixed),
-      .i_flag_est    (flag_est),
-      .i_flag_sp     (flag_sp),
-      .o_step        (in_step),
-      .o_bank_we     (in_bank_we),
-      .o_bank_addr   (in_bank_addr),
-      .o_bank_wdata  (in_bank_wdata),
-      .i_bank_rdata  (prev_rdata),
-      .o_busy        (in_busy),
-      .o_metric      (metric),
-      .o_metric_cross(metric_cross),
-      .o_low_re      (low_re),
-      .o_low_im      (low_im),
-      .o_high_re     (high_re),
-      .o_high_im     (high_im),
-      .o_power       (power)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_clear          (in_clear),
+      .i_clear_metric   (in_clear && group_start),
+      .i_metric_en      (measure),
+      .i_prev_ok        (usable_r),
+      .i_valid          (in_valid),
+      .i_data           (in_data),
+      .i_addr           (BANK_ADDR_W'(in_carrier - c0_r)),
+      .i_upper          (in_carrier >= band_half),
+      .i_sp_slot        (in_sp_slot),
+      .i_sp_index       (in_sp_index),
+      .i_w_re           (w_re),
+      .i_w_im           (w_im),
+      .i_flag_valid     (walk_valid && (state_r != P_OUT) && (state_r != P_SEEK_OUT)),
+      .i_flag_union     (flag_union),
+      .i_flag_fixed     (flag_fixed),
+      .i_flag_est       (flag_est),
+      .i_flag_sp        (flag_sp),
+      .i_flag_sp_unknown(flag_sp_unknown),
+      .o_step           (in_step),
+      .o_bank_we        (in_bank_we),
+      .o_bank_addr      (in_bank_addr),
+      .o_bank_wdata     (in_bank_wdata),
+      .i_bank_rdata     (prev_rdata),
+      .o_busy           (in_busy),
+      .o_metric         (metric),
+      .o_metric_cross   (metric_cross),
+      .o_low_re         (low_re),
+      .o_low_im         (low_im),
+      .o_high_re        (high_re),
+      .o_high_im        (high_im),
+      .o_power          (power),
+      .o_count          (sp_count),
+      .o_unknown        (sp_unknown)
   );
 
   // symbol banks
@@ -542,6 +549,8 @@ module zk_pilot
       .i_metric         (metric),
       .i_metric_cross   (metric_cross),
       .i_power          (power),
+      .i_count          (sp_count),
+      .i_unknown        (sp_unknown),
       .i_frame_valid    (i_frame_valid),
       .i_frame_load     (i_frame_load),
       .i_frame_force    (i_frame_force),

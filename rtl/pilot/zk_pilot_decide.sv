@@ -16,6 +16,8 @@ module zk_pilot_decide
     input  logic signed     [     ACC_W-1:0] i_metric         [CANDIDATES],
     input  logic signed     [     ACC_W-1:0] i_metric_cross   [CANDIDATES],
     input  logic            [     ACC_W-1:0] i_power          [         4],
+    input  logic            [SP_COUNT_W-1:0] i_count          [         4],
+    input  logic                             i_unknown,
     input  logic                             i_frame_valid,
     input  logic                             i_frame_load,
     input  logic                             i_frame_force,
@@ -114,21 +116,104 @@ module zk_pilot_decide
 
   assign o_scan_done = scan_done_r;
 
-  // SP argmax as pairs then the pair winners, first maximum wins
-  logic pair_low_r;
-  logic pair_high_r;
-  logic [ACC_W-1:0] pair_low_value_r;
-  logic [ACC_W-1:0] pair_high_value_r;
+  // SP powers on a common scale, Q(j) = P(j) times the counts of the other three, one
+  // candidate per clock
+  localparam int PAIR_W = 2 * SP_COUNT_W;
+  localparam int OTHER_W = 3 * SP_COUNT_W;
+  localparam int OTHER_LOW_W = OTHER_W / 2;
+  localparam int SCALED_W = ACC_W + OTHER_W;
+  localparam int SUM_W = SCALED_W + 3;
+
+  logic [2:0] sp_step_r;
+  logic [3:0] sp_valid_r;
+  logic [1:0] sp_cand_r[4];
+  logic [PAIR_W-1:0] count_pair_r;
+  logic [SP_COUNT_W-1:0] count_third_r;
+  logic [OTHER_W-1:0] other_r;
+  logic [ACC_W+OTHER_LOW_W-1:0] part_low_r;
+  logic [SCALED_W-OTHER_LOW_W-1:0] part_high_r;
+  logic [SCALED_W-1:0] scaled_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sp_step_r  <= '0;
+      sp_valid_r <= '0;
+    end else if (i_drain) begin
+      sp_step_r  <= '0;
+      sp_valid_r <= '0;
+    end else if (i_decide) begin
+      sp_valid_r <= {sp_valid_r[2:0], !sp_step_r[2]};
+      if (!sp_step_r[2]) begin
+        sp_step_r <= sp_step_r + 3'd1;
+      end
+    end
+  end
+
+  // The product is split at half width to keep each multiplier within a clock.
+  always_ff @(posedge i_clk) begin
+    if (i_decide && !sp_step_r[2]) begin
+      sp_cand_r[0] <= sp_step_r[1:0];
+      count_pair_r <= PAIR_W'(i_count[sp_step_r[1:0]^2'd1]) * PAIR_W'(i_count[sp_step_r[1:0]^2'd2]);
+      count_third_r <= i_count[sp_step_r[1:0]^2'd3];
+    end
+    if (sp_valid_r[0]) begin
+      sp_cand_r[1] <= sp_cand_r[0];
+      other_r <= OTHER_W'(count_pair_r) * OTHER_W'(count_third_r);
+    end
+    if (sp_valid_r[1]) begin
+      sp_cand_r[2] <= sp_cand_r[1];
+      part_low_r <= (ACC_W + OTHER_LOW_W)'(i_power[sp_cand_r[1]]) *
+          (ACC_W + OTHER_LOW_W)'(other_r[OTHER_LOW_W-1:0]);
+      part_high_r <= (SCALED_W - OTHER_LOW_W)'(i_power[sp_cand_r[1]]) *
+          (SCALED_W - OTHER_LOW_W)'(other_r[OTHER_W-1:OTHER_LOW_W]);
+    end
+    if (sp_valid_r[2]) begin
+      sp_cand_r[3] <= sp_cand_r[2];
+      scaled_r <= SCALED_W'(part_low_r) + (SCALED_W'(part_high_r) << OTHER_LOW_W);
+    end
+  end
+
+  // largest, second and smallest, first maximum wins
   logic [1:0] sp_best_r;
+  logic [SCALED_W-1:0] best_value_r;
+  logic [SCALED_W-1:0] second_value_r;
+  logic [SCALED_W-1:0] least_value_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_drain) begin
+      sp_best_r <= '0;
+      best_value_r <= '0;
+      second_value_r <= '0;
+      least_value_r <= '1;
+    end else if (sp_valid_r[3]) begin
+      if (scaled_r > best_value_r) begin
+        sp_best_r <= sp_cand_r[3];
+        best_value_r <= scaled_r;
+        second_value_r <= best_value_r;
+      end else if (scaled_r > second_value_r) begin
+        second_value_r <= scaled_r;
+      end
+      if (scaled_r < least_value_r) begin
+        least_value_r <= scaled_r;
+      end
+    end
+  end
+
+  // With a position of unknown layout counted, the largest must lead the second by four
+  // times the spread of the other three and by 1/32 of the second, because a differential
+  // segment of unknown layout adds data carriers that no SP stands out from.
+  logic [SUM_W-1:0] spread_left;
+  logic [SUM_W-1:0] spread_right;
+  logic [SCALED_W-1:0] lead_floor;
+  logic sp_found_r;
+  assign spread_left  = SUM_W'(best_value_r) + (SUM_W'(least_value_r) << 2);
+  assign spread_right = SUM_W'(second_value_r) + (SUM_W'(second_value_r) << 2);
+  assign lead_floor   = second_value_r + (second_value_r >> 5);
 
   always_ff @(posedge i_clk) begin
     if (i_decide) begin
-      pair_low_r <= (i_power[1] > i_power[0]);
-      pair_low_value_r <= (i_power[1] > i_power[0]) ? i_power[1] : i_power[0];
-      pair_high_r <= (i_power[3] > i_power[2]);
-      pair_high_value_r <= (i_power[3] > i_power[2]) ? i_power[3] : i_power[2];
-      sp_best_r <= (pair_high_value_r > pair_low_value_r) ? {1'b1, pair_high_r} :
-          {1'b0, pair_low_r};
+      sp_found_r <= (best_value_r > second_value_r) &&
+          (!i_unknown || ((spread_left > spread_right) && (best_value_r > lead_floor)));
     end
   end
 
@@ -244,7 +329,7 @@ module zk_pilot_decide
       sp_prev_valid_nxt = 1'b0;
     end else if (!i_impulse) begin
       if (!sp_lock_r) begin
-        if (prev_known && (sp_best_r == sp_prev_r + 2'd1)) begin
+        if (sp_found_r && prev_known && (sp_best_r == sp_prev_r + 2'd1)) begin
           sp_agree_nxt = sp_agree_r + 2'd1;
           if (sp_agree_r + 2'd1 >= 2'(unsigned'(LOCK_CONFIRM))) begin
             sp_lock_nxt  = 1'b1;
@@ -255,20 +340,20 @@ module zk_pilot_decide
           sp_agree_nxt = '0;
         end
         sp_prev_nxt = sp_best_r;
-        sp_prev_valid_nxt = 1'b1;
-      end else if (sp_best_r == symbol_base[1:0]) begin
-        sp_fail_nxt = '0;
-      end else begin
+        sp_prev_valid_nxt = sp_found_r;
+      end else if (sp_best_r != symbol_base[1:0]) begin
         sp_fail_nxt = sp_fail_r + 4'd1;
         if (sp_fail_r + 4'd1 >= hyst_sp) begin
           sp_lock_nxt  = 1'b0;
           sp_fail_nxt  = '0;
           sp_agree_nxt = '0;
         end
+      end else if (sp_found_r) begin
+        sp_fail_nxt = '0;
       end
     end
     symbol_nxt = symbol_base;
-    if (!i_frame_valid && !sp_lock_nxt) begin
+    if (!i_frame_valid && !sp_lock_nxt && sp_found_r) begin
       symbol_nxt = {symbol_base[7:2], sp_best_r};
     end
   end
@@ -383,6 +468,9 @@ module zk_pilot_decide
 `ifndef SYNTHESIS
   a_scan_before_apply :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apply |-> scan_done_r);
+  a_sp_before_apply :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_apply |-> (sp_step_r[2] && (sp_valid_r == '0)));
   a_scan_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_decide && !scan_done_r && fetch_more_r) |-> (fetch_r <= CAND_LAST));

@@ -21,19 +21,22 @@ module zk_pilot_in
     input  logic                          i_flag_fixed,
     input  logic                          i_flag_est,
     input  logic                          i_flag_sp,
+    input  logic                          i_flag_sp_unknown,
     output logic                          o_step,
     output logic                          o_bank_we,
     output logic        [BANK_ADDR_W-1:0] o_bank_addr,
     output zk_cplx_t                      o_bank_wdata,
     input  zk_cplx_t                      i_bank_rdata,
     output logic                          o_busy,
-    output logic signed [      ACC_W-1:0] o_metric      [CANDIDATES],
-    output logic signed [      ACC_W-1:0] o_metric_cross[CANDIDATES],
+    output logic signed [      ACC_W-1:0] o_metric         [CANDIDATES],
+    output logic signed [      ACC_W-1:0] o_metric_cross   [CANDIDATES],
     output logic signed [      ACC_W-1:0] o_low_re,
     output logic signed [      ACC_W-1:0] o_low_im,
     output logic signed [      ACC_W-1:0] o_high_re,
     output logic signed [      ACC_W-1:0] o_high_im,
-    output logic        [      ACC_W-1:0] o_power       [         4]
+    output logic        [      ACC_W-1:0] o_power          [         4],
+    output logic        [ SP_COUNT_W-1:0] o_count          [         4],
+    output logic                          o_unknown
 );
 
   localparam int STAGES = 13;
@@ -257,14 +260,18 @@ module zk_pilot_in
     end
   end
 
-  // SP flags from c to c + 32
+  // SP flags from c to c + 32, and whether the segment's layout is unknown
   logic sp_r[OFFSET_MAX+1];
+  logic sp_unknown_r[OFFSET_MAX+1];
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot <= OFFSET_MAX; slot++) begin
       if (i_clear) begin
         sp_r[slot] <= 1'b0;
+        sp_unknown_r[slot] <= 1'b0;
       end else if (i_flag_valid) begin
         sp_r[slot] <= (slot == OFFSET_MAX) ? i_flag_sp : sp_r[(slot+1)%(OFFSET_MAX+1)];
+        sp_unknown_r[slot] <= (slot == OFFSET_MAX) ? i_flag_sp_unknown :
+            sp_unknown_r[(slot+1)%(OFFSET_MAX+1)];
       end
     end
   end
@@ -273,10 +280,20 @@ module zk_pilot_in
     for (int slot = 0; slot < 4; slot++) begin
       if (i_clear) begin
         o_power[slot] <= '0;
+        o_count[slot] <= '0;
       end else if (valid_r[12] && sp_slot_r[12] && sp_r[0] &&
                    (sp_index_r[12] == 2'(unsigned'(slot)))) begin
         o_power[slot] <= o_power[slot] + ACC_W'(power_r[2]);
+        o_count[slot] <= o_count[slot] + 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_clear) begin
+      o_unknown <= 1'b0;
+    end else if (valid_r[12] && sp_slot_r[12] && sp_r[0] && sp_unknown_r[0]) begin
+      o_unknown <= 1'b1;
     end
   end
 
@@ -331,6 +348,9 @@ module zk_pilot_in
 `ifndef SYNTHESIS
   a_no_clear_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> (valid_r == '0));
+  a_sp_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (valid_r[12] && sp_slot_r[12] && sp_r[0]) |-> (o_count[sp_index_r[12]] != '1));
 `endif
 
 endmodule

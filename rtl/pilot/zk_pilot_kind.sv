@@ -15,6 +15,7 @@ module zk_pilot_kind
     output logic                             o_flag_fixed,
     output logic                             o_flag_est,
     output logic                             o_flag_sp,
+    output logic                             o_flag_sp_unknown,
     output zk_tag_t                          o_tag,
     output logic                             o_flip,
     output logic                             o_tm,
@@ -76,6 +77,7 @@ module zk_pilot_kind
         ((i_class.code_coh != CODE_NONE) && (i_class.code_dif != CODE_NONE)));
     o_flag_sp = !i_class.band_edge && (class_known ? (!class_dif && (class_code == CODE_NONE)) :
         ((i_class.code_coh == CODE_NONE) && (i_class.code_dif == CODE_NONE)));
+    o_flag_sp_unknown = o_flag_sp && !class_known;
   end
 
   // kind and tag of an output carrier

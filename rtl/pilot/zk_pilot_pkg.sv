@@ -6,6 +6,7 @@ package zk_pilot_pkg;
   localparam int OFFSET_MAX = 32;
   localparam int CANDIDATES = 2 * OFFSET_MAX + 1;
   localparam int ACC_W = 32;
+  localparam int SP_COUNT_W = 9;
   localparam int PROD_W = 33;
   localparam int Q_W = 18;
   localparam int ANGLE_W = 16;

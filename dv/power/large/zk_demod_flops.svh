@@ -40,7 +40,7 @@ function automatic void power_gate_counts(output longint cycles[POWER_GATES],
   cycles[16] = dut.u_fft.u_symbol_out_gate.u_cg.u_count.count;
   flops[16] = 299;  // u_fft.u_symbol_out_gate.u_cg
   cycles[17] = dut.u_pilot.u_gate.u_cg.u_count.count;
-  flops[17] = 10013;  // u_pilot.u_gate.u_cg
+  flops[17] = 10414;  // u_pilot.u_gate.u_cg
   cycles[18] = dut.u_regs.u_ac_capture_gate.u_cg.u_count.count;
   flops[18] = 332;  // u_regs.u_ac_capture_gate.u_cg
   cycles[19] = dut.u_regs.u_apb_gate.u_cg.u_count.count;

@@ -28,7 +28,7 @@ function automatic void power_gate_counts(output longint cycles[POWER_GATES],
   cycles[10] = dut.u_fft.u_symbol_out_gate.u_cg.u_count.count;
   flops[10] = 290;  // u_fft.u_symbol_out_gate.u_cg
   cycles[11] = dut.u_pilot.u_gate.u_cg.u_count.count;
-  flops[11] = 9990;  // u_pilot.u_gate.u_cg
+  flops[11] = 10391;  // u_pilot.u_gate.u_cg
   cycles[12] = dut.u_regs.u_ac_capture_gate.u_cg.u_count.count;
   flops[12] = 44;  // u_regs.u_ac_capture_gate.u_cg
   cycles[13] = dut.u_regs.u_apb_gate.u_cg.u_count.count;

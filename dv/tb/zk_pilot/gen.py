@@ -152,13 +152,11 @@ for _guard, _seed, _tx, _margin in ((4, 31, [("qpsk", 1), ("16qam", 12)], 63),
         cpe=(0.2, 0.03), margin=_margin, small=True, tx_layers=_tx, tolerance=500, guard=_guard,
         sweep=list(range(-32, 33)))
 
-# One coherent segment beside twelve differential ones, at either end of the layer order.
-# The SP search starts with the symbol that sets the offset lock, so with the layout known
+# One coherent segment beside twelve differential ones, at either end of the layer order and
+# with the layout unknown. The SP search starts with the symbol that sets the offset lock, so
 # sp_within = 2 asks for SP lock on the second symbol after it, the earliest possible, and it
-# must then hold to the end. With the layout unknown the differential CP leaves candidate 0
-# about 12 fewer positions than the others (mode 1), so the decision is wrong in the symbols
-# of SP phase 0. The three others in a row then take until the fifth symbol, which first = 58
-# brings about by putting the offset lock on SP phase 2.
+# must then hold to the end. With the layout unknown, first = 58 puts the offset lock on SP
+# phase 2, so the lock falls on SP phase 0, where candidate 0 has the fewest positions.
 TESTS.update({
     "mode1_dqpsk12_qpsk1": dict(seed=37, mode=1, nsym=16, layers=[("dqpsk", 12), ("qpsk", 1)],
                                 offset=0, moves={}, frame=None, cpe=(0.3, 0.02), guard=32,
@@ -168,10 +166,33 @@ TESTS.update({
                                 sp_within=2),
     "mode1_unknown_qpsk1": dict(seed=39, mode=1, nsym=20, layers=[], offset=0, moves={},
                                 frame=None, cpe=(0.6, -0.02), guard=32,
-                                tx_layers=[("dqpsk", 12), ("qpsk", 1)], first=58, sp_within=5),
+                                tx_layers=[("dqpsk", 12), ("qpsk", 1)], first=58, sp_within=2),
     "small_mode1_dqpsk_margin": dict(seed=40, mode=1, nsym=16, layers=[("qpsk", 1), ("dqpsk", 12)],
                                      offset=0, moves={}, frame=None, cpe=(0.4, 0.02), margin=63,
                                      small=True, tolerance=500, guard=32, sp_within=2),
+})
+
+# The SP search with the layouts unknown, where the power counts every position free in both
+# layouts. Thirteen differential segments at a C/N of 13 dB carry no SP, so the SP lock must
+# never rise. One coherent segment on a clean signal must give the SP phase in every symbol and
+# hold the lock at a hysteresis count of 1.
+TESTS.update({
+    "mode1_dqpsk13_noise": dict(seed=41, mode=1, nsym=600, layers=[], offset=0, moves={},
+                                frame=None, cpe=(0.2, 0.02), guard=32, cn=13.0, tolerance=2000,
+                                tx_layers=[("dqpsk", 13)], no_sp_lock=True),
+    "mode1_unknown_qpsk1_clean": dict(seed=42, mode=1, nsym=24, layers=[], offset=0, moves={},
+                                      frame=None, cpe=(-0.3, 0.02), guard=32, noise=0.0,
+                                      tx_layers=[("dqpsk", 12), ("qpsk", 1)], hyst_sp=1,
+                                      sp_within=2, sp_every=True),
+    "small_mode1_dqpsk_noise": dict(seed=48, mode=1, nsym=600, layers=[], offset=0, moves={},
+                                    frame=None, cpe=(0.5, -0.02), margin=63, small=True,
+                                    guard=32, cn=13.0, tolerance=4000,
+                                    tx_layers=[("dqpsk", 13)], no_sp_lock=True),
+    "small_mode1_unknown_qpsk": dict(seed=44, mode=1, nsym=24, layers=[], offset=0, moves={},
+                                     frame=None, cpe=(0.1, 0.03), margin=63, small=True,
+                                     tolerance=500, guard=32, noise=0.0,
+                                     tx_layers=[("qpsk", 1), ("dqpsk", 12)], hyst_sp=1,
+                                     sp_within=2, sp_every=True),
 })
 
 SWEEP_SYMBOLS = 5
@@ -312,6 +333,20 @@ def segment_info(layers):
     return info
 
 
+def sp_decide(power, counted, unknown):
+    """j* and whether it is a decision: each power is scaled by the counts of
+    the other three candidates, and the largest must lead the second, with a
+    position of unknown layout counted by four times the spread of the rest
+    and by 1/32 of the second."""
+    scaled = [power[j] * math.prod(counted[i] for i in range(4) if i != j) for j in range(4)]
+    order = sorted(range(4), key=lambda j: (-scaled[j], j))
+    best, second, least = scaled[order[0]], scaled[order[1]], scaled[order[3]]
+    found = best > second
+    if unknown:
+        found = found and best - second > 4 * (second - least) and best - second > second // 32
+    return order[0], found
+
+
 class Pilot:
     """Bit-true model of doc/pilot.rst."""
 
@@ -408,6 +443,8 @@ class Pilot:
         low = [0, 0]
         high = [0, 0]
         power = [0] * 4
+        counted = [0] * 4
+        unknown = False
         half = 13 * S // 2
         for idx, c in enumerate(range(c0, c1 + 1)):
             yr, yi = y[idx]
@@ -418,6 +455,8 @@ class Pilot:
                 sp_free = g.coh[c] == 0 and g.dif[c] == 0
             if c % 12 in (0, 3, 6, 9) and sp_free and not g.edge[c]:
                 power[(c % 12) // 3] += (yr * yr + yi * yi) >> 12
+                counted[(c % 12) // 3] += 1
+                unknown = unknown or not known
             if not usable:
                 continue
             xr, xi = self.prev["y"][idx]
@@ -446,7 +485,7 @@ class Pilot:
                 acc[1] += si
         best = max(range(65), key=lambda i: (2 * abs(metric[i]) + 3 * abs(metric_cross[i]), -i))
         d_star = best - 32
-        j_star = max(range(4), key=lambda j: (power[j], -j))
+        j_star, sp_found = sp_decide(power, counted, unknown)
         a_low = cordic(*low)
         a_high = cordic(*high)
         a_all = cordic(low[0] + high[0], low[1] + high[1])
@@ -491,21 +530,21 @@ class Pilot:
             self.sp_lock, self.sp_agree, self.sp_fail, self.sp_prev = False, 0, 0, None
         elif not impulse:
             if not self.sp_lock:
-                if prev_known and j_star == (self.sp_prev + 1) % 4:
+                if sp_found and prev_known and j_star == (self.sp_prev + 1) % 4:
                     self.sp_agree += 1
                     if self.sp_agree >= 2:
                         self.sp_lock, self.sp_agree, self.sp_fail = True, 0, 0
                 else:
                     self.sp_agree = 0
-                self.sp_prev = j_star
-            elif j_star == base % 4:
-                self.sp_fail = 0
-            else:
+                self.sp_prev = j_star if sp_found else None
+            elif j_star != base % 4:
                 self.sp_fail += 1
                 if self.sp_fail >= self.hyst_sp:
                     self.sp_lock, self.sp_fail, self.sp_agree = False, 0, 0
+            elif sp_found:
+                self.sp_fail = 0
         symbol = base
-        if not self.frame_valid and not self.sp_lock:
+        if not self.frame_valid and not self.sp_lock and sp_found:
             symbol = base - base % 4 + j_star
         self.symbol = symbol
         seq = self.seq
@@ -564,7 +603,7 @@ class Pilot:
         self.locked = True
         return dict(out=out, tm=tm, events=events, locks=(int(self.offset_lock), int(self.sp_lock)),
                     drift=drift, measure=measure, decide=decide, d_star=d_star, j_star=j_star,
-                    symbol=symbol)
+                    sp_found=sp_found, symbol=symbol)
 
 
 def transmit(g, rng, tx_layers, frame_symbol, prev_chain):
@@ -632,7 +671,12 @@ def main():
     margin = cfg.get("margin")
     c0 = 0 if margin is None else 6 * g.S - margin
     c1 = g.K - 1 if c0 == 0 else 13 * g.S - 1 - c0
-    model = Pilot(g, layers, frame_valid)
+    hyst_sp = cfg.get("hyst_sp", 4)
+    model = Pilot(g, layers, frame_valid, hyst_sp=hyst_sp)
+    # noise per component against data carriers of unit power
+    noise = cfg.get("noise", 0.02)
+    if "cn" in cfg:
+        noise = math.sqrt(10 ** (-cfg["cn"] / 10) / 2)
     if frame_valid:
         model.force = cfg["frame"]
     dp_reset = cfg.get("dp_reset")
@@ -707,7 +751,7 @@ def main():
         model_m = (model.M + move) % g.N
         f = np.arange(g.K) - 13 * g.S // 2
         y = shifted * np.exp(1j * phase) * np.exp(2j * np.pi * f * model_m / g.N)
-        y += (rng.normal(size=g.K) + 1j * rng.normal(size=g.K)) * 0.02
+        y += (rng.normal(size=g.K) + 1j * rng.normal(size=g.K)) * noise
         prev_y = y
         values = [(sat16(round(v.real * amplitude)), sat16(round(v.imag * amplitude)))
                   for v in y[c0:c1 + 1]]
@@ -720,6 +764,9 @@ def main():
         tm += res["tm"]
         events += res["events"]
         locks.append(res["locks"])
+        if cfg.get("sp_every") and (not res["sp_found"] or res["j_star"] != frame_symbol % 4):
+            raise SystemExit(f"symbol {sym}: SP decision {res['j_star']} (found "
+                             f"{res['sp_found']}), transmitted SP phase {frame_symbol % 4}")
         if res["decide"]:
             decisions.append((sym, offset, res["d_star"]))
         for kind, value in res["events"]:
@@ -755,6 +802,9 @@ def main():
                 or any(lock != (1, 1) for lock in locks[sp_at:]):
             raise SystemExit(f"SP lock not within {cfg['sp_within']} symbols of the offset lock "
                              f"and held: {locks}")
+
+    if cfg.get("no_sp_lock") and any(lock[1] for lock in locks):
+        raise SystemExit(f"SP lock without SPs: {locks}")
 
     if sweep is not None:
         # one decision per offset, on the last symbol of its run, equal to the offset
@@ -796,7 +846,8 @@ def main():
     with open(out / "config.txt", "w") as fh:
         fh.write(f"{cfg['mode'] - 1} {int(frame_valid)} {cfg['frame'] or 0} "
                  + " ".join(f"{m} {n}" for m, n in params)
-                 + f" {cfg.get('ready', 80)} {dp_reset if dp_reset is not None else -1}\n")
+                 + f" {cfg.get('ready', 80)} {dp_reset if dp_reset is not None else -1}"
+                 + f" {hyst_sp}\n")
     with open(out / "input.txt", "w") as fh:
         fh.write(f"{len(inputs)}\n")
         for line in inputs:

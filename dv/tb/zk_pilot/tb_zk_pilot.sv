@@ -18,6 +18,7 @@ module tb_zk_pilot;
   int segs[3];
   int ready_pct;
   int dp_reset_symbol;
+  int hyst_sp;
   int seed;
 
   zk_param_set_t param_sets[2];
@@ -67,7 +68,7 @@ module tb_zk_pilot;
       .i_frame_seq   (frame_seq),
       .i_frame_symbol(8'(force_symbol)),
       .i_hyst_offset (4'd4),
-      .i_hyst_sp     (4'd4),
+      .i_hyst_sp     (4'(hyst_sp)),
       .i_fd_valid    (fd_in_valid),
       .o_fd_ready    (fd_in_ready),
       .i_fd_data     (fd_in_data),
@@ -126,7 +127,7 @@ module tb_zk_pilot;
     if (fd == 0) $fatal(1, "no config.txt");
     code = $fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %d",
         mode_code,
         frame_valid_cfg,
         force_symbol,
@@ -137,9 +138,10 @@ module tb_zk_pilot;
         mods[2],
         segs[2],
         ready_pct,
-        dp_reset_symbol
+        dp_reset_symbol,
+        hyst_sp
     );
-    if (code != 11) $fatal(1, "config.txt: cannot parse");
+    if (code != 12) $fatal(1, "config.txt: cannot parse");
     $fclose(fd);
 
     fd = $fopen("fd_expect.txt", "r");

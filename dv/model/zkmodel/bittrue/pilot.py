@@ -119,6 +119,26 @@ class Geometry:
         self.fixed = ((self.coh != 0) & (self.dif != 0)) | (c == self.edge)
 
 
+def sp_decision(power, counts, unknown):
+    """SP decision of doc/pilot.rst: the candidate with the largest power per
+    counted position, and whether it leads the others, by the margin when a
+    counted position lies in a segment of unknown layout."""
+    scaled = []
+    for j in range(4):
+        others = 1
+        for i in range(4):
+            if i != j:
+                others *= counts[i]
+        scaled.append(power[j] * others)
+    j_star = max(range(4), key=lambda j: (scaled[j], -j))
+    rest = sorted(scaled[j] for j in range(4) if j != j_star)
+    best, second, least = scaled[j_star], rest[2], rest[0]
+    found = best > second
+    if unknown:
+        found = found and best + 4 * least > 5 * second and best > second + (second >> 5)
+    return j_star, found
+
+
 class Pilot:
     """zk_pilot symbol by symbol.
 
@@ -283,10 +303,14 @@ class Pilot:
                       | ((layout_in == LAYOUT_UNKNOWN) & (g.coh[carriers] == 0)
                          & (g.dif[carriers] == 0))))
         power = np.zeros(4, dtype=np.int64)
+        counts = [0] * 4
         energy = (y_re * y_re + y_im * y_im) >> 12
         for j in range(4):
-            power[j] = int(np.sum(energy[sp_free & (carriers % 12 == 3 * j)])) & 0xFFFFFFFF
-        j_star = int(np.argmax(power))
+            pick = sp_free & (carriers % 12 == 3 * j)
+            power[j] = int(np.sum(energy[pick])) & 0xFFFFFFFF
+            counts[j] = int(np.sum(pick))
+        unknown = bool(np.any(sp_free & (carriers % 3 == 0) & (layout_in == LAYOUT_UNKNOWN)))
+        j_star, sp_found = sp_decision(power.tolist(), counts, unknown)
         score = 2 * np.abs(self.metric) + 3 * np.abs(self.metric_cross)
         d_star = int(np.argmax(score)) - SEARCH
 
@@ -344,27 +368,29 @@ class Pilot:
             self.sp_previous = None
         elif not impulse:
             if not self.sp_lock:
-                if self.sp_previous is not None and j_star == (self.sp_previous + 1) % 4:
+                if (sp_found and self.sp_previous is not None
+                        and j_star == (self.sp_previous + 1) % 4):
                     self.sp_agree += 1
                     if self.sp_agree == 2:
                         self.sp_lock = True
                 else:
                     self.sp_agree = 0
-                self.sp_previous = j_star
+                self.sp_previous = j_star if sp_found else None
             # the locked check uses the index of rules 1 to 3, and the previous
             # decision is kept from before the lock (the chapter updates it only
-            # while unlocked)
-            elif j_star == index % 4:
-                self.sp_fail = 0
-            else:
+            # while unlocked); a largest power on the index without the margin
+            # leaves the failure count as it is
+            elif j_star != index % 4:
                 self.sp_fail += 1
                 if self.sp_fail >= self.hyst_sp:
                     self.sp_lock = False
                     self.sp_fail = 0
                     self.sp_agree = 0
+            elif sp_found:
+                self.sp_fail = 0
 
         # rule 4
-        if not self.frame_valid and not self.sp_lock:
+        if not self.frame_valid and not self.sp_lock and sp_found:
             index = index - index % 4 + j_star
         self.index = index
         seq = self.seq
@@ -425,7 +451,7 @@ class Pilot:
         self.last_mode = mode
         return dict(fd=fd, tm=tm, events=events, locks=(int(self.offset_lock), int(self.sp_lock)),
                     valid=valid, drift=drift, slope=slope, d_star=d_star, j_star=j_star,
-                    index=index, seq=seq, power=power.tolist(), metric=self.metric.tolist(),
+                    sp_found=sp_found, index=index, seq=seq, power=power.tolist(), counts=counts, metric=self.metric.tolist(),
                     metric_cross=self.metric_cross.tolist(), score=score.tolist())
 
 
@@ -443,7 +469,7 @@ def check_bench(folder, log2_min):
     for line in lines[1:1 + int(lines[0])]:
         t, i, d = (int(v) for v in line.split())
         tables.write(t, i, d)
-    model = Pilot(tables, log2_min)
+    model = Pilot(tables, log2_min, hyst_sp=int(config[11]))
     model.frame_valid = frame_valid
     model.param_sets = [(0, layers), (0, layers)]
     if frame_valid:
