@@ -75,6 +75,31 @@ class Source:
         return self.frame[self.at - 1]
 
 
+def pilot_model(cfg, small):
+    """The bit-true zk_pilot with the configuration's tables and the reset hysteresis."""
+    table = apb.all_tables(cfg)
+    tables = bt_pilot.Tables()
+    for index, data in table["TABLE_PILOT_POS"]:
+        tables.write(bt_pilot.TABLE_PILOT_POS, index, data)
+    for index, data in table["TABLE_PILOT_REF"]:
+        tables.write(bt_pilot.TABLE_PILOT_REF, index, data)
+    return bt_pilot.Pilot(tables, bt_pilot.SMALL_LOG2_MIN if small else bt_pilot.LARGE_LOG2_MIN,
+                          hyst_offset=LOCK_HYSTERESIS_RESET, hyst_sp=LOCK_HYSTERESIS_RESET)
+
+
+def run_pool(jobs, out, calls):
+    """Run (function, arguments) pairs on a process pool, each result also appended to
+    runs.jsonl as it comes."""
+    results = []
+    with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
+        futures = [pool.submit(function, *arguments) for function, arguments in calls]
+        for future in futures:
+            results.append(future.result())
+            with (out / "runs.jsonl").open("a") as f:
+                f.write(json.dumps(results[-1]) + "\n")
+    return results
+
+
 def run_one(name, guard, cn_db, acquisitions, hold_symbols, seed):
     build, mode = BUILDS[name]
     small = build == "small"
@@ -88,14 +113,7 @@ def run_one(name, guard, cn_db, acquisitions, hold_symbols, seed):
     # received frequencies that reach the FFT, the whole band or the tuner's 1/8-rate band
     received = np.arange(-size // 2, size // 2)
 
-    table = apb.all_tables(cfg)
-    tables = bt_pilot.Tables()
-    for index, data in table["TABLE_PILOT_POS"]:
-        tables.write(bt_pilot.TABLE_PILOT_POS, index, data)
-    for index, data in table["TABLE_PILOT_REF"]:
-        tables.write(bt_pilot.TABLE_PILOT_REF, index, data)
-    pilot = bt_pilot.Pilot(tables, bt_pilot.SMALL_LOG2_MIN if small else bt_pilot.LARGE_LOG2_MIN,
-                           hyst_offset=LOCK_HYSTERESIS_RESET, hyst_sp=LOCK_HYSTERESIS_RESET)
+    pilot = pilot_model(cfg, small)
     c0 = 6 * S - PRUNE_MARGIN if small else 0
 
     # noise per bin from the C/N over the occupied band, and the 12-bit scale of the
@@ -217,18 +235,12 @@ def main():
     runs = [(name, guard, cn) for name in (args.config or list(BUILDS)) for guard in GUARDS
             for cn in (args.cn or CN_DB)]
     start = time.time()
-    results = []
     # a run keeps the seed of its place in the whole default set when it is run alone
     every = [(name, guard, cn) for name in BUILDS for guard in GUARDS for cn in CN_DB]
     every += [run for run in runs if run not in every]
-    with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, *run, args.acquisitions, args.hold,
-                               args.seed + 1000 * every.index(run))
-                   for run in runs]
-        for future in futures:
-            results.append(future.result())
-            with (out / "runs.jsonl").open("a") as f:
-                f.write(json.dumps(results[-1]) + "\n")
+    results = run_pool(args.jobs, out, [(run_one, (*run, args.acquisitions, args.hold,
+                                                   args.seed + 1000 * every.index(run)))
+                                        for run in runs])
 
     text = [f"{args.acquisitions} acquisitions per run with offsets -32 to +32 in turn, then "
             f"{args.hold} symbols from offset 0, {time.time() - start:.0f} s"]
