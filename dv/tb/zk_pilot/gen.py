@@ -193,6 +193,12 @@ TESTS.update({
                                      tolerance=500, guard=32, noise=0.0,
                                      tx_layers=[("qpsk", 1), ("dqpsk", 12)], hyst_sp=1,
                                      sp_within=2, sp_every=True),
+    # the SPs only in the 32-carrier margin, where candidate 0 has the fewest positions
+    "small_mode1_margin_sp": dict(seed=45, mode=1, nsym=24, layers=[], offset=0, moves={},
+                                  frame=None, cpe=(-0.2, 0.02), margin=32, small=True,
+                                  tolerance=500, guard=32, noise=0.0,
+                                  tx_layers=[("dqpsk", 1), ("qpsk", 12)], hyst_sp=1,
+                                  sp_within=2, sp_every=True),
 })
 
 SWEEP_SYMBOLS = 5
