@@ -151,7 +151,8 @@ offset-search:
 	python3 dv/model/offset_search.py --out build/offset_search --jobs 2
 
 # SP phase search of the zk_pilot model with the layouts unknown, thirteen differential
-# segments or one coherent segment, from 3 dB C/N to no noise; model only
+# segments or one coherent segment, from 3 dB C/N to no noise; model only, about an hour
+# on two cores
 .PHONY: sp-search
 sp-search:
 	python3 dv/model/sp_search.py --out build/sp_search --jobs 2

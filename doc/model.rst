@@ -940,6 +940,404 @@ symbols of the held run at 3.9 dB and GI 1/4. The small build in mode 2 held
 its lock, but 1.3 to 7.8% of its first decisions are wrong and up to 1.0% of
 its acquisitions take more than 200 symbols.
 
+SP search with the layouts unknown
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``python3 dv/model/sp_search.py`` runs the SP search of the bit-true zk_pilot
+model with no parameter set, so every segment layout stays unknown. Symbols
+are built in the frequency domain by the transmitter's assembly, with the
+pilots, TMCC and AC carriers of the configuration and data cells of unit
+power and random QPSK phase (a DQPSK cell has the same power). The signal has
+thirteen DQPSK segments, or one QPSK segment beside twelve DQPSK segments
+(segment 12 on the large build, the center segment on the small build). Each
+symbol is turned by a random common phase that steps by up to 0.06 rad per
+symbol, given noise at the C/N against the data power, scaled to 3,000 per
+unit of amplitude, rounded, and passed into zk_pilot without zk_fft: the whole
+band on the large build, and the center segment with the top's prune margin
+of 32 carriers on the small build. The hysteresis counts are the reset value
+of 4. The symbols carry no offset, window move or impulse, so the offset lock
+is set at symbol 8 in every run, and the counts below start there.
+
+The results below come from ``make sp-search`` (``python3
+dv/model/sp_search.py --out build/sp_search --jobs 2``, 8,000 symbols per run
+of the DQPSK signal and 2,000 of the coherent one, seed 820000 + 1000 k for
+run k). The run took 59 minutes on two processes of a loaded machine. The
+target exits with an error when the DQPSK signal sets the SP lock. A right
+decision is an SP decision equal to the transmitted SP phase.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 16 10 16 10 14 12
+
+   * - build and mode
+     - C/N (dB)
+     - DQPSK, SP decisions
+     - DQPSK, SP locks
+     - one coherent, right decisions
+     - one coherent, wrong decisions
+     - one coherent, SP lock (symbols after the offset lock)
+     - one coherent, lock losses
+   * - large, mode 1
+     - 3
+     - 284 (3.6%)
+     - 0
+     - 37 (1.9%)
+     - 44
+     - --
+     - 0
+   * - large, mode 1
+     - 6
+     - 325 (4.1%)
+     - 0
+     - 41 (2.1%)
+     - 31
+     - --
+     - 0
+   * - large, mode 1
+     - 9
+     - 275 (3.4%)
+     - 0
+     - 78 (3.9%)
+     - 14
+     - 1,071
+     - 1
+   * - large, mode 1
+     - 13
+     - 250 (3.1%)
+     - 0
+     - 118 (5.9%)
+     - 5
+     - 1,042
+     - 1
+   * - large, mode 1
+     - 20
+     - 64 (0.8%)
+     - 0
+     - 444 (22.3%)
+     - 0
+     - 180
+     - 0
+   * - large, mode 1
+     - 30
+     - 0 (0.0%)
+     - 0
+     - 1,777 (89.2%)
+     - 0
+     - 3
+     - 0
+   * - large, mode 1
+     - none
+     - 0 (0.0%)
+     - 0
+     - 1,992 (100.0%)
+     - 0
+     - 2
+     - 0
+   * - large, mode 2
+     - 3
+     - 260 (3.3%)
+     - 0
+     - 43 (2.2%)
+     - 35
+     - --
+     - 0
+   * - large, mode 2
+     - 6
+     - 280 (3.5%)
+     - 0
+     - 64 (3.2%)
+     - 16
+     - --
+     - 0
+   * - large, mode 2
+     - 9
+     - 232 (2.9%)
+     - 0
+     - 90 (4.5%)
+     - 9
+     - --
+     - 0
+   * - large, mode 2
+     - 13
+     - 156 (2.0%)
+     - 0
+     - 187 (9.4%)
+     - 2
+     - --
+     - 0
+   * - large, mode 2
+     - 20
+     - 9 (0.1%)
+     - 0
+     - 765 (38.4%)
+     - 0
+     - 9
+     - 0
+   * - large, mode 2
+     - 30
+     - 0 (0.0%)
+     - 0
+     - 1,978 (99.3%)
+     - 0
+     - 2
+     - 0
+   * - large, mode 2
+     - none
+     - 0 (0.0%)
+     - 0
+     - 1,992 (100.0%)
+     - 0
+     - 2
+     - 0
+   * - large, mode 3
+     - 3
+     - 262 (3.3%)
+     - 0
+     - 55 (2.8%)
+     - 20
+     - --
+     - 0
+   * - large, mode 3
+     - 6
+     - 268 (3.4%)
+     - 0
+     - 109 (5.5%)
+     - 7
+     - --
+     - 0
+   * - large, mode 3
+     - 9
+     - 179 (2.2%)
+     - 0
+     - 181 (9.1%)
+     - 4
+     - 1,629
+     - 1
+   * - large, mode 3
+     - 13
+     - 88 (1.1%)
+     - 0
+     - 365 (18.3%)
+     - 0
+     - 74
+     - 0
+   * - large, mode 3
+     - 20
+     - 0 (0.0%)
+     - 0
+     - 1,232 (61.8%)
+     - 0
+     - 4
+     - 0
+   * - large, mode 3
+     - 30
+     - 0 (0.0%)
+     - 0
+     - 1,992 (100.0%)
+     - 0
+     - 2
+     - 0
+   * - large, mode 3
+     - none
+     - 0 (0.0%)
+     - 0
+     - 1,992 (100.0%)
+     - 0
+     - 2
+     - 0
+   * - small, mode 1
+     - 3
+     - 348 (4.4%)
+     - 0
+     - 116 (5.8%)
+     - 19
+     - 1,333
+     - 1
+   * - small, mode 1
+     - 6
+     - 326 (4.1%)
+     - 0
+     - 187 (9.4%)
+     - 4
+     - 17
+     - 5
+   * - small, mode 1
+     - 9
+     - 326 (4.1%)
+     - 0
+     - 304 (15.3%)
+     - 0
+     - 474
+     - 0
+   * - small, mode 1
+     - 13
+     - 296 (3.7%)
+     - 0
+     - 670 (33.6%)
+     - 0
+     - 180
+     - 0
+   * - small, mode 1
+     - 20
+     - 261 (3.3%)
+     - 0
+     - 1,690 (84.8%)
+     - 0
+     - 6
+     - 0
+   * - small, mode 1
+     - 30
+     - 40 (0.5%)
+     - 0
+     - 1,992 (100.0%)
+     - 0
+     - 2
+     - 0
+   * - small, mode 1
+     - none
+     - 0 (0.0%)
+     - 0
+     - 1,992 (100.0%)
+     - 0
+     - 2
+     - 0
+   * - small, mode 2
+     - 3
+     - 354 (4.4%)
+     - 0
+     - 193 (9.7%)
+     - 12
+     - --
+     - 0
+   * - small, mode 2
+     - 6
+     - 305 (3.8%)
+     - 0
+     - 366 (18.4%)
+     - 1
+     - 53
+     - 0
+   * - small, mode 2
+     - 9
+     - 298 (3.7%)
+     - 0
+     - 612 (30.7%)
+     - 0
+     - 85
+     - 0
+   * - small, mode 2
+     - 13
+     - 284 (3.6%)
+     - 0
+     - 1,195 (60.0%)
+     - 0
+     - 16
+     - 0
+   * - small, mode 2
+     - 20
+     - 276 (3.5%)
+     - 0
+     - 1,965 (98.6%)
+     - 0
+     - 2
+     - 0
+   * - small, mode 2
+     - 30
+     - 16 (0.2%)
+     - 0
+     - 1,992 (100.0%)
+     - 0
+     - 2
+     - 0
+   * - small, mode 2
+     - none
+     - 0 (0.0%)
+     - 0
+     - 1,992 (100.0%)
+     - 0
+     - 2
+     - 0
+   * - small, mode 3
+     - 3
+     - 309 (3.9%)
+     - 0
+     - 364 (18.3%)
+     - 3
+     - 15
+     - 1
+   * - small, mode 3
+     - 6
+     - 296 (3.7%)
+     - 0
+     - 651 (32.7%)
+     - 0
+     - 32
+     - 0
+   * - small, mode 3
+     - 9
+     - 321 (4.0%)
+     - 0
+     - 1,089 (54.7%)
+     - 0
+     - 19
+     - 0
+   * - small, mode 3
+     - 13
+     - 291 (3.6%)
+     - 0
+     - 1,719 (86.3%)
+     - 0
+     - 3
+     - 0
+   * - small, mode 3
+     - 20
+     - 204 (2.6%)
+     - 0
+     - 1,992 (100.0%)
+     - 0
+     - 2
+     - 0
+   * - small, mode 3
+     - 30
+     - 2 (0.0%)
+     - 0
+     - 1,992 (100.0%)
+     - 0
+     - 2
+     - 0
+   * - small, mode 3
+     - none
+     - 0 (0.0%)
+     - 0
+     - 1,992 (100.0%)
+     - 0
+     - 2
+     - 0
+
+No run of the DQPSK signal set the SP lock, in 335,664 symbols searched.
+From 3 to 13 dB its powers lead by the margin in 1.1 to 4.4% of the symbols,
+about the same at every C/N, because the margin follows the spread of the
+powers. Above that the floor of 1/32 takes over: at 20 dB the large build
+decides in at most 0.8% of the symbols, at 30 dB the small build in at most
+0.5%, and without noise no symbol decides. A false lock needs three such decisions in a row
+that follow the SP sequence, so at a decision rate p it comes about once in
+16 / p^3 symbols if the decisions are independent, once in 190,000 symbols at
+4.4%. The layouts stay unknown only until the parameters are known, about two
+frames (408 symbols) after the offset lock, so about one acquisition in 450
+would see a false SP lock at that rate. With every layout known no position of
+a differential segment is counted.
+
+With one coherent segment the decisions are right in every symbol without
+noise, and at 30 dB in 89.2% of the symbols in mode 1 and 99.3% in mode 2 on the
+large build. Its SPs raise their candidate only a little (doc/pilot.rst, SP
+power), so from 13 dB down only 3.6 to 18.3% of the symbols decide on the large build,
+and the lock took 74 to 1,629 symbols or did not come in 2,000. At 20 dB it
+took 4 to 180 symbols. On the small build the coherent center segment stands
+out further, and the lock came within 2 to 180 symbols from 13 dB up. Wrong
+decisions appear from 13 dB down, and at 3 to 13 dB a lock set on the
+coherent signal was lost in six runs through its hysteresis, when the
+largest power fell off the index in four symbols in a row.
+
 Bit-true chain
 --------------
 

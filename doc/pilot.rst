@@ -327,13 +327,38 @@ applies to the input phase, Tcoh(s, k) = 0 in a coherent segment or
 Tcoh(s, k) = Tdif(s, k) = 0 in a segment of unknown layout. It is 0 in a
 differential segment. For every received c with V(c) = 1 and c mod 12 = 3 j
 (j = 0 to 3), (y.re^2 + y.im^2) >> 12 is added to the 32-bit unsigned
-accumulator P(j). The SP decision j* is the smallest j with the largest P(j).
+accumulator P(j), and the 9-bit count N(j) rises by one. A flag of the
+symbol is set when such a position lies in a segment of unknown layout.
 
 SPs carry 16/9 of the mean data power. A fixed pilot carries as much, and
 without the flag the CP at k = 0 of every differential segment would add to
 P(0) in every symbol, as would the TMCC and AC carriers of that layout on
 c mod 3 = 0 to their candidates. With twelve differential segments this
 outweighs the SPs of the one coherent segment beside them.
+
+The candidates hold different numbers of positions (93 against 104 to 106 on
+the whole band in mode 1 with every layout unknown), so each power is
+compared per position. Q(j) is P(j) times the counts N of the three other
+candidates, formed exactly, and j* is the smallest j with the largest Q(j).
+With Q1 the largest Q, Q2 the largest of the other three and Q4 the
+smallest, the symbol has an SP decision when
+
+.. code-block:: text
+
+    Q1 > Q2                                       flag clear
+    Q1 + 4 Q4 > 5 Q2  and  Q1 > Q2 + (Q2 >> 5)    flag set
+
+The margin applies while a segment of unknown layout is counted, because such
+a segment may be differential and then adds data carriers from which no SP
+stands out. Q1 must then lead Q2 by four times the spread Q2 - Q4 of the other
+three, which follows the noise of the powers, and by 1/32 of Q2, which keeps
+the rounding noise of a clean signal from deciding. One coherent segment
+beside twelve differential ones raises its candidate by 5 to 7% on a clean
+signal, so it decides in every symbol, while the powers of a signal without
+SPs seldom lead by the margin at any C/N (doc/model.rst, SP search with the
+layouts unknown). With every layout known, every counted position is in a
+coherent segment and carries an SP in one of the four symbols, so the
+largest power decides.
 
 CORDIC
 ~~~~~~
@@ -360,9 +385,10 @@ symbol was usable, neither symbol has the impulse flag, and the settling count
 
 The offset scan takes one candidate per clock. A candidate's A and B are
 fetched into registers, R is formed in the next clock and compared in the
-clock after, so the scan takes 67 clocks. The SP
-powers are compared in pairs and then between the pair winners in the first
-two clocks of the scan, and ``o_cfo`` and ``o_sfo`` are formed as soon as the
+clock after, so the scan takes 67 clocks. The SP candidates enter a
+four-stage product pipeline one per clock in the first clocks of the scan,
+and Q1, Q2 and Q4 are kept as they come, so the SP decision is ready within
+the first ten clocks of the scan. ``o_cfo`` and ``o_sfo`` are formed as soon as the
 three CORDIC runs are done. When both the scan and the CORDIC runs are done,
 the locks, the symbol index, the CPE and the reports are updated in one clock.
 
@@ -392,13 +418,19 @@ symbol's offset decision) is low, the SP lock, both counts and the previous
 decision are cleared. Otherwise the symbol index i of the symbol (next
 section) is fixed first, and for a symbol without the impulse flag:
 
-* Unlocked: when the previous decision exists and j* = (previous j* + 1)
-  mod 4, the agreement count rises, and at 2 the lock is set. Otherwise the
-  count is cleared. j* is kept as the previous decision.
-* Locked: when j* = i mod 4 the failure count is cleared. Otherwise it rises,
-  and at h the lock is cleared with both counts.
+* Unlocked, with an SP decision: when the previous decision exists and
+  j* = (previous j* + 1) mod 4, the agreement count rises, and at 2 the lock
+  is set. Otherwise the count is cleared. j* is kept as the previous decision.
+* Unlocked, without a decision: the agreement count is cleared and the
+  previous decision is forgotten.
+* Locked: when j* != i mod 4 the failure count rises, and at h the lock is
+  cleared with both counts. When j* = i mod 4 with a decision, the failure
+  count is cleared, and without one it is kept.
 
-The previous decision is forgotten when the previous symbol is not usable.
+A false lock therefore falls. Once the layouts show that no segment is
+coherent, every Q(j) is 0 and j* = 0, which raises the failure count in
+three symbols of four and never clears it. The previous decision is also
+forgotten when the previous symbol is not usable.
 
 Loss of GI lock
 ~~~~~~~~~~~~~~~
@@ -432,9 +464,9 @@ reached their decisions, from 0 after either reset. The index i of a symbol is, 
    is this symbol's sequence number.
 #. (i' + 1) mod 204, where i' is the previous symbol's index (0 after reset,
    so the first symbol is 1).
-#. When ``i_frame_valid`` is low and the SP lock is low after this symbol's
-   decision, rule 3 or 1 gives i3 and i = i3 - (i3 mod 4) + j*, so the low two
-   bits follow the SP power.
+#. When ``i_frame_valid`` is low, the SP lock is low after this symbol's
+   decision and the symbol has an SP decision, rule 3 or 1 gives i3 and
+   i = i3 - (i3 mod 4) + j*, so the low two bits follow the SP power.
 
 ``frame_start`` is set on the first carrier when ``i_frame_valid`` is high and
 i = 0. When that happens, or whenever ``i_frame_valid`` is low, the unit
@@ -555,13 +587,18 @@ model's position and reference tables, loaded over the table bus in this
 chapter's formats, with QPSK data, a common phase that steps from symbol to
 symbol, an integer carrier offset with the turn of d G / N cycles per symbol
 that it brings (G / N is 1/8 unless a test names another), window moves and
-a little noise. Input valid and both output readies are random. Every output carrier value and tag,
+noise at a C/N of 31 dB unless a test names another C/N or none. Input valid
+and both output readies are random. Every output carrier value and tag,
 every TMCC item, every offset, CFO and SFO report and the two locks at every
 symbol are compared for equality with the model. The generator also checks
 the model against the applied impairments: each offset report must equal the
 applied offset (which is then removed two symbols later, as zk_sync would),
 and each measured drift must be within 160 units of 2^-16 cycles (0.015 rad)
-of the applied step on the whole band, and within 500 on a pruned range.
+of the applied step on the whole band, and within 500 on a pruned range
+(2,000 and 4,000 at a C/N of 13 dB). The SP tests check the locks against
+their bounds in ``gen.py`` (SP lock within two symbols of the offset lock and
+held, or never), and the clean ones also that every symbol's SP decision
+exists and equals the transmitted SP phase.
 In the tests with a phase check, the mean of the SP and CP carriers of each
 output symbol must also turn by no more than max(s, T) + 330 units from one
 symbol to the next, where s is the applied step, T the drift tolerance and 330
@@ -633,8 +670,12 @@ mode1_dqpsk12_qpsk1       twelve DQPSK segments of layer A and one QPSK
 mode1_qpsk1_dqpsk12       layer A QPSK on segment 0 and B DQPSK on the other
                           twelve, the same bound
 mode1_unknown_qpsk1       the same signal as ``mode1_dqpsk12_qpsk1`` with no
-                          parameter set, SP lock on the fifth symbol after the
-                          offset lock
+                          parameter set, the same bound
+mode1_unknown_clean       the same without noise at an SP hysteresis of 1,
+                          an SP decision equal to the transmitted SP phase in
+                          every symbol, the same bound
+mode1_dqpsk13_noise       thirteen DQPSK segments, no parameter set, C/N
+                          13 dB, no SP lock in 600 symbols
 small_mode3_offset_p6     small build, mode 3, offset +6 at GI 1/16, the center
                           segment and a 40-carrier margin
 small_mode1_mixed         small build, differential center segment
@@ -652,26 +693,35 @@ small_mode2_offsets_gi4   small build, mode 2, the center segment alone,
                           eight offsets at GI 1/4
 small_mode3_offsets_gi8   small build, mode 3, a 40-carrier margin, six offsets
                           at GI 1/8
+small_mode1_unknown_qpsk  small build, a QPSK center segment and DQPSK
+                          segments in the 63-carrier margin, no parameter
+                          set, no noise, SP hysteresis 1, SP decision in
+                          every symbol as in ``mode1_unknown_clean``
+small_mode1_margin_sp     small build, a DQPSK center segment and QPSK
+                          segments in the 32-carrier margin, no parameter
+                          set, as ``small_mode1_unknown_qpsk``
+small_mode1_dqpsk_noise   small build, DQPSK in the center segment and the
+                          63-carrier margin, no parameter set, C/N 13 dB, no
+                          SP lock in 600 symbols
 ========================  ====================================================
 
 Every test passes (``python3 dv/run_tests.py zk_pilot zk_pilot_small``).
-The benches do not cover a mode change between symbols or
-hysteresis counts other than 4.
+The benches do not cover a mode change between symbols, offset hysteresis
+counts other than 4, or SP hysteresis counts other than 1 and 4.
 
 Known limits
 ------------
 
 A force pulse armed for a symbol that is then abandoned is lost.
 
-While the layout is unknown, the CP of the differential layout leaves
-candidate 0 fewer positions than the others (93 against 104 to 106 on the
-whole band in mode 1), and the data carriers of QPSK and DQPSK have constant
-power. With one coherent segment beside twelve differential ones, j* is then
-2 instead of 0 in every symbol of SP phase 0. The lock is still set by three
-correct decisions in a row and held, because one failure in four symbols
-stays below a hysteresis count of 2 or more. With ``i_hyst_sp`` at 1 it falls
-in every fourth symbol until the parameter copy gives the layout, which was
-not run.
+While a segment of unknown layout is counted, the margin is set by the spread
+of only four powers, so a signal without SPs still leads by it now and then,
+and a false SP lock is rare but possible until the layouts are known. It
+falls through the hysteresis, and after frame lock it raises ``LOCK_LOST``.
+Beside one coherent segment of thirteen, the SPs decide only at a high C/N
+until the layouts are known, and even at 30 dB some symbols of mode 1 have
+no decision, so a hysteresis count of 1 holds that lock only on a cleaner
+signal. doc/model.rst (SP search with the layouts unknown) gives the rates.
 
 The offset sweeps run with the benches' noise (0.02 of the data amplitude).
 At the C/N of the bit-true QPSK 1/2 crossing and 1 dB below it, ``make
