@@ -109,8 +109,9 @@ Results
 
 Every unit row of both builds was measured with the constraints above, by
 ``make synth`` for the large build and ``BUILD=small make synth`` for the
-small one, on the shared machine. zk_regs, zk_ts, zk_demap, zk_vit and
-zk_pilot were run one unit at a time (``JOBS=1``) at commit 72bc7bb. The rows
+small one, on the shared machine. zk_regs, zk_ts, zk_demap and zk_vit were
+run one unit at a time (``JOBS=1``) at commit 72bc7bb, and zk_pilot the same
+way at commit 3ea37eb. The rows
 of the other units were recorded at commit 1b4731a with ``JOBS=3`` and
 ``JOBS=2``, and their RTL, the packages and ``syn/constraints.sdc`` have not
 changed since. Area is the Yosys cell area including the macros. Each unit's
@@ -215,13 +216,13 @@ with the earlier port delays of 513 ps on each side.
      - ``u_table.state_r`` to ``o_in_ready``
      - ``make synth``
    * - zk_pilot
-     - 106,649
-     - 43,677
+     - 115,983
+     - 44,827
      - 9
      - 642
      - 46 / 0
      - ``u_estimate.o_cfo_valid`` to ``o_sfo_valid``
-     - ``make synth`` at 72bc7bb
+     - ``make synth`` at 3ea37eb
    * - zk_chest
      - 52,149
      - 56,824
@@ -299,7 +300,7 @@ to 1,400 ps. Every other output is held to 800 ps, and only zk_rs's
      - --
    * - zk_pilot
      - 158 (``o_sfo_valid``)
-     - 713 (``i_fd_ready``)
+     - 721 (``i_fd_ready``)
      - --
    * - zk_chest
      - 535 (``o_fd_ready``)
@@ -355,7 +356,7 @@ to 1,400 ps. Every other output is held to 800 ps, and only zk_rs's
      - --
    * - zk_pilot
      - 158 (``o_sfo_valid``)
-     - 732 (``i_fd_ready``)
+     - 672 (``i_fd_ready``)
      - --
    * - zk_chest
      - 537 (``o_fd_ready``)
@@ -487,12 +488,12 @@ Small build
      - a register to ``o_out_data``
      - ``BUILD=small make synth``
    * - zk_pilot
-     - 106,221
-     - 30,195
+     - 114,916
+     - 31,259
      - 5
      - 642
      - ``u_estimate.o_cfo_valid`` to ``o_sfo_valid``
-     - ``BUILD=small make synth`` at 72bc7bb
+     - ``BUILD=small make synth`` at 3ea37eb
    * - zk_chest
      - 46,301
      - 20,221
