@@ -21,6 +21,7 @@ import gen_path  # noqa: E402
 import gen_hier  # noqa: E402
 import gen_power  # noqa: E402
 import gen_layers  # noqa: E402
+import gen_mix  # noqa: E402
 
 SLOT_MAP_WINDOW = 0x280
 SMALL_DECIMATION = 8
@@ -134,6 +135,8 @@ def main():
         return gen_path.generate(args.test, out, sys.modules[__name__])
     if args.test in gen_layers.TESTS:
         return gen_layers.generate(args.test, out, sys.modules[__name__])
+    if args.test in gen_mix.TESTS:
+        return gen_mix.generate(args.test, out, sys.modules[__name__])
     if args.test in gen_hier.TESTS:
         return gen_hier.generate(args.test, out, sys.modules[__name__])
     if args.test in gen_power.TESTS:

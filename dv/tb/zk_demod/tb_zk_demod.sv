@@ -368,6 +368,7 @@ module tb_zk_demod;
   `include "zk_demod_layer_tests.svh"
   `include "zk_demod_sp_tests.svh"
   `include "zk_demod_leave_tests.svh"
+  `include "zk_demod_mix_tests.svh"
 
   task automatic check_packet(input packet_t p);
     expected_t got;
