@@ -21,6 +21,7 @@ import gen_path  # noqa: E402
 import gen_hier  # noqa: E402
 import gen_power  # noqa: E402
 import gen_layers  # noqa: E402
+import gen_sp  # noqa: E402
 
 SLOT_MAP_WINDOW = 0x280
 SMALL_DECIMATION = 8
@@ -132,6 +133,8 @@ def main():
     gen_level.prepare(args.test, out)
     if args.test in gen_path.TESTS:
         return gen_path.generate(args.test, out, sys.modules[__name__])
+    if args.test in gen_sp.TESTS:
+        return gen_sp.generate(args.test, out, sys.modules[__name__])
     if args.test in gen_layers.TESTS:
         return gen_layers.generate(args.test, out, sys.modules[__name__])
     if args.test in gen_hier.TESTS:

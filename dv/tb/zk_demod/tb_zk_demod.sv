@@ -367,6 +367,7 @@ module tb_zk_demod;
   `include "zk_demod_hier_tests.svh"
   `include "zk_demod_layer_tests.svh"
   `include "zk_demod_sp_tests.svh"
+  `include "zk_demod_sp_unknown_tests.svh"
   `include "zk_demod_leave_tests.svh"
 
   task automatic check_packet(input packet_t p);

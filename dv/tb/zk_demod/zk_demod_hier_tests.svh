@@ -914,6 +914,7 @@
       "hier_switch_a_dqpsk", "hier_switch_a_coherent", "hier_switch_mixed_i2", "hier_broadcast":
       test_layers();
       "hier_sp_one_coherent", "hier_sp_one_coherent_partial": test_hier_sp();
+      "hier_sp_unknown_one_coherent", "hier_sp_unknown_dqpsk13": test_hier_sp_unknown();
       // +100 ppm: one slip every 10,000 samples
       "hier_ppm100": test_hier_forced(10000);
       default: test_hier_forced(0);
