@@ -180,10 +180,10 @@ TESTS.update({
     "mode1_dqpsk13_noise": dict(seed=41, mode=1, nsym=600, layers=[], offset=0, moves={},
                                 frame=None, cpe=(0.2, 0.02), guard=32, cn=13.0, tolerance=2000,
                                 tx_layers=[("dqpsk", 13)], no_sp_lock=True),
-    "mode1_unknown_qpsk1_clean": dict(seed=42, mode=1, nsym=24, layers=[], offset=0, moves={},
-                                      frame=None, cpe=(-0.3, 0.02), guard=32, noise=0.0,
-                                      tx_layers=[("dqpsk", 12), ("qpsk", 1)], hyst_sp=1,
-                                      sp_within=2, sp_every=True),
+    "mode1_unknown_clean": dict(seed=42, mode=1, nsym=24, layers=[], offset=0, moves={},
+                                frame=None, cpe=(-0.3, 0.02), guard=32, noise=0.0,
+                                tx_layers=[("dqpsk", 12), ("qpsk", 1)], hyst_sp=1,
+                                sp_within=2, sp_every=True),
     "small_mode1_dqpsk_noise": dict(seed=48, mode=1, nsym=600, layers=[], offset=0, moves={},
                                     frame=None, cpe=(0.5, -0.02), margin=63, small=True,
                                     guard=32, cn=13.0, tolerance=4000,
@@ -193,6 +193,12 @@ TESTS.update({
                                      tolerance=500, guard=32, noise=0.0,
                                      tx_layers=[("qpsk", 1), ("dqpsk", 12)], hyst_sp=1,
                                      sp_within=2, sp_every=True),
+    # the SPs only in the 32-carrier margin, where candidate 0 has the fewest positions
+    "small_mode1_margin_sp": dict(seed=45, mode=1, nsym=24, layers=[], offset=0, moves={},
+                                  frame=None, cpe=(-0.2, 0.02), margin=32, small=True,
+                                  tolerance=500, guard=32, noise=0.0,
+                                  tx_layers=[("dqpsk", 1), ("qpsk", 12)], hyst_sp=1,
+                                  sp_within=2, sp_every=True),
 })
 
 SWEEP_SYMBOLS = 5
