@@ -915,6 +915,7 @@
       test_layers();
       "hier_sp_one_coherent", "hier_sp_one_coherent_partial": test_hier_sp();
       "hier_acquire_mixed", "hier_acquire_partial_mode2": test_hier_mix();
+      "hier_sp_unknown_one_coherent", "hier_sp_unknown_dqpsk13": test_hier_sp_unknown();
       // +100 ppm: one slip every 10,000 samples
       "hier_ppm100": test_hier_forced(10000);
       default: test_hier_forced(0);
