@@ -1534,12 +1534,14 @@ module tb_zk_demod;
     GROUP_HIER,
     GROUP_POWER,
     GROUP_LEVEL,
-    GROUP_COMMIT
+    GROUP_COMMIT,
+    GROUP_SMALL_ACQUIRE
   } test_group_t;
 
   test_group_t group = GROUP_NONE;
   bit          group_done = 1'b0;
   `include "zk_demod_level_tests.svh"
+  `include "zk_demod_small_acquire_tests.svh"
 
   initial begin
     wait (group == GROUP_APB);
@@ -1667,6 +1669,9 @@ module tb_zk_demod;
           "small_bank_countdown_restart":
       group = GROUP_COMMIT;
       "lock_qpsk12_cn48", "mer_qpsk", "mer_16qam", "mer_64qam": group = GROUP_LEVEL;
+      "small_acquire_drawn_mode1", "small_acquire_model_mode1", "small_acquire_drawn_mode2",
+          "small_acquire_redrawn_mode2":
+      group = GROUP_SMALL_ACQUIRE;
       default:
       if (test_name.substr(0, 4) == "hier_") group = GROUP_HIER;
       else $fatal(1, "unknown test %s", test_name);

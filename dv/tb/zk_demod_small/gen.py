@@ -8,6 +8,8 @@ import pathlib
 import runpy
 import sys
 
+import gen_acquire
+
 SHARED = pathlib.Path(__file__).resolve().parent.parent / "zk_demod" / "gen.py"
 
 # case, first symbol, symbols; the model lists only frames received whole, so
@@ -150,12 +152,14 @@ def main():
     parser.add_argument("--test", required=True)
     parser.add_argument("--out", required=True)
     args, _ = parser.parse_known_args()
-    if args.test not in PARTIAL_TESTS:
+    if args.test not in PARTIAL_TESTS and args.test not in gen_acquire.TESTS:
         runpy.run_path(str(SHARED), run_name="__main__")
         return
     shared = runpy.run_path(str(SHARED))
     out = pathlib.Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
+    if args.test in gen_acquire.TESTS:
+        return gen_acquire.generate(args.test, out, shared, globals())
     partial_test(args.test, *PARTIAL_TESTS[args.test], out, shared)
 
 
