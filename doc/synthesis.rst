@@ -808,7 +808,14 @@ fd50a3e beside the zk_demap run. After global routing it had a worst setup
 slack of 4.85 ps at WC (``i_impulse_threshold`` to ``u_impulse.limit_r``), by
 the flow's own report. Its router was stopped by the kernel 60 % into the
 first iteration of detailed routing at 14.8 GB, when the two routers together
-exhausted the machine's memory, and it has no routed result.
+exhausted the machine's memory, and it has no routed result. The second
+attempt, ``make pnr UNIT=zk_sync NUM_CORES=3`` at commit 3ab75da with the same
+zk_sync RTL and no other router, again had 4.85 ps of setup slack after
+global routing on 22,506 um2 of core at 40 % utilization. Its router was
+stopped by the kernel for lack of memory 90 % into the second iteration of
+detailed routing (2,533 violations after the first), at 17.1 GB and a peak
+of 17.8 GB, beside the top-level simulations and their builds. zk_sync is
+therefore listed with its figure after global routing.
 
 zk_regs and zk_ts of the large build were started with ``make pnr UNIT=<unit>
 NUM_CORES=2`` at commit bb1f5a1 (logs ``build/pnr/zk_regs_large.log`` and
@@ -830,6 +837,16 @@ NUM_CORES=2`` at commit d78e7f1, passes in about 20 minutes: every one of
 7,247 signal nets routed, no DRC violation, setup slack 73.8 ps at WC and
 168.1 ps at BC, hold slack 24.6 ps at WC and 11.3 ps at BC, with the same port
 delays read back.
+
+zk_demap of the small build ran with ``make pnr UNIT=zk_demap BUILD=small
+NUM_CORES=2`` at commit 3ab75da, whose zk_demap RTL is this tree's. At 40 %
+and an aspect ratio of 1 the core (125 um square) was lower than its
+``fakeram7_2048x39`` macro and the floorplan failed, so ``syn/pnr.mk`` gives
+this block an aspect ratio of 2.5. The run then took 63 minutes at up to 7.5
+GB: 23,393 cells, every one of 21,114 signal nets routed, no DRC violation,
+setup slack 151.9 ps at WC and 302.3 ps at BC, hold slack 25.9 ps at WC and
+-1.8 ps at BC (TNS -12.1 ps), so it fails ``make pnr`` on hold at its first
+attempt. A second attempt with a larger hold margin was not run.
 
 .. list-table::
    :header-rows: 1
@@ -988,6 +1005,28 @@ delays read back.
      - 0
      - passes (third run, macro halo 5 um)
      - this tree's zk_demap, the port budget
+   * - zk_demap
+     - small
+     - full
+     - 23,393
+     - 1
+     - 151.9
+     - -1.8 (WC 25.9)
+     - 14,899
+     - 0
+     - fails on hold (first attempt)
+     - this tree's zk_demap, the port budget
+   * - zk_sync
+     - large
+     - full
+     - after global routing
+     - 3
+     - 4.85 (WC, worst of both corners)
+     - --
+     - 22,506 (core)
+     - not routed
+     - router stopped for lack of memory (second attempt)
+     - this tree's zk_sync, the port budget
 
 zk_ts of the small build was run twice with ``make pnr UNIT=zk_ts
 BUILD=small``. At 40 % utilization the core (135 um square) was lower than
@@ -1136,10 +1175,13 @@ Not run
 -------
 
 zk_chest, zk_ts, zk_rs, zk_tdi, zk_pilot and both tops were not laid out on
-this tree, nor was any unit of the small build but zk_regs. zk_fdi, zk_sync
-and zk_ts have no routed result (Results). The detailed routing of one
-macro-heavy block takes hours on the shared machine and its router holds 10
-to 16 GB, so only one such router fits the machine's 24 GB at a time.
+this tree, nor was any unit of the small build but zk_regs and zk_demap.
+zk_tmcc was not laid out again after its segment layout choice, nor zk_pilot
+after its SP decision pipeline. zk_fdi, zk_sync and zk_ts have no routed
+result (Results). The detailed routing of one macro-heavy block takes hours
+on the shared machine and its router holds 10 to 18 GB, so only one such
+router fits the machine's 24 GB at a time, and then only with little else
+running.
 zk_tdi (388 macros) and zk_pilot (past 40,000 cells, to be laid out at a
 reduced size) were not started. zk_vit was not run again with its new core.
 

@@ -37,7 +37,7 @@ named in ``dv/known_issues.txt`` is reported on its own line and is not
 counted, and is listed below.
 
 A bench may also have a ``tests_long`` file. Its tests are top-level runs too
-long for CI (up to 100 M clocks). ``make test-long`` runs them with the CI
+long for CI (up to 265 M clocks). ``make test-long`` runs them with the CI
 tests, and ``python3 dv/run_tests.py zk_demod:<test>`` runs one of them.
 ``make ber`` runs the BER measurement of the model (``dv/model/ber.py``),
 which takes hours of CPU and is not run in CI.
@@ -245,9 +245,12 @@ budget is the cycle watchdog of the bench's longest test.
        ``hier_ppm100`` are described below. In ``tests_long``: every unit
        boundary against the bit-true chain (``boundary_*``), a stall past the
        absorbed length, both resets under three-layer traffic, loss of lock,
-       a symbol overrun, path selection (``path_*``), DQPSK acquisition, the
+       a symbol overrun, path selection (``path_*``), DQPSK acquisition,
+       acquisition with the segment layouts unknown on mixed layouts
+       (``hier_acquire_mixed``, ``hier_acquire_partial_mode2``,
+       ``hier_sp_unknown_one_coherent``, ``hier_sp_unknown_dqpsk13``), the
        zk_vit occupancy at nominal spacing and the longer hierarchical tests
-     - 35 M (CI), 100 M (long)
+     - 35 M (CI), 265 M (long)
    * - ``zk_demod_small``
      - register map, a commit written under ``DP_RESET``, both resets in
        mid-traffic, the first slot-map bank switch after a start, and the
@@ -257,8 +260,11 @@ budget is the cycle watchdog of the bench's longest test.
        model's TS with multiplex frame 1 compared whole. Modes 1 and 3 (frame 1
        whole) and acquisition with nothing forced but ``PARTIAL_RX`` at a
        -20-carrier offset (DR-03, a frame of slots compared from the first
-       decoded packet) are in ``tests_long``
-     - 13.5 M (CI), 26 M (long)
+       decoded packet) are in ``tests_long``, with four acquisitions with
+       nothing forced at the nominal 384 clocks a sample on a QPSK center
+       segment, in mode 1 with the model's and with drawn pilot positions and
+       in mode 2 GI 1/32 with two drawings (``small_acquire_*``)
+     - 13.5 M (CI), 235 M (long)
    * - model self-tests
      - transmit then receive error-free for every mode, GI, modulation and
        rate, interleaver inverses, RS against reedsolo, TMCC round trip,
@@ -2174,22 +2180,28 @@ built yet.
        every layer. The small build in mode 2 makes 1.3 to 7.8% wrong first
        decisions without a wrong lock or a loss, and the large build in
        mode 1 made none (doc/model.rst). The RTL has not run at these C/N.
-   * - false SP lock in a DQPSK signal
-     - With every segment DQPSK and nothing forced, the SP candidates
-       differ only by their count of positions and by noise, so the
-       decisions now and then follow the SP sequence and ``SP_LOCK`` rises
-       falsely. Its fall restarts nothing but raises ``LOCK_LOST``, so
-       ``acquire_dqpsk13`` fails on this tree (listed in
-       ``dv/known_issues.txt``). Not mended in this release.
-   * - SP search with the layout unknown
-     - Until the parameter copy gives the segment layouts, SP candidate 0
-       has fewer positions than the others, and with one coherent segment
-       beside twelve differential ones it is decided wrong in every symbol
-       of SP phase 0 (found by reasoning, seen in the model). The
-       ``zk_pilot`` test ``mode1_unknown_qpsk1`` reaches and holds the lock
-       at a hysteresis count of 4. With ``i_hyst_sp`` at 1 the lock would
-       fall every fourth symbol, which was not run (doc/pilot.rst, Known
-       limits).
+   * - SP search with the layouts unknown
+     - Until the segment layouts are known, an SP decision needs its
+       candidate to lead the second by four times the spread of the other
+       three powers. ``make sp-search`` found no false SP lock in 335,664
+       symbols of 13 DQPSK segments, on both builds, in modes 1 to 3 and
+       from 3 dB to no noise, but the rule allows a rare one, which falls
+       through the hysteresis and after frame lock raises ``LOCK_LOST``
+       (found by reasoning). Beside one coherent segment of thirteen the
+       SPs decide in only 4 to 18% of the symbols at 13 dB and below, so
+       that SP lock comes late or not at all before the layouts are known
+       (doc/pilot.rst, Known limits).
+   * - TMCC before the layouts are known
+     - A segment's layout is chosen from an exact and unerased B1 to B19
+       of one layout, so ``SYNC_TOLERANCE`` applies only from the
+       confirmation on. A frame in which no segment has such a head does
+       not start the search, and data that match a head by chance cost a
+       frame (found by reasoning, not tested with noise). AC bits still
+       take both layouts' positions until the layouts are known, and B17
+       to B19 of a raw frame with both segment types are the sign of the
+       mixed sum (doc/tmcc.rst). The fault that this rule mends was shown
+       on the small build and in the ``zk_tmcc`` bench only. The top test
+       ``hier_acquire_mixed`` passes with and without the mend.
    * - mixed coherent groups
      - zk_chest equalizes every cell of a coherent group that mixes
        modulations on the 64QAM scale, and zk_fdi brings the cells of a

@@ -8,6 +8,10 @@ export SDC_FILE = $(REPO)/syn/pnr.sdc
 ifeq ($(DESIGN_NICKNAME),zk_ts_small)
 export CORE_UTILIZATION ?= 20
 endif
+# zk_demap of the small build has one such macro, which a tall core holds at 40 %
+ifeq ($(DESIGN_NICKNAME),zk_demap_small)
+export CORE_ASPECT_RATIO ?= 2.5
+endif
 # The router spends its time and memory on the power grid and rows of the whole core,
 # which in these blocks is mostly empty, so zk_tmcc gets a tall core just above its two
 # macros instead of a low utilization.

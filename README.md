@@ -36,7 +36,7 @@ their figures are in Results.
 
 | condition | state |
 |---|---|
-| every block passes `make pnr` (every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, at 390.1 MHz) | open. zk_regs of the small build and zk_demap of the large build pass on this tree and the present port budget, the other units and builds do not yet |
+| every block passes `make pnr` (every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, at 390.1 MHz) | open. zk_regs of the small build and zk_demap of the large build pass on this tree and the present port budget, zk_demap of the small build misses hold by 1.8 ps, and the other units and builds do not yet pass |
 | the full-size design is synthesized and timed (`make synth`) | open. Neither top was synthesized on this tree |
 | the synthesized netlist passes one top-level test and leaves reset from X in Icarus with every control output known (`make gate`) | open. No top netlist has been simulated. The zk_vit and zk_rs unit netlists of both builds pass from X, zk_vit's on its RTL before the end marker of a switched stream |
 | every target of the requirements is met | open. The BER, SDR, throughput and power targets and the CI run time are met by the figures below (the BER figures on the model before the zk_pilot SP power rule), but coverage was not measured on this tree. The power-down of idle zk_tdi banks is not met with the ASAP7 fakeram (Known issues) |
@@ -143,7 +143,9 @@ each run).
 | feature | tests | result |
 |---|---|---|
 | acquisition with nothing forced, three layers | `hier_acquire` | pass, with its expected list corrected to the first-frame rule of doc/rs.rst |
-| acquisition with nothing forced, 13 DQPSK segments, and a DQPSK center segment beside 12 coherent ones in partial reception | `acquire_dqpsk13`, `acquire_dqpsk_a` | `acquire_dqpsk_a` passes. `acquire_dqpsk13` fails: a false SP lock falls after frame lock and raises `LOCK_LOST` (Known issues) |
+| acquisition with nothing forced, 13 DQPSK segments, and a DQPSK center segment beside 12 coherent ones in partial reception | `acquire_dqpsk13`, `acquire_dqpsk_a` | pass |
+| acquisition with the segment layouts unknown: one QPSK segment beside twelve DQPSK at an SP lock count of 1, 13 DQPSK segments at 15.3 dB with drawn pilot positions and no SP lock, a DQPSK and 16QAM signal with drawn positions, and a QPSK partial-reception segment beside 12 DQPSK in mode 2 at an SP lock count of 1 | `hier_sp_unknown_one_coherent`, `hier_sp_unknown_dqpsk13`, `hier_acquire_mixed`, `hier_acquire_partial_mode2` | pass. All but `hier_acquire_mixed` fail on the RTL before the SP decision margin |
+| small build, acquisition with nothing forced at 384 clocks a sample on a QPSK center segment, the sent set acquired with no `CFG_TMCC_CODE` or `PARAM_MISMATCH` and every raw TMCC frame as sent, in mode 1 with the model's and with drawn pilot positions and in mode 2 GI 1/32 with two drawings | `small_acquire_model_mode1`, `small_acquire_drawn_mode1`, `small_acquire_drawn_mode2`, `small_acquire_redrawn_mode2` | pass on the RTL with the zk_tmcc rule and before the zk_pilot SP decision change. Three of the four fail on the RTL before the zk_tmcc rule (`small_acquire_drawn_mode2` passes there) |
 | integer carrier offset of -4 carriers at GI 1/16 found by the first decision, then offset lock and decoding | `acquire_offset_m4` | pass |
 | countdown switch of layer B's code rate and segment count while layer A streams without loss, also with the last countdown field erased | `hier_switch_b`, `hier_switch_b_erased` | pass |
 | countdown switch of layer B's modulation and segment count | `hier_switch_b_mixed` | pass |
@@ -196,7 +198,7 @@ column names the design budget that the test checks.
 | BER over a 10 dB flat fade of eight symbols, QPSK 1/2, I = 4, C/N 4.9 dB | none | 4.0x10^-4 with the averaged CSI reference against 7.3x10^-4 with the per-symbol one, one seed, GI lock kept through the fade at the reset values | `make csi-fade` |
 | GI lock at 3.77 dB, 1 dB below the double-precision QPSK 1/2 crossing, AWGN, reset values | design review case DR-38, no loss over 20,000 locked symbols in mode 1 at every guard and in mode 3 at GI 1/32 | no loss in any of the five, highest failure score 6 of its limit of 16 (mode 1 GI 1/8, 1,733 failed blocks) | `make sync-lock` |
 | synthesis at the slow corner | one clock of 390.1 MHz (2,563 ps) on both builds | every unit of both builds meets it before placement and passes the memory check, least slack 33 ps (zk_rs's `o_byte_ready`, large build, 767 ps after the clock). Neither top was synthesized on this tree: with the earlier port delays of 513 ps the small top met it with 624 ps before zk_chest was time-shared, the large top with 777 ps before path selection | `make synth` |
-| layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met on this tree and the present port budget by zk_regs of the small build (every net routed, no DRC violation, 73.8 ps setup slack at WC and 11.3 ps hold slack at BC) and zk_demap of the large build (every net routed, no DRC violation, 169.8 ps setup slack at WC and 0.9 ps hold slack at BC, with a macro halo of 5 um after its second attempt failed in clock tree synthesis), with the port delays of the budget read back in the report. zk_regs of the large build passed on the same budget (85.3 ps setup at WC, 10.3 ps hold at BC) on an earlier tree, before its commit is kept under `DP_RESET`, and was not laid out again. zk_tmcc (large) is listed with its first attempt (no DRC violation, 960 ps setup slack at WC, hold missed by 2.6 ps at WC and 1.8 ps at BC); its third run, after the hold-uncertainty and core changes, and zk_vit's second attempt, reached the first iteration of detailed routing (1,043 and 606 ps setup, 15.2 and 15.9 ps hold after global routing, worst of both corners) and did not finish. zk_fft's first attempt was stopped in detailed routing to free memory. These runs used the earlier port delays of 513 ps. On the present port budget zk_fdi (large) failed setup by 21.3 ps after global routing on its second attempt (`i_rst_n` to `o_tbus_rsp`, 471 ps from port to port against 450 ps) and was stopped in detailed routing. zk_sync (large) had 4.85 ps of setup slack after global routing, and its router was stopped by the kernel for lack of memory beside zk_demap's. zk_ts (large) was stopped 90% into its first iteration of detailed routing (7,431 violations, 14.9 GB) when the machine's memory ran short beside the CI run. zk_ts (small) failed in clock tree synthesis on its second attempt, on the earlier port delays. No other unit was laid out | `make pnr` |
+| layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met on this tree and the present port budget by zk_regs of the small build (every net routed, no DRC violation, 73.8 ps setup slack at WC and 11.3 ps hold slack at BC) and zk_demap of the large build (every net routed, no DRC violation, 169.8 ps setup slack at WC and 0.9 ps hold slack at BC, with a macro halo of 5 um after its second attempt failed in clock tree synthesis), with the port delays of the budget read back in the report. zk_regs of the large build passed on the same budget (85.3 ps setup at WC, 10.3 ps hold at BC) on an earlier tree, before its commit is kept under `DP_RESET`, and was not laid out again. zk_tmcc (large) is listed with its first attempt (no DRC violation, 960 ps setup slack at WC, hold missed by 2.6 ps at WC and 1.8 ps at BC); its third run, after the hold-uncertainty and core changes, and zk_vit's second attempt, reached the first iteration of detailed routing (1,043 and 606 ps setup, 15.2 and 15.9 ps hold after global routing, worst of both corners) and did not finish. zk_fft's first attempt was stopped in detailed routing to free memory. These runs used the earlier port delays of 513 ps. On the present port budget zk_fdi (large) failed setup by 21.3 ps after global routing on its second attempt (`i_rst_n` to `o_tbus_rsp`, 471 ps from port to port against 450 ps) and was stopped in detailed routing. zk_sync (large) had 4.85 ps of setup slack after global routing in both of its attempts, and both routers were stopped by the kernel for lack of memory, the second at 17.8 GB. zk_demap of the small build routed with no DRC violation and 151.9 ps of setup slack at WC but missed hold by 1.8 ps at BC on its first attempt. zk_ts (large) was stopped 90% into its first iteration of detailed routing (7,431 violations, 14.9 GB) when the machine's memory ran short beside the CI run. zk_ts (small) failed in clock tree synthesis on its second attempt, on the earlier port delays. No other unit was laid out | `make pnr` |
 | gate-level simulation | the netlist passes one top-level test and leaves reset from X with every control output known | not met. The zk_vit and zk_rs netlists of both builds each pass one bench test from X with every output known and equal to the RTL (zk_rs 100,700 and 43,582 clocks compared). No top netlist has been simulated | `make gate` |
 | coverage | 90% of lines and of branches in every unit, and the test plan's cover points | not measured on this tree. An earlier tree, with the earlier report, met it on the measured units with at least 94.1% of lines (zk_rs) and 93.9% of branches (zk_chest), every cover point hit and all 384 CI tests run, `rtl/pkg` not measured and arms that end in a `return` counted as not hit | `make coverage` |
 | CI run time | about half an hour | met. 28 minutes for `.ci/run` on a fresh clone at fa9f2fb (this tree's RTL and benches) with an empty home directory on the 8-core machine beside a layout router and the long runs (lint, elab, flop tables, proofs, 467 tests, 46 mutants). An earlier tree took 20 minutes on the idle machine | `.ci/run` |
@@ -221,7 +223,7 @@ matter when the block is integrated are these.
 | item | in short |
 |---|---|
 | long runs | coverage did not run on this tree, and `acquire_dqpsk13` fails on it (false SP lock in a DQPSK signal). Switches at the top with time interleaving run in mode 2 at I = 2 only, with QPSK and 16QAM layers |
-| layout and timing | of the units only zk_regs (small build on this tree, large build on an earlier one) and zk_demap (large) have passed `make pnr`, zk_demap with 0.9 ps of hold slack at BC, zk_tmcc misses hold by 2.6 ps, zk_vit, zk_tmcc, zk_sync, zk_ts (large), zk_fft and zk_fdi did not finish detailed routing, zk_ts (small) failed in clock tree synthesis, zk_fdi misses setup by 21.3 ps on its reset-to-output paths under the present budget, and the large top was last synthesized before path selection |
+| layout and timing | of the units only zk_regs (small build on this tree, large build on an earlier one) and zk_demap (large) have passed `make pnr`, zk_demap with 0.9 ps of hold slack at BC, zk_tmcc misses hold by 2.6 ps (before its segment layout choice), zk_demap (small) misses hold by 1.8 ps, zk_sync's router needs more memory than the machine gives beside other work (4.85 ps setup after global routing, two attempts), zk_vit, zk_tmcc, zk_sync, zk_ts (large), zk_fft and zk_fdi did not finish detailed routing, zk_ts (small) failed in clock tree synthesis, zk_fdi misses setup by 21.3 ps on its reset-to-output paths under the present budget, and the large top was last synthesized before path selection |
 | port budget | zk_rs's `o_byte_ready` is combinational and reaches its port 767 ps after the clock before placement (large build), beyond the 750 ps that `make pnr` allows with its setup uncertainty. It was not made faster without changing the handshake's cycle behaviour, and zk_rs was not laid out. The budget gives the wires between units at the top no time beyond a 5 fF load |
 | gate level | no top-level test has run on a netlist |
 | coverage | the whole-suite figures come from an earlier tree and the earlier report, and the report that sums `verilator_coverage`'s output has run on nine unit benches only |
@@ -232,11 +234,11 @@ matter when the block is integrated are these.
 | long echoes | SDR on the 0/500 and 5:3:2 profiles meets its target but is low for 64QAM |
 | first frame after a start | a layer loses its first frame when four or more sync bytes after its frame-start byte are wrong (not tested) |
 | change of receive choice | a `PARTIAL_RX` commit written after symbol 0 of the new frame leaves that symbol pruned (doc/interface.rst forbids that timing). Leaving partial reception with a DQPSK center segment passes at the top with forced frame timing only, so `FRAME_LOCK` from the TMCC search is not held across it in any run |
-| false SP lock in a DQPSK signal | with every segment DQPSK and nothing forced, the SP candidates differ only by their count of positions and by noise, so the SP decisions now and then follow the SP sequence and `SP_LOCK` rises falsely, before and after frame lock. Its fall restarts nothing, but it raises `LOCK_LOST`: `acquire_dqpsk13` fails on this tree (`LOCK_LOST` at symbol 455 after frame lock at 425) and is listed in dv/known_issues.txt. Before the SP power rule the CP of the differential segments held the decision on one candidate. Not mended in this tree |
-| LOCK_LOST without a loss | an `SP_LOCK` fall while SP lock is not required (no coherent segment received, as when pruning to a DQPSK center segment removes the last SPs) sets `LOCK_LOST`, although nothing restarts and layer A streams on. Firmware that re-acquires on every `LOCK_LOST` would drop a good stream, so doc/acquisition.rst (Loss of lock) tells how to recognise the case. A `FRAME_EN` commit while `FRAME_LOCK` is high does the same with `FRAME_LOCK` (found by reading the RTL). No test makes the SP lock fall while it is not required |
+| LOCK_LOST without a loss | an `SP_LOCK` fall while SP lock is not required (no coherent segment received, as when pruning to a DQPSK center segment removes the last SPs, after which a held SP lock falls because no SP power decides) sets `LOCK_LOST`, although nothing restarts and layer A streams on. Firmware that re-acquires on every `LOCK_LOST` would drop a good stream, so doc/acquisition.rst (Loss of lock) tells how to recognise the case. A `FRAME_EN` commit while `FRAME_LOCK` is high does the same with `FRAME_LOCK` (found by reading the RTL). No test makes the SP lock fall while it is not required |
 | parameter forcing | a `DP_RESET` after a commit has taken effect, with no new commit, leaves zk_sync on the forced mode and guard while zk_tmcc returns to unforced parameters and frame timing, and a commit waiting for a frame boundary is dropped. Firmware commits again after each `DP_RESET` (doc/interface.rst). A commit that clears `FRAME_EN` while frame timing is forced sends zk_tmcc back to its frame search, and the frame decoded meanwhile is lost: in `small_bank_countdown_restart` multiplex frame 1 had no output frame and its 12 packets of A counted in `RS_UNCORRECTABLE` on a clean signal. Keeping the forced timing until zk_tmcc has its own frame lock was not looked into |
 | integer offset search | `make offset-search` (bit-true `zk_pilot` model, 4.9 and 3.9 dB): on the small build in mode 1, 9 to 25% of first decisions are wrong, 3 of 5,200 acquisitions locked on a wrong offset, and a held offset lock fell 11 times in 32,533 symbols, each fall a restart of every layer. The large build in mode 1 made no wrong decision |
-| SP search with the layout unknown | until the segment layouts are known, SP candidate 0 has fewer counted positions than the others, so with one coherent segment beside twelve differential ones the decision is wrong in every fourth symbol. The lock is reached and held at the default hysteresis (`zk_pilot` test `mode1_unknown_qpsk1`). A hysteresis count of 1 was not run |
+| SP search with the layouts unknown | until the segment layouts are known, an SP decision needs its candidate to lead by four times the spread of the other three powers. The bit-true model saw no false SP lock in 335,664 symbols of 13 DQPSK segments from 3 dB to no noise, but the rule allows a rare one, which falls through the hysteresis and after frame lock raises `LOCK_LOST`. Beside one coherent segment of thirteen, the SPs decide in only 4 to 18% of the symbols at 13 dB and below, so that SP lock comes late or not at all before the layouts are known (`make sp-search`, doc/model.rst) |
+| TMCC before the layouts are known | a segment's layout is chosen from an exact and unerased B1 to B19 of one layout, so `SYNC_TOLERANCE` applies only from the confirmation on, and a frame in which no segment has such a head does not start the search. Data that match the head by chance cost a frame. AC bits still take both layouts' positions until the layouts are known, and B17 to B19 of a raw frame with both segment types are the sign of the mixed sum (doc/tmcc.rst). The zk_tmcc fault that this rule mends was shown on the small build and in the zk_tmcc bench only |
 | CPE at a change of carrier range | the CPE is held, so the output phase steps once by one symbol's residual drift. The top tests with a 64QAM center segment did not show the former loss at 24 clocks a sample, so the rule rests on the `zk_pilot` tests `mode1_range_switch` and `mode1_abandon_phase`. |
 | first packet of a stream | the first 120 cells of a started or restarted layer carry the bit deinterleaver's fill erasures (doc/demap.rst), so at every rate but QPSK 1/2 the first information bits of the stream are lost. Their branch-0 bytes leave in packet 11, the first packet delivered, which is then corrected with no noise (7 bytes at 64QAM 7/8 in `hier_partial_switch_64qam` and `hier_partial_leave_64qam`, 5 to 7 in model runs) and keeps a margin of 1 to 3 bytes, so at low C/N it is more often flagged. A starting DQPSK layer has its whole first symbol erased (doc/demap.rst), so with 8 or more segments at rate 1/2 its packet 11 leaves uncorrectable on a clean signal, as `hier_sp_one_coherent` shows |
 | DQPSK and coherent switches | the held columns and the delay-profile job rule at a change between DQPSK and a coherent modulation are checked in the `zk_chest` bench, and at the top by layer A's switches at I = 0 only. The model's double-precision receiver keeps the old parameter set for the layer that such a switch leaves unchanged, so it does not decode B after the switch and those tests take B's expected packets from the transmitter |
