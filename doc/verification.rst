@@ -688,23 +688,203 @@ and plays the first part.
      - 3 M, 3 M, 4 M
      - ``make test-long``
 
-The long runs of both benches' ``tests_long`` files were run on one tree,
-58f3b9d, whose RTL and benches are those of this release (later changes are to
-documents and the known-issue list). The runner took them three and four at a time in three runs of
-``python3 dv/run_tests.py --long`` with every long test named once, beside the
-CI run, a layout router and the long proofs. 46 of 47 passed and one failed.
+The long runs of both benches' ``tests_long`` files were taken on this
+tree's RTL, with the zk_pilot SP decision and the zk_tmcc layout choice, by
+``python3 dv/run_tests.py`` with the long tests named, up to six at a time
+beside the CI run and a layout router. Of the eight tests added with those
+changes, ``hier_sp_unknown_one_coherent``, ``hier_sp_unknown_dqpsk13``,
+``hier_acquire_mixed`` and ``hier_acquire_partial_mode2`` were run by their
+writers on the same RTL, and the two mode-1 ``small_acquire_*`` tests in the
+runs above. 49 of the 55 long tests ran on this RTL and passed, and none
+failed. Six did not run on it, for lack of time. ``hier_mode3_ti``,
+``hier_switch_mixed_i2`` and ``hier_broadcast`` last passed at 58f3b9d
+(below). ``hier_sp_one_coherent`` passed on the RTL with the zk_pilot change
+and before the zk_tmcc rule, with SP lock 2 symbols after offset lock, and
+``small_acquire_drawn_mode2`` and ``small_acquire_redrawn_mode2`` passed on
+the RTL with the zk_tmcc rule and before the zk_pilot change (184.4 M clocks
+each). ``acquire_dqpsk13`` passes again, with no SP lock in its
+13 DQPSK segments. On this tree ``power_partial`` measured 14.6 % of the
+enabled flop-cycles (91.2 M against 623.9 M per symbol) and 7.7 % of the
+zk_tdi accesses (476 against 6,188 at I = 4), ``power_partial_qpsk12`` 26.1 %,
+``throughput_64qam78`` a zk_vit occupancy of 58.62 % over 2,676 blocks, and
+``lock_loss`` read ``GI_LOCK`` low 36,586 samples after the first noise sample
+against the bound of 149,762.
 
-``acquire_dqpsk13`` fails on this tree, and it is listed as a known issue.
-With 13 DQPSK segments and nothing forced, ``SP_LOCK`` rose and fell several
-times between symbols 222 and 408, while the layout was still unknown, and
-rose again at symbol 440 after frame lock. It then fell, and ``LOCK_LOST``
-was raised at symbol 455, which the test forbids once locked (clock
-30,639,978). Before the SP power rule, the CP of every differential segment
-held j* at candidate 0, so the decisions never followed the SP sequence on
-such a signal. Now the candidates of a DQPSK signal differ by their count of
-positions and by noise only, so the decisions follow the sequence now and
-then and set a false lock. Its fall restarts nothing, because SP lock is not
-required, but ``LOCK_LOST`` still reports it (README, Known issues).
+.. list-table::
+   :header-rows: 1
+   :widths: 40 24 36
+
+   * - test
+     - result
+     - M clocks
+   * - ``acquire_dqpsk13``
+     - pass
+     - 28.5
+   * - ``acquire_dqpsk_a``
+     - pass
+     - 39.2
+   * - ``acquire_offset_m4``
+     - pass
+     - 26.8
+   * - ``boundary_mode2``
+     - pass
+     - 26.9
+   * - ``boundary_qpsk12``
+     - pass
+     - 13.7
+   * - ``boundary_qpsk23_offsets``
+     - pass
+     - 13.7
+   * - ``commit_under_reset_frame``
+     - pass
+     - 25.5
+   * - ``dp_reset_three_layers``
+     - pass
+     - 18.0
+   * - ``hier_acquire``
+     - pass
+     - 47.8
+   * - ``hier_acquire_mixed``
+     - pass
+     - 49.2
+   * - ``hier_acquire_partial_mode2``
+     - pass
+     - 69.7
+   * - ``hier_broadcast``
+     - not run on this tree
+     - --
+   * - ``hier_impulse_i4``
+     - pass
+     - 48.4
+   * - ``hier_mode2_ti``
+     - pass
+     - 50.3
+   * - ``hier_mode3_ti``
+     - not run on this tree
+     - --
+   * - ``hier_partial_leave``
+     - pass
+     - 36.8
+   * - ``hier_partial_leave_64qam``
+     - pass
+     - 22.9
+   * - ``hier_partial_leave_dqpsk``
+     - pass
+     - 34.1
+   * - ``hier_partial_leave_dqpsk_ab``
+     - pass
+     - 34.1
+   * - ``hier_partial_switch``
+     - pass
+     - 36.8
+   * - ``hier_partial_switch_64qam``
+     - pass
+     - 22.9
+   * - ``hier_sp_one_coherent``
+     - not run on this tree
+     - --
+   * - ``hier_sp_one_coherent_partial``
+     - pass
+     - 44.4
+   * - ``hier_sp_unknown_dqpsk13``
+     - pass
+     - 57.4
+   * - ``hier_sp_unknown_one_coherent``
+     - pass
+     - 88.7
+   * - ``hier_switch_a_coherent``
+     - pass
+     - 55.7
+   * - ``hier_switch_a_dqpsk``
+     - pass
+     - 55.7
+   * - ``hier_switch_b``
+     - pass
+     - 67.5
+   * - ``hier_switch_b_erased``
+     - pass
+     - 67.5
+   * - ``hier_switch_b_mixed``
+     - pass
+     - 67.5
+   * - ``hier_switch_mixed_i2``
+     - not run on this tree
+     - --
+   * - ``hier_three_layers``
+     - pass
+     - 25.5
+   * - ``hier_three_layers_full``
+     - pass
+     - 25.5
+   * - ``lock_loss``
+     - pass
+     - 18.1
+   * - ``lock_qpsk12_cn48``
+     - pass
+     - 25.8
+   * - ``mer_16qam``
+     - pass
+     - 3.0
+   * - ``mer_64qam``
+     - pass
+     - 3.9
+   * - ``mer_qpsk``
+     - pass
+     - 3.0
+   * - ``overrun``
+     - pass
+     - 28.4
+   * - ``path_echo500``
+     - pass
+     - 16.2
+   * - ``path_echo813``
+     - pass
+     - 53.6
+   * - ``path_handover``
+     - pass
+     - 15.2
+   * - ``power_partial``
+     - pass
+     - 25.7
+   * - ``power_partial_qpsk12``
+     - pass
+     - 26.6
+   * - ``rst_three_layers``
+     - pass
+     - 18.0
+   * - ``small_acquire_drawn_mode1``
+     - pass
+     - 101.9
+   * - ``small_acquire_drawn_mode2``
+     - not run on this tree
+     - --
+   * - ``small_acquire_mode1``
+     - pass
+     - 12.6
+   * - ``small_acquire_model_mode1``
+     - pass
+     - 101.9
+   * - ``small_acquire_redrawn_mode2``
+     - not run on this tree
+     - --
+   * - ``small_bank_countdown_restart``
+     - pass
+     - 13.9
+   * - ``small_main_mode1``
+     - pass
+     - 6.9
+   * - ``small_main_mode3``
+     - pass
+     - 23.9
+   * - ``throughput_64qam78``
+     - pass
+     - 45.6
+   * - ``ts_stall_drop``
+     - pass
+     - 27.9
+
+The record of 58f3b9d, the tree before these changes, follows. 46 of its 47
+long tests passed there, and ``acquire_dqpsk13`` failed on a false SP lock.
 
 .. list-table::
    :header-rows: 1
@@ -855,7 +1035,7 @@ required, but ``LOCK_LOST`` still reports it (README, Known issues).
      - pass
      - 23.9
 
-On this tree ``hier_broadcast`` compared expected packets 4,628 to 24,337
+At 58f3b9d ``hier_broadcast`` compared expected packets 4,628 to 24,337
 equal to the model, 11,287 data packets and none errored, and read ``MER_A``
 23.21 dB and ``MER_B`` 23.27 dB at its end against the model's 23.35 and
 23.38 dB.
@@ -2297,11 +2477,13 @@ built yet.
        B streaming (``hier_switch_a_dqpsk``, ``hier_switch_a_coherent``)
        pass on this release's tree, at I = 0 only.
    * - long tests on one tree
-     - The proofs ran on this release's RTL (``make formal-ci`` in
-       ``.ci/run`` at fa9f2fb, ``ts_queue.sby`` and ``tdi.sby`` at 72bc7bb).
-       Coverage did not (Coverage). The long runs ran at 58f3b9d with
-       this release's RTL and benches: 46 of 47 passed, and
-       ``acquire_dqpsk13`` fails (false SP lock in a DQPSK signal).
+     - The CI proofs ran in ``.ci/run`` at 26d14e0, this release's RTL.
+       ``ts_queue.sby`` and ``tdi.sby`` ran at 72bc7bb, and the RTL of
+       zk_ts and zk_tdi and the packages have not changed since. Coverage
+       did not run (Coverage). 49 of the 55 long tests ran and passed on
+       this release's RTL; ``hier_mode3_ti``, ``hier_switch_mixed_i2``,
+       ``hier_broadcast``, ``hier_sp_one_coherent`` and the two mode-2
+       ``small_acquire_*`` tests passed on earlier RTL only.
    * - top-level test plan
      - Every case that the requirements name has a top-level test, but
        several run only in ``tests_long`` and some have no result on the

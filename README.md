@@ -39,9 +39,9 @@ their figures are in Results.
 | every block passes `make pnr` (every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, at 390.1 MHz) | open. zk_regs of the small build and zk_demap of the large build pass on this tree and the present port budget, zk_demap of the small build misses hold by 1.8 ps, and the other units and builds do not yet pass |
 | the full-size design is synthesized and timed (`make synth`) | open. Neither top was synthesized on this tree |
 | the synthesized netlist passes one top-level test and leaves reset from X in Icarus with every control output known (`make gate`) | open. No top netlist has been simulated. The zk_vit and zk_rs unit netlists of both builds pass from X, zk_vit's on its RTL before the end marker of a switched stream |
-| every target of the requirements is met | open. The BER, SDR, throughput and power targets and the CI run time are met by the figures below (the BER figures on the model before the zk_pilot SP power rule), but coverage was not measured on this tree. The power-down of idle zk_tdi banks is not met with the ASAP7 fakeram (Known issues) |
-| every feature built, with no known data corruption or hang | open. Idle zk_tdi banks are not powered down, and a 13-segment DQPSK signal raises a false `LOCK_LOST` after frame lock (Known issues) |
-| proofs, coverage, mutants and the long runs taken on one final tree | open. The mutants and the CI proofs ran in `.ci/run` at fa9f2fb, and `ts_queue.sby` and the bounded `tdi.sby` at 72bc7bb, all on this tree's RTL. The long runs ran at 58f3b9d, with this tree's RTL and benches: 46 of 47 passed and `acquire_dqpsk13` fails (Known issues). Coverage was not run on this tree |
+| every target of the requirements is met | open. The BER, SDR, throughput and power targets and the CI run time are met by the figures below (the BER figures on the model before this tree's zk_pilot SP rules), but coverage was not measured on this tree. The power-down of idle zk_tdi banks is not met with the ASAP7 fakeram (Known issues) |
+| every feature built, with no known data corruption or hang | open. Idle zk_tdi banks are not powered down (Known issues) |
+| proofs, coverage, mutants and the long runs taken on one final tree | open. The mutants and the CI proofs ran in `.ci/run` at 26d14e0, this tree's RTL, and `ts_queue.sby` and the bounded `tdi.sby` at 72bc7bb, whose zk_ts and zk_tdi RTL is this tree's. 49 of the 55 long tests ran on this tree's RTL and passed, and six passed on earlier RTL only (doc/verification.rst). Coverage was not run on this tree |
 
 ## Builds
 
@@ -136,16 +136,19 @@ These run in `make test`, and dv/known_issues.txt lists none of them.
 | a commit written while `CTRL.DP_RESET` stays 1, applied whole at the release (`PARAM_SWITCH`, `EPOCH` 1, `TMCC_CURRENT_A..C` as forced) on both builds | `commit_under_reset`, `small_commit_under_reset`, and the wiring benches' `commit_dp_reset`, `small_commit_dp_reset` |
 | the first slot-map bank switch after a start, at the output frame of the first switch, or `CFG_SLOT_BANK` when no bank is ready | `small_bank_first_switch`, `small_bank_first_switch_unready` |
 
-These run in `make test-long`. Every one of them was run on this tree's RTL
-and benches at 58f3b9d (doc/verification.rst gives the clocks and figures of
-each run).
+These run in `make test-long`. All but six passed on this tree's RTL.
+`hier_mode3_ti`, `hier_switch_mixed_i2` and `hier_broadcast` last passed at
+58f3b9d, before the zk_pilot SP decision and the zk_tmcc layout choice,
+`hier_sp_one_coherent` with the first of these only, and the two mode-2
+`small_acquire_*` tests with the second only (doc/verification.rst gives the
+clocks and figures of each run).
 
 | feature | tests | result |
 |---|---|---|
 | acquisition with nothing forced, three layers | `hier_acquire` | pass, with its expected list corrected to the first-frame rule of doc/rs.rst |
 | acquisition with nothing forced, 13 DQPSK segments, and a DQPSK center segment beside 12 coherent ones in partial reception | `acquire_dqpsk13`, `acquire_dqpsk_a` | pass |
 | acquisition with the segment layouts unknown: one QPSK segment beside twelve DQPSK at an SP lock count of 1, 13 DQPSK segments at 15.3 dB with drawn pilot positions and no SP lock, a DQPSK and 16QAM signal with drawn positions, and a QPSK partial-reception segment beside 12 DQPSK in mode 2 at an SP lock count of 1 | `hier_sp_unknown_one_coherent`, `hier_sp_unknown_dqpsk13`, `hier_acquire_mixed`, `hier_acquire_partial_mode2` | pass. All but `hier_acquire_mixed` fail on the RTL before the SP decision margin |
-| small build, acquisition with nothing forced at 384 clocks a sample on a QPSK center segment, the sent set acquired with no `CFG_TMCC_CODE` or `PARAM_MISMATCH` and every raw TMCC frame as sent, in mode 1 with the model's and with drawn pilot positions and in mode 2 GI 1/32 with two drawings | `small_acquire_model_mode1`, `small_acquire_drawn_mode1`, `small_acquire_drawn_mode2`, `small_acquire_redrawn_mode2` | pass on the RTL with the zk_tmcc rule and before the zk_pilot SP decision change. Three of the four fail on the RTL before the zk_tmcc rule (`small_acquire_drawn_mode2` passes there) |
+| small build, acquisition with nothing forced at 384 clocks a sample on a QPSK center segment, the sent set acquired with no `CFG_TMCC_CODE` or `PARAM_MISMATCH` and every raw TMCC frame as sent, in mode 1 with the model's and with drawn pilot positions and in mode 2 GI 1/32 with two drawings | `small_acquire_model_mode1`, `small_acquire_drawn_mode1`, `small_acquire_drawn_mode2`, `small_acquire_redrawn_mode2` | pass. The two mode-1 tests ran on this tree, the two mode-2 tests on the RTL with the zk_tmcc rule and before the zk_pilot SP decision change. Three of the four fail on the RTL before the zk_tmcc rule (`small_acquire_drawn_mode2` passes there) |
 | integer carrier offset of -4 carriers at GI 1/16 found by the first decision, then offset lock and decoding | `acquire_offset_m4` | pass |
 | countdown switch of layer B's code rate and segment count while layer A streams without loss, also with the last countdown field erased | `hier_switch_b`, `hier_switch_b_erased` | pass |
 | countdown switch of layer B's modulation and segment count | `hier_switch_b_mixed` | pass |
@@ -187,8 +190,8 @@ column names the design budget that the test checks.
 | SDR, 1:1 0/500 | the same | 11.68 against 11.68 dB static, 12.06 against 12.06 dB at 39.5 Hz | `make test` (`zk_chest` `sdr_11_500_*`) |
 | SDR, 5:3:2 0/250/500 | the same | 15.18 against 15.18 dB static, 20.27 against 20.27 dB at 39.5 Hz | `make test` (`zk_chest` `sdr_532_*`) |
 | zk_vit occupancy, 13 segments 64QAM 7/8 GI 1/32 | at most 65%, no TS buffer overflow | 58.60% at the configuration's input rate | `make test` (`zk_vit` `occupancy`) |
-| the same in the chain at nominal spacing | at most 65%, no TS buffer overflow | 58.62% over 2,676 blocks, no drop or overrun, on this tree (58f3b9d) | `make test-long` (`throughput_64qam78`) |
-| partial-reception power, large build | at most 35% of the enabled flop-cycles and 10% of the zk_tdi accesses of full 13-segment 64QAM decoding | 14.6% (90.5 M against 618.5 M flop-cycles per symbol) and 7.7% (476 against 6,188 accesses at I = 4), no gate enabled in the idle states, and 26.3% against 13-segment QPSK 1/2, on this tree (58f3b9d) | `make test-long` (`power_partial`, `power_partial_qpsk12`) |
+| the same in the chain at nominal spacing | at most 65%, no TS buffer overflow | 58.62% over 2,676 blocks, no drop or overrun, on this tree | `make test-long` (`throughput_64qam78`) |
+| partial-reception power, large build | at most 35% of the enabled flop-cycles and 10% of the zk_tdi accesses of full 13-segment 64QAM decoding | 14.6% (91.2 M against 623.9 M flop-cycles per symbol) and 7.7% (476 against 6,188 accesses at I = 4), no gate enabled in the idle states, and 26.1% against 13-segment QPSK 1/2, on this tree | `make test-long` (`power_partial`, `power_partial_qpsk12`) |
 | FFT SQNR against double precision | at least 55 dB | 66.2 to 67.0 dB over the whole band, 60.6 dB or more on pruned ranges, 62.8 dB or more for IFFT jobs | `make test` (`zk_fft`, `zk_fft_small`) |
 | FFT busy clocks per symbol, modes 1 / 2 / 3 | design budget of 20% of a GI 1/32 symbol, 20,275 / 40,550 / 81,101 | 13,786 / 27,478 / 63,069, pruned 10,177 / 21,973 / 46,524 | `make test` (`zk_fft` `busy`, `busy_pruned`) |
 | FFT with the delay-profile IFFT job | design budget of 25%, 25,344 / 50,688 / 101,376 | 19,989 / 39,825 / 91,811 with the N/4 job, pruned 10,726 / 23,301 / 49,132 with the narrow job | `make test` (`zk_fft` `job`, `job_narrow`) |
@@ -203,9 +206,9 @@ column names the design budget that the test checks.
 | coverage | 90% of lines and of branches in every unit, and the test plan's cover points | not measured on this tree. An earlier tree, with the earlier report, met it on the measured units with at least 94.1% of lines (zk_rs) and 93.9% of branches (zk_chest), every cover point hit and all 384 CI tests run, `rtl/pkg` not measured and arms that end in a `return` counted as not hit | `make coverage` |
 | CI run time | about half an hour | met. 28 minutes for `.ci/run` on a fresh clone at fa9f2fb (this tree's RTL and benches) with an empty home directory on the 8-core machine beside a layout router and the long runs (lint, elab, flop tables, proofs, 467 tests, 46 mutants). An earlier tree took 20 minutes on the idle machine | `.ci/run` |
 
-The BER figures come from `make ber` on the model before the zk_pilot SP
-power rule, which changes only the SP phase decision, and were not measured
-again. That model has the
+The BER figures come from `make ber` on the model before this tree's zk_pilot
+SP power and decision rules, which change only the SP phase decision, and
+were not measured again. That model has the
 leading-edge timing and the failure-score lock monitor in its zk_sync and the
 averaged CSI reference (doc/model.rst). Two processes of one job each ran on
 the same results folder and were stopped once every crossing held 500 errors
@@ -222,7 +225,7 @@ matter when the block is integrated are these.
 
 | item | in short |
 |---|---|
-| long runs | coverage did not run on this tree, and `acquire_dqpsk13` fails on it (false SP lock in a DQPSK signal). Switches at the top with time interleaving run in mode 2 at I = 2 only, with QPSK and 16QAM layers |
+| long runs | coverage did not run on this tree, and six of the 55 long tests passed on earlier RTL only. Switches at the top with time interleaving run in mode 2 at I = 2 only, with QPSK and 16QAM layers |
 | layout and timing | of the units only zk_regs (small build on this tree, large build on an earlier one) and zk_demap (large) have passed `make pnr`, zk_demap with 0.9 ps of hold slack at BC, zk_tmcc misses hold by 2.6 ps (before its segment layout choice), zk_demap (small) misses hold by 1.8 ps, zk_sync's router needs more memory than the machine gives beside other work (4.85 ps setup after global routing, two attempts), zk_vit, zk_tmcc, zk_sync, zk_ts (large), zk_fft and zk_fdi did not finish detailed routing, zk_ts (small) failed in clock tree synthesis, zk_fdi misses setup by 21.3 ps on its reset-to-output paths under the present budget, and the large top was last synthesized before path selection |
 | port budget | zk_rs's `o_byte_ready` is combinational and reaches its port 767 ps after the clock before placement (large build), beyond the 750 ps that `make pnr` allows with its setup uncertainty. It was not made faster without changing the handshake's cycle behaviour, and zk_rs was not laid out. The budget gives the wires between units at the top no time beyond a 5 fF load |
 | gate level | no top-level test has run on a netlist |
