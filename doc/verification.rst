@@ -1342,11 +1342,11 @@ tree it was made on.
 
 The CI tests of ``zk_demod`` and ``zk_demod_small`` take 6 to 35 M clocks
 each and run in parallel with the other benches. On the 8-core machine,
-``.ci/run`` took 28 minutes on a fresh clone of this release's tree at
-fa9f2fb with an empty home directory (later changes are to documents), while
-a layout router and the long runs shared the machine. An earlier tree took 20
+``.ci/run`` took 36 minutes on a fresh clone of this release's tree at
+26d14e0 with an empty home directory (later changes are to documents), while
+a layout router and six long runs shared the machine. An earlier tree took 20
 minutes on the idle machine. Lint, elab, the flop-table check and the proofs
-of ``make formal-ci`` passed, 467 tests passed with none listed as a known
+of ``make formal-ci`` passed, 483 tests passed with none listed as a known
 issue, and of the 46 mutants 43 were killed, one was proved equivalent and
 two are waived. ``make test`` allows each test 3,600 s of wall-clock time,
 and each test's clock budget remains its own limit. Each test group of the top bench runs from its own process,
