@@ -204,7 +204,7 @@ column names the design budget that the test checks.
 | layout | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met on this tree and the present port budget by zk_regs of the small build (every net routed, no DRC violation, 73.8 ps setup slack at WC and 11.3 ps hold slack at BC) and zk_demap of the large build (every net routed, no DRC violation, 169.8 ps setup slack at WC and 0.9 ps hold slack at BC, with a macro halo of 5 um after its second attempt failed in clock tree synthesis), with the port delays of the budget read back in the report. zk_regs of the large build passed on the same budget (85.3 ps setup at WC, 10.3 ps hold at BC) on an earlier tree, before its commit is kept under `DP_RESET`, and was not laid out again. zk_tmcc (large) is listed with its first attempt (no DRC violation, 960 ps setup slack at WC, hold missed by 2.6 ps at WC and 1.8 ps at BC); its third run, after the hold-uncertainty and core changes, and zk_vit's second attempt, reached the first iteration of detailed routing (1,043 and 606 ps setup, 15.2 and 15.9 ps hold after global routing, worst of both corners) and did not finish. zk_fft's first attempt was stopped in detailed routing to free memory. These runs used the earlier port delays of 513 ps. On the present port budget zk_fdi (large) failed setup by 21.3 ps after global routing on its second attempt (`i_rst_n` to `o_tbus_rsp`, 471 ps from port to port against 450 ps) and was stopped in detailed routing. zk_sync (large) had 4.85 ps of setup slack after global routing in both of its attempts, and both routers were stopped by the kernel for lack of memory, the second at 17.8 GB. zk_demap of the small build routed with no DRC violation and 151.9 ps of setup slack at WC but missed hold by 1.8 ps at BC on its first attempt. zk_ts (large) was stopped 90% into its first iteration of detailed routing (7,431 violations, 14.9 GB) when the machine's memory ran short beside the CI run. zk_ts (small) failed in clock tree synthesis on its second attempt, on the earlier port delays. No other unit was laid out | `make pnr` |
 | gate-level simulation | the netlist passes one top-level test and leaves reset from X with every control output known | not met. The zk_vit and zk_rs netlists of both builds each pass one bench test from X with every output known and equal to the RTL (zk_rs 100,700 and 43,582 clocks compared). No top netlist has been simulated | `make gate` |
 | coverage | 90% of lines and of branches in every unit, and the test plan's cover points | not measured on this tree. An earlier tree, with the earlier report, met it on the measured units with at least 94.1% of lines (zk_rs) and 93.9% of branches (zk_chest), every cover point hit and all 384 CI tests run, `rtl/pkg` not measured and arms that end in a `return` counted as not hit | `make coverage` |
-| CI run time | about half an hour | about half an hour on the idle machine. 36 minutes for `.ci/run` on a fresh clone at 26d14e0 (this tree's RTL and benches) with an empty home directory on the 8-core machine beside a layout router and six long runs (lint, elab, flop tables, proofs, 483 tests, 46 mutants). An earlier tree took 20 minutes on the idle machine | `.ci/run` |
+| CI run time | about half an hour | met. 36 minutes for `.ci/run` on a fresh clone at 26d14e0 (this tree's RTL and benches) with an empty home directory on the 8-core machine beside a layout router and six long runs (lint, elab, flop tables, proofs, 483 tests, 46 mutants). An earlier tree took 20 minutes on the idle machine | `.ci/run` |
 
 The BER figures come from `make ber` on the model before this tree's zk_pilot
 SP power and decision rules, which change only the SP phase decision, and
